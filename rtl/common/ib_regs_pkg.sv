@@ -1,0 +1,304 @@
+// =============================================================================
+// ib_regs_pkg.sv : register map, unit configuration and status
+// =============================================================================
+
+package ib_regs_pkg;
+
+  import ib_pkg::*;
+
+  localparam int AW = 12;   // byte address bits decoded
+
+  localparam logic [31:0] ID_VALUE      = 32'h4942_5251;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // ---------------------------------------------------------------------------
+  // Addresses
+  // ---------------------------------------------------------------------------
+  // Identification
+  localparam logic [AW-1:0] A_ID           = 12'h000;
+  localparam logic [AW-1:0] A_VERSION      = 12'h004;
+  localparam logic [AW-1:0] A_BUILD0       = 12'h008;
+  localparam logic [AW-1:0] A_BUILD1       = 12'h00C;
+
+  // Control and status
+  localparam logic [AW-1:0] A_CTRL         = 12'h010;
+  localparam logic [AW-1:0] A_STATUS       = 12'h014;
+  localparam logic [AW-1:0] A_IRQ_STATUS   = 12'h018;
+  localparam logic [AW-1:0] A_IRQ_ENABLE   = 12'h01C;
+  localparam logic [AW-1:0] A_EPOCH        = 12'h020;
+
+  // Front end, shadowed
+  localparam logic [AW-1:0] A_FE_CTRL      = 12'h040;
+  localparam logic [AW-1:0] A_FE_SKEW      = 12'h044;
+  localparam logic [AW-1:0] A_FE_AGC_TGT   = 12'h048;
+  localparam logic [AW-1:0] A_FE_DC_PRE_X  = 12'h04C;
+  localparam logic [AW-1:0] A_FE_DC_PRE_Y  = 12'h050;
+  localparam logic [AW-1:0] A_FE_IQ_PRE    = 12'h054;
+  localparam logic [AW-1:0] A_FE_AGC_PRE_X = 12'h058;
+  localparam logic [AW-1:0] A_FE_AGC_PRE_Y = 12'h05C;
+  // Front end loop state, read only
+  localparam logic [AW-1:0] A_FE_DC_X      = 12'h060;
+  localparam logic [AW-1:0] A_FE_DC_Y      = 12'h064;
+  localparam logic [AW-1:0] A_FE_IQ        = 12'h068;
+  localparam logic [AW-1:0] A_FE_AGC_X     = 12'h06C;
+  localparam logic [AW-1:0] A_FE_AGC_Y     = 12'h070;
+
+  // Dispersion compensation, immediate
+  localparam logic [AW-1:0] A_CD_CTRL      = 12'h080;
+  localparam logic [AW-1:0] A_CD_DISP      = 12'h084;
+  localparam logic [AW-1:0] A_CD_STATUS    = 12'h088;
+  localparam logic [AW-1:0] A_CD_WIN_INDEX = 12'h08C;
+  localparam logic [AW-1:0] A_CD_WIN_DATA  = 12'h090;
+  localparam logic [AW-1:0] A_CD_SCAN_CFG  = 12'h094;
+  localparam logic [AW-1:0] A_CD_SCAN_BASE = 12'h098;
+  localparam logic [AW-1:0] A_CD_TONE      = 12'h09C;
+
+  // Timing recovery, shadowed
+  localparam logic [AW-1:0] A_TR_CTRL      = 12'h0C0;
+  localparam logic [AW-1:0] A_TR_BINS      = 12'h0C4;
+  localparam logic [AW-1:0] A_TR_PERIOD    = 12'h0C8;
+  localparam logic [AW-1:0] A_TR_PHASE     = 12'h0CC;
+  // Timing recovery state, read only
+  localparam logic [AW-1:0] A_TR_PERIOD_RD = 12'h0D0;
+  localparam logic [AW-1:0] A_TR_TONE      = 12'h0D4;
+
+  // Equalizer, shadowed
+  localparam logic [AW-1:0] A_EQ_CTRL      = 12'h100;
+  localparam logic [AW-1:0] A_EQ_SWITCH    = 12'h104;
+  localparam logic [AW-1:0] A_EQ_RADIUS    = 12'h108;
+  localparam logic [AW-1:0] A_EQ_RDE_R01   = 12'h10C;
+  localparam logic [AW-1:0] A_EQ_RDE_R2    = 12'h110;
+  localparam logic [AW-1:0] A_EQ_SING      = 12'h114;
+  // Equalizer windows, immediate
+  localparam logic [AW-1:0] A_EQ_TAP_INDEX = 12'h118;
+  localparam logic [AW-1:0] A_EQ_TAP_DATA  = 12'h11C;
+  localparam logic [AW-1:0] A_EQ_SNAP_CTRL = 12'h120;
+  localparam logic [AW-1:0] A_EQ_SNAP_INDEX = 12'h124;
+  localparam logic [AW-1:0] A_EQ_SNAP_DATA = 12'h128;
+  localparam logic [AW-1:0] A_EQ_STATUS    = 12'h12C;
+
+  // Frequency offset, shadowed
+  localparam logic [AW-1:0] A_CFO_CTRL     = 12'h140;
+  localparam logic [AW-1:0] A_CFO_FREQ     = 12'h144;
+  localparam logic [AW-1:0] A_CFO_EST      = 12'h148;
+
+  // Carrier phase, shadowed
+  localparam logic [AW-1:0] A_CPR_CTRL     = 12'h180;
+
+  // Demapper, shadowed
+  localparam logic [AW-1:0] A_DM_CTRL      = 12'h1C0;
+  localparam logic [AW-1:0] A_DM_SCALE     = 12'h1C4;
+
+  // Acquisition and lock, immediate
+  localparam logic [AW-1:0] A_ACQ_CTRL     = 12'h200;
+  localparam logic [AW-1:0] A_ACQ_STATUS   = 12'h204;
+  localparam logic [AW-1:0] A_LOCK_CFG     = 12'h208;
+
+  // Statistics, read only unless noted
+  localparam logic [AW-1:0] A_STATS_CTRL   = 12'h240;
+  localparam logic [AW-1:0] A_SNR_X        = 12'h244;
+  localparam logic [AW-1:0] A_SNR_Y        = 12'h248;
+  localparam logic [AW-1:0] A_SLIP_X       = 12'h24C;
+  localparam logic [AW-1:0] A_SLIP_Y       = 12'h250;
+  localparam logic [AW-1:0] A_SING_COUNT   = 12'h254;
+  localparam logic [AW-1:0] A_DROP_COUNT   = 12'h258;
+  localparam logic [AW-1:0] A_LOSS_COUNT   = 12'h25C;
+  localparam logic [AW-1:0] A_SAT_BASE     = 12'h280;   // NSAT words
+
+  // ---------------------------------------------------------------------------
+  // Fields
+  // ---------------------------------------------------------------------------
+  // CTRL
+  localparam int CTRL_ENABLE      = 0;
+  localparam int CTRL_DP_RESET    = 1;
+  localparam int CTRL_AUTO_REACQ  = 2;
+  localparam int CTRL_COMMIT      = 8;    // write 1, reads 0
+  localparam int CTRL_ACQ_RESTART = 9;    // write 1, reads 0
+
+  // STATUS
+  localparam int STATUS_COMMIT_BUSY  = 0;
+  localparam int STATUS_SWAP_PENDING = 1;
+  localparam int STATUS_GEN_BUSY     = 2;
+  localparam int STATUS_SCAN_BUSY    = 3;
+  localparam int STATUS_BANK         = 4;
+  localparam int STATUS_EPOCH        = 5;
+  localparam int STATUS_LOCK_X       = 6;
+  localparam int STATUS_LOCK_Y       = 7;
+  localparam int STATUS_DP_ACTIVE    = 8;
+
+  // IRQ_STATUS and IRQ_ENABLE
+  localparam int IRQ_SAT          = 0;
+  localparam int IRQ_GB_OVERFLOW  = 1;
+  localparam int IRQ_CD_CLAMP     = 2;
+  localparam int IRQ_LOCK_LOSS_X  = 3;
+  localparam int IRQ_LOCK_LOSS_Y  = 4;
+  localparam int IRQ_SLIP_X       = 5;
+  localparam int IRQ_SLIP_Y       = 6;
+  localparam int IRQ_SINGULAR     = 7;
+  localparam int IRQ_LOCK_X       = 8;
+  localparam int IRQ_LOCK_Y       = 9;
+  localparam int IRQ_SWAP_DONE    = 10;
+  localparam int IRQ_GEN_DONE     = 11;
+  localparam int IRQ_SCAN_DONE    = 12;
+  localparam int IRQ_COMMIT_DONE  = 13;
+  localparam int NIRQ             = 14;
+
+  // CD_CTRL
+  localparam int CD_CTRL_SRC    = 0;    // 0 host, 1 generator
+  localparam int CD_CTRL_WINDOW = 1;
+  localparam int CD_CTRL_SCAN   = 2;
+  localparam int CD_CTRL_GEN    = 8;    // write 1, reads 0
+  localparam int CD_CTRL_SWAP   = 9;    // write 1, reads 0
+
+  // STATS_CTRL
+  localparam int STATS_SNAP  = 0;       // write 1, reads 0
+  localparam int STATS_CLEAR = 1;       // write 1, reads 0
+
+  // EQ_SNAP_CTRL
+  localparam int EQ_SNAP_TAKE = 0;      // write 1, reads 0
+
+  // ---------------------------------------------------------------------------
+  // Unit configuration, as committed
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NLANE-1:0][W_SKEW-1:0] skew;        // XI, XQ, YI, YQ
+    logic                         dc_freeze;
+    logic                         iq_freeze;
+    logic                         agc_freeze;
+    logic                         dc_preset;   // 1 preset from register, 0 from first word
+    logic                         iq_preset;
+    logic                         agc_preset;
+    logic [3:0]                   dc_mu;
+    logic [3:0]                   iq_mu;
+    logic [3:0]                   agc_mu;
+    logic [15:0]                  agc_target;
+    logic [NLANE-1:0][15:0]       dc_init;
+    logic [NPOL-1:0][15:0]        iq_init;
+    logic [NLANE-1:0][15:0]       agc_init;
+  } fe_cfg_t;
+
+  typedef struct packed {
+    logic              src_gen;      // generator owns the inactive bank
+    logic              window;
+    logic              scan;
+    logic signed [15:0] disp;        // ps/nm
+    logic signed [15:0] scan_base;   // ps/nm
+    logic [15:0]       scan_step;    // ps/nm
+    logic [7:0]        scan_count;   // candidates
+    logic [7:0]        scan_blocks;  // blocks per candidate group
+  } cd_cfg_t;
+
+  typedef struct packed {
+    logic        freeze;
+    logic        preset;             // load period and phase with this epoch
+    logic [3:0]  kp;
+    logic [3:0]  ki;
+    logic [9:0]  bin_lo;
+    logic [9:0]  bin_hi;
+    logic [31:0] period;             // samples per symbol, Q4.28
+    logic [31:0] phase;              // fractional sample, Q0.32
+  } tr_cfg_t;
+
+  typedef struct packed {
+    logic        freeze;
+    logic        load_taps;          // copy the tap window with this epoch
+    logic [1:0]  mode;               // 0 sequencer, 1 CMA, 2 RDE
+    logic [3:0]  mu_cma;
+    logic [3:0]  mu_rde;
+    logic [3:0]  leak;
+    logic [3:0]  sing_k;
+    logic [15:0] switch_words;
+    logic [15:0] switch_err;
+    logic [15:0] cma_r2;
+    logic [2:0][15:0] rde_r2;
+    logic [15:0] sing_thr;
+  } eq_cfg_t;
+
+  typedef struct packed {
+    logic        freeze;
+    logic        preset;
+    logic [3:0]  gain;
+    logic [3:0]  avg;
+    logic [31:0] freq;               // turns per symbol, signed Q0.32
+  } cfo_cfg_t;
+
+  typedef struct packed {
+    logic        bypass;             // fixed phase, no search
+    logic [7:0]  slip_thr;
+    logic [15:0] phase;              // turns, Q0.16, used in bypass
+  } cpr_cfg_t;
+
+  typedef struct packed {
+    logic        scale_ovr;
+    logic        pol_swap;
+    logic        diff;               // quadrant-differential decoding
+    logic [15:0] scale;
+  } dm_cfg_t;
+
+  typedef struct packed {
+    fe_cfg_t  fe;
+    tr_cfg_t  tr;
+    eq_cfg_t  eq;
+    cfo_cfg_t cfo;
+    cpr_cfg_t cpr;
+    dm_cfg_t  dm;
+  } dp_cfg_t;
+
+  // Equalizer tap window, filters xx, xy, yx, yy
+  typedef logic [3:0][EQ_TAPS_MAX-1:0][1:0][15:0] eq_taps_t;
+
+  // ---------------------------------------------------------------------------
+  // Coefficient bank write port
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  valid;
+    logic                  bank;    // bank written, always the inactive one
+    logic                  pol;
+    logic [LOG2N-1:0]      index;   // natural bin order
+    logic signed [WF-1:0]  im;
+    logic signed [WF-1:0]  re;
+  } coef_wr_t;
+
+  // ---------------------------------------------------------------------------
+  // Unit status
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NLANE-1:0][15:0] dc;
+    logic [NPOL-1:0][15:0]  rho;
+    logic [NLANE-1:0][15:0] gain;
+  } fe_sts_t;
+
+  typedef struct packed {
+    logic               gen_busy;
+    logic               gen_done;    // pulse
+    logic               swap_req;    // pulse, generator asks for a swap
+    logic               clamp;       // pulse
+    logic               scan_busy;
+    logic               scan_done;   // pulse
+    logic signed [15:0] disp_used;
+    logic [31:0]        tone;
+  } cd_sts_t;
+
+  typedef struct packed {
+    logic        drop;               // pulse, symbols dropped in this word
+    logic [7:0]  drop_count;         // symbols dropped in this word
+    logic [31:0] period;
+    logic [31:0] tone;
+  } tr_sts_t;
+
+  typedef struct packed {
+    logic [1:0]  mode;
+    logic        singular;           // pulse
+    logic [NPOL-1:0][15:0] err_pow;
+    logic [NPOL-1:0][15:0] sig_pow;
+  } eq_sts_t;
+
+  typedef struct packed {
+    logic [31:0] freq;
+  } cfo_sts_t;
+
+  typedef struct packed {
+    logic [NPOL-1:0] slip;           // pulse per polarization
+  } cpr_sts_t;
+
+endpackage
