@@ -1,0 +1,65 @@
+# =============================================================================
+# synth.tcl : synthesis and slow-corner timing with gatesyn
+# =============================================================================
+# gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..]
+
+set top      [lindex $argv 0]
+set out      [lindex $argv 1]
+set defines  [lrange $argv 2 end]
+set file_list rtl/ib_rxeq.f
+set sdc      syn/ib_rxeq.sdc
+set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+file mkdir $out
+
+# -----------------------------------------------------------------------------
+# Slow corner, regular threshold
+# -----------------------------------------------------------------------------
+set libs {}
+foreach pattern {AO_RVT_SS_nldm_*.lib* INVBUF_RVT_SS_nldm_*.lib* OA_RVT_SS_nldm_*.lib*
+                 SEQ_RVT_SS_nldm_*.lib* SIMPLE_RVT_SS_nldm_*.lib*} {
+  set hits [glob -nocomplain $lib_dir/asap7sc7p5t_$pattern]
+  if {[llength $hits] != 1} {
+    error "expected one Liberty file for $pattern in $lib_dir, found [llength $hits]"
+  }
+  lappend libs [lindex $hits 0]
+}
+read_liberty $libs
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+set sources {}
+set list_dir [file dirname $file_list]
+set fh [open $file_list r]
+foreach line [split [read $fh] "\n"] {
+  regsub {//.*$} $line {} line
+  set line [string trim $line]
+  if {$line ne "" && ![string match {[-+]*} $line]} {
+    lappend sources $list_dir/$line
+  }
+}
+close $fh
+
+set define_args {}
+foreach define $defines {
+  lappend define_args -define $define
+}
+set_design_rules -same_polarity
+set_thread_count 8
+read_rtl -top $top {*}$define_args {*}$sources
+read_sdc $sdc
+
+# -----------------------------------------------------------------------------
+# Build and report
+# -----------------------------------------------------------------------------
+synthesize
+
+write_netlist $out/$top.v
+report_design_area
+report_cell_usage
+report_wns -max
+report_wns -min
+report_tns -max
+report_checks -path_delay max -path_count 5
+report_checks -path_delay min -path_count 2
