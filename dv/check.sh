@@ -1,0 +1,161 @@
+#!/usr/bin/env bash
+# =============================================================================
+# check.sh : run one check or test and report results
+# =============================================================================
+#
+#   check.sh cmd RESULT ID LOG -- COMMAND..   any command, passes on exit 0
+#   check.sh test NAME SIM DIR RESULT         one test on one simulator (env below)
+#   check.sh mutant ID TESTRESULT RESULT      classify a mutant from its test run
+#   check.sh report FILES..                   print results and the count line
+#
+# A result file holds one line per run: ID STATUS DETAIL. The test mode reads
+# GEN, BUILD, RUN (with @SEED@), SEEDS and TIMEOUT from the environment.
+
+set -u
+KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
+TIMEOUT=${TIMEOUT:-300}
+
+# Run a command under a wall-clock limit, output into a log
+run_logged() {
+  local log=$1
+  shift
+  timeout -k 10 "$TIMEOUT" bash -c "$*" </dev/null >"$log" 2>&1
+}
+
+# Paths in messages relative to the current folder
+rel() { echo "${1#"$PWD"/}"; }
+
+mode=${1:-}
+shift || true
+
+case "$mode" in
+
+# -----------------------------------------------------------------------------
+# Any command
+# -----------------------------------------------------------------------------
+cmd)
+  result=$1 id=$2 log=$3
+  shift 4
+  mkdir -p "$(dirname "$result")" "$(dirname "$log")"
+  run_logged "$log" "$*"
+  rc=$?
+  if [ $rc -eq 0 ]; then
+    echo "$id PASS" >"$result"
+  elif [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+    echo "$id FAIL time-out after ${TIMEOUT} s, see $log" >"$result"
+  else
+    echo "$id FAIL exit $rc, see $log" >"$result"
+  fi
+  ;;
+
+# -----------------------------------------------------------------------------
+# One test on one simulator
+# -----------------------------------------------------------------------------
+test)
+  name=$1 sim=$2 dir=$3 result=$4
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  : >"$result.tmp"
+  fail_all() {
+    for seed in $SEEDS; do
+      echo "test:$name:$sim:seed$seed FAIL $1" >>"$result.tmp"
+    done
+  }
+  if [ -z "${SEEDS// /}" ]; then
+    echo "test:$name:$sim FAIL no seed given" >>"$result.tmp"
+  elif [ -n "${GEN:-}" ] && ! run_logged "$dir/gen.log" "$GEN"; then
+    fail_all "stimulus generation, see $(rel "$dir")/gen.log"
+  elif [ -n "${BUILD:-}" ] && ! run_logged "$dir/build.log" "cd $dir && $BUILD"; then
+    fail_all "build, see $(rel "$dir")/build.log"
+  else
+    for seed in $SEEDS; do
+      log=$dir/run_seed$seed.log
+      id=test:$name:$sim:seed$seed
+      run_logged "$log" "cd $dir && ${RUN//@SEED@/$seed}"
+      rc=$?
+      if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+        echo "$id FAIL time-out after ${TIMEOUT} s, see $(rel "$log")" >>"$result.tmp"
+      elif [ $rc -ne 0 ]; then
+        echo "$id FAIL exit $rc, see $(rel "$log")" >>"$result.tmp"
+      elif ! grep -q 'TEST PASSED' "$log"; then
+        echo "$id FAIL no TEST PASSED line, see $(rel "$log")" >>"$result.tmp"
+      else
+        echo "$id PASS" >>"$result.tmp"
+      fi
+    done
+  fi
+  mv "$result.tmp" "$result"
+  ;;
+
+# -----------------------------------------------------------------------------
+# Mutant, from the run of its catching test
+# -----------------------------------------------------------------------------
+mutant)
+  id=$1 testresult=$2 result=$3
+  mkdir -p "$(dirname "$result")"
+  if [ ! -s "$testresult" ]; then
+    echo "mutant:$id NO-BUILD no test result ($testresult)" >"$result"
+  elif grep -q ' FAIL build' "$testresult"; then
+    echo "mutant:$id NO-BUILD $(grep -m1 ' FAIL' "$testresult" | cut -d' ' -f3-)" >"$result"
+  elif grep -q ' FAIL stimulus' "$testresult"; then
+    echo "mutant:$id ERROR $(grep -m1 ' FAIL' "$testresult" | cut -d' ' -f3-)" >"$result"
+  elif grep -v ' FAIL time-out' "$testresult" | grep -q ' FAIL'; then
+    echo "mutant:$id KILLED $(grep -v ' FAIL time-out' "$testresult" | grep -m1 ' FAIL' | cut -d' ' -f3-)" >"$result"
+  elif grep -q ' FAIL time-out' "$testresult"; then
+    echo "mutant:$id TIME-OUT wall clock, not a kill" >"$result"
+  else
+    echo "mutant:$id SURVIVED" >"$result"
+  fi
+  ;;
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+report)
+  passed=0 failed=0 known=0 fixed=0
+  for file in "$@"; do
+    if [ ! -s "$file" ]; then
+      echo "FAIL        ${file}: no result written"
+      failed=$((failed + 1))
+      continue
+    fi
+    while read -r id status detail; do
+      reason=""
+      if [[ $id == test:* ]] && [ -f "$KNOWN_FAILING" ]; then
+        name=$(echo "$id" | cut -d: -f2)
+        reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$KNOWN_FAILING")
+      fi
+      case "$status" in
+        PASS | KILLED)
+          if [ -n "$reason" ]; then
+            printf '%-11s %s (listed as known-failing but passes: take it off the list)\n' "PASS" "$id"
+            fixed=$((fixed + 1))
+          else
+            printf '%-11s %s%s\n' "$status" "$id" "${detail:+ $detail}"
+          fi
+          passed=$((passed + 1))
+          ;;
+        *)
+          if [ -n "$reason" ]; then
+            printf '%-11s %s %s [known: %s]\n' "KNOWN-FAIL" "$id" "$detail" "$reason"
+            known=$((known + 1))
+          else
+            printf '%-11s %s%s\n' "$status" "$id" "${detail:+ $detail}"
+            failed=$((failed + 1))
+          fi
+          ;;
+      esac
+    done <"$file"
+  done
+  if [ $known -gt 0 ] || [ $fixed -gt 0 ]; then
+    echo "$known known-fail (not counted below), $fixed listed as known-failing but passed"
+  fi
+  echo "$passed passed, $failed failed"
+  [ $failed -eq 0 ]
+  ;;
+
+*)
+  echo "usage: check.sh cmd|test|mutant|report ..." >&2
+  exit 2
+  ;;
+esac

@@ -1,0 +1,28 @@
+# =============================================================================
+# ib_rxeq.sdc : clock and port timing, in library units (ps)
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+set clock_period 3125
+set clock_port   [get_ports i_clk]
+
+create_clock -name i_clk -period $clock_period $clock_port
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# Resets are synchronous, so they are timed like data at the flip-flop data
+# pins, and no recovery or removal check applies.
+set input_max   [expr {0.30 * $clock_period}]
+set input_min   [expr {0.02 * $clock_period}]
+set output_max  [expr {0.30 * $clock_period}]
+set output_min  [expr {-0.02 * $clock_period}]
+
+set input_ports [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+
+set_input_delay  -clock i_clk -max $input_max  $input_ports
+set_input_delay  -clock i_clk -min $input_min  $input_ports
+set_output_delay -clock i_clk -max $output_max [all_outputs]
+set_output_delay -clock i_clk -min $output_min [all_outputs]
