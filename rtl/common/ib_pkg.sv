@@ -82,9 +82,10 @@ package ib_pkg;
   // Dispersion range
   // ---------------------------------------------------------------------------
   // The group delay spread is 0.03766 samples per ps/nm at 60 GBd and 8/7
-  // samples per symbol, 1550 nm, independent of N. The limit keeps the spread
-  // within 90 percent of N - P so that the truncated tails stay small.
-  localparam int CD_LIMIT_PSNM = (N == 64)  ? 750  :
+  // samples per symbol, 1550 nm, independent of N. The limit keeps the
+  // truncation of the windowed response to N - P + 1 taps below 0.3 dB of
+  // penalty; at N = 64 that needs a wider margin than at the larger sizes.
+  localparam int CD_LIMIT_PSNM = (N == 64)  ? 600  :
                                  (N == 256) ? 3000 :
                                  (N == 448) ? 5300 : (N * 45) / 4;
 
