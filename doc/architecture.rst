@@ -1,0 +1,458 @@
+============
+Architecture
+============
+
+``ib_rxeq_top`` is a single synchronous datapath that runs from four ADC
+lanes to one stream of soft bits. Every stage is fully parallel, so a whole
+word advances one stage per clock and nothing on the main path is
+time-multiplexed. No stream has backpressure. A word is qualified by its
+valid bit, each unit changes state only on a valid word, and a gap moves down
+the pipeline as an empty slot.
+
+1 Signal chain
+===============
+
+The units are chained as shown below. The word on each link is given per
+polarization.
+
+.. code-block:: text
+
+   ADC lanes XI XQ YI YQ, P samples of 6 bits each
+     ib_fe      skew, DC removal, IQ orthogonalization, AGC     P samples, WD
+     ib_osc     overlap-save commutator                         N samples, FFT input order
+     ib_fft     forward FFT, N = N7 x 4^M                       N bins, natural order
+       |  \
+       |   ib_cdest   dispersion scan (forward spectrum) and coefficient generator
+     ib_cmul    coefficient multiply, two banks per polarization N bins
+       |  \
+       |   ib_tr     clock-tone detector (weighted spectrum)
+     ib_fft     inverse FFT                                     N samples
+     ib_ifo     discard, reorder, round                         P samples, WE      (CDC output)
+     ib_tr      interpolator and symbol gearbox                 S symbols, 2 interpolants each
+     ib_eq      2x2 butterfly equalizer                         S symbols, W_SYM
+     ib_cfo     frequency offset estimate and removal           S symbols, W_SYM
+     ib_cpr     blind phase search and unwrap                   S symbols, W_SYM
+     ib_demap   decisions and LLRs                              S x 4 LLRs of 6 bits
+   LLR stream, both polarizations in one word
+
+   ib_regs      APB4 registers, staging and commit, sequencer, statistics
+
+The forward and inverse FFTs are one module with a parameter, used four times
+(forward and inverse for X and Y). ``ib_osc``, the four FFTs, ``ib_cmul`` and
+``ib_ifo`` form the dispersion compensator ``ib_cdc``.
+
+2 Sizes and parameters
+=======================
+
+The build parameters are set by macros at elaboration. P and S follow from N
+and are checked at elaboration together with the ranges. The parameters are
+listed in the following table.
+
+=========  ==============================================  =======  ===============
+Parameter  Meaning                                         Default  Tested
+=========  ==============================================  =======  ===============
+N          FFT length, N7 x 4^M with N7 = 1 or 7            448      64, 256, 448
+WD         FFT data width per real part                    11       9 to 14
+WT         twiddle width                                   9        6 and 12
+WF         coefficient width                               6        4 and 8
+EQ_TAPS    equalizer taps per filter, odd                  15       7, 15, 21
+=========  ==============================================  =======  ===============
+
+The derived sizes of the three tested builds are given in the following
+table. P is N/2 and S is 7P/8, so that a word of S symbols carries the P
+samples of one block at 8/7 samples per symbol.
+
+=====  ===  ===  ===  ===  =====================  ================
+N      N7   M    P    S    Longest CDC response   Dispersion limit
+=====  ===  ===  ===  ===  =====================  ================
+64     1    3    32   28   33 taps                600 ps/nm
+256    1    4    128  112  129 taps               3,000 ps/nm
+448    7    3    224  196  225 taps               5,300 ps/nm
+=====  ===  ===  ===  ===  =====================  ================
+
+Overlap-save gives linear convolution only for a response of at most
+N - P + 1 taps. At 60 GBd, 8/7 samples per symbol and 1550 nm the group delay
+spread is 0.03766 samples per ps/nm, and the dispersion limit keeps the spread
+within 90 % of N - P. A programmed or scanned value past the limit is clamped
+to it and flagged.
+
+The other widths are package constants, listed in the following table. The
+word-length study that is to confirm them with the models has not been run
+yet.
+
+==========  =====  ===============================================
+Constant    Value  Use
+==========  =====  ===============================================
+W_ADC       6      ADC sample
+WE          10     CDC output and equalizer input, per real part
+W_TAP       16     equalizer tap, per real part
+W_SYM       12     symbol after the equalizer, CFO and CPR
+W_LLR       6      LLR
+W_PHASE     32     NCO phase, turns in Q0.32
+W_STAT      32     statistics counter
+BPS_COARSE  16     coarse test phases
+BPS_FINE    8      fine test phases
+BPS_WINDOW  32     phase search window in symbols
+G_LMS       S/7    gradient lanes per word
+G_COEF      16     generated coefficients per clock
+SKEW_MAX    15     largest skew trim in samples
+==========  =====  ===============================================
+
+3 Clock, resets and streams
+============================
+
+There is one clock, ``i_clk``, at 320 MHz (3.125 ns), and the APB port runs on
+it. ``i_rst_n`` is synchronous and active low, and its release is already
+synchronous to the clock. The datapath has a second reset, driven by the
+register block, that is asserted while ``i_rst_n`` is low, while
+CTRL.DP_RESET is set or while CTRL.ENABLE is clear. The coefficient banks are
+register-side storage and take only ``i_rst_n``. The interface specification
+lists what each reset clears.
+
+Each internal stream carries a valid bit, the data word and a sideband of two
+bits, the coefficient bank tag and the configuration epoch. The commutator
+stamps both on every block, and the sideband travels with the data to the end
+of the chain. A unit's latency is a fixed number of clocks from input valid to
+output valid whatever the gap pattern, and its output valid pattern is its
+input pattern delayed by that latency. The symbol gearbox in ``ib_tr`` is the
+one exception. It emits a word whenever it holds S symbols.
+
+Every saturating requantization point counts the real components it clipped in
+each word and passes the count to the statistics. No arithmetic wraps.
+
+4 Units
+========
+
+4.1 Front end
+-------------
+
+``ib_fe`` works on each lane in this order: a skew trim of 0 to SKEW_MAX whole
+samples, built from a history of the previous valid word so that the output
+keeps the input valid pattern, then DC removal by a first-order estimate of
+the lane mean, IQ orthogonalization per polarization (Q' = Q - rho I, with rho
+adapted by LMS to drive E[I Q'] to zero), and a multiplicative AGC loop per
+lane towards a programmed RMS target. Neither loop divides. Each loop can be
+frozen or preset, either from a register or from statistics of the first word.
+The output is WD bits.
+
+4.2 Commutator
+--------------
+
+``ib_osc`` keeps the previous valid word and on each valid word emits the
+N-sample block made of the previous and the current word, permuted into the
+FFT input order. After any reset the history is zero, so the output is the
+linear convolution of the stream with zeros ahead of its first sample. One
+block is one clock, so no second overlapping FFT is needed.
+
+4.3 FFT
+-------
+
+``ib_fft`` is a Good-Thomas prime-factor FFT with no twiddles between the
+factors: N/N7 parallel 7-point Winograd DFTs (absent at N7 = 1), then N7
+parallel radix-4 decimation-in-frequency FFTs of 4^M points with WT-bit
+constant twiddles. A scaling table in the build package gives the bits
+dropped after each stage, the DFT-7 included, so that the round-trip gain is
+the same at every N within a factor of two. Every drop rounds and saturates.
+The input and output index maps are package functions, and the twiddle and
+DFT-7 constants are a generated package committed with its generator. The
+parameter INVERSE selects the inverse transform.
+
+4.4 Coefficient multiply
+------------------------
+
+``ib_cmul`` holds two banks per polarization of N complex WF-bit coefficients
+in flip-flops, because every coefficient is read on every clock. The bank
+used for a block is named by the block's bank tag. Only the inactive bank can
+be written, and it has one owner at a time, which is the generator while
+CD_CTRL.SRC is set and the host otherwise. After a swap request the inactive bank stays locked until
+the first block with the new tag reaches the multiplier, so a bank changes
+only between blocks.
+
+The bank holds the frequency response of a causal filter of at most
+N - P + 1 taps, in natural bin order. The generator forms bin k of the
+centred quadratic-phase response and multiplies it by (-j)^k, a delay of N/4
+samples, so that the kept outputs are linear convolution. Host coefficients,
+the model and the independent convolution check use the same convention.
+
+4.5 Inverse FFT output
+----------------------
+
+``ib_ifo`` drops the N - P circularly aliased outputs, puts the P kept
+samples in time order and rounds them with saturation to WE bits. Its output
+is the CDC output.
+
+4.6 Coefficient generator and dispersion scan
+---------------------------------------------
+
+``ib_cdest`` generates a bank from a dispersion value. A unit phasor in every
+bin would not be the response of a filter of at most N - P + 1 taps, so the
+response is built in the time domain. A second-order phase accumulator gives
+the quadratic phase plus the N/4 delay term for each bin, and a quarter-wave
+cosine table turns it into a phasor. An inverse transform gives the impulse
+response, a window that is zero beyond tap N/2 (optionally with
+raised-cosine edges) truncates it, and a forward transform gives the bins,
+rounded to WF bits. Both transforms run on one small butterfly engine
+between two shift-register stores, so no RAM is addressed. The bins are
+written into the inactive bank at G_COEF per clock, and the generator then
+requests a swap. A generation takes 337 clocks at N = 448. The generator is
+register-side logic and runs only while CD_CTRL.SRC selects it, in
+acquisition too, so host coefficients always take precedence.
+
+The scan needs no bank swaps. Residual dispersion D makes the phase of the
+products X(k) X*(k + N/8) a linear ramp in k with a slope proportional to D.
+The scan therefore correlates the products in the tone window with the ramp
+of each candidate, from a phasor table, and accumulates the squared magnitude
+over a programmed number of blocks. Several candidates are scored from the
+same blocks, and the strongest is loaded once. The products are formed from
+the forward FFT output, ahead of the coefficient multiply, so that the scan
+measures the total dispersion and not what the active bank leaves over.
+Squared magnitudes are compared, so neither a root nor a divide is needed.
+
+4.7 Timing recovery
+-------------------
+
+``ib_tr`` forms, once per block, the sum of X(k) X*(k + N/8) over a
+programmed bin window of the weighted spectrum of both polarizations. Its
+angle is the clock-tone phase. A proportional-integral loop drives a timing
+NCO, with the phase error taken as the tone phase less the NCO phase expected
+for that block. For every output symbol the NCO gives a base sample and a
+fractional delay mu. The interpolator produces two interpolants per symbol,
+on time and half a symbol later, for the fractionally spaced equalizer.
+
+At 8/7 samples per symbol the signal extends to about 0.48 of the sample
+rate. There a 4-tap cubic interpolator is 11 dB from ideal at mu = 0.5, and
+an error that changes with mu cannot be removed by the equalizer. The
+interpolator is therefore specified by its error, which must be at least
+30 dB below the signal at every mu over the occupied band, and a unit test
+measures it at every mu step.
+
+A word yields S - 1, S or S + 1 symbols. The symbol gearbox repacks them into
+words of exactly S symbols and emits a word whenever it holds S. Its backlog
+covers the rate limit plus a few symbols of loop wander. The loop can be
+frozen with a preset NCO period and phase.
+
+4.8 Equalizer
+-------------
+
+``ib_eq`` is a 2x2 butterfly of four EQ_TAPS-tap complex FIR filters at half
+a symbol spacing. It gives S outputs per polarization per clock from a
+history of the previous valid word. The taps start as a centre spike on xx
+and yy. The error is CMA during acquisition and radius-directed, with the
+three 16-QAM radii, after the switch, which the sequencer makes after a
+programmed number of words or when the error power falls below a threshold.
+
+The update is a delayed LMS on G_LMS = S/7 lanes per word, with power-of-two
+step sizes, tap leakage and a loop delay of at most 10 words. The gradient
+lanes are every 7th, and the first of them advances by one each word,
+because mu repeats every 7 symbols and a fixed set of lanes would see a
+single interpolator phase. Every 2^K words a singularity check forms the
+normalized cross-correlation of the X and Y tap rows. Past a threshold it
+replaces the Y row by the time-reversed conjugate orthogonal of the X row and
+counts the event. Taps can be frozen and loaded by register, and a snapshot
+copies all taps at once for readout.
+
+4.9 Frequency offset
+--------------------
+
+``ib_cfo`` estimates the offset from the sum over both polarizations of
+(y(k) y*(k-1))^4, decimated, and drives one phase NCO shared by both
+polarizations. The range is +/-2 GHz at 60 GBd, 0.21 rad per symbol. Per word
+the NCO gives the S lane phases (base plus k times the step), sine and cosine
+tables give the phasors, and both polarizations are derotated. A multi-cycle
+CORDIC gives the angle of the sum, since one estimate is needed per averaging
+interval.
+
+The pull-in is feed-forward. The fourth-power sum cancels while the
+polarizations are still mixed, so the averaging restarts when the equalizer
+error first meets its CMA threshold, and the next complete estimate is loaded
+into the NCO at gain 1. The same happens after every singularity
+reinitialization. A first-order loop tracks after the load.
+
+4.10 Carrier phase
+------------------
+
+``ib_cpr`` runs a two-stage blind phase search, 16 coarse phases over the
+quarter circle and then 8 fine phases that span at least one coarse step
+either side of the coarse winner. The distance to the nearest 16-QAM point is
+summed over a 32-symbol sliding window from prefix sums, and the output is
+delayed by half a window to centre it. A window sum is valid only when every
+symbol in it was evaluated at the same absolute phase, so the fine centre is
+chosen once per segment of at most 32 symbols, and every symbol in that
+segment's windows, neighbours in the adjacent segments and words included,
+is evaluated at the same fine phases.
+
+The estimates are unwrapped by a parallel prefix scan of the quadrant steps
+of the lanes, each -1, 0 or +1 modulo 4, with the last lane of the previous
+word as carry-in, so the unwrap runs across word seams without a restart. A
+quadrant step taken with the estimate difference near the pi/4 boundary is
+counted as a slip.
+
+4.11 Demapper
+-------------
+
+``ib_demap`` forms max-log LLRs of 16-QAM, multiplies them by the LLR scale
+and saturates them to 6 bits. The scale is derived from the SNR estimate of
+each polarization or set by register. With DM_CTRL.DIFF set, the quadrant bits
+are decoded differentially from one symbol to the next, which removes the
+90-degree ambiguity of the phase search and limits a cycle slip to one
+symbol. DM_CTRL.POL_SWAP exchanges the two polarizations in the output word.
+The mapping, the bit order and the scale are fixed in the interface
+specification.
+
+4.12 Registers
+--------------
+
+``ib_regs`` is the APB4 slave. Shadowed registers are written into a staging
+copy, and a commit copies staging into the pending copy and toggles the epoch
+bit. Each unit loads the pending settings when the first block of the new
+epoch reaches it, so settings move with the data. The register block also
+holds the acquisition sequencer, the SNR, lock, slip and singularity
+statistics, the saturation counters, the coefficient and tap windows and the
+interrupt. The SNR reciprocal that sets the LLR scale comes from a
+multi-cycle iterative divider there.
+
+5 Acquisition
+==============
+
+All loops run at once and shift gear as they converge. After enable the
+front-end loops preset and settle, then the programmed dispersion is loaded
+or the scan runs, and then timing, equalizer, CFO and phase search run
+together. Lock is declared per polarization when the SNR estimate stays above
+a threshold for a programmed number of windows. Loss of lock sets sticky
+status and, with CTRL.AUTO_REACQ set, restarts acquisition.
+
+The target of 2^17 symbols per polarization is 669 words at N = 448, 1,170
+at N = 256 and 4,681 at N = 64, so the default build is the hard case. The
+words are allotted to the steps at N = 448 as shown in the following table.
+The steps are taken as serial, which is the worst case. The allocation is a
+budget and has not been measured yet, and the scan is not designed yet.
+
+===========================================  =======  ==========
+Step                                         Words    Cumulative
+===========================================  =======  ==========
+Front-end preset and settling                16       16
+Dispersion scan                              64       80
+Bank generation and swap                     340      420
+Timing pull-in                               64       484
+Equalizer to the CMA threshold               160      644
+CFO averaging and gain-1 load                32       676
+Radius-directed settling and phase search    64       740
+Lock windows                                 32       772
+===========================================  =======  ==========
+
+The generation step is the 337 clocks of a generation at 95.7 % duty plus
+the travel of the first block with the new tag to the multiply. With the
+scan the sum exceeds the target by 103 words, and with the dispersion
+programmed but generated after enable by 39 words. Both cases are open. When
+the bank is generated while the datapath is still held in reset, which the
+generator allows, the acquisition needs 368 words.
+
+6 Latency budget
+=================
+
+The latency budget at full duty is given in clocks from the ADC word in the
+following table. It holds at every tested size, and each unit states its
+exact latency in its own specification.
+
+==================  ======  ==========  ===========================
+Unit                Budget  Cumulative  Limit
+==================  ======  ==========  ===========================
+ib_fe               8       8
+ib_osc              2       10
+ib_fft (forward)    16      26
+ib_cmul             3       29
+ib_fft (inverse)    16      45
+ib_ifo              2       47          96 (CDC output)
+ib_tr               14      61
+ib_eq               14      75
+ib_cfo              10      85
+ib_cpr              40      125
+ib_demap            5       130         320 (LLR output)
+==================  ======  ==========  ===========================
+
+7 Timing budget
+================
+
+At the slow ASAP7 corner a 32-bit add takes about 1.1 ns and a 16 x 16
+multiply about 1.5 ns, against a period of 3.125 ns. The content allowed
+between two registers is given in the following table.
+
+===========================================  ==================================
+Stage content                                Rule
+===========================================  ==================================
+Multiplier                                   at most one, with no adder after
+                                             it except its own final add
+Adders at datapath width                     at most three levels
+Adder tree, prefix scan, min or max search   split into stages of three levels
+Constant table (sine, window, twiddle)       one stage for the lookup
+Rounding and saturation                      one stage with at most one add
+Loop (LMS, timing, CFO, unwrap carry)        closed through a register, with
+                                             its delay stated in the unit
+                                             specification
+===========================================  ==================================
+
+No path crosses a unit boundary without a register, and every port of the
+top level has separate minimum and maximum delay constraints.
+
+8 Implementation structure
+===========================
+
+The design is large, about 4 to 6 million cells at N = 64 with the equalizer
+about half, and 35 to 50 million at N = 448 by estimate. The wide units are
+built as an array of one lane module plus one shared module, so that
+hierarchical synthesis handles each unique module once. The split is given in
+the following table.
+
+===========  ===========================================  ==================================
+Unit         Lane module (instances per polarization)     Shared module
+===========  ===========================================  ==================================
+ib_fft       DFT-7 (N/7) and radix-4 butterfly             none, constants only
+ib_cmul      one bin, both banks (N)                       bank tag and write decode
+ib_tr        interpolator for one symbol (S)               tone detector, loop, NCO, gearbox
+ib_eq        butterfly output for one symbol (S)           LMS update, taps, singularity check
+ib_cfo       derotator for one symbol (S)                  estimator, CORDIC, NCO
+ib_cpr       test-phase distances for one symbol (S)       window sums, unwrap scan
+ib_demap     slicer and LLRs for one symbol (S)            scale and differential history
+===========  ===========================================  ==================================
+
+``make synth`` synthesizes and times the full size hierarchically.
+``make pnr`` lays out the N = 64 build unit by unit, and a unit past about
+150,000 cells as its lane module and its shared module, all from one
+configuration and one constraint file. The README states which units are
+split.
+
+9 Memories
+===========
+
+There are no RAM macros. Every store on the main path (coefficient banks,
+histories, taps, the gearbox) is read at full width on every clock, so each is
+built from flip-flops. The sine, cosine, window and twiddle tables are
+constant logic.
+
+10 Verification
+================
+
+A NumPy model written from the specifications is bit-exact through the front
+end, the dispersion compensator and the equalizer datapath, with the loops
+frozen or fed the same taps. A floating-point model of the chain sets the
+SNR, lock-time and slip bounds of the adaptive loops. NumPy generates the
+channel (dispersion, polarization rotation, CFO, phase noise, AWGN and
+sampling offset), and ``scipy.signal.oaconvolve`` checks the CDC filtering
+independently.
+
+The testbench is module-based SystemVerilog with an ADC source that replays
+stimulus with programmable gap patterns, an APB4 master and an LLR monitor.
+Most tests run at N = 64. The CDC path also runs at 256 and 448, and the full
+chain runs at 448 for latency and lock time. The test plan lists the cases
+and the tests that cover them.
+
+Continuous integration runs lint (two linters on every shipped build, each
+waiver with a reason), the self-checking tests with assertions on and from a
+random initial state, and an elaboration check for latches, combinational
+loops and undriven or multiply driven nets. Once every unit runs at the top
+level it adds line and branch coverage of at least 90 %, formal proofs at
+small sizes of ordering, ownership and progress, and a fixed table of 30
+one-line RTL mutants, each caught by a named test. A release also passes
+layout with no DRC violation and no negative setup or hold slack at the slow
+and fast corners, an equivalence check of each routed netlist against its
+RTL, and a top-level test of the synthesized netlist.

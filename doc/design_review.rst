@@ -1,0 +1,220 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the architecture. Each fault below comes with the case
+that shows it, worked through the design step by step. The architecture and
+the interface specification were changed as the fix column says. A second
+review of the changed design added DR-14 to DR-17.
+
+1 Findings
+===========
+
+The findings are listed in the following table. The last column names the
+test (a folder under ``dv/tests``) or the run that covers the finding, or says
+that it has not been built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 32 32 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Covered by
+   * - DR-01
+     - high
+     - The quadratic-phase response is centred on time zero. At 225 taps its
+       leading half (taps -112 to -1) wraps to block positions 336 to 447,
+       which are kept, so an impulse shows up again 336 samples late. Every
+       non-zero dispersion gives circular instead of linear convolution.
+     - The bank holds the response of a causal filter. Bin k of the centred
+       response is multiplied by (-j)^k, a delay of N/4 samples. Host
+       coefficients, the generator, the model and the independent
+       convolution check all use this convention.
+     - ``cdc_impulse`` (N = 64, against ``oaconvolve``), the ``cdc_host``
+       tests at N = 64 and 256. N = 448 not built yet.
+   * - DR-02
+     - high
+     - At 8/7 samples per symbol a 4-tap cubic interpolator is 11 dB from
+       ideal at mu = 0.5 and about 14 dB on average over the seven mu
+       phases. The error changes with mu, so the equalizer cannot remove it,
+       and the chain SNR and slip targets are lost.
+     - The interpolator is specified by its error, at least 30 dB below the
+       signal at every mu over the occupied band. Its length and order
+       follow from that.
+     - Not built yet (interpolation error at every mu step).
+   * - DR-03
+     - high
+     - With no gaps and a transmit clock 20 ppm fast a word yields 196.004
+       symbols for 196 output lanes. The gearbox backlog grows without bound
+       and a symbol is lost about every 255 words.
+     - The mean symbol rate is limited to S per clock, which is at least 8/7
+       samples per symbol at full duty. The gearbox emits independently of
+       the input valid. An overflow drops the excess symbols, counts them
+       and sets sticky status.
+     - Not built yet (full duty at exactly 8/7 and slightly above with
+       DROP_COUNT at zero, and an overflow run below the limit).
+   * - DR-04
+     - high
+     - A DP_RESET 20 clocks after a commit clears the travelling epoch, but
+       the register side still holds the commit as in flight and refuses
+       every later one. A half-written bank becomes active when the bank tag
+       resets to 0. The sequencer stays in RDE while the taps return to a
+       centre spike.
+     - One reset table states what each reset clears. DP_RESET and a disable
+       also clear the commit in flight, the swap lock, the sequencer, lock
+       and SNR state. Settings and the active bank reload from the register
+       side on release. Windows into logic in reset answer PSLVERR. Enable
+       zeroes every history.
+     - ``regs_control`` (commit and swap in flight at DP_RESET and disable,
+       chip reset with an access across its release), ``fe_unit``,
+       ``fft_reset``. The full chain with a lock in progress is not built
+       yet.
+   * - DR-05
+     - high
+     - At N = 448 the DFT-7 adds a gain of 7 per round trip while only one
+       bit is dropped per radix-4 stage. A front-end target that suits
+       N = 64 saturates 13 % of the forward and 57 % of the inverse outputs
+       at N = 448.
+     - A scaling table per N, covering the DFT-7 stage, keeps the round-trip
+       gain equal at every N within a factor of two. The word-length study
+       runs at N = 448.
+     - ``fft_n64``, ``fft_n256``, ``fft_n448`` and ``fft_roundtrip`` for the
+       FFT alone, the ``cdc_host`` tests at N = 64 and 256. CDC SNR and
+       saturation counts at N = 448 not built yet.
+   * - DR-06
+     - high
+     - The lock target of 2^17 symbols is 669 words at N = 448 but 4,681 at
+       N = 64. At N = 448 the serial costs (coefficient load at one per
+       clock, front-end settling, an LMS delay of 20 words, the CFO angle,
+       the lock windows) add up to 450 to 750 words.
+     - Each loop gets a budget in words at N = 448 that sums inside 669. The
+       front-end loops are preset from block statistics, the generator
+       writes at least 16 coefficients per clock, the LMS delay is at most
+       10 words and the CFO pull-in is feed-forward. The generator of DR-17
+       takes 337 clocks at N = 448, which puts the allocation over the
+       target when the bank is generated during acquisition (Architecture,
+       section 5). That case is open.
+     - Not built yet (lock-time run at N = 448 over a grid of rotations and
+       CFOs).
+   * - DR-07
+     - high
+     - Layout of the N = 64 build unit by unit still puts 2 to 3 million
+       cells of equalizer through the router, and a flat synthesis of the
+       full size is 35 to 50 million cells.
+     - The wide units are arrays of one lane module plus one shared module.
+       The full size is synthesized hierarchically. Layout runs per unit, or
+       per lane module and shared module past about 150,000 cells, from one
+       configuration and one constraint file.
+     - Not built yet (``make synth`` and ``make pnr``).
+   * - DR-08
+     - medium
+     - A dispersion scan that loads a bank per candidate costs a load, about
+       21 clocks to the timing detector and 16 blocks per candidate. 26 to
+       52 candidates need 1,100 to 3,600 words against 669.
+     - The scan scores candidates without bank swaps. Residual dispersion is
+       a linear phase ramp across the products X(k) X*(k + N/8), so each
+       candidate is a correlation with its own ramp. Several candidates are
+       scored from the same blocks and only the winner is loaded.
+     - Not built yet (scan result at both range ends and in the middle, and
+       the lock-time run with the scan on).
+   * - DR-09
+     - medium
+     - An 80 km span (about 50 taps) at N = 64, whose linear span is 33
+       taps, wraps circularly without any indication.
+     - Each build has a dispersion limit. A value past it is clamped and
+       flagged in status. Test channels stay inside the limit of their
+       build.
+     - ``cdest_n64``, ``cdest_n256`` (clamp and value used). Status and
+       interrupt at the ports not built yet.
+   * - DR-10
+     - medium
+     - At N = 64 (S = 28) a 32-symbol window centred on lane 0 reaches four
+       symbols into word n-2, so a history of one word gives wrong sums on
+       lanes 0 to 3 of every word.
+     - Every history holds at least ceil(span / S) + 1 words, checked at
+       elaboration.
+     - ``cpr_track`` and ``cpr_seam`` at N = 64, every lane against the
+       model.
+   * - DR-11
+     - medium
+     - Fine phase search centred on each symbol's own coarse winner mixes
+       absolute phases inside one window. At a true phase of 8.4 degrees,
+       between the coarse phases 5.625 and 11.25, the winners alternate and
+       the fine stage falls back to coarse resolution.
+     - The fine centre is chosen once per segment of at most 32 symbols, and
+       every symbol in that segment's windows is evaluated at the same fine
+       phases. The fine grid spans at least one coarse step either side.
+     - ``cpr_static``, ``cpr_track``.
+   * - DR-12
+     - medium
+     - LMS on every 7th lane sees one interpolator phase only, because mu
+       repeats every 7 symbols and S is a multiple of 7. The taps adapt to
+       that phase and drift with the clock offset.
+     - The gradient lanes are every 7th, and the starting lane advances by
+       one each word.
+     - Not built yet (the LMS update is not built yet).
+   * - DR-13
+     - medium
+     - With CD_CTRL.SRC = 0 (host) and automatic reacquisition the generator
+       reloads its own coefficients at each reacquisition. A CD_CTRL.SRC
+       change during a scan interleaves host and generator writes in one
+       bank. A swap requested while the datapath is disabled waits for a
+       block that never comes.
+     - The inactive bank has one owner at a time and the generator runs only
+       with CD_CTRL.SRC = 1. Host window writes, SRC changes and host swaps
+       are refused while the generator is busy or a swap is pending. A swap
+       completes at once while the datapath is disabled or in reset.
+     - ``regs_control``, ``cdest_n64``, ``cdest_n256``. An SRC change during
+       a scan is not built yet.
+   * - DR-14
+     - high
+     - The dispersion scan correlates products of the weighted spectrum,
+       after the coefficient multiply, so it measures only the dispersion
+       that the active bank leaves over. It then loads the winner as the
+       total. On a reacquisition with a dispersion already loaded the new
+       bank compensates only the residual.
+     - The scan forms its products from the forward FFT output, ahead of the
+       coefficient multiply. The timing detector stays on the weighted
+       spectrum (Interface specification, section 3.3).
+     - Not built yet (scan with a dispersion already in the active bank).
+   * - DR-15
+     - high
+     - Nothing before the LLR output resolves the 90-degree ambiguity of the
+       blind phase search or an exchange of the polarizations. A cycle slip
+       rotates all later symbols, so the FEC receives wrong bits at any SNR.
+     - Quadrant-differential mapping with soft differential decoding in the
+       demapper (DM_CTRL.DIFF), and a polarization swap at the output
+       (DM_CTRL.POL_SWAP), as stated in Interface specification, sections
+       1.4 and 1.5.
+     - ``demap_unit`` (rotations by 90 and 180 degrees, POL_SWAP, reset). A
+       forced slip through the chain is not built yet.
+   * - DR-16
+     - high
+     - The gain-1 CFO load takes the first estimate after acquisition starts,
+       before the equalizer has separated the polarizations. With a
+       45-degree launch and 45 degrees between the polarizations the
+       fourth-power sum is near zero and the load takes a random frequency.
+     - The CFO averaging restarts, and the next complete estimate is loaded
+       at gain 1, when the equalizer error first meets its CMA threshold,
+       and again after every singularity reinitialization (Interface
+       specification, section 3.4).
+     - Not built yet (45-degree launch with CFO at the range edge, and a load
+       after a forced reinitialization).
+   * - DR-17
+     - high
+     - Generated coefficients have unit magnitude in every bin, which is not
+       the response of a filter of at most N - P + 1 taps. At the dispersion
+       limit about 1.5 % of the response energy wraps circularly.
+     - The generator builds the filter in the time domain. The delayed
+       quadratic-phase response is transformed to its impulse response,
+       windowed to zero beyond tap N/2 and transformed back before rounding
+       to WF bits. At WF = 6 the energy outside taps 0 to N/2 stays below
+       -37 dB up to the dispersion limit of every tested size, against
+       -18 dB with a unit phasor in every bin.
+     - ``cdest_n64`` and ``cdest_n256`` (bank against the generator model,
+       whose wrap is given in the generator specification). N = 448 not
+       built yet.

@@ -1,0 +1,563 @@
+=======================
+Interface specification
+=======================
+
+``ib_rxeq_top`` receives dual-polarization 16-QAM at 60 GBd, sampled at 8/7
+samples per symbol on four 6-bit ADC lanes. It compensates chromatic
+dispersion, recovers the symbol clock, separates the polarizations, removes
+the carrier frequency offset and phase, and delivers four soft bits per
+symbol to the FEC. All ports are synchronous to one clock, ``i_clk``, at
+320 MHz. The host controls the block through an APB4 port and one interrupt.
+
+The port widths depend on two sizes derived from the build parameter N: P,
+the samples per ADC word and per lane (N/2), and S, the symbols per output
+word and per polarization (7P/8). Their values for each build are given in
+Architecture, section 2. The default build has P = 224 and S = 196.
+
+1 Ports
+=======
+
+1.1 Port list
+-------------
+
+The ports of ``ib_rxeq_top`` are listed in the following table.
+
+================  ===  ==========  =================================================
+Port              Dir  Width       Meaning
+================  ===  ==========  =================================================
+i_clk             in   1           clock
+i_rst_n           in   1           synchronous active-low reset
+i_adc_valid       in   1           ADC word valid, any gap pattern
+i_adc_xi          in   6P          X polarization, in-phase lane
+i_adc_xq          in   6P          X polarization, quadrature lane
+i_adc_yi          in   6P          Y polarization, in-phase lane
+i_adc_yq          in   6P          Y polarization, quadrature lane
+i_psel            in   1           APB select
+i_penable         in   1           APB enable
+i_pwrite          in   1           APB write
+i_paddr           in   12          APB byte address
+i_pwdata          in   32          APB write data
+i_pstrb           in   4           APB write strobes
+i_pprot           in   3           APB protection type
+o_prdata          out  32          APB read data
+o_pready          out  1           APB ready
+o_pslverr         out  1           APB error
+o_llr_tvalid      out  1           LLR word valid, no ready
+o_llr_tdata       out  48S         LLR word
+o_irq             out  1           interrupt, active high
+================  ===  ==========  =================================================
+
+1.2 ADC words
+-------------
+
+The four lanes are qualified together by ``i_adc_valid``. Each lane carries P
+samples in 6-bit two's complement. Sample k (0 to P-1, 0 earliest) of a lane
+is at bits [6k +: 6], so sample 0 occupies bits [5:0]. The complex sample of
+a polarization is I + jQ. Every code from -32 to 31 is accepted, the
+full-scale codes included. A word that is presented while
+``i_adc_valid`` is low, or while the datapath is in reset (section 5), has no
+effect.
+
+1.3 LLR words
+-------------
+
+Each word on ``o_llr_tdata`` carries S symbols of both polarizations with four
+6-bit LLRs per symbol. LLR b (0 to 3) of symbol s (0 to S-1, 0 earliest) of
+polarization p (0 X, 1 Y) is at bits [6 (4 (S p + s) + b) +: 6], in two's
+complement from -32 to 31.
+
+The 16-QAM points are Gray-mapped per dimension. Bits b0 and b1 select the
+in-phase level and bits b2 and b3 the quadrature level, as shown in the
+following table. The first bit of each pair is 1 on the positive levels, and
+the second is 1 on the inner levels.
+
+==========  ===========  ===========
+Level       b0 b1 (I)    b2 b3 (Q)
+==========  ===========  ===========
+-3          0 0          0 0
+-1          0 1          0 1
++1          1 1          1 1
++3          1 0          1 0
+==========  ===========  ===========
+
+A positive LLR means that the bit is more likely 0. An LLR is the max-log
+value, the squared distance to the nearest point with the bit at 1 less the
+squared distance to the nearest point with the bit at 0, multiplied by the
+LLR scale g and saturated. With the symbol component x in units of the grid
+(levels at -3, -1, 1 and 3), the max-log values per dimension are
+
+* -4x for \|x\| <= 2, -8 (x - 1) for x > 2 and -8 (x + 1) for x < -2, for a
+  sign bit (b0 or b2),
+* 4 (\|x\| - 2) for an inner bit (b1 or b3).
+
+The grid is that of the radius-directed error of the equalizer, whose three
+radii are those of the points (1, 1), (1, 3) and (3, 3). The scale is set per
+polarization. While DM_CTRL.SCALE_OVR is clear, g is 2 / E, where E is the
+estimated mean squared distance of that polarization's symbols from their
+decisions, in squared grid units. An LSB is then half a natural-log unit, and
+at the nominal signal power of 10 squared grid units g equals SNR / 5. While
+DM_CTRL.SCALE_OVR is set, g is given by DM_SCALE. The demapper specification
+gives the estimate of E, the format of DM_SCALE, the word lengths and the
+order of rounding.
+
+1.4 Differential quadrant decoding
+----------------------------------
+
+The phase search cannot tell the four quadrant rotations of 16-QAM apart, and
+a cycle slip rotates every later symbol by 90 degrees. With DM_CTRL.DIFF set
+the demapper expects quadrant-differential mapping and decodes it, so that a
+constant rotation has no effect and a slip affects the quadrant bits of one
+symbol. The mapping is defined per polarization on the symbol sequence in
+transmit order, as follows.
+
+The quadrants are numbered counterclockwise, 0 for I > 0 and Q > 0, 1 for
+I < 0 and Q > 0, 2 for I < 0 and Q < 0, and 3 for I > 0 and Q < 0. Bits u0
+and u2 of a symbol select the quadrant step d from the previous symbol, as
+shown in the following table.
+
+=======  ====================
+u0 u2    Step d (quadrants)
+=======  ====================
+0 0      0
+0 1      1 (+90 degrees)
+1 1      2 (180 degrees)
+1 0      3 (-90 degrees)
+=======  ====================
+
+The quadrant of symbol k is q(k) = (q(k-1) + d) mod 4, with q(-1) = 0 at the
+transmitter. Bits u1 and u3 select the point inside the quadrant. The point
+is (a + jb) j^q(k), with a = 1 if u1 = 1, else 3, and b = 1 if u3 = 1, else 3.
+In quadrant 0 this is the point that the plain mapping gives to b1 = u1 and
+b3 = u3.
+
+The demapper first forms the plain LLRs l0 to l3 of each symbol as in
+section 1.3, scaled and saturated, and then decodes them as follows. The metric of quadrant q of
+symbol k is
+
+.. code-block:: text
+
+   M(k, q) = (sI l0(k) + sQ l2(k)) / 2
+
+where sI is +1 if quadrant q has I < 0 and -1 otherwise, and sQ likewise for
+Q < 0. The LLR of u0 of symbol k is the largest M(k-1, p) + M(k, c) over the
+eight quadrant pairs (p, c) whose step (c - p) mod 4 has u0 = 0, less the
+largest over the eight pairs with u0 = 1. The LLR of u2 is formed in the same
+way. The LLRs of u1 and u3 are l1 and l3 of symbol k if its decided quadrant
+is 0 or 2, and l3 and l1 if it is 1 or 3. The decided quadrant uses the signs
+of I and Q, with zero taken as positive. The output carries u0 to u3 in the
+positions of b0 to b3.
+
+The previous symbol of symbol 0 of a word is symbol S-1 of the previous word
+of the same polarization. For the first symbol after any reset of the
+datapath the previous plain LLRs are taken as zero, so the LLRs of its u0 and
+u2 are zero.
+
+1.5 Polarization swap
+---------------------
+
+The equalizer can converge with its X output on the transmitted Y
+polarization. With DM_CTRL.POL_SWAP set, the LLRs of the demapper's Y
+polarization are placed at p = 0 and those of X at p = 1. The swap is applied
+after the differential decoding, which always follows the demapper's own
+polarizations, so a change of POL_SWAP corrupts no symbol. The SNR, lock and
+slip registers keep the demapper's own polarizations.
+
+1.6 APB port
+------------
+
+The APB port is an APB4 slave with 32-bit data and a 12-bit byte address.
+Section 4.1 gives the address alignment, the wait states, the effect of
+``i_pstrb`` and the sampling of read data, and section 4.14 the cases that
+answer with ``o_pslverr``. An access that answers with an error has no
+effect.
+
+1.7 Interrupt
+-------------
+
+``o_irq`` is the OR over the bits of IRQ_STATUS that are enabled in
+IRQ_ENABLE. The status bits are sticky, and section 4.4 gives their sources
+and the timing of ``o_irq``.
+
+2 Streams
+=========
+
+2.1 Valid and gaps
+------------------
+
+Both streams are qualified by a valid bit alone. There is no backpressure, so
+the source never waits and the sink must take every word. ``i_adc_valid`` can
+follow any pattern, including none and long gaps. Every unit advances its
+state only on a valid word, so the results do not depend on where the gaps
+fall, and a gap travels down the chain as an empty slot.
+
+2.2 Latency and output pattern
+------------------------------
+
+The dispersion compensator has a fixed latency from input valid to output
+valid whatever the gap pattern, and its output valid pattern is its input
+pattern delayed by that latency. At full duty it is at most 96 clocks from
+the ADC word to the CDC output.
+
+The LLR stream is emitted by the symbol gearbox, which sends a word whenever
+it holds S symbols of each polarization. Its valid pattern therefore follows
+the recovered symbol count and not the input pattern. Every recovered symbol
+appears in exactly one LLR word, in order, except symbols dropped by an
+overflow (section 2.4). From the gearbox on the latency is fixed. At full
+duty an LLR word is valid at most 320 clocks after the ADC word whose samples
+gave its last symbol.
+
+The LLR stream runs from the first word after the datapath leaves reset,
+whether or not the receiver is locked. Its values have meaning only while
+STATUS.LOCK_X and STATUS.LOCK_Y are set.
+
+2.3 Sideband
+------------
+
+Inside the chain every block carries two sideband bits, the coefficient bank
+tag and the configuration epoch, stamped by the commutator and carried to the
+end of the chain. They are not visible at the ports. The host sees their
+effect through STATUS.BANK and STATUS.EPOCH, through STATUS.SWAP_PENDING and
+STATUS.COMMIT_BUSY, and through the interrupts IRQ_SWAP_DONE and
+IRQ_COMMIT_DONE (section 3). A symbol word leaving the gearbox carries the
+sideband of the newest block that supplied one of its symbols.
+
+2.4 Symbol rate limit and overflow
+----------------------------------
+
+The mean symbol rate must not exceed S symbols per clock. At full duty this
+means at least 8/7 samples per symbol, and at the operating point of 60 GBd
+on 68.57 GSa/s with the valid high about 95.7 % of the clocks it leaves 4.5 %
+headroom. The gearbox absorbs the short-term variation of the interpolator,
+which gives S - 1, S or S + 1 symbols per word.
+
+Beyond the limit the gearbox backlog overflows. The symbols of the word that
+do not fit are dropped and counted in DROP_COUNT, and IRQ_STATUS.GB_OVERFLOW
+is set. Lock and statistics treat an overflow as a loss of lock in both
+polarizations. Symbols already in the gearbox are kept, and the output stays
+in order.
+
+3 Configuration
+===============
+
+3.1 Commit and epoch
+--------------------
+
+Shadowed registers reach the units through the staging and pending copies
+and the commit of section 4.12. While the datapath runs, a commit toggles the
+pending epoch (STATUS.EPOCH), and the commutator stamps the pending epoch on
+every block it launches. Each unit behind the commutator keeps its own active
+copy of its settings and loads the pending copy when the first block of the
+new epoch reaches it, so the settings move with the data. The front end,
+which is ahead of the commutator, loads the pending copy on its first valid
+word after the commit. Words already inside the front end at the commit are
+stamped with the new epoch, and a block also holds the word before its new
+one. The first blocks of an epoch, as many as the front-end latency in words
+plus one, can therefore hold samples that the front end processed with its
+old settings.
+
+The end of the chain is the demapper. The commit is complete when a word of
+the pending epoch leaves it, which EPOCH.SEEN shows, and then
+STATUS.COMMIT_BUSY clears and IRQ_STATUS.COMMIT_DONE is set. A commit needs
+data to travel, so during a gap in the ADC stream it stays busy. While the
+datapath is in reset every unit copies the pending copy on every clock, so a
+commit then is applied at once.
+
+3.2 Coefficient banks
+---------------------
+
+Each polarization has two banks of N coefficients. The block's bank tag names
+the active bank, and the other bank is inactive and can be written. The tag
+for new blocks is STATUS.BANK. The inactive bank is written by its owner,
+the generator while CD_CTRL.SRC is 1 and the host through the coefficient
+window while it is 0.
+
+A swap is requested by writing 1 to CD_CTRL.SWAP, or by the generator at the
+end of a generation. It toggles STATUS.BANK and sets STATUS.SWAP_PENDING. The
+commutator stamps the new tag on the next block it launches. When the first
+block with the new tag reaches the coefficient multiply, SWAP_PENDING clears
+and IRQ_STATUS.SWAP_DONE is set. Every block uses one bank for all its bins,
+the banks change only between blocks, and every block launched after the
+request uses the new bank. At the ADC port these are the words that enter
+at most the front-end latency (ib_fe: ADC front end, section 6) before the
+cycle in which STATUS.BANK changes, and every word after them. While the swap is
+pending both banks are locked. While the datapath is in reset a swap
+completes at once.
+
+The coefficients are the frequency response of a causal filter of at most
+N - P + 1 taps. Entry k of a bank is the response at bin k in natural order,
+where bin k is at k/N of the sample rate for k < N/2 and at (k - N)/N for
+larger k. A centred response (a dispersion compensator designed
+around time zero) must be multiplied by (-j)^k, a delay of N/4 samples, to
+meet this. The coefficient format and the gain of the multiply are given in
+ib_cmul: coefficient multiply, two banks, section 2. Coefficients that do not meet the
+length limit give circular convolution on the kept outputs.
+
+3.3 Dispersion generation and scan
+----------------------------------
+
+With CD_CTRL.SRC set, writing 1 to CD_CTRL.GEN starts the generator, which
+writes the response for CD_DISP into the inactive bank of both polarizations
+and then requests a swap. STATUS.GEN_BUSY is set until the swap has been
+requested, and IRQ_STATUS.GEN_DONE is set with the request. The generator
+works on the register side, so it also runs while the datapath is in reset.
+The response, its window, its length and the generation time are given in
+Dispersion coefficient generator, section 3.
+
+The dispersion limit of the build is given in Architecture, section 2. A
+programmed or scanned value beyond it in either sign is clamped to it, the
+value used is reported in CD_STATUS, and IRQ_STATUS.CD_CLAMP is set. A
+positive value compensates a channel of positive dispersion. The sign
+convention and the response are given in Dispersion coefficient generator,
+section 3.
+
+With CD_CTRL.SCAN set, the acquisition sequencer runs the dispersion scan
+before the first generation. The scan scores the candidates CD_SCAN_BASE
+plus i times the step, for i from 0 to the candidate count less 1, over the
+programmed number of blocks per group of candidates. It forms its products
+X(k) X*(k + N/8) from the forward FFT output, ahead of the coefficient
+multiply, so that it measures the total dispersion of the channel whatever
+the active bank holds. The timing detector uses the spectrum after the
+multiply. The strongest candidate is written to CD_STATUS and generated once.
+With CD_CTRL.SRC clear the result is reported but not generated.
+STATUS.SCAN_BUSY is set while the scan runs, and IRQ_STATUS.SCAN_DONE is set
+when it ends.
+
+3.4 Acquisition and loops
+-------------------------
+
+With ACQ_CTRL.RUN set, the acquisition sequencer starts when the datapath
+leaves reset. The front-end loops preset and settle for ACQ_CTRL.SETTLE
+words, the programmed dispersion is generated or the scan runs, and then
+timing, equalizer, CFO and phase search run together. Writing 1 to
+CTRL.ACQ_RESTART starts acquisition again without a reset.
+Settings that are frozen or preset by register are respected in every step.
+
+The CFO estimator needs separated polarizations, because with a 45-degree
+launch the fourth-power sums of the two mixed outputs can cancel. Its
+averaging therefore restarts when the equalizer error power first falls below
+its CMA threshold (the error field of EQ_SWITCH), and the first complete
+estimate after that is loaded into the NCO at gain 1. The same happens after
+every singularity reinitialization. Until the first load the NCO holds
+CFO_FREQ if CFO_CTRL.PRESET is set, else zero. After the load a first-order
+loop with the gain of CFO_CTRL tracks. CFO_EST reports the NCO frequency,
+shared by both polarizations.
+
+Lock is declared per polarization when the SNR estimate stays above the
+threshold of LOCK_CFG for LOCK_CFG.WINDOWS windows. It sets
+STATUS.LOCK_X or STATUS.LOCK_Y and the matching IRQ_STATUS.LOCK bit. Lock is
+lost when the estimate stays below the threshold for LOCK_CFG.WINDOWS
+windows, and in both polarizations on a gearbox overflow. A loss of a
+polarization that was locked clears its STATUS bit, sets the matching
+IRQ_STATUS.LOCK_LOSS bit and increments LOSS_COUNT, and with CTRL.AUTO_REACQ
+set it restarts acquisition. A reset of the datapath clears lock without
+counting a loss.
+
+A cycle slip found by the phase search increments SLIP_X or SLIP_Y and sets
+IRQ_STATUS.SLIP_X or SLIP_Y. A singularity reinitialization increments
+SING_COUNT and sets IRQ_STATUS.SINGULAR.
+
+4 Register map
+==============
+
+The registers are described in the sections below.
+
+.. include:: registers.rst
+
+5 Reset
+=======
+
+5.1 Reset sources
+-----------------
+
+There is one clock, and the logic is in two reset domains. The register side
+(APB port, registers, coefficient banks, statistics) takes ``i_rst_n`` only.
+The datapath (front end to demapper, and the sequencer, lock and SNR state
+that track it) is in reset while ``i_rst_n`` is low, while CTRL.DP_RESET is
+set or while CTRL.ENABLE is clear. The datapath can therefore be reset alone,
+with the register side working normally. The register side cannot be reset
+without the datapath.
+
+A write to CTRL that sets DP_RESET or clears ENABLE puts the datapath in reset
+from the next cycle, and a write that releases it takes the datapath out of
+reset from the next cycle.
+
+5.2 What each reset clears
+--------------------------
+
+The effect of each reset is given in the following table. CTRL.DP_RESET and a
+clear CTRL.ENABLE have the same effect, and the datapath stays in reset for
+as long as either holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - State
+     - i_rst_n
+     - CTRL.DP_RESET or CTRL.ENABLE clear
+   * - Registers, staging copy, pending copy, epoch bit
+     - reset values
+     - kept
+   * - Commit in flight
+     - cleared
+     - the travelling epoch is dropped and the commit completes (COMMIT_BUSY
+       clears, IRQ_STATUS.COMMIT_DONE is set)
+   * - Coefficient banks
+     - cleared to zero
+     - kept, and the host window can write them
+   * - Bank tag (STATUS.BANK)
+     - 0
+     - kept
+   * - Swap pending and bank lock
+     - cleared
+     - the swap completes (SWAP_PENDING clears, IRQ_STATUS.SWAP_DONE is set)
+   * - Generation in progress
+     - stopped, with no swap requested and no done status set
+     - continues, and its swap completes at once
+   * - Dispersion scan in progress
+     - stopped, with no done status set
+     - stopped, with no done status set
+   * - Acquisition sequencer
+     - idle
+     - idle, and acquisition starts again on release
+   * - Lock, SNR and CFO estimates
+     - cleared
+     - cleared, with no loss of lock counted
+   * - Statistics counters and their snapshot
+     - zero
+     - kept
+   * - Tap window and tap snapshot
+     - reset values
+     - kept
+   * - IRQ_STATUS
+     - zero
+     - kept, apart from the completions above
+   * - Histories (skew, commutator, interpolator, equalizer, phase window,
+       differential reference)
+     - zero
+     - zero
+   * - Words in flight and gearbox backlog
+     - discarded
+     - discarded
+   * - Front-end loops
+     - preset as set by FE_CTRL
+     - preset as set by FE_CTRL
+   * - Timing loop
+     - reset, or preset from TR_PERIOD and TR_PHASE
+     - reset, or preset from TR_PERIOD and TR_PHASE
+   * - Equalizer taps
+     - centre spike on xx and yy
+     - centre spike, or the tap window if EQ_CTRL.LOAD_TAPS is set
+   * - CFO NCO
+     - zero, or CFO_FREQ if preset
+     - zero, or CFO_FREQ if preset
+   * - Phase unwrap
+     - quadrant 0
+     - quadrant 0
+   * - Active settings of each unit
+     - copied from the pending copy on every clock
+     - copied from the pending copy on every clock
+
+On release every unit starts from the pending settings and the bank named by
+STATUS.BANK, as a commit does, and the first block sees zeros ahead of its
+first sample, so no stale word is output.
+
+5.3 Transfers during reset
+--------------------------
+
+No port accepts a transfer while the logic behind it is in reset. While
+``i_rst_n`` is low ``o_pready`` is low, so no APB access completes, and
+``o_llr_tvalid`` and ``o_irq`` are low. An ADC word presented while the
+datapath is in reset is dropped, and the datapath starts with the first valid
+word after release. While the datapath alone is in reset the APB port works
+normally, but an access through a window into logic that is in reset answers
+with an error and has no effect. In the first cycle after either reset ends
+every port works normally. An APB access in that cycle completes, and an ADC
+word in the cycle after the write that releases the datapath is the first
+word processed. After ``i_rst_n`` the datapath stays in reset until
+CTRL.ENABLE is written, because ENABLE resets to 0.
+
+6 Errors
+========
+
+Each error and its outcome are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - Outcome
+   * - APB error case of the register map
+     - ``o_pslverr`` with the completing access, and no effect
+   * - Symbol rate above the limit
+     - excess symbols of the word dropped and counted in DROP_COUNT,
+       IRQ_STATUS.GB_OVERFLOW set, loss of lock in both polarizations
+   * - Dispersion beyond the build's limit
+     - clamped to the limit, value used in CD_STATUS, IRQ_STATUS.CD_CLAMP set
+   * - Saturation at a requantization point
+     - the value is clipped to the nearest end of its range, the real
+       components clipped are added to the counter of that stage, which
+       stops at its largest value, and IRQ_STATUS.SAT is set
+
+The saturation counters follow the stage order front end, FFT, coefficient
+multiply, inverse FFT, inverse FFT output, timing, equalizer, CFO, phase
+search and demapper. No arithmetic in the chain wraps.
+
+7 Concurrent requests
+=====================
+
+Where two requests meet on one register or resource the outcome is fixed, as
+listed in the following table. A request refused with an error has no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - CTRL.COMMIT while a commit travels, including the cycle in which the
+       previous one completes
+     - refused with an error
+   * - Write to a shadowed register while a commit travels
+     - accepted into the staging copy, applied by the next commit
+   * - CTRL.COMMIT in the same write that sets DP_RESET or clears ENABLE
+     - accepted and applied at once, with COMMIT_DONE set
+   * - CTRL.COMMIT in the same write that releases the datapath
+     - accepted, and the commit travels with the first blocks
+   * - Host swap while the generator writes the inactive bank
+     - refused with an error
+   * - Host swap in the cycle in which the generator requests its own swap
+     - refused with an error, because the generator is busy through the
+       cycle of its request
+   * - Host window write while a swap is pending
+     - refused with an error
+   * - Host window write while CD_CTRL.SRC is 1
+     - refused with an error
+   * - CD_CTRL.GEN and CD_CTRL.SWAP in one write
+     - refused with an error
+   * - Tap window write while a commit with EQ_CTRL.LOAD_TAPS travels
+     - refused with an error
+   * - Change of CD_CTRL.SRC while the generator or the scan runs or a swap
+       is pending
+     - refused with an error
+   * - Swap requested in the cycle in which the last word before a gap
+       reaches the commutator (the front-end latency after that word entered
+       the ADC port)
+     - the first block with the new tag is the first block after the gap.
+       SWAP_PENDING stays set and the banks stay locked through the gap,
+       until that block reaches the multiply.
+   * - DP_RESET or a disable while a commit travels
+     - the commit completes, and the settings are loaded on release
+   * - DP_RESET or a disable while a swap is pending
+     - the swap completes at once
+   * - STATS_CTRL.SNAP or CLEAR in the cycle of a counter increment
+     - as given in section 4.11
+   * - Write of 1 to a sticky status bit in the cycle in which it is set
+     - the set wins, and the bit stays set
+   * - Read of a counter or status in the cycle of its update
+     - returns the value held in the setup cycle of the read
+   * - Two events on the same sticky bit in one cycle
+     - the bit is set once, and each counter counts every event
+   * - CTRL.ACQ_RESTART while the datapath is in reset
+     - no effect, because acquisition starts on release
