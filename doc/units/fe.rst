@@ -1,0 +1,408 @@
+==============================
+ib_fe: ADC front end
+==============================
+
+1 Design
+========
+
+``ib_fe`` takes one ADC word of P samples on each of the four lanes (XI, XQ,
+YI, YQ) and delivers one word of P complex samples per polarization at WD bits
+per real part. Every lane passes through the same steps in this order:
+
+1. skew gearbox, a whole-sample delay of 0 to 15 samples
+2. DC removal, subtracting a first-order IIR estimate of the lane mean
+3. IQ orthogonalization, Q' = Q - rho I for each polarization
+4. gain, a per-lane factor that brings the RMS to a programmed target
+5. rounding and saturation to WD bits, counting the clipped components
+
+DC, rho and gain are each held by an adaptive loop. A loop takes one estimate
+from the block statistics of every valid word and smooths it into its state
+with a step of 2^-mu. The first estimate after reset can replace the state
+outright (preset from block statistics), the state can be loaded from a
+register, and every loop can be frozen.
+
+The unit is a pipeline of fixed latency. A gap in the input travels through as
+a bubble, and every register that holds data or statistics advances only on a
+valid word. Everything in this document is defined per valid word, so the
+output does not depend on the gap pattern. Valid words are numbered n = 0, 1,
+2 and so on from the first valid word after the datapath reset is released.
+
+1.1 Ports
+---------
+
+The ports are listed below. The types come from the build package and the
+register package.
+
+==========  ===  ====================================  ==================================================
+Port        Dir  Type                                  Meaning
+==========  ===  ====================================  ==================================================
+i_clk       in   logic                                 clock
+i_rst_n     in   logic                                 datapath reset, synchronous, active low
+i_valid     in   logic                                 ADC word valid, any gap pattern
+i_adc       in   logic [3:0][P-1:0][5:0]               lane l, sample k (0 earliest), two's complement
+i_cfg       in   fe_cfg_t                              pending settings from the register side
+i_epoch     in   logic                                 pending epoch bit
+o_valid     out  logic                                 output word valid
+o_data      out  cd_t [1:0][P-1:0]                     polarization p, sample k, {im, re}
+o_sat       out  satword_t                             real components clipped in this word
+o_sts       out  fe_sts_t                              loop states (section 2.2)
+==========  ===  ====================================  ==================================================
+
+Lane l = 0, 1, 2, 3 is XI, XQ, YI, YQ. Output polarization p takes its real
+part from lane 2p and its imaginary part from lane 2p + 1. When o_valid is
+low, o_sat is zero and o_data is undefined.
+
+1.2 Notation
+------------
+
+All arithmetic is on unbounded integers. ``x >> k`` is the arithmetic shift
+right, which is the floor of x / 2^k, and ``x << k`` is x 2^k. A shift by a
+negative amount is the opposite shift, so ``x << m`` is the floor of x 2^m for
+any integer m. ``rs(x, k)`` is (x + 2^(k-1)) >> k, the
+round-half-up shift of the build package. ``clip(x, lo, hi)`` limits x to the
+range [lo, hi]. ``lg(x)`` for x >= 1 is the position of the leading one, the
+largest integer k with 2^k <= x.
+
+2 Settings and status
+=====================
+
+2.1 Settings
+------------
+
+The fields of fe_cfg_t are listed below. In the format Qa.b, a is the number
+of integer bits (the sign bit included for a signed field) and b the number of
+fraction bits.
+
+==============  ======  ================  ================================================================
+Field           Bits    Format            Meaning
+==============  ======  ================  ================================================================
+skew[l]         4       unsigned          delay of lane l in samples, 0 to 15
+dc_freeze       1                         1 holds the DC states
+iq_freeze       1                         1 holds the rho states
+agc_freeze      1                         1 holds the gain states
+dc_preset       1                         1 loads the DC states from dc_init, 0 presets them from statistics
+iq_preset       1                         likewise for rho and iq_init
+agc_preset      1                         likewise for the gain and agc_init
+dc_mu           4       unsigned          DC step 2^-dc_mu, 0 to 15
+iq_mu           4       unsigned          rho step 2^-iq_mu, 0 to 15
+agc_mu          4       unsigned          gain step 2^-agc_mu, 0 to 15
+agc_target      16      unsigned Q0.16    output RMS as a fraction of full scale 2^(WD-1)
+dc_init[l]      16      signed Q6.10      DC of lane l in ADC LSB
+iq_init[p]      16      signed Q2.14      rho of polarization p
+agc_init[l]     16      unsigned Q4.12    gain of lane l
+==============  ======  ================  ================================================================
+
+A gain of 1.0 maps the ADC full scale to the output full scale, that is, one
+ADC LSB to 2^(WD-6) output LSB. The target 0x4000 puts the output RMS at a
+quarter of full scale. With dc_init and iq_init zero, agc_init = 0x1000 and
+all three loops frozen, the output is exactly the skewed input times
+2^(WD-6).
+
+2.2 Status
+----------
+
+The fields of fe_sts_t are listed below. They show the loop states
+(section 4.1) with the low 16 bits dropped. A loop reads its state for word n
+while the word is in the pipeline stage given in section 6 (0 for DC, 1 for
+rho, 3 for the gain), and from the next clock on its field shows X[n + 1]. In
+reset the fields show the register values of i_cfg, one clock late.
+
+==============  ======  ================  ================================================================
+Field           Bits    Format            Meaning
+==============  ======  ================  ================================================================
+dc[l]           16      signed Q6.10      D[l] >> 16
+rho[p]          16      signed Q2.14      R[p] >> 16
+gain[l]         16      unsigned Q4.12    G[l] >> 16
+==============  ======  ================  ================================================================
+
+2.3 Internal formats
+--------------------
+
+The values inside the unit are listed below. Each is an integer in the unit
+or format given, and each range follows from the arithmetic of sections 3
+and 4, so none of them is clipped.
+
+============================  ======  ==========================  ==========================
+Value                         Bits    Unit or format              Range
+============================  ======  ==========================  ==========================
+a, skewed sample              6       ADC LSB                     -32 to 31
+u, DC subtracted              11      2^-4 ADC LSB                -512 to 512
+y, after DC removal           11      2^-4 ADC LSB                -1024 to 1008
+r, rho applied                16      signed Q2.14                -2 to 2 - 2^-14
+v, after orthogonalization    13      2^-4 ADC LSB                -3072 to 3056
+g, gain applied               16      unsigned Q4.12              0 to 16 - 2^-12
+t, before saturation          WD+7    output LSB                  magnitude below 2^(WD+6)
+z, output                     WD      output LSB                  -2^(WD-1) to 2^(WD-1) - 1
+D, DC state                   32      signed Q6.26, ADC LSB       full range
+R, rho state                  32      signed Q2.30                full range
+G, gain state                 32      unsigned Q4.28              full range
+A, smoothed power             32      unsigned, 2^-4 ADC LSB^2    below 2^28
+============================  ======  ==========================  ==========================
+
+3 Datapath
+==========
+
+3.1 Active settings
+-------------------
+
+The unit keeps an active copy of fe_cfg_t and an active epoch bit. While
+i_rst_n is low it copies i_cfg and i_epoch on every clock. Out of reset, a
+valid word whose i_epoch differs from the active epoch loads i_cfg and
+i_epoch into the active copy before the word is processed. That word is called
+a reload word. Every step of word n, and every loop update applied at word n,
+uses the settings active for word n, written cfg(n) below. The first valid
+word after reset is a reload word only if i_epoch changed after the release.
+
+3.2 Skew
+--------
+
+Let x_l(m) be the valid-sample stream of lane l, in which sample k of valid
+word n has index m = nP + k, and x_l(m) = 0 for m < 0. With d = skew[l] of
+cfg(n), the skewed sample is
+
+   a_l[n][k] = x_l(nP + k - d),   k = 0 to P - 1.
+
+Because d < P, only the previous valid word is needed. A change of skew takes
+effect on the reload word, so samples can repeat or be skipped there.
+
+3.3 DC removal
+--------------
+
+D_l is the DC state of lane l (section 4). Its value used for word n is
+written D~_l[n] (section 4.1). The subtracted value and the result, in units
+of 2^-4 ADC LSB, are
+
+   u_l[n] = rs(D~_l[n], 22)
+
+   y_l[n][k] = 16 a_l[n][k] - u_l[n].
+
+3.4 IQ orthogonalization
+------------------------
+
+For polarization p, let I = y_2p and Q = y_2p+1 of word n. With R~_p[n] the
+rho state used for word n,
+
+   r_p[n] = R~_p[n] >> 16
+
+   w[k] = rs(I[k] r_p[n], 14)
+
+   v_2p[n][k] = I[k]
+
+   v_2p+1[n][k] = Q[k] - w[k].
+
+3.5 Gain, rounding and saturation
+---------------------------------
+
+With G~_l[n] the gain state used for word n,
+
+   g_l[n] = G~_l[n] >> 16
+
+   t_l[n][k] = rs(v_l[n][k] g_l[n], 22 - WD)
+
+   z_l[n][k] = clip(t_l[n][k], -2^(WD-1), 2^(WD-1) - 1).
+
+z is the output: polarization p carries re = z_2p and im = z_2p+1. A
+component is counted as clipped when t differs from z. o_sat is the number of
+clipped components of the word, at most 4P.
+
+4 Loops
+=======
+
+4.1 Common update
+-----------------
+
+The loops are DC (state D, one per lane), rho (state R, one per polarization)
+and gain (state G, one per lane), in the formats of section 2.3. All follow
+the same rule, given here for a state X with settings init, freeze, preset and
+mu from cfg(n), and the constants L and W of the table below.
+
+The register value of X is X_init = init << 16, where init is read as a
+signed number for DC and rho and as an unsigned number for the gain. While
+i_rst_n is low, X = X_init of i_cfg, and a flag first is set.
+
+The value used for word n is
+
+   X~[n] = X_init of cfg(n)   if word n is a reload word and preset = 1,
+
+   X~[n] = X[n]               otherwise.
+
+Each word n then gives the state for word n + 1. An update is applied at word
+n when n >= W + L - 1 and freeze = 0. It uses the estimate E[j] taken from the
+statistics of word j = n - L + 1 (sections 4.2 to 4.4):
+
+   X[n + 1] = X~[n] - (X~[n] >> s) + (E[j] >> s).
+
+The shift s is 0 when first is set and preset = 0, and mu otherwise. The
+first applied update clears first. So with preset = 0 the first update replaces
+the state with the estimate (preset from block statistics), and with
+preset = 1 the loop starts from the register value. When no update is applied,
+X[n + 1] = X~[n]. The state never leaves its range, since the result is a
+weighted mean of two values inside it.
+
+The loop constants are listed below. The update taken from word j first
+affects word j + L. W is the first word whose statistics are used, chosen so
+that every loop starts from a word that already has the earlier loops preset.
+
+======  ==========  ===========  ===========================================
+Loop    L (words)   W (word)     First word that sees the preset
+======  ==========  ===========  ===========================================
+DC      5           0            5
+rho     9           5            14
+gain    9           14           23
+======  ==========  ===========  ===========================================
+
+4.2 DC estimate
+---------------
+
+The statistic of word j for lane l is the sum of its skewed samples, and the
+estimate is their mean in the state format:
+
+   S_x = sum over k of a_l[j][k]
+
+   E_D[j] = clip((S_x C_P) >> 4, -2^31, 2^31 - 1),
+
+with C_P = floor((2^31 + P) / (2P)), that is, 2^30 / P rounded half up. The
+clip is never active at the supported sizes. The values of C_P are listed
+below.
+
+=======  ===========
+P        C_P
+=======  ===========
+32       33554432
+128      8388608
+224      4793490
+=======  ===========
+
+4.3 Rho estimate
+----------------
+
+For polarization p and word j, with I = y_2p[j], Q = y_2p+1[j] and
+r = r_p[j] from section 3.4, the samples are first rounded to 2 fraction bits
+and summed:
+
+   i_s[k] = rs(I[k], 2),   q_s[k] = rs(Q[k], 2)
+
+   S_IQ = sum over k of i_s[k] q_s[k]
+
+   S_II = sum over k of i_s[k]^2.
+
+The residual correlation c is the sum of I Q' at this precision, and the
+estimate is one normalized step from the rho that word j used:
+
+   c = S_IQ - rs(r S_II, 14)
+
+   h = max(S_II, 1),   e = lg(h),   i = (h << (7 - e)) - 128
+
+   b = c RC[i]
+
+   E_R[j] = clip((r << 16) + (b << (17 - e)), -2^31, 2^31 - 1).
+
+The index i (0 to 127) holds the 7 bits below the leading one of h, and
+RC[i] 2^-13 approximates 2^7 / (128 + i + 0.5), so E_R is close to
+r + c / S_II. The error of the table scales only the correction, so the loop
+settles where the mean of c is zero.
+
+4.4 Gain estimate
+-----------------
+
+For lane l and word j the orthogonalized samples are rounded to 2 fraction
+bits and their squares summed:
+
+   v_s[k] = rs(v_l[j][k], 2)
+
+   S_vv = sum over k of v_s[k]^2.
+
+The power is smoothed over about 8 words before its reciprocal square root is
+taken, because an average of per-word roots is biased by about 3/(4P) (2.3
+percent at P = 32). The smoothed power of lane l is
+
+   A[j] = S_vv[j]                                     for j <= 14
+
+   A[j] = A[j-1] - (A[j-1] >> 3) + (S_vv[j] >> 3)     for j > 14,
+
+where 14 is W of the gain loop, so A never holds statistics from before the
+preset. With T = agc_target of cfg(j),
+
+   h = max(A[j], 1),   f = lg(h) >> 1,   i = h << (6 - 2f)
+
+   E_G[j] = min((T RQ[i]) << (7 - f), 2^32 - 1).
+
+The index i (64 to 255) holds the leading 8 bits of h normalized by an even
+power of two, and RQ[i] 2^-12 approximates sqrt(64 P / (i + 0.5)). E_G is the
+gain that gives an output RMS of T 2^(WD-17) for the smoothed power, to within
+the table error of 0.4 percent at most, so the output RMS settles at the
+target to within that error.
+
+4.5 Tables
+----------
+
+The two tables are constant logic computed at elaboration. Their entries are
+exact integers:
+
+   RC[i] = floor(2^21 / (2i + 257)),                 i = 0 to 127 (13 bits)
+
+   RQ[i] = isqrt(floor(2^31 P / (2i + 1))),           i = 64 to 255 (16 bits)
+
+where isqrt(x) is the largest integer whose square is at most x. RC[0] is
+8160 and RC[127] is 4104. At P = 224, RQ[64] is 61065 and RQ[255] is 30681.
+RQ depends on P and fits 16 bits for P up to 256, which the unit checks at
+elaboration.
+
+5 Reset
+=======
+
+While i_rst_n is low the unit drops every input word and clears every valid
+in the pipeline. The active settings follow i_cfg and i_epoch on every clock,
+each loop state holds its register value X_init of i_cfg, the flag first of
+each loop is set, and the skew history is zero. Word counting restarts, so
+the first valid word after the release is word 0 and sees zeros ahead of its
+first sample. Statistics taken before the reset are never used.
+
+6 Timing
+========
+
+The latency from a valid input word to its output word is 8 clocks, fixed,
+and o_valid is i_valid delayed by 8 clocks while i_rst_n stays high. The
+pipeline stages are listed below. Each holds at most one multiplier or about
+three adder levels.
+
+=======  ==================================================================
+Stage    Content
+=======  ==================================================================
+0        input register, active settings and reload decision
+1        skew selection, DC subtraction, first level of the DC sum
+2        product I r rounded to w
+3        subtraction Q - w
+4        product v g rounded to t
+5        saturation, clip flags, clip count over groups of 8 samples
+6        clip count per lane
+7        clip count per word, output register
+=======  ==================================================================
+
+The loop statistics run beside the datapath. A loop reads its state in the
+stage listed below, and its statistics and update advance on the valid word
+in that stage, which makes the loop delay L a number of words for every gap
+pattern.
+
+=======  ============  ==================================================
+Loop     Stage         Statistics pipeline after the word's stage
+=======  ============  ==================================================
+DC       0             sum in 3 stages, mean, update
+rho      1             products, sum in 3 stages, normalization and
+                       product r S_II, residual c, product c RC, estimate,
+                       update
+gain     3             squares, sum in 3 stages, power smoothing,
+                       normalization and table, product T RQ, estimate,
+                       update
+=======  ============  ==================================================
+
+7 Accuracy
+==========
+
+DC removal works to 2^-4 ADC LSB and rho to 2^-14, both well below the ADC
+quantization noise. The gain is applied at 2^-12. The statistics use the
+samples rounded to 2^-2 ADC LSB, which adds no bias to rho or to the RMS that
+matters at 6-bit input. The preset from block statistics is within the
+table error of the block estimate. The loops then settle with no error from
+the tables except the 0.4 percent of the gain target, and a gain bias below
+0.2 percent from the smoothed power at P = 32.

@@ -1,0 +1,11 @@
+# =============================================================================
+# test.mk : front-end unit test at N = 64
+# =============================================================================
+
+fe_unit_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tests/fe_unit/tb_fe_unit.sv
+fe_unit_TOP     := tb_fe_unit
+fe_unit_DEFINES := IB_N=64
+fe_unit_GEN      = $(PYTHON) dv/tests/fe_unit/gen.py --n 64
+fe_unit_SEEDS   := 1 2 3
+fe_unit_SIMS    := verilator sim
+fe_unit_DUT     := ib_fe
