@@ -247,8 +247,8 @@ N      D       Wrap         SNR         Penalty        Old method wrap
 Before rounding the filter has no taps beyond N/2, so the wrap left is that of
 WF rounding and of clipping at the band edge. It stays below -37 dB at WF = 6
 and below -38 dB at WF = 8 over these cases (WF rounding alone gives about
--40 dB at WF = 6). The penalty at the N = 64 limit of 750 ps/nm is 0.83 dB, so
-a limit of 600 ps/nm is proposed for that size. With the window on, the penalty
+-40 dB at WF = 6). The penalty at 750 ps/nm on the 64-point build is 0.83 dB,
+so the limit of that build is 600 ps/nm. With the window on, the penalty
 at the limits rises slightly (0.16 dB at N = 448) but falls at lower
 dispersion (0.03 dB at N = 448 and 4240 ps/nm).
 

@@ -62,6 +62,8 @@ package ib_pkg;
   localparam int W_TAP     = 16;   // equalizer tap, per real part
   localparam int W_SYM     = 12;   // symbol after equalizer, CFO and CPR, per real part
   localparam int W_LLR     = 6;
+  localparam int LOG2_SYM_UNIT = 8;
+  localparam int SYM_UNIT  = 1 << LOG2_SYM_UNIT;   // 16-QAM levels at +-1, +-3 units
   localparam int W_PHASE   = 32;   // NCO phase, turns in Q0.32
   localparam int W_SATWORD = 16;   // saturated components counted in one word
   localparam int W_STAT    = 32;   // saturating statistics counters
