@@ -1,0 +1,491 @@
+4.1 Access
+----------
+
+The register file is an APB4 completer with 32-bit data and a 12-bit byte
+address. Every register is one word at a multiple of 4, and an address with
+``i_paddr[1:0]`` not zero is unmapped. ``i_pprot`` is accepted and ignored.
+Every transfer completes with no wait state, except that ``o_pready`` is low
+while ``i_rst_n`` is low, so a transfer started during the chip reset
+completes in the first cycle after its release. Read data is taken in the
+setup phase, so a read returns the value that the register held in that
+cycle. The coefficient window is the one exception: its entry is taken in
+the access phase (section 4.13).
+
+``i_pstrb`` is honoured per byte. A byte whose strobe is low keeps its value,
+and a write-one or write-one-to-clear bit acts only when the strobe of its
+byte is high. A write with every strobe low to a writable register is
+accepted with no error and has no effect: no byte is written, no action is
+taken and no window index advances. A write to a read-only or unmapped
+address answers with an error whatever its strobes.
+
+The access types used in the tables are listed below.
+
+======  ===================================================================
+Type    Meaning
+======  ===================================================================
+RW      read and write, reads return the value written
+RO      read only, a write answers with an error
+W1C     sticky status, writing 1 clears the bit, writing 0 has no effect
+W1      action, writing 1 starts it, writing 0 has no effect, reads 0
+======  ===================================================================
+
+A shadowed register is written into a staging copy and reaches the datapath
+with the next commit (section 4.12). Its reads return the staging copy. An
+immediate register takes effect in the cycle after the write. Reserved bits
+read 0 and ignore writes.
+
+4.2 Register summary
+--------------------
+
+The registers are listed below. The field tables of the sections that follow
+give the bits, reset values and meanings.
+
+=======  ==============  ===========  =========================================
+Address  Name            Kind         Content
+=======  ==============  ===========  =========================================
+0x000    ID              RO           block identifier
+0x004    VERSION         RO           register map version
+0x008    BUILD0          RO           N and EQ_TAPS of the build
+0x00C    BUILD1          RO           WD, WT, WF and WE of the build
+0x010    CTRL            immediate    enable, datapath reset, commit
+0x014    STATUS          RO           commit, swap, generator, lock state
+0x018    IRQ_STATUS      W1C          sticky status
+0x01C    IRQ_ENABLE      immediate    interrupt enables
+0x020    EPOCH           RO           pending and seen epoch
+0x040    FE_CTRL         shadowed     front-end loop control
+0x044    FE_SKEW         shadowed     lane skew
+0x048    FE_AGC_TGT      shadowed     gain target
+0x04C    FE_DC_PRE_X     shadowed     DC preset, lanes XI and XQ
+0x050    FE_DC_PRE_Y     shadowed     DC preset, lanes YI and YQ
+0x054    FE_IQ_PRE       shadowed     rho preset, X and Y
+0x058    FE_AGC_PRE_X    shadowed     gain preset, lanes XI and XQ
+0x05C    FE_AGC_PRE_Y    shadowed     gain preset, lanes YI and YQ
+0x060    FE_DC_X         RO           DC state, lanes XI and XQ
+0x064    FE_DC_Y         RO           DC state, lanes YI and YQ
+0x068    FE_IQ           RO           rho state, X and Y
+0x06C    FE_AGC_X        RO           gain state, lanes XI and XQ
+0x070    FE_AGC_Y        RO           gain state, lanes YI and YQ
+0x080    CD_CTRL         immediate    coefficient source, generator, swap
+0x084    CD_DISP         immediate    programmed dispersion
+0x088    CD_STATUS       RO           generator, scan and bank state
+0x08C    CD_WIN_INDEX    immediate    coefficient window index
+0x090    CD_WIN_DATA     window       coefficient window data
+0x094    CD_SCAN_CFG     immediate    scan step, count and length
+0x098    CD_SCAN_BASE    immediate    first scan candidate
+0x09C    CD_TONE         RO           clock tone of the dispersion scan
+0x0C0    TR_CTRL         shadowed     timing loop control
+0x0C4    TR_BINS         shadowed     timing detector bin window
+0x0C8    TR_PERIOD       shadowed     NCO period preset
+0x0CC    TR_PHASE        shadowed     NCO phase preset
+0x0D0    TR_PERIOD_RD    RO           NCO period
+0x0D4    TR_TONE         RO           timing detector tone
+0x100    EQ_CTRL         shadowed     equalizer control and step sizes
+0x104    EQ_SWITCH       shadowed     CMA to RDE switch
+0x108    EQ_RADIUS       shadowed     CMA radius
+0x10C    EQ_RDE_R01      shadowed     RDE radii 0 and 1
+0x110    EQ_RDE_R2       shadowed     RDE radius 2
+0x114    EQ_SING         shadowed     singularity threshold
+0x118    EQ_TAP_INDEX    immediate    tap window index
+0x11C    EQ_TAP_DATA     window       tap window data
+0x120    EQ_SNAP_CTRL    W1           tap snapshot
+0x124    EQ_SNAP_INDEX   immediate    snapshot window index
+0x128    EQ_SNAP_DATA    RO           snapshot window data
+0x12C    EQ_STATUS       RO           equalizer mode
+0x140    CFO_CTRL        shadowed     frequency loop control
+0x144    CFO_FREQ        shadowed     frequency preset
+0x148    CFO_EST         RO           NCO frequency
+0x180    CPR_CTRL        shadowed     phase search control
+0x1C0    DM_CTRL         shadowed     demapper control
+0x1C4    DM_SCALE        shadowed     LLR scale
+0x200    ACQ_CTRL        immediate    acquisition sequencer
+0x204    ACQ_STATUS      RO           sequencer state and lock
+0x208    LOCK_CFG        immediate    lock threshold
+0x240    STATS_CTRL      W1           counter snapshot and clear
+0x244    SNR_X           RO           error and signal power, X
+0x248    SNR_Y           RO           error and signal power, Y
+0x24C    SLIP_X          RO           cycle slips, X
+0x250    SLIP_Y          RO           cycle slips, Y
+0x254    SING_COUNT      RO           singularity reinitializations
+0x258    DROP_COUNT      RO           symbols dropped by the gearbox
+0x25C    LOSS_COUNT      RO           losses of lock
+0x280    SAT_0 .. SAT_9  RO           saturation counters, one per stage
+=======  ==============  ===========  =========================================
+
+4.3 Identification
+------------------
+
+The identification registers are given below. They hold constants of the
+design and of the build.
+
+=========  =======  ==========  ======  ==============================  ==========================
+Register   Bits     Field       Type    Reset                           Meaning
+=========  =======  ==========  ======  ==============================  ==========================
+ID         31:0     ID          RO      0x49425251                      block identifier
+VERSION    31:16    MAJOR       RO      0x0001                          map version, major
+VERSION    15:0     MINOR       RO      0x0000                          map version, minor
+BUILD0     23:16    EQ_TAPS     RO      EQ_TAPS                         taps per equalizer filter
+BUILD0     15:0     N           RO      N                               FFT length
+BUILD1     31:24    WE          RO      WE                              CDC output width
+BUILD1     23:16    WF          RO      WF                              coefficient width
+BUILD1     15:8     WT          RO      WT                              twiddle width
+BUILD1     7:0      WD          RO      WD                              FFT data width
+=========  =======  ==========  ======  ==============================  ==========================
+
+4.4 Control and status
+----------------------
+
+The control and status registers are given below. CTRL, IRQ_ENABLE and the
+fields of IRQ_STATUS are immediate.
+
+===========  ======  ============  ======  =====  =================================================
+Register     Bits    Field         Type    Reset  Meaning
+===========  ======  ============  ======  =====  =================================================
+CTRL         0       ENABLE        RW      0      datapath runs; 0 holds it in reset
+CTRL         1       DP_RESET      RW      0      holds the datapath in reset
+CTRL         2       AUTO_REACQ    RW      0      restart acquisition on a loss of lock
+CTRL         8       COMMIT        W1      0      copy staging to pending (section 4.12)
+CTRL         9       ACQ_RESTART   W1      0      restart acquisition
+STATUS       0       COMMIT_BUSY   RO      0      a commit travels
+STATUS       1       SWAP_PENDING  RO      0      a bank swap waits for the multiplier
+STATUS       2       GEN_BUSY      RO      0      the coefficient generator runs
+STATUS       3       SCAN_BUSY     RO      0      the dispersion scan runs
+STATUS       4       BANK          RO      0      bank tag of new blocks
+STATUS       5       EPOCH         RO      0      pending epoch
+STATUS       6       LOCK_X        RO      0      X polarization locked
+STATUS       7       LOCK_Y        RO      0      Y polarization locked
+STATUS       8       DP_ACTIVE     RO      0      datapath out of reset
+EPOCH        0       PENDING       RO      0      pending epoch, as STATUS.EPOCH
+EPOCH        1       SEEN          RO      0      epoch at the end of the chain, PENDING in reset
+===========  ======  ============  ======  =====  =================================================
+
+The interrupt sources are listed below. Each bit of IRQ_STATUS is W1C and is
+set by its event, and the bit at the same position of IRQ_ENABLE (RW, reset
+0) lets it drive ``o_irq``. ``o_irq`` is registered and follows a change of
+either register in the next cycle. A bit that is set by its event in the
+cycle of its clear stays set.
+
+=====  ============  ==============================================================
+Bit    Field         Set by
+=====  ============  ==============================================================
+0      SAT           a valid word with a nonzero saturation count at any stage
+1      GB_OVERFLOW   symbols dropped by the timing gearbox
+2      CD_CLAMP      a dispersion value clamped to the build's limit
+3      LOCK_LOSS_X   loss of lock, X
+4      LOCK_LOSS_Y   loss of lock, Y
+5      SLIP_X        cycle slip candidate, X
+6      SLIP_Y        cycle slip candidate, Y
+7      SINGULAR      singularity reinitialization of the equalizer
+8      LOCK_X        lock gained, X
+9      LOCK_Y        lock gained, Y
+10     SWAP_DONE     a bank swap completed
+11     GEN_DONE      the generator finished and requested its swap
+12     SCAN_DONE     the dispersion scan finished
+13     COMMIT_DONE   a commit completed, including one applied at once
+=====  ============  ==============================================================
+
+4.5 Front end
+-------------
+
+The front-end registers are shadowed. Field formats are given in ib_fe: ADC
+front end, section 2.1, and the loop states in section 2.2 of the same
+document. By default the loops run and preset from the first word's
+statistics, and the gain target puts the output RMS at a quarter of full
+scale.
+
+=============  ======  ==========  ====  ==========  =========================================
+Register       Bits    Field       Type  Reset       Meaning
+=============  ======  ==========  ====  ==========  =========================================
+FE_CTRL        0       DC_FREEZE   RW    0           hold the DC states
+FE_CTRL        1       IQ_FREEZE   RW    0           hold the rho states
+FE_CTRL        2       AGC_FREEZE  RW    0           hold the gain states
+FE_CTRL        4       DC_PRESET   RW    0           1 preset from FE_DC_PRE, 0 from the first word
+FE_CTRL        5       IQ_PRESET   RW    0           1 preset from FE_IQ_PRE, 0 from the first word
+FE_CTRL        6       AGC_PRESET  RW    0           1 preset from FE_AGC_PRE, 0 from the first word
+FE_CTRL        11:8    DC_MU       RW    8           DC step 2^-DC_MU
+FE_CTRL        15:12   IQ_MU       RW    8           rho step 2^-IQ_MU
+FE_CTRL        19:16   AGC_MU      RW    6           gain step 2^-AGC_MU
+FE_SKEW        3:0     XI          RW    0           skew of lane XI in samples
+FE_SKEW        11:8    XQ          RW    0           skew of lane XQ
+FE_SKEW        19:16   YI          RW    0           skew of lane YI
+FE_SKEW        27:24   YQ          RW    0           skew of lane YQ
+FE_AGC_TGT     15:0    TARGET      RW    0x4000      output RMS, Q0.16 of full scale
+FE_DC_PRE_X    15:0    XI          RW    0           DC preset of XI, Q6.10
+FE_DC_PRE_X    31:16   XQ          RW    0           DC preset of XQ
+FE_DC_PRE_Y    15:0    YI          RW    0           DC preset of YI
+FE_DC_PRE_Y    31:16   YQ          RW    0           DC preset of YQ
+FE_IQ_PRE      15:0    X           RW    0           rho preset of X, Q2.14
+FE_IQ_PRE      31:16   Y           RW    0           rho preset of Y
+FE_AGC_PRE_X   15:0    XI          RW    0x1000      gain preset of XI, Q4.12 (1.0)
+FE_AGC_PRE_X   31:16   XQ          RW    0x1000      gain preset of XQ
+FE_AGC_PRE_Y   15:0    YI          RW    0x1000      gain preset of YI
+FE_AGC_PRE_Y   31:16   YQ          RW    0x1000      gain preset of YQ
+=============  ======  ==========  ====  ==========  =========================================
+
+The loop states FE_DC_X, FE_DC_Y, FE_IQ, FE_AGC_X and FE_AGC_Y are RO, reset
+0, and hold two 16-bit values each: lane XI (or YI, or polarization X) in bits
+15:0 and lane XQ (or YQ, or polarization Y) in bits 31:16.
+
+4.6 Dispersion compensation
+---------------------------
+
+The dispersion registers are immediate. The generator, its clamp and the scan
+are described in Dispersion coefficient generator, section 3.
+
+=============  ======  ==========  ====  ==========  =========================================
+Register       Bits    Field       Type  Reset       Meaning
+=============  ======  ==========  ====  ==========  =========================================
+CD_CTRL        0       SRC         RW    0           owner of the inactive bank, 0 host, 1 generator
+CD_CTRL        1       WINDOW      RW    0           window the generated response
+CD_CTRL        2       SCAN        RW    0           run the dispersion scan in acquisition
+CD_CTRL        8       GEN         W1    0           start the generator
+CD_CTRL        9       SWAP        W1    0           request a bank swap
+CD_DISP        15:0    DISP        RW    0           dispersion in ps/nm, signed
+CD_STATUS      0       GEN_BUSY    RO    0           the generator runs
+CD_STATUS      1       SCAN_BUSY   RO    0           the scan runs
+CD_STATUS      2       SWAP_PEND   RO    0           a swap is pending
+CD_STATUS      3       BANK        RO    0           bank tag of new blocks
+CD_STATUS      31:16   DISP_USED   RO    0           dispersion used after the clamp, signed
+CD_WIN_INDEX   11:0    INDEX       RW    0           bin, natural order, below N
+CD_WIN_INDEX   16      POL         RW    0           polarization, 0 X, 1 Y
+CD_WIN_DATA    15:0    RE          RW    0           real part, WF bits used
+CD_WIN_DATA    31:16   IM          RW    0           imaginary part, WF bits used
+CD_SCAN_CFG    15:0    STEP        RW    100         candidate step in ps/nm
+CD_SCAN_CFG    23:16   COUNT       RW    16          candidates
+CD_SCAN_CFG    31:24   BLOCKS      RW    4           blocks per group of candidates
+CD_SCAN_BASE   15:0    BASE        RW    0           first candidate in ps/nm, signed
+CD_TONE        31:0    TONE        RO    0           clock tone of the scan
+=============  ======  ==========  ====  ==========  =========================================
+
+4.7 Timing recovery
+-------------------
+
+The timing registers are shadowed apart from the two read-only ones. The
+period reset is 8/7 samples per symbol.
+
+=============  ======  ==========  ====  ===========  ========================================
+Register       Bits    Field       Type  Reset        Meaning
+=============  ======  ==========  ====  ===========  ========================================
+TR_CTRL        0       FREEZE      RW    0            hold the loop
+TR_CTRL        1       PRESET      RW    0            load period and phase with the commit
+TR_CTRL        11:8    KP          RW    4            proportional gain shift
+TR_CTRL        15:12   KI          RW    10           integral gain shift
+TR_BINS        9:0     LO          RW    0            first bin of the detector window
+TR_BINS        25:16   HI          RW    N - 1        last bin of the detector window
+TR_PERIOD      31:0    PERIOD      RW    0x12492492   samples per symbol, Q4.28
+TR_PHASE       31:0    PHASE       RW    0            fractional sample, Q0.32
+TR_PERIOD_RD   31:0    PERIOD      RO    0            NCO period, Q4.28
+TR_TONE        31:0    TONE        RO    0            timing detector tone
+=============  ======  ==========  ====  ===========  ========================================
+
+4.8 Equalizer
+-------------
+
+EQ_CTRL to EQ_SING are shadowed. Taps are Q2.14 and the windows are
+described in section 4.13. The radii and the switch error are squared 16-QAM
+level units in Q8.8, the levels being those of ib_eq: 2x2 butterfly
+equalizer, section 2.1, so the CMA radius of 16-QAM is 13.2 and the three
+RDE radii are 2, 10 and 18.
+
+=============  ======  ==========  ====  ==========  =========================================
+Register       Bits    Field       Type  Reset       Meaning
+=============  ======  ==========  ====  ==========  =========================================
+EQ_CTRL        0       FREEZE      RW    0           hold the taps
+EQ_CTRL        1       LOAD_TAPS   RW    0           load the tap window with the commit
+EQ_CTRL        5:4     MODE        RW    0           0 sequencer, 1 CMA, 2 RDE
+EQ_CTRL        11:8    MU_CMA      RW    10          CMA step 2^-MU_CMA
+EQ_CTRL        15:12   MU_RDE      RW    12          RDE step 2^-MU_RDE
+EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
+EQ_CTRL        23:20   SING_K      RW    6           singularity check every 2^SING_K words
+EQ_SWITCH      15:0    WORDS       RW    256         CMA words before the switch to RDE
+EQ_SWITCH      31:16   ERR         RW    0x0100      CMA error power threshold (1.0)
+EQ_RADIUS      15:0    CMA_R2      RW    0x0D33      CMA radius squared (13.2)
+EQ_RDE_R01     15:0    R0          RW    0x0200      inner radius squared (2)
+EQ_RDE_R01     31:16   R1          RW    0x0A00      middle radius squared (10)
+EQ_RDE_R2      15:0    R2          RW    0x1200      outer radius squared (18)
+EQ_SING        15:0    THR         RW    0x4000      cross-correlation threshold, Q1.15 (0.5)
+EQ_TAP_INDEX   4:0     TAP         RW    0           tap, below EQ_TAPS
+EQ_TAP_INDEX   9:8     FILTER      RW    0           0 xx, 1 xy, 2 yx, 3 yy
+EQ_TAP_DATA    15:0    RE          RW    see text    real part, Q2.14
+EQ_TAP_DATA    31:16   IM          RW    see text    imaginary part, Q2.14
+EQ_SNAP_CTRL   0       TAKE        W1    0           copy the live taps to the snapshot
+EQ_SNAP_INDEX  4:0     TAP         RW    0           tap, below EQ_TAPS
+EQ_SNAP_INDEX  9:8     FILTER      RW    0           0 xx, 1 xy, 2 yx, 3 yy
+EQ_SNAP_DATA   15:0    RE          RO    0           real part of the snapshot tap
+EQ_SNAP_DATA   31:16   IM          RO    0           imaginary part of the snapshot tap
+EQ_STATUS      1:0     MODE        RO    0           current error mode
+=============  ======  ==========  ====  ==========  =========================================
+
+The tap window resets to the equalizer's own initial taps, 1.0 (0x4000) in
+the real part of tap (EQ_TAPS - 1) / 2 of xx and yy and zero elsewhere.
+
+4.9 Frequency offset, carrier phase and demapper
+------------------------------------------------
+
+These registers are shadowed apart from CFO_EST. Formats are given in
+ib_cfo: carrier frequency offset removal, section 2, ib_cpr: carrier phase
+recovery, sections 3.3 and 5, and ib_demap: 16-QAM decisions and soft bits,
+section 2.
+
+=============  ======  ==========  ====  ==========  =========================================
+Register       Bits    Field       Type  Reset       Meaning
+=============  ======  ==========  ====  ==========  =========================================
+CFO_CTRL       0       FREEZE      RW    0           hold the frequency loop
+CFO_CTRL       1       PRESET      RW    0           load CFO_FREQ into the NCO
+CFO_CTRL       11:8    GAIN        RW    4           loop gain shift
+CFO_CTRL       15:12   AVG         RW    4           estimator average over 2^AVG words
+CFO_FREQ       31:0    FREQ        RW    0           turns per symbol, signed Q0.32
+CFO_EST        31:0    FREQ        RO    0           NCO frequency, signed Q0.32
+CPR_CTRL       0       BYPASS      RW    0           derotate by PHASE, no search
+CPR_CTRL       15:8    SLIP_THR    RW    16          slip candidate threshold, phase units
+CPR_CTRL       31:16   PHASE       RW    0           fixed phase in turns, Q0.16
+DM_CTRL        0       SCALE_OVR   RW    0           use DM_SCALE instead of the SNR scale
+DM_CTRL        1       POL_SWAP    RW    0           swap the polarizations of the LLRs
+DM_CTRL        2       DIFF        RW    0           quadrant-differential decoding
+DM_SCALE       15:0    SCALE       RW    0x1000      LLR scale, Q4.12 (1.0)
+=============  ======  ==========  ====  ==========  =========================================
+
+4.10 Acquisition and lock
+-------------------------
+
+The acquisition registers are immediate. The sequencer and lock detection
+are not part of this revision. ACQ_STATUS reads 0, the lock bits and
+LOSS_COUNT stay clear, CTRL.ACQ_RESTART and CTRL.AUTO_REACQ have no effect,
+and the fields below are stored for them.
+
+=============  ======  ==========  ====  ==========  =========================================
+Register       Bits    Field       Type  Reset       Meaning
+=============  ======  ==========  ====  ==========  =========================================
+ACQ_CTRL       0       RUN         RW    0           run the sequencer after enable
+ACQ_CTRL       1       SCAN        RW    0           scan the dispersion in acquisition
+ACQ_CTRL       15:8    SETTLE      RW    16          words for the front-end loops to settle
+ACQ_STATUS     3:0     STATE       RO    0           sequencer state, 0 idle
+ACQ_STATUS     8       LOCK_X      RO    0           X locked, as STATUS.LOCK_X
+ACQ_STATUS     9       LOCK_Y      RO    0           Y locked, as STATUS.LOCK_Y
+LOCK_CFG       15:0    THRESHOLD   RW    0x0C00      SNR threshold in dB, Q8.8 (12 dB)
+LOCK_CFG       23:16   WINDOWS     RW    8           windows above or below the threshold
+=============  ======  ==========  ====  ==========  =========================================
+
+4.11 Statistics
+---------------
+
+The statistics registers are listed below. Every counter is 32 bits and
+saturates at 0xFFFFFFFF, so it never wraps. The counters are reset by the
+chip reset and by STATS_CTRL.CLEAR, and never by the datapath reset.
+
+=============  ======  ==========  ====  =====  ==============================================
+Register       Bits    Field       Type  Reset  Meaning
+=============  ======  ==========  ====  =====  ==============================================
+STATS_CTRL     0       SNAP        W1    0      copy every saturation counter to SAT_k
+STATS_CTRL     1       CLEAR       W1    0      zero every counter
+SNR_X          15:0    ERR_POW     RO    0      equalizer error power, X
+SNR_X          31:16   SIG_POW     RO    0      equalizer signal power, X
+SNR_Y          15:0    ERR_POW     RO    0      equalizer error power, Y
+SNR_Y          31:16   SIG_POW     RO    0      equalizer signal power, Y
+SLIP_X         31:0    COUNT       RO    0      slip candidates, X
+SLIP_Y         31:0    COUNT       RO    0      slip candidates, Y
+SING_COUNT     31:0    COUNT       RO    0      singularity reinitializations
+DROP_COUNT     31:0    COUNT       RO    0      symbols dropped by the gearbox
+LOSS_COUNT     31:0    COUNT       RO    0      losses of lock
+SAT_k          31:0    COUNT       RO    0      saturated components of stage k, snapshot
+=============  ======  ==========  ====  =====  ==============================================
+
+SAT_k is at 0x280 + 4k. The stages k = 0 to 9 are front end, FFT, coefficient
+multiply, inverse FFT, inverse FFT output, timing, equalizer, CFO, phase
+search and demapper. A saturation counter adds the count of each valid word
+of its stage and is read only through its snapshot. SLIP, SING, DROP and LOSS
+are read live.
+
+The outcome of a request that meets a counter update in the same clock is
+given below.
+
+====================================================  ====================================================
+Case                                                  Outcome
+====================================================  ====================================================
+SNAP in the clock of a saturation word                the snapshot holds every word presented before that
+                                                      clock, and the live counter keeps the word of that
+                                                      clock
+CLEAR in the clock of an increment                    the clear wins, and the counter reads zero after it
+SNAP and CLEAR in one write                           the snapshot takes the counts, then they are cleared
+CLEAR                                                 leaves the snapshot as it was
+====================================================  ====================================================
+
+4.12 Staging, pending and commit
+--------------------------------
+
+The shadowed registers are written into a staging copy and read back from it.
+Writing 1 to CTRL.COMMIT copies the whole staging copy into the pending copy,
+which every unit loads as its settings.
+
+While the datapath runs, a commit also toggles the pending epoch
+(STATUS.EPOCH) and sets STATUS.COMMIT_BUSY. The epoch travels with the blocks,
+and the commit completes when the end of the chain reports a block of the
+pending epoch. Then COMMIT_BUSY clears and IRQ_STATUS.COMMIT_DONE is set.
+Another commit written while COMMIT_BUSY is set is refused with an error. The
+staging copy can be written at any time.
+
+While the datapath is in reset (CTRL.ENABLE clear or CTRL.DP_RESET set, after
+the write that holds the commit), the units copy the pending copy on every
+clock, so the commit is applied at once. The epoch does not toggle,
+COMMIT_BUSY is not set and COMMIT_DONE is set. A write that sets ENABLE and
+COMMIT together, from reset, therefore makes the commit travel. Holding the
+datapath in reset or disabling it completes a commit in flight and sets
+COMMIT_DONE.
+
+4.13 Windows
+------------
+
+The coefficient window gives access to the inactive bank, not(STATUS.BANK).
+CD_WIN_INDEX selects an entry, and a write of CD_WIN_DATA writes the entry and
+advances the index. After bin N - 1 the index returns to 0 and POL toggles,
+so 2N writes load both polarizations of a bank. A read of CD_WIN_DATA returns
+the entry sign-extended to 16 bits per part and does not advance the index.
+The entry is taken from the multiplier in the access phase, so the multiplier
+may return it one clock after the index. A write with part of its strobes
+keeps the bytes of the entry whose strobes are low, and only the low WF bits
+of each part are stored. The host may write only while it owns the inactive
+bank: CD_CTRL.SRC is 0, the generator is idle and no swap is pending.
+
+Writing 1 to CD_CTRL.SWAP toggles STATUS.BANK and sets STATUS.SWAP_PENDING
+until the multiplier reports a block with the new tag. The generator asks for
+its own swap at the end of a generation, with the same effect. While the
+datapath is in reset a swap completes at once. Every completed swap sets
+IRQ_STATUS.SWAP_DONE. CD_CTRL.GEN starts the generator for one generation.
+
+The tap window writes a staging table of taps that a commit with
+EQ_CTRL.LOAD_TAPS set loads into the equalizer. EQ_TAP_INDEX selects the tap
+and filter, and a write of EQ_TAP_DATA writes the entry and advances the
+index to the next tap, and after tap EQ_TAPS - 1 to tap 0 of the next filter.
+Reads do not advance it. Writes are refused while a commit with LOAD_TAPS
+travels, so the table cannot change while the equalizer loads it.
+
+Writing 1 to EQ_SNAP_CTRL.TAKE copies all live taps of the equalizer into
+the snapshot table in one clock. EQ_SNAP_INDEX selects an entry in the same
+layout as the tap window, and each read of EQ_SNAP_DATA advances it. The
+snapshot is refused while the datapath is in reset.
+
+4.14 Error responses
+--------------------
+
+The accesses that answer with ``o_pslverr`` are listed below. Such an access
+has no effect at all: no field of its word is written and no action is
+taken.
+
+==============================================  ===========================================================
+Access                                          Refused when
+==============================================  ===========================================================
+any access                                      the address is unmapped or not a multiple of 4
+write                                           the register is read only (Type RO in the tables)
+CTRL with COMMIT                                a commit travels (STATUS.COMMIT_BUSY)
+CD_CTRL changing SRC                            the generator runs, the scan runs, a swap is pending, or
+                                                the generator requests its swap in that clock
+CD_CTRL with SWAP                               the generator runs, a swap is pending, or the generator
+                                                requests its swap in that clock
+CD_CTRL with GEN                                SRC is 0 after the write, the generator runs, a swap is
+                                                pending or requested in that clock, or SWAP is also set
+CD_WIN_DATA with any strobe                     SRC is 1, the generator runs, a swap is pending, or the
+                                                generator requests its swap in that clock
+CD_WIN_INDEX                                    the index after the write is N or more
+EQ_TAP_INDEX or EQ_SNAP_INDEX                   the tap after the write is EQ_TAPS or more
+EQ_TAP_DATA with any strobe                     a commit with EQ_CTRL.LOAD_TAPS travels
+EQ_SNAP_CTRL with TAKE                          the datapath is in reset
+==============================================  ===========================================================
