@@ -1,0 +1,224 @@
+// =============================================================================
+// ib_cfo.sv : carrier frequency offset removal, shared NCO
+// =============================================================================
+
+module ib_cfo
+  import ib_pkg::*;
+  import ib_regs_pkg::*;
+(
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+
+  input  logic                       i_valid,
+  input  csym_t    [NPOL-1:0][S-1:0] i_data,
+  input  side_t                      i_side,
+
+  // Pending settings from the register side
+  input  cfo_cfg_t                   i_cfg,
+  input  logic                       i_epoch,
+
+  output logic                       o_valid,
+  output csym_t    [NPOL-1:0][S-1:0] o_data,
+  output side_t                      o_side,
+  output satword_t                   o_sat,
+  output cfo_sts_t                   o_sts
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int LATENCY = 7;
+  localparam int NFLAG   = 2 * NPOL * S;
+
+  typedef logic [W_PHASE-1:0] phase_t;
+
+  if (LATENCY > LAT_CFO) begin : g_latency_check
+    $error("ib_cfo latency exceeds its budget");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Valid and side pipeline
+  // ---------------------------------------------------------------------------
+  logic  [LATENCY-1:0] valid_r;
+  side_t [LATENCY-1:0] side_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      side_r  <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+      if (i_valid) begin
+        side_r[0] <= i_side;
+      end
+      for (int d = 1; d < LATENCY; d++) begin
+        if (valid_r[d-1]) begin
+          side_r[d] <= side_r[d-1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active settings and NCO
+  // ---------------------------------------------------------------------------
+  // The frequency of a word applies to its own lanes and to the advance that
+  // follows it. The estimator is not part of this unit yet, so the frequency
+  // changes only by a preset with a new epoch.
+  cfo_cfg_t cfg_r;
+  logic     epoch_r;
+  logic     load;
+  phase_t   freq_nxt;
+  phase_t   freq_r;
+  phase_t   phase_r;
+  phase_t   base_r;
+
+  assign load     = i_valid && (i_side.epoch != epoch_r);
+  assign freq_nxt = (load && i_cfg.preset) ? i_cfg.freq : freq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r   <= i_cfg;
+      epoch_r <= i_epoch;
+      freq_r  <= i_cfg.preset ? i_cfg.freq : '0;
+      phase_r <= '0;
+      base_r  <= '0;
+    end else if (i_valid) begin
+      if (load) begin
+        cfg_r   <= i_cfg;
+        epoch_r <= i_side.epoch;
+      end
+      freq_r  <= freq_nxt;
+      base_r  <= phase_r;
+      phase_r <= phase_r + phase_t'(S) * freq_nxt;
+    end
+  end
+
+  assign o_sts.freq = freq_r;
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_r.freeze, cfg_r.preset, cfg_r.gain, cfg_r.avg, cfg_r.freq};
+
+  // ---------------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------------
+  csym_t [NPOL-1:0][S-1:0] in_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      in_data_r <= i_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  csym_t [NPOL-1:0][S-1:0]      result;
+  logic  [S-1:0][NPOL-1:0][1:0] clip;
+
+  for (genvar k = 0; k < S; k++) begin : g_lane
+    phase_t           lane_phase;
+    csym_t [NPOL-1:0] lane_in;
+    csym_t [NPOL-1:0] lane_out;
+
+    assign lane_phase = base_r + phase_t'(k) * freq_r;
+
+    for (genvar p = 0; p < NPOL; p++) begin : g_pol
+      assign lane_in[p]   = in_data_r[p][k];
+      assign result[p][k] = lane_out[p];
+    end
+
+    ib_cfo_lane u_lane (
+      .i_clk          (i_clk),
+      .i_load_index   (valid_r[0]),
+      .i_load_phasor  (valid_r[1]),
+      .i_load_product (valid_r[2]),
+      .i_load_result  (valid_r[3]),
+      .i_phase        (lane_phase),
+      .i_data         (lane_in),
+      .o_data         (lane_out),
+      .o_clip         (clip[k])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output stage and clip count
+  // ---------------------------------------------------------------------------
+  // The lane result is held one more clock so that the count of a wide word
+  // has a stage of its own.
+  csym_t    [NPOL-1:0][S-1:0]      hold_data_r;
+  logic     [S-1:0][NPOL-1:0][1:0] hold_clip_r;
+  csym_t    [NPOL-1:0][S-1:0]      out_data_r;
+  satword_t                        clip_count;
+  satword_t                        out_sat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[LATENCY-3]) begin
+      hold_data_r <= result;
+      hold_clip_r <= clip;
+    end
+  end
+
+  ib_cdc_satsum #(
+    .NFLAG (NFLAG)
+  ) u_satsum (
+    .i_flag  (hold_clip_r),
+    .o_count (clip_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[LATENCY-2]) begin
+      out_data_r <= hold_data_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_sat_r <= '0;
+    end else if (valid_r[LATENCY-2]) begin
+      out_sat_r <= clip_count;
+    end
+  end
+
+  assign o_valid = valid_r[LATENCY-1];
+  assign o_data  = out_data_r;
+  assign o_side  = side_r[LATENCY-1];
+  assign o_sat   = out_sat_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [LATENCY:0] run_r;
+
+  always_ff @(posedge i_clk) begin
+    run_r <= {run_r[LATENCY-1:0], i_rst_n};
+  end
+
+  // Valid pipeline and side travel
+  a_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (&run_r) |-> (o_valid == $past(i_valid, LATENCY)));
+
+  a_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (o_side == $past(i_side, LATENCY)));
+
+  // The NCO moves only with a valid word, by S times the word frequency
+  a_phase_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_valid) |-> $stable(phase_r) && $stable(freq_r));
+
+  a_phase_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $past(i_valid)
+    |-> (phase_r == $past(phase_r) + phase_t'(S) * freq_r) && (base_r == $past(phase_r)));
+
+  a_phase_reset: assert property (@(posedge i_clk)
+    !i_rst_n |=> (phase_r == '0));
+
+  // No unknown value leaves with a valid word
+  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> !$isunknown({o_data, o_side, o_sat}));
+
+  a_known_sts: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(o_sts));
+`endif
+
+endmodule

@@ -1,0 +1,217 @@
+// =============================================================================
+// ib_demap.sv : 16-QAM decisions and max-log LLRs
+// =============================================================================
+
+module ib_demap
+  import ib_pkg::*;
+  import ib_regs_pkg::*;
+(
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+
+  input  logic                            i_valid,
+  input  csym_t    [NPOL-1:0][S-1:0]      i_data,
+  input  side_t                           i_side,
+
+  // Pending settings from the register side
+  input  dm_cfg_t                         i_cfg,
+  input  logic                            i_epoch,
+
+  output logic                            o_valid,
+  output llr_t     [NPOL-1:0][S-1:0][3:0] o_data,
+  output side_t                           o_side,
+  output satword_t                        o_sat
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int LATENCY    = 5;
+  localparam int LOG2_UNIT  = 8;      // grid unit of the symbol, 256 steps
+  localparam int W_SCALE    = 16;     // LLR scale, unsigned Q4.12
+  localparam int SCALE_FRAC = 12;
+  localparam int NFLAG      = NPOL * S * 6;
+
+  if (LATENCY > LAT_DEMAP) begin : g_latency_check
+    $error("ib_demap latency exceeds its budget");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Valid and side pipeline
+  // ---------------------------------------------------------------------------
+  logic  [LATENCY-1:0] valid_r;
+  side_t [LATENCY-1:0] side_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      side_r  <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+      if (i_valid) begin
+        side_r[0] <= i_side;
+      end
+      for (int d = 1; d < LATENCY; d++) begin
+        if (valid_r[d-1]) begin
+          side_r[d] <= side_r[d-1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active settings
+  // ---------------------------------------------------------------------------
+  // The settings of a new epoch apply from its first word. The scale is used
+  // at the input edge, and the later fields travel with the word.
+  dm_cfg_t              cfg_r;
+  logic                 epoch_r;
+  logic                 load;
+  dm_cfg_t              word_cfg;
+  logic [LATENCY-2:0]   swap_r;
+
+  assign load     = i_valid && (i_side.epoch != epoch_r);
+  assign word_cfg = load ? i_cfg : cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r   <= i_cfg;
+      epoch_r <= i_epoch;
+    end else if (load) begin
+      cfg_r   <= i_cfg;
+      epoch_r <= i_side.epoch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      swap_r[0] <= word_cfg.pol_swap;
+    end
+    for (int d = 1; d < LATENCY - 1; d++) begin
+      if (valid_r[d-1]) begin
+        swap_r[d] <= swap_r[d-1];
+      end
+    end
+  end
+
+  // The SNR-driven scale is not built yet, so both settings of SCALE_OVR use
+  // the register scale.
+  logic unused_cfg;
+  assign unused_cfg = word_cfg.scale_ovr;
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  // Lane s of a polarization takes l0 and l2 of lane s - 1, and lane 0 those
+  // of the last symbol of the previous word.
+  llr_t [NPOL-1:0][S-1:0][1:0] plain;
+  llr_t [NPOL-1:0][1:0]        history_r;
+  llr_t [NPOL-1:0][S-1:0][3:0] result;
+  logic [NPOL-1:0][S-1:0][5:0] clip;
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_pol
+    for (genvar s = 0; s < S; s++) begin : g_lane
+      llr_t [1:0] prev;
+
+      if (s == 0) begin : g_first
+        assign prev = history_r[p];
+      end else begin : g_next
+        assign prev = plain[p][s-1];
+      end
+
+      ib_demap_lane #(
+        .LOG2_UNIT  (LOG2_UNIT),
+        .W_SCALE    (W_SCALE),
+        .SCALE_FRAC (SCALE_FRAC)
+      ) u_lane (
+        .i_clk          (i_clk),
+        .i_load_metric  (i_valid),
+        .i_load_plain   (valid_r[0]),
+        .i_load_pair    (valid_r[1]),
+        .i_load_result  (valid_r[2]),
+        .i_data         (i_data[p][s]),
+        .i_scale        (word_cfg.scale),
+        .i_diff         (word_cfg.diff),
+        .i_prev         (prev),
+        .o_plain        (plain[p][s]),
+        .o_llr          (result[p][s]),
+        .o_clip         (clip[p][s])
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_r <= '0;
+    end else if (valid_r[1]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        history_r[p] <= plain[p][S-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Polarization swap and clip count
+  // ---------------------------------------------------------------------------
+  llr_t     [NPOL-1:0][S-1:0][3:0] out_data_r;
+  satword_t                        clip_count;
+  satword_t                        out_sat_r;
+
+  ib_cdc_satsum #(
+    .NFLAG (NFLAG)
+  ) u_satsum (
+    .i_flag  (clip),
+    .o_count (clip_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (valid_r[LATENCY-2]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        out_data_r[p] <= swap_r[LATENCY-2] ? result[NPOL-1-p] : result[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_sat_r <= '0;
+    end else if (valid_r[LATENCY-2]) begin
+      out_sat_r <= clip_count;
+    end
+  end
+
+  assign o_valid = valid_r[LATENCY-1];
+  assign o_data  = out_data_r;
+  assign o_side  = side_r[LATENCY-1];
+  assign o_sat   = out_sat_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [LATENCY:0] run_r;
+
+  always_ff @(posedge i_clk) begin
+    run_r <= {run_r[LATENCY-1:0], i_rst_n};
+  end
+
+  // Valid pipeline and side travel
+  a_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (&run_r) |-> (o_valid == $past(i_valid, LATENCY)));
+
+  a_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> (o_side == $past(i_side, LATENCY)));
+
+  // Differential reference moves only with a word and starts from zero
+  a_history_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(valid_r[1]) |-> $stable(history_r));
+
+  a_history_reset: assert property (@(posedge i_clk)
+    !i_rst_n |=> (history_r == '0));
+
+  // No unknown value leaves with a valid word
+  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> !$isunknown({o_data, o_side, o_sat}));
+`endif
+
+endmodule

@@ -1,0 +1,239 @@
+// =============================================================================
+// ib_demap_lane.sv : LLRs of one 16-QAM symbol
+// =============================================================================
+
+module ib_demap_lane
+  import ib_pkg::*;
+#(
+  parameter int LOG2_UNIT  = 8,
+  parameter int W_SCALE    = 16,
+  parameter int SCALE_FRAC = 12
+) (
+  input  logic               i_clk,
+
+  // Stage loads, one per pipeline register
+  input  logic               i_load_metric,
+  input  logic               i_load_plain,
+  input  logic               i_load_pair,
+  input  logic               i_load_result,
+
+  input  csym_t              i_data,
+  input  logic [W_SCALE-1:0] i_scale,
+  input  logic               i_diff,
+
+  // Sign-bit LLRs (l0, l2) of the previous symbol, and of this one
+  input  llr_t [1:0]         i_prev,
+  output llr_t [1:0]         o_plain,
+
+  output llr_t [3:0]         o_llr,
+  output logic [5:0]         o_clip
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int W_METRIC = W_SYM + 4;
+  localparam int W_PROD   = W_METRIC + W_SCALE + 1;
+  localparam int SHIFT    = SCALE_FRAC + LOG2_UNIT;
+  localparam int W_SHIFT  = W_PROD - SHIFT;
+  localparam int W_PAIR   = W_LLR + 3;
+  localparam int W_DIFF   = W_PAIR + 1;
+
+  localparam logic signed [W_SYM-1:0]    TWO_UNITS      = W_SYM'(2) <<< LOG2_UNIT;
+  localparam logic signed [W_METRIC-1:0] UNIT           = W_METRIC'(1) <<< LOG2_UNIT;
+  localparam logic signed [W_METRIC-1:0] TWO_UNITS_WIDE = W_METRIC'(2) <<< LOG2_UNIT;
+  localparam logic signed [W_PROD-1:0]   HALF           = W_PROD'(1) <<< (SHIFT - 1);
+  localparam logic signed [W_LLR-1:0]    LLR_MAX        = {1'b0, {(W_LLR - 1) {1'b1}}};
+  localparam logic signed [W_LLR-1:0]    LLR_MIN        = {1'b1, {(W_LLR - 1) {1'b0}}};
+
+  // Dimensions
+  localparam int DIM_I = 0;
+  localparam int DIM_Q = 1;
+
+  typedef logic signed [W_METRIC-1:0] metric_t;
+  typedef logic signed [W_PROD-1:0]   prod_t;
+  typedef logic signed [W_PAIR-1:0]   pair_t;
+  typedef logic signed [W_DIFF-1:0]   diff_t;
+
+  // ---------------------------------------------------------------------------
+  // Max-log metrics per dimension, in 1/256 of the grid
+  // ---------------------------------------------------------------------------
+  logic signed [1:0][W_SYM-1:0] component;
+  metric_t [3:0]                metric_nxt;
+  metric_t [3:0]                metric_r;
+  logic    [1:0]                negative_r;
+  logic    [W_SCALE-1:0]        scale_r;
+  logic                         diff_metric_r;
+
+  assign component[DIM_I] = i_data.re;
+  assign component[DIM_Q] = i_data.im;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      metric_t value;
+      value = W_METRIC'($signed(component[d]));
+      if ($signed(component[d]) > TWO_UNITS) begin
+        metric_nxt[2*d] = -((value - UNIT) <<< 3);
+      end else if ($signed(component[d]) < -TWO_UNITS) begin
+        metric_nxt[2*d] = -((value + UNIT) <<< 3);
+      end else begin
+        metric_nxt[2*d] = -(value <<< 2);
+      end
+      metric_nxt[2*d+1] = ((component[d][W_SYM-1] ? -value : value) - TWO_UNITS_WIDE) <<< 2;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_metric) begin
+      metric_r      <= metric_nxt;
+      negative_r    <= {component[DIM_Q][W_SYM-1], component[DIM_I][W_SYM-1]};
+      scale_r       <= i_scale;
+      diff_metric_r <= i_diff;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Plain LLRs: scale, round and saturate
+  // ---------------------------------------------------------------------------
+  // The rounding offset enters the product sum, and the saturation test only
+  // looks at the bits above the LLR, so the stage holds one multiplier.
+  prod_t                     product [4];
+  logic signed [W_SHIFT-1:0] shifted [4];
+  logic  [3:0]               over;
+  logic  [3:0]               under;
+  llr_t  [3:0]               plain_nxt;
+  llr_t  [3:0]               plain_r;
+  logic  [3:0]               plain_clip_r;
+  logic  [1:0]               negative_plain_r;
+  logic                      diff_plain_r;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      product[b]   = W_PROD'(metric_r[b]) * W_PROD'($signed({1'b0, scale_r})) + HALF;
+      shifted[b]   = W_SHIFT'(product[b] >>> SHIFT);
+      over[b]      = shifted[b] > W_SHIFT'(LLR_MAX);
+      under[b]     = shifted[b] < W_SHIFT'(LLR_MIN);
+      plain_nxt[b] = over[b] ? LLR_MAX : under[b] ? LLR_MIN : shifted[b][W_LLR-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_plain) begin
+      plain_r          <= plain_nxt;
+      plain_clip_r     <= over | under;
+      negative_plain_r <= negative_r;
+      diff_plain_r     <= diff_metric_r;
+    end
+  end
+
+  assign o_plain = {plain_r[2], plain_r[0]};
+
+  // ---------------------------------------------------------------------------
+  // Quadrant step metrics
+  // ---------------------------------------------------------------------------
+  // Twice the quadrant metric: quadrant 0 is -l0 - l2, 1 is l0 - l2, 2 is
+  // l0 + l2 and 3 is -l0 + l2. Step d keeps the best previous and current
+  // quadrant pair whose difference is d.
+  pair_t [3:0] metric_prev;
+  pair_t [3:0] metric_cur;
+  pair_t [3:0] step_nxt;
+  pair_t [3:0] step_r;
+  llr_t  [3:0] plain_pair_r;
+  logic  [3:0] plain_clip_pair_r;
+  logic  [1:0] negative_pair_r;
+  logic        diff_pair_r;
+
+  function automatic pair_t quadrant_metric(llr_t l0, llr_t l2, int q);
+    pair_t m0;
+    pair_t m2;
+    m0 = W_PAIR'(l0);
+    m2 = W_PAIR'(l2);
+    case (q)
+      0:       return -m0 - m2;
+      1:       return m0 - m2;
+      2:       return m0 + m2;
+      default: return -m0 + m2;
+    endcase
+  endfunction
+
+  function automatic pair_t pair_max(pair_t a, pair_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      metric_prev[q] = quadrant_metric(i_prev[0], i_prev[1], q);
+      metric_cur[q]  = quadrant_metric(plain_r[0], plain_r[2], q);
+    end
+    for (int d = 0; d < 4; d++) begin
+      step_nxt[d] = pair_max(pair_max(metric_prev[0] + metric_cur[d%4],
+                                      metric_prev[1] + metric_cur[(d+1)%4]),
+                             pair_max(metric_prev[2] + metric_cur[(d+2)%4],
+                                      metric_prev[3] + metric_cur[(d+3)%4]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_pair) begin
+      step_r            <= step_nxt;
+      plain_pair_r      <= plain_r;
+      plain_clip_pair_r <= plain_clip_r;
+      negative_pair_r   <= negative_plain_r;
+      diff_pair_r       <= diff_plain_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Differential LLRs and output select
+  // ---------------------------------------------------------------------------
+  // u0 is 0 for steps 0 and 1, u2 is 0 for steps 0 and 3. The metric sums are
+  // twice the LLR, so the difference is halved with rounding.
+  diff_t [1:0] step_diff;
+  diff_t [1:0] halved;
+  logic  [1:0] diff_over;
+  logic  [1:0] diff_under;
+  llr_t  [1:0] diff_llr;
+  logic        rotated;
+  llr_t  [3:0] llr_nxt;
+
+  always_comb begin
+    step_diff[0] = W_DIFF'(pair_max(step_r[0], step_r[1])) - W_DIFF'(pair_max(step_r[2], step_r[3]));
+    step_diff[1] = W_DIFF'(pair_max(step_r[0], step_r[3])) - W_DIFF'(pair_max(step_r[1], step_r[2]));
+    for (int u = 0; u < 2; u++) begin
+      halved[u]     = (step_diff[u] + W_DIFF'(1)) >>> 1;
+      diff_over[u]  = halved[u] > W_DIFF'(LLR_MAX);
+      diff_under[u] = halved[u] < W_DIFF'(LLR_MIN);
+      diff_llr[u]   = diff_over[u] ? LLR_MAX : diff_under[u] ? LLR_MIN : halved[u][W_LLR-1:0];
+    end
+    rotated = negative_pair_r[DIM_I] ^ negative_pair_r[DIM_Q];
+    if (diff_pair_r) begin
+      llr_nxt[0] = diff_llr[0];
+      llr_nxt[1] = rotated ? plain_pair_r[3] : plain_pair_r[1];
+      llr_nxt[2] = diff_llr[1];
+      llr_nxt[3] = rotated ? plain_pair_r[1] : plain_pair_r[3];
+    end else begin
+      llr_nxt = plain_pair_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_result) begin
+      o_llr  <= llr_nxt;
+      o_clip <= {{2{diff_pair_r}} & (diff_over | diff_under), plain_clip_pair_r};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  if (W_SHIFT < W_LLR + 1 || LOG2_UNIT < 1) begin : g_width_check
+    $error("demapper word lengths out of range");
+  end
+
+  a_step_range: assert property (@(posedge i_clk)
+    i_load_pair |-> (step_nxt[0] <= pair_t'(4 * (1 <<< (W_LLR - 1))))
+                 && (step_nxt[0] >= -pair_t'(4 * (1 <<< (W_LLR - 1)))));
+`endif
+
+endmodule

@@ -1,0 +1,196 @@
+// =============================================================================
+// ib_eq_lane.sv : one output symbol of the 2x2 butterfly
+// =============================================================================
+
+module ib_eq_lane
+  import ib_pkg::*;
+#(
+  parameter int TAPS  = 15,
+  parameter int SHIFT = 12
+) (
+  input  logic                  i_clk,
+
+  // Stage loads, one per pipeline register
+  input  logic                  i_load_product,
+  input  logic                  i_load_group,
+  input  logic                  i_load_block,
+  input  logic                  i_load_result,
+
+  // Sample under tap t of each input polarization, and the taps
+  input  ce_t                   i_samples [NPOL][TAPS],
+  input  logic [1:0][W_TAP-1:0] i_taps    [2*NPOL][TAPS],
+
+  output csym_t [NPOL-1:0]      o_data,
+  output logic  [NPOL-1:0][1:0] o_clip
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int NFILTER = 2 * NPOL;
+  localparam int NOUT    = 2 * NPOL;               // x re, x im, y re, y im
+  localparam int NPART   = 4;                      // real products per complex tap
+  localparam int NLEAF   = 2 * NPOL * TAPS + 1;    // per real output
+  localparam int GROUP   = 8;
+  localparam int NGROUP  = (NLEAF + GROUP - 1) / GROUP;
+  localparam int NBLOCK  = (NGROUP + GROUP - 1) / GROUP;
+  localparam int W_PROD  = WE + W_TAP;
+  localparam int W_ACC   = W_PROD + $clog2(NLEAF);
+  localparam int W_SHIFT = W_ACC - SHIFT;
+
+  localparam logic signed [W_ACC-1:0] HALF    = W_ACC'(1) <<< (SHIFT - 1);
+  localparam logic signed [W_SYM-1:0] SYM_MAX = {1'b0, {(W_SYM - 1) {1'b1}}};
+  localparam logic signed [W_SYM-1:0] SYM_MIN = {1'b1, {(W_SYM - 1) {1'b0}}};
+
+  // Real product parts of one complex tap
+  localparam int PART_RR = 0;   // sample re x tap re
+  localparam int PART_II = 1;   // sample im x tap im
+  localparam int PART_RI = 2;   // sample re x tap im
+  localparam int PART_IR = 3;   // sample im x tap re
+
+  typedef logic signed [W_PROD-1:0] prod_t;
+  typedef logic signed [W_ACC-1:0]  acc_t;
+
+  // ---------------------------------------------------------------------------
+  // Products
+  // ---------------------------------------------------------------------------
+  prod_t prod_nxt [NFILTER][TAPS][NPART];
+  prod_t prod_r   [NFILTER][TAPS][NPART];
+
+  always_comb begin
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        prod_nxt[f][t][PART_RR] = W_PROD'(i_samples[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][0]));
+        prod_nxt[f][t][PART_II] = W_PROD'(i_samples[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][1]));
+        prod_nxt[f][t][PART_RI] = W_PROD'(i_samples[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][1]));
+        prod_nxt[f][t][PART_IR] = W_PROD'(i_samples[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][0]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_product) begin
+      prod_r <= prod_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leaves with signs and rounding offset
+  // ---------------------------------------------------------------------------
+  // Output o takes filters 2o (from X) and 2o + 1 (from Y). The real part is
+  // RR - II and the imaginary part RI + IR.
+  acc_t leaf [NOUT][NGROUP*GROUP];
+
+  always_comb begin
+    for (int o = 0; o < NOUT; o++) begin
+      for (int j = 0; j < NGROUP * GROUP; j++) begin
+        leaf[o][j] = '0;
+      end
+    end
+    for (int o = 0; o < NPOL; o++) begin
+      for (int i = 0; i < NPOL; i++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          leaf[2*o][2*(i*TAPS+t)]     = W_ACC'(prod_r[2*o+i][t][PART_RR]);
+          leaf[2*o][2*(i*TAPS+t)+1]   = -W_ACC'(prod_r[2*o+i][t][PART_II]);
+          leaf[2*o+1][2*(i*TAPS+t)]   = W_ACC'(prod_r[2*o+i][t][PART_RI]);
+          leaf[2*o+1][2*(i*TAPS+t)+1] = W_ACC'(prod_r[2*o+i][t][PART_IR]);
+        end
+      end
+      leaf[2*o][NLEAF-1]   = HALF;
+      leaf[2*o+1][NLEAF-1] = HALF;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Adder tree, three levels per stage
+  // ---------------------------------------------------------------------------
+  acc_t group_nxt [NOUT][NBLOCK*GROUP];
+  acc_t group_r   [NOUT][NBLOCK*GROUP];
+  acc_t block_nxt [NOUT][NBLOCK];
+  acc_t block_r   [NOUT][NBLOCK];
+
+  always_comb begin
+    for (int o = 0; o < NOUT; o++) begin
+      for (int g = NGROUP; g < NBLOCK * GROUP; g++) begin
+        group_nxt[o][g] = '0;
+      end
+      for (int g = 0; g < NGROUP; g++) begin
+        group_nxt[o][g] = ((leaf[o][GROUP*g+0] + leaf[o][GROUP*g+1])
+                         + (leaf[o][GROUP*g+2] + leaf[o][GROUP*g+3]))
+                        + ((leaf[o][GROUP*g+4] + leaf[o][GROUP*g+5])
+                         + (leaf[o][GROUP*g+6] + leaf[o][GROUP*g+7]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_group) begin
+      group_r <= group_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NOUT; o++) begin
+      for (int b = 0; b < NBLOCK; b++) begin
+        block_nxt[o][b] = ((group_r[o][GROUP*b+0] + group_r[o][GROUP*b+1])
+                         + (group_r[o][GROUP*b+2] + group_r[o][GROUP*b+3]))
+                        + ((group_r[o][GROUP*b+4] + group_r[o][GROUP*b+5])
+                         + (group_r[o][GROUP*b+6] + group_r[o][GROUP*b+7]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_block) begin
+      block_r <= block_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Final sum, shift and saturate
+  // ---------------------------------------------------------------------------
+  acc_t                      total   [NOUT];
+  logic signed [W_SHIFT-1:0] shifted [NOUT];
+  logic  [NOUT-1:0]          over;
+  logic  [NOUT-1:0]          under;
+  csym_t [NPOL-1:0]          result;
+  logic  [NPOL-1:0][1:0]     clip;
+
+  always_comb begin
+    for (int o = 0; o < NOUT; o++) begin
+      total[o] = '0;
+      for (int b = 0; b < NBLOCK; b++) begin
+        total[o] = total[o] + block_r[o][b];
+      end
+      shifted[o] = W_SHIFT'(total[o] >>> SHIFT);
+      over[o]    = shifted[o] > W_SHIFT'(SYM_MAX);
+      under[o]   = shifted[o] < W_SHIFT'(SYM_MIN);
+    end
+    for (int p = 0; p < NPOL; p++) begin
+      result[p].re = over[2*p] ? SYM_MAX : under[2*p] ? SYM_MIN : shifted[2*p][W_SYM-1:0];
+      result[p].im = over[2*p+1] ? SYM_MAX : under[2*p+1] ? SYM_MIN : shifted[2*p+1][W_SYM-1:0];
+      clip[p]      = {over[2*p+1] | under[2*p+1], over[2*p] | under[2*p]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_result) begin
+      o_data <= result;
+      o_clip <= clip;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  if (NBLOCK > 2) begin : g_tree_check
+    $error("equalizer adder tree needs more than two final terms");
+  end
+
+  if (SHIFT < 1 || W_SHIFT < W_SYM) begin : g_shift_check
+    $error("equalizer output shift out of range");
+  end
+`endif
+
+endmodule
