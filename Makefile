@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants synth clean FORCE
+.PHONY: all ci lint test elab mutants synth cd-accuracy clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -164,3 +164,10 @@ clean:
 	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth
 
 FORCE:
+
+# -----------------------------------------------------------------------------
+# Studies, outside CI
+# -----------------------------------------------------------------------------
+# Wrap and penalty of the generated bank at each build
+cd-accuracy:
+	$(PYTHON) dv/model/cd_accuracy.py

@@ -224,33 +224,39 @@ start the generator again (or load the bank) before it asks for a swap.
 4. Accuracy
 ===========
 
-The coefficients were compared with the old method (a unit phasor in every
-bin) on a 16-QAM signal with root-raised-cosine roll-off 0.1, dispersed and
-then filtered by overlap-save of N points in floating point. The SNR is
+The generated bank is measured by ``make cd-accuracy`` on a 16-QAM signal with
+root-raised-cosine roll-off 0.1, dispersed and then filtered by overlap-save of
+N points in double precision with the bank at WF = 6, window off. The SNR is
 measured against ideal inverse dispersion, and the penalty is that of this
 error added to a 17 dB link. The wrap is the energy of the inverse DFT of the
-rounded bank outside taps 0 to N/2, relative to the whole. The results at
-WF = 6, window off, are listed in the following table.
+rounded bank outside taps 0 to N/2, relative to the whole. Each build is
+measured at 0.8, 1.0 and 1.25 times its limit, the last with the clamp lifted.
+The results are listed in the following table.
 
-=====  ======  ===========  ==========  =============  ==============
-N      D       Wrap         SNR         Penalty        Old method wrap
-=====  ======  ===========  ==========  =============  ==============
-64     375     -40.7 dB     33.7 dB     0.09 dB        -27.8 dB
-64     600     -37.4 dB     29.1 dB     0.26 dB        -21.9 dB
-64     750     -41.4 dB     23.8 dB     0.83 dB        -18.1 dB
-256    2400    -39.6 dB     35.2 dB     0.06 dB        -27.4 dB
-256    3000    -37.9 dB     31.2 dB     0.16 dB        -22.4 dB
-448    4240    -40.6 dB     36.8 dB     0.05 dB        -29.5 dB
-448    5300    -39.6 dB     33.2 dB     0.10 dB        -24.4 dB
-=====  ======  ===========  ==========  =============  ==============
+=====  ======  ===========  ==========  =============
+N      D       Wrap         SNR         Penalty
+=====  ======  ===========  ==========  =============
+64     480     -39.8 dB     31.1 dB     0.16 dB
+64     600     -37.4 dB     29.1 dB     0.26 dB
+64     750     -41.4 dB     23.8 dB     0.83 dB
+256    2400    -39.6 dB     35.2 dB     0.06 dB
+256    3000    -37.9 dB     31.2 dB     0.16 dB
+256    3750    -34.3 dB     17.9 dB     2.58 dB
+448    4240    -40.6 dB     36.8 dB     0.05 dB
+448    5300    -39.6 dB     33.2 dB     0.10 dB
+448    6625    -32.3 dB     17.7 dB     2.66 dB
+=====  ======  ===========  ==========  =============
 
 Before rounding the filter has no taps beyond N/2, so the wrap left is that of
 WF rounding and of clipping at the band edge. It stays below -37 dB at WF = 6
-and below -38 dB at WF = 8 over these cases (WF rounding alone gives about
--40 dB at WF = 6). The penalty at 750 ps/nm on the 64-point build is 0.83 dB,
-so the limit of that build is 600 ps/nm. With the window on, the penalty
-at the limits rises slightly (0.16 dB at N = 448) but falls at lower
-dispersion (0.03 dB at N = 448 and 4240 ps/nm).
+up to each limit. Past the limit the wrap stays small but the response is cut
+short, so the penalty rises fast, and at 750 ps/nm on the 64-point build it is
+already 0.83 dB. The limit of that build is therefore 600 ps/nm.
+
+A bank of unit phasors with quadratic phase in every bin, the simpler method,
+leaves -21.9 dB (64), -22.4 dB (256) and -24.4 dB (448) of its energy outside
+the allowed taps at the limits, measured by the same target, so the kept
+outputs would hold circular wrap. It is not used.
 
 5. Dispersion scan
 ==================

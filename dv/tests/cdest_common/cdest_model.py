@@ -16,7 +16,7 @@ G = 4
 
 
 def limit_psnm(n):
-    return {64: 750, 256: 3000, 448: 5300}.get(n, n * 45 // 4)
+    return {64: 600, 256: 3000, 448: 5300}.get(n, n * 45 // 4)
 
 
 def round_shift(x, k):
