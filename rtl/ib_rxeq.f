@@ -40,3 +40,34 @@ cdest/ib_cdest_store.sv
 cdest/ib_cdest_phasor.sv
 cdest/ib_cdest_bfly.sv
 cdest/ib_cdest.sv
+
+// Overlap-save path
+cdc/ib_cdc_satsum.sv
+osc/ib_osc.sv
+cmul/ib_cmul_lane.sv
+cmul/ib_cmul.sv
+ifo/ib_ifo_lane.sv
+ifo/ib_ifo.sv
+cdc/ib_cdc.sv
+
+// Equalizer, frequency offset, demapper
+eq/ib_eq_lane.sv
+eq/ib_eq.sv
+cfo/ib_cfo_table_pkg.sv
+cfo/ib_cfo_lane.sv
+cfo/ib_cfo.sv
+demap/ib_demap_lane.sv
+demap/ib_demap.sv
+
+// Carrier phase
+cpr/ib_cpr_pkg.sv
+cpr/ib_cpr_table_pkg.sv
+cpr/ib_cpr_metric.sv
+cpr/ib_cpr_argmin.sv
+cpr/ib_cpr_scan.sv
+cpr/ib_cpr_window.sv
+cpr/ib_cpr_segment.sv
+cpr/ib_cpr_unwrap.sv
+cpr/ib_cpr_derotate.sv
+cpr/ib_cpr_pol.sv
+cpr/ib_cpr.sv

@@ -1,0 +1,75 @@
+// =============================================================================
+// ib_ifo_lane.sv : round one kept sample to the output width
+// =============================================================================
+
+module ib_ifo_lane
+  import ib_pkg::*;
+(
+  input  logic       i_clk,
+  input  logic       i_load,
+  input  cd_t        i_data,
+  output ce_t        o_data,
+  output logic [1:0] o_clip
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam logic signed [WE-1:0] E_MAX = {1'b0, {(WE - 1) {1'b1}}};
+
+  // ---------------------------------------------------------------------------
+  // Requantization
+  // ---------------------------------------------------------------------------
+  ce_t        result;
+  logic [1:0] clip;
+
+  if (WD > WE) begin : g_round
+    localparam int SHIFT = WD - WE;
+    localparam int W_ROUND = WD + 1;
+
+    localparam logic signed [W_ROUND-1:0] HALF = W_ROUND'(1) <<< (SHIFT - 1);
+
+    logic signed [      W_ROUND-1:0] sum_re;
+    logic signed [      W_ROUND-1:0] sum_im;
+    logic signed [W_ROUND-SHIFT-1:0] shift_re;
+    logic signed [W_ROUND-SHIFT-1:0] shift_im;
+    logic                            over_re;
+    logic                            over_im;
+
+    // Rounding can only push the value past the top, never below the bottom
+    assign sum_re   = W_ROUND'(i_data.re) + HALF;
+    assign sum_im   = W_ROUND'(i_data.im) + HALF;
+    assign shift_re = (W_ROUND - SHIFT)'(sum_re >>> SHIFT);
+    assign shift_im = (W_ROUND - SHIFT)'(sum_im >>> SHIFT);
+    assign over_re  = shift_re > (W_ROUND - SHIFT)'(E_MAX);
+    assign over_im  = shift_im > (W_ROUND - SHIFT)'(E_MAX);
+
+    always_comb begin
+      result.re = over_re ? E_MAX : shift_re[WE-1:0];
+      result.im = over_im ? E_MAX : shift_im[WE-1:0];
+      clip      = {over_im, over_re};
+    end
+  end else if (WD == WE) begin : g_pass
+    always_comb begin
+      result.re = i_data.re;
+      result.im = i_data.im;
+      clip      = '0;
+    end
+  end else begin : g_widen
+    localparam int SHIFT = WE - WD;
+
+    always_comb begin
+      result.re = WE'(i_data.re) <<< SHIFT;
+      result.im = WE'(i_data.im) <<< SHIFT;
+      clip      = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      o_data <= result;
+      o_clip <= clip;
+    end
+  end
+
+endmodule
