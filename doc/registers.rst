@@ -208,7 +208,7 @@ FE_SKEW        3:0     XI          RW    0           skew of lane XI in samples
 FE_SKEW        11:8    XQ          RW    0           skew of lane XQ
 FE_SKEW        19:16   YI          RW    0           skew of lane YI
 FE_SKEW        27:24   YQ          RW    0           skew of lane YQ
-FE_AGC_TGT     15:0    TARGET      RW    0x4000      output RMS, Q0.16 of full scale
+FE_AGC_TGT     15:0    TARGET      RW    0x3000      output RMS, Q0.16 of full scale
 FE_DC_PRE_X    15:0    XI          RW    0           DC preset of XI, Q6.10
 FE_DC_PRE_X    31:16   XQ          RW    0           DC preset of XQ
 FE_DC_PRE_Y    15:0    YI          RW    0           DC preset of YI

@@ -143,7 +143,7 @@
 #define IB_FE_SKEW_YQ_MASK              0x0F000000u /* RW */
 
 #define IB_FE_AGC_TGT                   0x048u
-#define IB_FE_AGC_TGT_RESET             0x00004000u
+#define IB_FE_AGC_TGT_RESET             0x00003000u
 #define IB_FE_AGC_TGT_TARGET_SHIFT      0
 #define IB_FE_AGC_TGT_TARGET_MASK       0x0000FFFFu /* RW */
 

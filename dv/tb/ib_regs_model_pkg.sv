@@ -51,7 +51,7 @@ package ib_regs_model_pkg;
     add("EPOCH", 12'h020, RO, 0, '0, 32'h0000_0000);
     add("FE_CTRL", 12'h040, STORE, 1, 32'h000F_FF77, 32'h0006_8800);
     add("FE_SKEW", 12'h044, STORE, 1, 32'h0F0F_0F0F, 32'h0000_0000);
-    add("FE_AGC_TGT", 12'h048, STORE, 1, 32'h0000_FFFF, 32'h0000_4000);
+    add("FE_AGC_TGT", 12'h048, STORE, 1, 32'h0000_FFFF, 32'h0000_3000);
     add("FE_DC_PRE_X", 12'h04C, STORE, 1, 32'hFFFF_FFFF, 32'h0000_0000);
     add("FE_DC_PRE_Y", 12'h050, STORE, 1, 32'hFFFF_FFFF, 32'h0000_0000);
     add("FE_IQ_PRE", 12'h054, STORE, 1, 32'hFFFF_FFFF, 32'h0000_0000);

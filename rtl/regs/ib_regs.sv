@@ -168,7 +168,7 @@ module ib_regs
     32'h0000_0000,  // FE_IQ_PRE
     32'h0000_0000,  // FE_DC_PRE_Y
     32'h0000_0000,  // FE_DC_PRE_X
-    32'h0000_4000,  // FE_AGC_TGT: RMS a quarter of full scale
+    32'h0000_3000,  // FE_AGC_TGT: RMS 3/16 of full scale
     32'h0000_0000,  // FE_SKEW
     32'h0006_8800  // FE_CTRL: mu 8, 8 and 6
   };
