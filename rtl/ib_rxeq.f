@@ -71,3 +71,17 @@ cpr/ib_cpr_unwrap.sv
 cpr/ib_cpr_derotate.sv
 cpr/ib_cpr_pol.sv
 cpr/ib_cpr.sv
+
+// Timing recovery
+tr/ib_tr_coef_pkg.sv
+tr/ib_tr_pkg.sv
+tr/ib_tr_sum.sv
+tr/ib_tr_farrow.sv
+tr/ib_tr_lane.sv
+tr/ib_tr_nco.sv
+tr/ib_tr_gearbox.sv
+tr/ib_tr_ted.sv
+tr/ib_tr.sv
+
+// Top level
+top/ib_rxeq_top.sv
