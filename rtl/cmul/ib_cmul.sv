@@ -249,8 +249,10 @@ module ib_cmul
   a_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_valid |-> ##LATENCY (o_side == $past(i_side, LATENCY)));
 
-  // Seen tag follows the stamped tag in reset and moves only with a block
-  a_seen_reset: assert property (@(posedge i_clk)
+  // Seen tag follows the stamped tag in reset and moves only with a block.
+  // The stamped tag is register-side state, so the first check waits for the
+  // chip reset to release it.
+  a_seen_reset: assert property (@(posedge i_clk) disable iff (!i_cfg_rst_n)
     !i_rst_n |=> (o_bank_seen == $past(i_bank)));
 
   a_seen_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
