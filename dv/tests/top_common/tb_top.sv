@@ -1,0 +1,457 @@
+// =============================================================================
+// tb_top.sv : script-driven testbench of the full receive chain
+// =============================================================================
+
+module tb_top;
+
+  import ib_pkg::*;
+  import ib_regs_pkg::*;
+
+  localparam int ADC_BITS = NLANE * P * W_ADC;
+  localparam int LLR_BITS = NPOL * S * 4 * W_LLR;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b0;
+  logic                adc_valid;
+  logic [ADC_BITS-1:0] adc;
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic [      AW-1:0] paddr;
+  logic [        31:0] pwdata;
+  logic [         3:0] pstrb;
+  logic [         2:0] pprot;
+  logic [        31:0] prdata;
+  logic                pready;
+  logic                pslverr;
+  logic                llr_valid;
+  logic [LLR_BITS-1:0] llr_data;
+  logic                irq;
+
+  always #1.5625 clk = ~clk;
+
+  ib_rxeq_top u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_adc_valid (adc_valid),
+      .i_adc_xi    (adc[0*P*W_ADC+:P*W_ADC]),
+      .i_adc_xq    (adc[1*P*W_ADC+:P*W_ADC]),
+      .i_adc_yi    (adc[2*P*W_ADC+:P*W_ADC]),
+      .i_adc_yq    (adc[3*P*W_ADC+:P*W_ADC]),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_pstrb     (pstrb),
+      .i_pprot     (pprot),
+      .o_prdata    (prdata),
+      .o_pready    (pready),
+      .o_pslverr   (pslverr),
+      .o_llr_tvalid(llr_valid),
+      .o_llr_tdata (llr_data),
+      .o_irq       (irq)
+  );
+
+  ib_adc_src u_adc (
+      .i_clk  (clk),
+      .o_valid(adc_valid),
+      .o_adc  (adc)
+  );
+
+  ib_apb_bfm #(
+      .AW(AW)
+  ) u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  ib_llr_mon u_mon (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_tvalid(llr_valid),
+      .i_tdata (llr_data)
+  );
+
+  ib_watchdog #(
+      .IDLE_CYCLES (20000),
+      .TOTAL_CYCLES(2000000)
+  ) u_watchdog (
+      .i_clk     (clk),
+      .i_progress(adc_valid | llr_valid | psel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  string  builddir;
+  int     checks = 0;
+  int     errors = 0;
+  longint cycle = 0;
+  longint adc_cycles         [$];
+  longint last_llr_cycle = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_top: %s", what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && adc_valid === 1'b1) adc_cycles.push_back(cycle);
+    if (llr_valid === 1'b1) last_llr_cycle <= cycle;
+  end
+
+  // Every output is quiet while the chip reset is held
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      checks++;
+      if (llr_valid !== 1'b0 || irq !== 1'b0) begin
+        errors++;
+        $error("tb_top: tvalid %b irq %b during the chip reset", llr_valid, irq);
+      end
+    end else if ($isunknown({llr_valid, irq, pready})) begin
+      errors++;
+      $error("tb_top: unknown control output tvalid %b irq %b pready %b", llr_valid, irq, pready);
+    end
+  end
+
+  function automatic string path(string name);
+    return {builddir, "/", name};
+  endfunction
+
+  function automatic int open_read(string name);
+    int fd = $fopen(path(name), "r");
+    if (fd == 0) $fatal(1, "tb_top: cannot open %s", path(name));
+    return fd;
+  endfunction
+
+  function automatic logic signed [W_LLR-1:0] llr_of(int index, int p, int s, int b);
+    return u_mon.llr(index, p, s, b);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  task automatic chip_reset(int cycles);
+    logic [31:0] rdata;
+    bit          slverr;
+    int          held;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    fork
+      begin
+        repeat (cycles) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      begin
+        @(posedge clk);
+        u_apb.transfer_across_reset(1'b0, A_ID, '0, rdata, slverr, held);
+        check(!slverr && rdata == 32'h4942_5251, $sformatf(
+              "ID read held across the chip reset: 0x%08h error %0d", rdata, slverr));
+      end
+    join
+  endtask
+
+  task automatic load_registers(string name);
+    int          fd = open_read(name);
+    int          addr;
+    int unsigned data;
+    while ($fscanf(fd, "%h %h\n", addr, data) == 2) u_apb.write(AW'(addr), data);
+    $fclose(fd);
+  endtask
+
+  task automatic set_gaps(int mode, int a, int b);
+    case (mode)
+      0: u_adc.set_gaps_none();
+      1: u_adc.set_gaps_periodic(a, b);
+      2: u_adc.set_gaps_random(a, b);
+      3: u_adc.set_gaps_burst(a, b);
+      default: $fatal(1, "tb_top: gap mode %0d", mode);
+    endcase
+  endtask
+
+  task automatic flush(int quiet);
+    longint start = cycle;
+    while (cycle - ((last_llr_cycle > start) ? last_llr_cycle : start) < quiet) @(posedge clk);
+  endtask
+
+  // Captured words against the model, word for word
+  task automatic compare_llr(string name, int count);
+    int                  fd = open_read(name);
+    logic [LLR_BITS-1:0] word;
+    int                  index = 0;
+    int                  bad = 0;
+    check(u_mon.count == count, $sformatf(
+          "%0d LLR words captured, the model gives %0d", u_mon.count, count));
+    while (index < count && index < u_mon.count && $fscanf(
+        fd, "%h\n", word
+    ) == 1) begin
+      if (u_mon.words[index] !== word) begin
+        bad++;
+        if (bad <= 2) begin
+          int shown = 0;
+          for (int p = 0; p < NPOL; p++) begin
+            for (int s = 0; s < S; s++) begin
+              for (int b = 0; b < 4; b++) begin
+                if (word[W_LLR*(4*(S*p+s)+b)+:W_LLR] !== u_mon.words[index][W_LLR*(4*(S*p+s)+b)+:W_LLR]
+                    && shown < 4) begin
+                  shown++;
+                  $display("  word %0d pol %0d symbol %0d bit %0d: model %0d, design %0d", index, p,
+                           s, b, $signed(word[W_LLR*(4*(S*p+s)+b)+:W_LLR]), llr_of(index, p, s, b));
+                end
+              end
+            end
+          end
+        end
+      end
+      index++;
+    end
+    $fclose(fd);
+    check(bad == 0, $sformatf("%0d of %0d LLR words differ from the model", bad, index));
+    $display("tb_top: %0d LLR words compared, %0d differ", index, bad);
+  endtask
+
+  task automatic dump_llr(string name);
+    int out = $fopen(path(name), "w");
+    if (out == 0) $fatal(1, "tb_top: cannot write %s", path(name));
+    foreach (u_mon.words[i]) $fdisplay(out, "%h", u_mon.words[i]);
+    $fclose(out);
+  endtask
+
+  // Lines "symbol xbits ybits", bit = 1 where the LLR must be negative
+  task automatic check_ber(string name);
+    int    fd = open_read(name);
+    int    m;
+    string xb;
+    string yb;
+    int    bits = 0;
+    int    bad = 0;
+    while ($fscanf(
+        fd, "%d %s %s\n", m, xb, yb
+    ) == 3) begin
+      int w = m / S;
+      int s = m % S;
+      if (w >= u_mon.count) break;
+      for (int p = 0; p < NPOL; p++) begin
+        for (int b = 0; b < 4; b++) begin
+          logic signed [W_LLR-1:0] l = llr_of(w, p, s, b);
+          bit expected = ((p == 0) ? xb[b] : yb[b]) == "1";
+          bit decided = (l < 0);
+          bits++;
+          if (l == 0 || decided != expected) begin
+            bad++;
+            if (bad <= 8)
+              $display(
+                  "  symbol %0d pol %0d bit %0d: LLR %0d, transmitted %0d", m, p, b, l, expected
+              );
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    check(bits > 0, "no bit to check");
+    check(bad == 0, $sformatf("%0d bit errors in %0d bits", bad, bits));
+    $display("tb_top: BER check %0d errors in %0d bits", bad, bits);
+  endtask
+
+  // Lines "symbol l0x l2x l0y l2y" of noiseless sign-bit LLRs
+  task automatic check_snr(string name, real minimum);
+    int fd = open_read(name);
+    int m;
+    int ref_llr[4];
+    real signal = 0.0;
+    real noise = 0.0;
+    int count = 0;
+    real snr;
+    while ($fscanf(
+        fd, "%d %d %d %d %d\n", m, ref_llr[0], ref_llr[1], ref_llr[2], ref_llr[3]
+    ) == 5) begin
+      int w = m / S;
+      int s = m % S;
+      if (w >= u_mon.count) break;
+      for (int k = 0; k < 4; k++) begin
+        real d = real'(llr_of(w, k / 2, s, 2 * (k % 2))) - real'(ref_llr[k]);
+        signal += real'(ref_llr[k]) * real'(ref_llr[k]);
+        noise += d * d;
+      end
+      count++;
+    end
+    $fclose(fd);
+    check(count > 0, "no symbol for the SNR");
+    snr = (noise > 0.0) ? 10.0 * $log10(signal / noise) : 99.0;
+    $display("tb_top: sign-bit LLR SNR %0.2f dB over %0d symbols, floor %0.2f dB", snr, count,
+             minimum);
+    check(snr >= minimum, $sformatf("LLR SNR %0.2f dB below %0.2f dB", snr, minimum));
+  endtask
+
+  // Lines "llr_word adc_word": the ADC word whose samples gave the last symbol
+  task automatic check_latency(string name, int maximum);
+    int fd = open_read(name);
+    int w;
+    int m;
+    int first = -1;
+    int lo = 1 << 30;
+    int hi = -1;
+    while ($fscanf(
+        fd, "%d %d\n", w, m
+    ) == 2) begin
+      int latency;
+      if (w >= u_mon.count || m >= adc_cycles.size()) break;
+      latency = int'(u_mon.word_cycles[w] - adc_cycles[m]);
+      if (first < 0) first = latency;
+      lo = (latency < lo) ? latency : lo;
+      hi = (latency > hi) ? latency : hi;
+    end
+    $fclose(fd);
+    check(hi >= 0, "no word for the latency");
+    $display("tb_top: ADC word to LLR word latency %0d to %0d clocks, limit %0d", lo, hi, maximum);
+    check(lo == hi, $sformatf("latency not fixed, %0d to %0d clocks", lo, hi));
+    check(hi <= maximum, $sformatf("latency %0d clocks above %0d", hi, maximum));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Script
+  // ---------------------------------------------------------------------------
+  // The generator writes script.txt, one command a line, and the files that the
+  // commands name. Commands run in order and take no time unless they wait:
+  //
+  //   rst CYCLES               chip reset, with an ID read held across it
+  //   load FILE                ADC words for the following plays
+  //   prog FILE                register writes, "ADDR DATA" per line
+  //   w ADDR DATA              write, no error expected
+  //   r ADDR DATA MASK         read and compare under the mask
+  //   gap MODE A B             0 none, 1 periodic (A of B), 2 random (seed A,
+  //                            duty B ppm), 3 burst (A on, B off)
+  //   play COUNT               send COUNT words from the start of the file
+  //   playbg COUNT             the same in the background
+  //   waitdone                 wait for a background play to end
+  //   wait CYCLES              idle clocks
+  //   flush CYCLES             wait until no LLR word came for CYCLES clocks
+  //   clear                    forget captured LLR words and ADC word times
+  //   nollr                    no LLR word captured since the last clear
+  //   dump FILE                write the captured words, one a line
+  //   llr FILE COUNT           captured words equal the first COUNT of FILE
+  //   ber FILE                 hard decisions against transmitted bits
+  //   snr FILE MIN             sign-bit LLR SNR against noiseless values
+  //   lat FILE MAX             ADC word to LLR word latency, fixed and bounded
+  initial begin
+    int    fd;
+    string command;
+    string name;
+    int    a;
+    int    b;
+    int    c;
+    real   value;
+    logic [31:0] data;
+
+    if (!$value$plusargs("builddir=%s", builddir)) $fatal(1, "tb_top: +builddir missing");
+    u_adc.idle(1);
+    fd = open_read("script.txt");
+
+    while ($fscanf(
+        fd, "%s", command
+    ) == 1) begin
+      case (command)
+        "rst": begin
+          void'($fscanf(fd, "%d\n", a));
+          chip_reset(a);
+        end
+        "load": begin
+          void'($fscanf(fd, "%s\n", name));
+          u_adc.load(path(name));
+        end
+        "prog": begin
+          void'($fscanf(fd, "%s\n", name));
+          load_registers(name);
+        end
+        "w": begin
+          void'($fscanf(fd, "%h %h\n", a, b));
+          u_apb.write(AW'(a), b);
+        end
+        "r": begin
+          void'($fscanf(fd, "%h %h %h\n", a, b, c));
+          u_apb.read_check(AW'(a), b, "", c);
+        end
+        "gap": begin
+          void'($fscanf(fd, "%d %d %d\n", a, b, c));
+          set_gaps(a, b, c);
+        end
+        "play": begin
+          void'($fscanf(fd, "%d\n", a));
+          u_adc.play(a);
+        end
+        "playbg": begin
+          void'($fscanf(fd, "%d\n", a));
+          fork
+            u_adc.play(a);
+          join_none
+          @(posedge clk);
+        end
+        "waitdone": begin
+          while (u_adc.busy) @(posedge clk);
+        end
+        "wait": begin
+          void'($fscanf(fd, "%d\n", a));
+          repeat (a) @(posedge clk);
+        end
+        "flush": begin
+          void'($fscanf(fd, "%d\n", a));
+          flush(a);
+        end
+        "clear": begin
+          u_mon.clear();
+          adc_cycles.delete();
+        end
+        "dump": begin
+          void'($fscanf(fd, "%s\n", name));
+          dump_llr(name);
+        end
+        "nollr": begin
+          check(u_mon.count == 0, $sformatf("%0d LLR words while none were due", u_mon.count));
+        end
+        "llr": begin
+          void'($fscanf(fd, "%s %d\n", name, a));
+          compare_llr(name, a);
+        end
+        "ber": begin
+          void'($fscanf(fd, "%s\n", name));
+          check_ber(name);
+        end
+        "snr": begin
+          void'($fscanf(fd, "%s %f\n", name, value));
+          check_snr(name, value);
+        end
+        "lat": begin
+          void'($fscanf(fd, "%s %d\n", name, a));
+          check_latency(name, a);
+        end
+        default: $fatal(1, "tb_top: unknown command %s", command);
+      endcase
+    end
+    $fclose(fd);
+
+    checks += u_apb.checks;
+    errors += u_apb.errors + u_mon.unknown_words;
+    if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $error("TEST FAILED: %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,14 @@
+# =============================================================================
+# test.mk : full-scale codes on all four lanes
+# =============================================================================
+
+top_fullscale_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
+                      dv/tests/top_common/tb_top.sv
+top_fullscale_TOP     := tb_top
+top_fullscale_DEFINES := IB_N=64
+top_fullscale_GEN      = $(PYTHON) dv/tests/top_common/gen.py fullscale
+top_fullscale_SIMS    := sim
+# Four-state, so that an unknown value reaching the LLR port is seen
+top_fullscale_DUT     :=
+# The whole chain runs in the simulator only, because its Verilator build
+# takes well over the time limit of a test
