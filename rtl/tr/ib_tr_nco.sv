@@ -1,0 +1,229 @@
+// =============================================================================
+// ib_tr_nco.sv : timing NCO and lane positions
+// =============================================================================
+
+module ib_tr_nco
+  import ib_pkg::*;
+  import ib_tr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Word at the input and NCO load with it
+    input logic i_valid,
+    input logic i_take,
+
+    // Pending settings
+    input logic [W_PERIOD-1:0] i_period,
+    input logic [  W_FRAC-1:0] i_phase,
+
+    // Stage 1, loaded with the word
+    output logic [  W_LANE-1:0]              o_count,
+    output logic [   LANES-1:0][  W_SEL-1:0] o_sel,
+    output logic [   LANES-1:0][  W_SEL-1:0] o_sel_half,
+    output logic [   LANES-1:0][MU_BITS-1:0] o_mu,
+    output logic [   LANES-1:0][MU_BITS-1:0] o_mu_half,
+    output logic [W_PERIOD-1:0]              o_period
+);
+
+  // ---------------------------------------------------------------------------
+  // Types and constants
+  // ---------------------------------------------------------------------------
+  typedef logic signed [W_POS-1:0] pos_t;
+
+  localparam pos_t BLOCK = pos_t'(P) <<< W_FRAC;
+
+  // ---------------------------------------------------------------------------
+  // Pending period and phase, three stages
+  // ---------------------------------------------------------------------------
+  logic [W_PERIOD-1:0] period_clamp;
+  logic [W_PERIOD-1:0] period_pend_r;
+  logic [W_PERIOD-1:0] period_pend2_r;
+  logic [W_PERIOD-1:0] period_pend3_r;
+  pos_t                phase_pend_r;
+  pos_t                phase_pend2_r;
+  pos_t                phase_pend3_r;
+  pos_t [     LANES:0] low_part_r;
+  pos_t [     LANES:0] high_part_r;
+  pos_t [     LANES:0] step_pend_r;
+  pos_t [   LANES-1:0] half_pend_r;
+
+  always_comb begin
+    if (i_period < W_PERIOD'(PERIOD_MIN)) begin
+      period_clamp = W_PERIOD'(PERIOD_MIN);
+    end else if (i_period > W_PERIOD'(PERIOD_MAX)) begin
+      period_clamp = W_PERIOD'(PERIOD_MAX);
+    end else begin
+      period_clamp = i_period;
+    end
+  end
+
+  // Lane multiples of the period, split by nibble of the lane index
+  for (genvar i = 0; i <= LANES; i++) begin : g_part
+    localparam int LOW_DIGIT = i % 16;
+    localparam int HIGH_DIGIT = i / 16;
+
+    always_ff @(posedge i_clk) begin
+      low_part_r[i]  <= pos_t'(LOW_DIGIT) * (pos_t'(period_pend_r) <<< 4);
+      high_part_r[i] <= pos_t'(HIGH_DIGIT) * (pos_t'(period_pend_r) <<< 8);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    period_pend_r  <= period_clamp;
+    phase_pend_r   <= pos_t'(i_phase) + pos_t'(MU_HALF_LSB);
+
+    period_pend2_r <= period_pend_r;
+    phase_pend2_r  <= phase_pend_r;
+
+    period_pend3_r <= period_pend2_r;
+    phase_pend3_r  <= phase_pend2_r;
+    for (int i = 0; i <= LANES; i++) begin
+      step_pend_r[i] <= low_part_r[i] + high_part_r[i] - BLOCK;
+    end
+    for (int i = 0; i < LANES; i++) begin
+      half_pend_r[i] <= low_part_r[i] + high_part_r[i] + (pos_t'(period_pend2_r) <<< 3) - BLOCK;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active period, steps and position
+  // ---------------------------------------------------------------------------
+  logic [W_PERIOD-1:0] period_r;
+  pos_t [     LANES:0] step_r;
+  pos_t [   LANES-1:0] half_r;
+  pos_t                position_r;
+  pos_t                position_nxt;
+
+  logic                take;
+  pos_t [     LANES:0] step;
+  pos_t [   LANES-1:0] half;
+  pos_t                position;
+
+  assign take     = !i_rst_n || (i_valid && i_take);
+  assign step     = take ? step_pend_r : step_r;
+  assign half     = take ? half_pend_r : half_r;
+  assign position = take ? phase_pend3_r : position_r;
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      period_r <= period_pend3_r;
+      step_r   <= step_pend_r;
+      half_r   <= half_pend_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane instants and symbol count
+  // ---------------------------------------------------------------------------
+  pos_t [   LANES:0] instant;
+  pos_t [ LANES-1:0] instant_half;
+  logic [   LANES:0] early;
+  logic [   LANES:0] first_late;
+  logic [W_LANE-1:0] count;
+
+  always_comb begin
+    for (int i = 0; i <= LANES; i++) begin
+      instant[i] = position + step[i];
+      early[i]   = instant[i][W_POS-1];
+    end
+    for (int i = 0; i < LANES; i++) begin
+      instant_half[i] = position + half[i];
+    end
+  end
+
+  // Early lanes form a prefix, so the first late lane marks the count
+  always_comb begin
+    position_nxt = '0;
+    count        = '0;
+    for (int i = 0; i <= LANES; i++) begin
+      first_late[i] = !early[i] && (i == 0 || early[(i>0)?i-1 : 0]);
+      if (first_late[i]) begin
+        position_nxt = position_nxt | instant[i];
+        count        = count | W_LANE'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      position_r <= phase_pend3_r;
+    end else if (i_valid) begin
+      position_r <= position_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1 lane outputs
+  // ---------------------------------------------------------------------------
+  // Lanes without a symbol select basepoint 0, to keep their taps in range
+  logic [LANES-1:0][W_SEL-1:0] sel;
+  logic [LANES-1:0][W_SEL-1:0] sel_half;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      sel[i]      = early[i] ? W_SEL'((instant[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
+      sel_half[i] = early[i] ? W_SEL'((instant_half[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_count <= '0;
+    end else if (i_valid) begin
+      o_count <= count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_valid) begin
+      for (int i = 0; i < LANES; i++) begin
+        o_sel[i]      <= sel[i];
+        o_sel_half[i] <= sel_half[i];
+        o_mu[i]       <= instant[i][W_FRAC-1-:MU_BITS];
+        o_mu_half[i]  <= instant_half[i][W_FRAC-1-:MU_BITS];
+      end
+    end
+  end
+
+  assign o_period = period_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The last lane is always late, so a word never has more than LANES symbols
+  a_last_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !early[LANES]);
+
+  // Early lanes form a prefix
+  a_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(first_late));
+
+  // Selected basepoints stay inside the lane window
+  for (genvar i = 0; i < LANES; i++) begin : g_range
+    pos_t base;
+    pos_t base_half;
+    assign base      = (instant[i] >>> W_FRAC) + pos_t'(lane_offset(i));
+    assign base_half = (instant_half[i] >>> W_FRAC) + pos_t'(lane_offset(i));
+
+    a_sel_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && early[i] |-> (base >= 0) && (base < pos_t'(RANGE)) && (base_half >= 0) && (base_half < pos_t'(RANGE)));
+  end
+
+  // The next position lies inside one period
+  logic [W_PERIOD-1:0] period_now;
+  assign period_now = take ? period_pend3_r : period_r;
+
+  a_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (position_nxt >= 0) && (position_nxt < (pos_t'(period_now) <<< 4)));
+
+  // Pending settings settle before they are taken
+  a_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_take |-> (period_pend3_r == period_pend_r) && (phase_pend3_r == phase_pend_r));
+`endif
+
+endmodule
