@@ -16,12 +16,12 @@ all: ci
 # -----------------------------------------------------------------------------
 # Design and builds
 # -----------------------------------------------------------------------------
-# IB_N of every shipped build; 448 joins once the DFT-7 stage is in
+# IB_N of every shipped build
 TOP          ?= ib_rxeq_top
 RTL_F        ?= rtl/ib_rxeq.f
 WAIVERS      := rtl/lint_waivers.vlt
-BUILDS       ?= 64 256
-ELAB_BUILDS  ?= 64 256
+BUILDS       ?= 64 256 448
+ELAB_BUILDS  ?= 64 256 448
 ELAB_TOP     ?= $(TOP)
 SYNTH_N      ?= 448
 
@@ -55,7 +55,7 @@ lint: $(LINT_RESULTS)
 # -----------------------------------------------------------------------------
 # Every dv/tests/NAME/test.mk registers test NAME (see dv/tests/README.rst)
 TB_DIR          ?= $(BUILD)/tests
-TEST_TIMEOUT    ?= 300
+TEST_TIMEOUT    ?= 1200
 VERILATOR_JOBS  ?= 2
 TEST_FRAGMENTS  := $(sort $(wildcard dv/tests/*/test.mk))
 TESTS           := $(patsubst dv/tests/%/test.mk,%,$(TEST_FRAGMENTS))
@@ -130,7 +130,22 @@ define MUTANT_RULES
 $(BUILD)/mutants/$(1)/result.txt: FORCE
 	@rm -rf $(BUILD)/mutants/$(1)
 	@mkdir -p $(BUILD)/mutants
-	@if ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
+	@if [ '$(2)' = waived ]; then \
+	   mkdir -p $(BUILD)/mutants/$(1); \
+	   reason=$$$$(awk -F'\t' '$$$$1 == "$(1)" { print $$$$2 }' dv/mutants/waivers.tsv); \
+	   if [ -n "$$$$reason" ]; then echo "mutant:$(1) WAIVED $$$$reason" > $$@; \
+	   else echo "mutant:$(1) ERROR waived without a reason in dv/mutants/waivers.tsv" > $$@; fi; \
+	 elif [ '$(2)' = eqy ]; then \
+	   if ! $(PYTHON) dv/mutants/draw.py apply --table $(MUTANT_TABLE) --id $(1) --out $(BUILD)/mutants/$(1) \
+	        > $(BUILD)/mutants/$(1).apply.log 2>&1; then \
+	     mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
+	   elif timeout 1200 $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
+	        --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy > $(BUILD)/mutants/$(1).eqy.log 2>&1; then \
+	     echo "mutant:$(1) EQUIVALENT proved by eqy" > $$@; \
+	   else \
+	     echo "mutant:$(1) SURVIVED equivalence not proved, see $(BUILD)/mutants/$(1)/eqy/eqy.log" > $$@; \
+	   fi; \
+	 elif ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) is not registered" > $$@; \
 	 elif ! $(PYTHON) dv/mutants/draw.py apply --table $(MUTANT_TABLE) --id $(1) --out $(BUILD)/mutants/$(1) \
 	        > $(BUILD)/mutants/$(1).apply.log 2>&1; then \

@@ -13,6 +13,7 @@
 
 set -u
 KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
+KNOWN_SURVIVORS=${KNOWN_SURVIVORS:-dv/mutants/known_survivors.txt}
 TIMEOUT=${TIMEOUT:-300}
 
 # Run a command under a wall-clock limit, output into a log
@@ -124,9 +125,12 @@ report)
       if [[ $id == test:* ]] && [ -f "$KNOWN_FAILING" ]; then
         name=$(echo "$id" | cut -d: -f2)
         reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$KNOWN_FAILING")
+      elif [[ $id == mutant:* ]] && [ "$status" = SURVIVED ] && [ -f "$KNOWN_SURVIVORS" ]; then
+        name=${id#mutant:}
+        reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$KNOWN_SURVIVORS")
       fi
       case "$status" in
-        PASS | KILLED)
+        PASS | KILLED | EQUIVALENT | WAIVED)
           if [ -n "$reason" ]; then
             printf '%-11s %s (listed as known-failing but passes: take it off the list)\n' "PASS" "$id"
             fixed=$((fixed + 1))

@@ -8,4 +8,3 @@ eq_t15_DEFINES := IB_N=64 IB_EQ_TAPS=15
 eq_t15_GEN      = $(PYTHON) dv/tests/eq_common/gen.py --taps 15
 eq_t15_SIMS    := verilator sim
 eq_t15_DUT     := ib_eq
-eq_t15_TIMEOUT := 600

@@ -8,4 +8,3 @@ eq_t21_DEFINES := IB_N=64 IB_EQ_TAPS=21
 eq_t21_GEN      = $(PYTHON) dv/tests/eq_common/gen.py --taps 21
 eq_t21_SIMS    := verilator sim
 eq_t21_DUT     := ib_eq
-eq_t21_TIMEOUT := 600

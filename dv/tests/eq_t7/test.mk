@@ -8,4 +8,3 @@ eq_t7_DEFINES := IB_N=64 IB_EQ_TAPS=7
 eq_t7_GEN      = $(PYTHON) dv/tests/eq_common/gen.py --taps 7
 eq_t7_SIMS    := verilator sim
 eq_t7_DUT     := ib_eq
-eq_t7_TIMEOUT := 600

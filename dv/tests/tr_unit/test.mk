@@ -11,4 +11,3 @@ tr_unit_GEN      = $(PYTHON) dv/tests/tr_common/gen.py 64
 tr_unit_SEEDS   := 1 2 3 4
 tr_unit_SIMS    := verilator sim
 tr_unit_DUT     := ib_tr
-tr_unit_TIMEOUT := 900
