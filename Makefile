@@ -119,7 +119,7 @@ elab: $(ELAB_RESULTS)
 # Mutants
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; only their rows of the table run
-MUTANT_UNITS   ?=
+MUTANT_UNITS   ?= fe osc fft cmul ifo cdc cdest regs tr eq cfo cpr demap
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_ROWS    := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                     '$$1 ~ /^M[0-9]+$$/ && NF >= 9 && index(units, " " $$2 " ") { print $$1 ":" $$NF }' $(MUTANT_TABLE) 2>/dev/null)
