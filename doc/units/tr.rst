@@ -109,7 +109,9 @@ is loaded as well. Otherwise T and u are kept. A load sets
    u = phase + 2^(31 - MU_BITS)
 
 The added half step of the fractional delay code makes the truncations of
-section 2.2 round to the nearest code. ``o_sts.period`` shows T.
+section 2.2 round to the nearest code. ``o_sts.period`` shows T. In reset T
+follows a change of ``i_cfg.period`` after 4 clocks, so a period committed
+while the datapath is in reset can be read back 5 clocks after the commit.
 
 ``i_cfg`` must be stable for the 3 clocks before a word of a new epoch
 arrives and before the reset is released, because the per-lane multiples of

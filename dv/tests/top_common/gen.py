@@ -532,6 +532,8 @@ def scenario_timing(sc):
         sc.line("rst 8")
         sc.line(f"load {tag}_adc.hex")
         sc.line(f"prog {tag}_regs.txt")
+        # the period status follows a commit made in reset within 5 clocks
+        sc.line("wait 8")
         sc.line(f"r 0d0 {period:08x} ffffffff")
         sc.line("clear")
         sc.line(f"w {A_CTRL:03x} {CTRL_ENABLE:08x}")

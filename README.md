@@ -4,7 +4,8 @@ Receive equalization subsystem of a 400G coherent DSP: dual-polarization
 16-QAM at 60 GBd, sampled at 8/7 samples per symbol by four 6-bit ADC lanes,
 equalized and demapped to 6-bit LLRs. It is written in SystemVerilog for
 ASAP7 with one clock of 320 MHz, APB4 control and an AXI4-Stream LLR output
-with tvalid only.
+with tvalid only. The specification is in `doc/` (start at
+`doc/interface.rst`), the register header for software in `sw/`.
 
 ## Block diagram
 
@@ -26,50 +27,98 @@ with tvalid only.
 
 ## Features
 
-Working today:
+Every unit is present at the top level and the chain runs end to end from
+the ADC pins to the LLR port at N = 64. What works today:
 
-- Build package with the index maps, rounding and saturation helpers, checked
-  against exact Python values.
-- Test flow on Verilator and the simulator from a random initial state, with
-  an ADC source, an LLR monitor, a cycle watchdog and a NumPy channel model.
-- Lint, synthesis lint and mutation flows.
+- APB4 register file with staging, commit and epoch, sticky status and
+  interrupt, saturating statistics with snapshot, coefficient and tap
+  windows, and the reset rules of the interface specification.
+- Front end: per-lane skew of 0 to 15 samples, DC removal, IQ
+  orthogonalization and AGC, preset from the first word's statistics.
+- Overlap-save CDC on a prime-factor FFT (N = 64, 256 and 448, DFT-7 and
+  radix-4 stages), two coefficient banks per polarization with a hitless
+  swap, and a coefficient generator that builds a windowed causal filter of
+  at most N/2 + 1 taps from a programmed dispersion, clamped to the build's
+  limit.
+- Timing: Farrow interpolator (16 taps, cubic), preset NCO, symbol gearbox
+  with counted overflow, and the Godard timing tone.
+- 2x2 butterfly equalizer with loaded taps (7 to 21), CFO derotation from a
+  preset frequency, two-stage blind phase search with an unwrap that runs
+  across word seams, and a max-log demapper with quadrant-differential
+  decoding and a polarization swap.
 
 ## Results
 
-Measured results are given in the following table.
+The measured results are given in the following table. Every figure names
+the make target that measured it.
 
-| Target                                   | Limit                     | Measured            |
-|------------------------------------------|---------------------------|---------------------|
-| CDC output SNR against double precision  | within 0.3 dB             | not measured yet    |
-| Full-chain SNR against floating point    | within 0.6 dB             | not measured yet    |
-| Latency, ADC word to CDC output          | 96 clocks                 | not measured yet    |
-| Latency, ADC word to LLR output          | 320 clocks                | not measured yet    |
-| Lock time from reset                     | 2^17 symbols per pol.     | not measured yet    |
-| Cycle slips at BER 1e-3                  | 1 in 2^20 symbols         | not measured yet    |
-| Clock at the slow corner                 | 320 MHz                   | not measured yet    |
-| Area                                     |                           | not measured yet    |
+| Target                                      | Limit                | Measured                                   | Make target                        |
+|---------------------------------------------|----------------------|--------------------------------------------|------------------------------------|
+| CDC output SNR against double precision, N = 64 | within 0.3 dB    | 0.018 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n64`            |
+| CDC output SNR against double precision, N = 256 | within 0.3 dB   | 0.013 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n256`           |
+| CDC output SNR against double precision, N = 448 | within 0.3 dB   | not measured on the design                 |                                    |
+| Latency, ADC word to CDC output             | 96 clocks            | 36 (N = 64), 42 (N = 256), fixed           | `make test-cdc_latency_n64`, `make test-cdc_latency_n256` |
+| Latency, ADC word to LLR output, N = 64     | 320 clocks           | 94, fixed                                  | `make test-top_chain`              |
+| Chain sign-bit LLR SNR, loops preset, N = 64 | not a target        | 21.16 dB against 21.52 dB for the float chain | `make test-top_chain`           |
+| Full-chain SNR after convergence            | within 0.6 dB        | not measured (adaptive loops not built)    |                                    |
+| Lock time from reset                        | 2^17 symbols per pol. | not measured                              |                                    |
+| Cycle slips at BER 1e-3                     | 1 in 2^20 symbols    | not measured                               |                                    |
+| Interpolation error at every mu             | 30 dB below signal   | 32.3 dB below, worst at mu = 1/2           | `make test-tr_unit`                |
+| Generated bank wrap outside N/2 + 1 taps    | not a target         | below -37 dB at WF = 6 up to each limit    | `make cd-accuracy`                 |
+| Clock at the slow corner                    | 320 MHz              | not measured on the whole design           |                                    |
 
 ## Use
 
-| Command         | What it does                                                    |
-|-----------------|-----------------------------------------------------------------|
-| `make lint`     | Verilator `-Wall` and slang on every shipped build              |
-| `make test`     | every test under `dv/tests/`; `make test-NAME` runs one         |
-| `make elab`     | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make mutants`  | one-line RTL faults of the enabled units against their tests    |
-| `make ci`       | lint, test, elab and mutants, as continuous integration runs    |
-| `make synth`    | full-size synthesis and timing at the slow corner               |
+| Command            | What it does                                                    |
+|--------------------|-----------------------------------------------------------------|
+| `make lint`        | Verilator `-Wall` and slang on the builds N = 64, 256 and 448   |
+| `make test`        | every test under `dv/tests/`; `make test-NAME` runs one         |
+| `make elab`        | synthesis lint: no latch, loop, undriven or multiply driven net |
+| `make mutants`     | one-line RTL faults of every unit against their tests           |
+| `make ci`          | lint, test, elab and mutants, as continuous integration runs    |
+| `make synth`       | full-size synthesis and timing at the slow corner               |
+| `make cd-accuracy` | wrap and penalty of the generated coefficient banks             |
 
-Tests are registered as described in `dv/tests/README.rst`. The tools and
-their versions are listed in `tools/README.rst`.
+Tests are registered as described in `dv/tests/README.rst`. The tools, the
+step each one runs and their versions are listed in `tools/README.rst`.
+Python 3 with NumPy and SciPy is needed for the models and the stimulus.
 
 ## Known issues
 
-- The RTL units (front end, commutator, FFT, coefficient multiply, IFFT
-  output, dispersion estimator, timing recovery, equalizer, CFO, carrier
-  phase, demapper, registers) and the top level are not yet in the design
-  file list.
-- `make elab` fails until the top level `ib_rxeq_top` is in the design.
-- No mutant unit is enabled, because no unit has passing tests yet.
-- Coverage, formal proofs, layout and equivalence checking are not run yet.
-- The 448-point build is not linted yet; it joins with the DFT-7 stage.
+Features not built yet:
+
+- The adaptive loops: timing PI loop, CMA and radius-directed LMS with
+  leakage, singularity detection, CFO estimator and its loop with the load
+  rule of the design review (DR-16), the SNR estimate and the SNR-driven LLR
+  scale, the acquisition sequencer, lock detection and automatic
+  reacquisition. Their registers exist and the loop state is preset and
+  frozen by register.
+- The dispersion scan (DR-08, DR-14). Its rule is in the interface
+  specification.
+- Coverage, formal proofs, `make pnr`, equivalence of routed netlists and
+  the gate-level test are not run. `make synth` has not been run on the
+  full design.
+
+Targets not met or not measured:
+
+- Lock time, cycle slips and the full-chain SNR target wait for the adaptive
+  loops. The generator takes 337 clocks per bank at N = 448, which puts the
+  acquisition word budget of the architecture (section 5) over the
+  2^17-symbol target unless the bank is generated while the datapath is
+  held in reset.
+- The CDC SNR at N = 448 is measured only on the model (0.02 dB). The
+  448-point chain is simulated only in the FFT tests.
+- Timing at the slow corner is estimated by synthesis of single units only.
+  Multiplier stages show negative slack in the netlist timing report before
+  sizing (front-end gain product, equalizer lane, demapper scale).
+
+Verification gaps:
+
+- The top-level tests run in the simulator only, because the Verilator
+  build of the whole chain takes 13 to 25 minutes.
+- Mutant M004 (an extra read cycle per generator stage) survives its test,
+  and neither a test nor a proof decides it yet. Mutants M005 and M010 are
+  waived as equal to the design, with their reasons in
+  `dv/mutants/waivers.tsv`.
+- Verilator lint of the 256-point and 448-point builds takes tens of
+  minutes.
