@@ -34,8 +34,9 @@ that it has not been built yet.
        response is multiplied by (-j)^k, a delay of N/4 samples. Host
        coefficients, the generator, the model and the independent
        convolution check all use this convention.
-     - ``cdc_impulse`` (N = 64, against ``oaconvolve``), the ``cdc_host``
-       tests at N = 64 and 256. N = 448 not built yet.
+     - ``cdc_impulse`` (N = 64, impulses on the first and last sample at
+       the dispersion limit, against ``oaconvolve``), the ``cdc_host`` tests
+       at N = 64 and 256. No CDC test runs at N = 448 yet.
    * - DR-02
      - high
      - At 8/7 samples per symbol a 4-tap cubic interpolator is 11 dB from
@@ -45,7 +46,8 @@ that it has not been built yet.
      - The interpolator is specified by its error, at least 30 dB below the
        signal at every mu over the occupied band. Its length and order
        follow from that.
-     - Not built yet (interpolation error at every mu step).
+     - ``tr_unit`` (error at every mu code, worst 32.3 dB below the
+       signal).
    * - DR-03
      - high
      - With no gaps and a transmit clock 20 ppm fast a word yields 196.004
@@ -55,8 +57,9 @@ that it has not been built yet.
        samples per symbol at full duty. The gearbox emits independently of
        the input valid. An overflow drops the excess symbols, counts them
        and sets sticky status.
-     - Not built yet (full duty at exactly 8/7 and slightly above with
-       DROP_COUNT at zero, and an overflow run below the limit).
+     - ``tr_unit`` and ``top_rate`` (full duty at exactly 8/7 and above it
+       with DROP_COUNT at zero, and an overflow run below the limit with the
+       drop count and GB_OVERFLOW).
    * - DR-04
      - high
      - A DP_RESET 20 clocks after a commit clears the travelling epoch, but
@@ -70,9 +73,11 @@ that it has not been built yet.
        side on release. Windows into logic in reset answer PSLVERR. Enable
        zeroes every history.
      - ``regs_control`` (commit and swap in flight at DP_RESET and disable,
-       chip reset with an access across its release), ``fe_unit``,
-       ``fft_reset``. The full chain with a lock in progress is not built
-       yet.
+       chip reset with an access across its release), ``top_reset`` (each
+       reset alone in mid-traffic with an access in the first cycle after
+       release), ``cdc_reset_dp``, ``cdc_reset_chip``, ``fe_unit``,
+       ``fft_reset``. A reset with a lock in progress waits for the lock
+       logic.
    * - DR-05
      - high
      - At N = 448 the DFT-7 adds a gain of 7 per round trip while only one
@@ -83,8 +88,9 @@ that it has not been built yet.
        gain equal at every N within a factor of two. The word-length study
        runs at N = 448.
      - ``fft_n64``, ``fft_n256``, ``fft_n448`` and ``fft_roundtrip`` for the
-       FFT alone, the ``cdc_host`` tests at N = 64 and 256. CDC SNR and
-       saturation counts at N = 448 not built yet.
+       FFT alone, ``cdc_snr_n64``, ``cdc_snr_n256`` and the ``cdc_host``
+       tests at N = 64 and 256. At N = 448 the CDC SNR was measured on the
+       model only (0.02 dB with the reset gain target), not on the design.
    * - DR-06
      - high
      - The lock target of 2^17 symbols is 669 words at N = 448 but 4,681 at
@@ -128,8 +134,8 @@ that it has not been built yet.
      - Each build has a dispersion limit. A value past it is clamped and
        flagged in status. Test channels stay inside the limit of their
        build.
-     - ``cdest_n64``, ``cdest_n256`` (clamp and value used). Status and
-       interrupt at the ports not built yet.
+     - ``cdest_n64``, ``cdest_n256`` and ``cdc_gen_bank`` (clamp and value
+       used), ``regs_stats`` (the clamp interrupt).
    * - DR-10
      - medium
      - At N = 64 (S = 28) a 32-symbol window centred on lane 0 reaches four
@@ -137,8 +143,8 @@ that it has not been built yet.
        lanes 0 to 3 of every word.
      - Every history holds at least ceil(span / S) + 1 words, checked at
        elaboration.
-     - ``cpr_track`` and ``cpr_seam`` at N = 64, every lane against the
-       model.
+     - ``cpr_n64`` (phase step, slow ramp and a quadrant step at a word
+       seam, every lane against the model).
    * - DR-11
      - medium
      - Fine phase search centred on each symbol's own coarse winner mixes
@@ -148,7 +154,8 @@ that it has not been built yet.
      - The fine centre is chosen once per segment of at most 32 symbols, and
        every symbol in that segment's windows is evaluated at the same fine
        phases. The fine grid spans at least one coarse step either side.
-     - ``cpr_static``, ``cpr_track``.
+     - ``cpr_n64`` (static phases of 8.4 and 87.3 degrees and a ramp,
+       error within the fine step).
    * - DR-12
      - medium
      - LMS on every 7th lane sees one interpolator phase only, because mu
@@ -168,8 +175,9 @@ that it has not been built yet.
        with CD_CTRL.SRC = 1. Host window writes, SRC changes and host swaps
        are refused while the generator is busy or a swap is pending. A swap
        completes at once while the datapath is disabled or in reset.
-     - ``regs_control``, ``cdest_n64``, ``cdest_n256``. An SRC change during
-       a scan is not built yet.
+     - ``regs_control`` (each refusal), ``cdest_n64``, ``cdest_n256``,
+       ``cdc_gen_bank`` (swap at once in reset). An SRC change during a scan
+       waits for the scan.
    * - DR-14
      - high
      - The dispersion scan correlates products of the weighted spectrum,
@@ -190,8 +198,9 @@ that it has not been built yet.
        demapper (DM_CTRL.DIFF), and a polarization swap at the output
        (DM_CTRL.POL_SWAP), as stated in Interface specification, sections
        1.4 and 1.5.
-     - ``demap_unit`` (rotations by 90 and 180 degrees, POL_SWAP, reset). A
-       forced slip through the chain is not built yet.
+     - ``demap_unit`` (rotations by 90, 180 and 270 degrees, a slip inside
+       a word, POL_SWAP), ``top_cfo_seam`` (differential decoding through the
+       chain with a quadrant step at a word seam, no bit error).
    * - DR-16
      - high
      - The gain-1 CFO load takes the first estimate after acquisition starts,
@@ -215,6 +224,6 @@ that it has not been built yet.
        to WF bits. At WF = 6 the energy outside taps 0 to N/2 stays below
        -37 dB up to the dispersion limit of every tested size, against
        -18 dB with a unit phasor in every bin.
-     - ``cdest_n64`` and ``cdest_n256`` (bank against the generator model,
-       whose wrap is given in the generator specification). N = 448 not
-       built yet.
+     - ``cdest_n64`` and ``cdest_n256`` (bank against the generator model),
+       ``cdc_impulse`` (impulses at the limit against ``oaconvolve``),
+       ``make cd-accuracy`` (wrap and penalty at N = 64, 256 and 448).
