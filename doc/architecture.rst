@@ -51,8 +51,8 @@ listed in the following table.
 =========  ==============================================  =======  ===============
 Parameter  Meaning                                         Default  Tested
 =========  ==============================================  =======  ===============
-N          FFT length, N7 x 4^M with N7 = 1 or 7            448      64, 256, 448
-WD         FFT data width per real part                    11       9 to 14
+N          FFT length, N7 x 4^M with N7 = 1 or 7            448      64, 256 (448 FFT)
+WD         FFT data width per real part                    11       9, 11, 14
 WT         twiddle width                                   9        6 and 12
 WF         coefficient width                               6        4 and 8
 EQ_TAPS    equalizer taps per filter, odd                  15       7, 15, 21
@@ -415,11 +415,11 @@ ib_cpr       test-phase distances for one symbol (S)       window sums, unwrap s
 ib_demap     slicer and LLRs for one symbol (S)            scale and differential history
 ===========  ===========================================  ==================================
 
-``make synth`` synthesizes and times the full size hierarchically.
-``make pnr`` lays out the N = 64 build unit by unit, and a unit past about
-150,000 cells as its lane module and its shared module, all from one
-configuration and one constraint file. The README states which units are
-split.
+``make synth`` synthesizes and times the full size hierarchically. The
+layout target, which is not part of the Makefile yet, is to lay out the
+N = 64 build unit by unit, and a unit past about 150,000 cells as its lane
+module and its shared module, all from one configuration and one constraint
+file. The README will state which units are split.
 
 9 Memories
 ===========
@@ -432,27 +432,29 @@ constant logic.
 10 Verification
 ================
 
-A NumPy model written from the specifications is bit-exact through the front
-end, the dispersion compensator and the equalizer datapath, with the loops
-frozen or fed the same taps. A floating-point model of the chain sets the
-SNR, lock-time and slip bounds of the adaptive loops. NumPy generates the
-channel (dispersion, polarization rotation, CFO, phase noise, AWGN and
-sampling offset), and ``scipy.signal.oaconvolve`` checks the CDC filtering
-independently.
+A NumPy model written from the specifications is bit-exact through the whole
+chain while the loops are preset and frozen by register, from the front end
+to the LLRs. A floating-point model of the chain sets the SNR, lock-time and
+slip bounds of the adaptive loops. NumPy generates the channel (dispersion,
+polarization rotation, CFO, phase noise, AWGN and sampling offset), and
+``scipy.signal.oaconvolve`` checks the CDC filtering independently.
 
 The testbench is module-based SystemVerilog with an ADC source that replays
 stimulus with programmable gap patterns, an APB4 master and an LLR monitor.
-Most tests run at N = 64. The CDC path also runs at 256 and 448, and the full
-chain runs at 448 for latency and lock time. The test plan lists the cases
-and the tests that cover them.
+Most tests run at N = 64. The CDC path also runs at N = 256, and the FFT at
+N = 448. The full chain is to run at N = 448 for latency and lock time once
+the adaptive loops exist. The test plan lists the cases and the tests that
+cover them.
 
 Continuous integration runs lint (two linters on every shipped build, each
-waiver with a reason), the self-checking tests with assertions on and from a
-random initial state, and an elaboration check for latches, combinational
-loops and undriven or multiply driven nets. Once every unit runs at the top
-level it adds line and branch coverage of at least 90 %, formal proofs at
-small sizes of ordering, ownership and progress, and a fixed table of 30
-one-line RTL mutants, each caught by a named test. A release also passes
-layout with no DRC violation and no negative setup or hold slack at the slow
-and fast corners, an equivalence check of each routed netlist against its
-RTL, and a top-level test of the synthesized netlist.
+waiver with a reason), the self-checking tests with assertions on, an
+elaboration check for latches, combinational loops and undriven or multiply
+driven nets, and a fixed table of 30 one-line RTL mutants, each caught by a
+named test, proved equal to the design, or listed. Unit tests start from a
+random initial state. One chain test starts from unknown values instead, so
+that an unknown reaching the LLR port is seen. Line and branch coverage of at
+least 90 %, cover points and formal proofs at small sizes of ordering,
+ownership and progress are to follow and are not run yet. A release also
+passes layout with no DRC violation and no negative setup or hold slack at
+the slow and fast corners, an equivalence check of each routed netlist
+against its RTL, and a top-level test of the synthesized netlist.
