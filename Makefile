@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants synth cd-accuracy clean FORCE
+.PHONY: all ci lint test elab mutants synth cd-accuracy we-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -186,3 +186,7 @@ FORCE:
 # Wrap and penalty of the generated bank at each build
 cd-accuracy:
 	$(PYTHON) dv/model/cd_accuracy.py
+
+# CDC output penalty against the output width WE
+we-study:
+	$(PYTHON) dv/model/we_study.py

@@ -91,3 +91,25 @@ The unit carries the following assertions.
 * An unclipped output sample i is within half an output step of input time
   index P + i of the same block, which checks the discard and the order.
 * ``o_sat`` is at most 4P, and zero when WD <= WE.
+
+5 Output width
+==============
+
+The output width is set by the SNR penalty of the CDC output against the
+double-precision filter with the same bank, on the channel of the CDC SNR
+test (0.9 of the build's dispersion limit, Es/N0 17 dB, front end at its
+reset gain target). ``make we-study`` measures it on the model at every size,
+with the worse polarization given in the following table.
+
+=====  ==========  ==========  ==========  ==========  ==========
+N      WE = 8      WE = 9      WE = 10     WE = 11     WE = 12
+=====  ==========  ==========  ==========  ==========  ==========
+64     0.036 dB    0.017 dB    0.012 dB    0.007 dB    0.007 dB
+256    0.037 dB    0.016 dB    0.014 dB    0.007 dB    0.007 dB
+448    0.050 dB    0.034 dB    0.019 dB    0.015 dB    0.015 dB
+=====  ==========  ==========  ==========  ==========  ==========
+
+WE = 10 keeps the penalty below 0.02 dB at every size. A width of 9 would
+save a bit in every equalizer multiplier, but it doubles the penalty at
+N = 448, and the widths behind the CDC output have not been studied against
+the chain budget yet, so the bit is kept until that study is done.
