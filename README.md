@@ -56,7 +56,7 @@ the make target that measured it.
 |---------------------------------------------|----------------------|--------------------------------------------|------------------------------------|
 | CDC output SNR against double precision, N = 64 | within 0.3 dB    | 0.018 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n64`            |
 | CDC output SNR against double precision, N = 256 | within 0.3 dB   | 0.013 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n256`           |
-| CDC output SNR against double precision, N = 448 | within 0.3 dB   | not measured on the design                 |                                    |
+| CDC output SNR against double precision, N = 448 | within 0.3 dB   | 0.019 dB on the model, not on the design   | `make we-study`                    |
 | Latency, ADC word to CDC output             | 96 clocks            | 36 (N = 64), 42 (N = 256), fixed           | `make test-cdc_latency_n64`, `make test-cdc_latency_n256` |
 | Latency, ADC word to LLR output, N = 64     | 320 clocks           | 94, fixed                                  | `make test-top_chain`              |
 | Chain sign-bit LLR SNR, loops preset, N = 64 | not a target        | 21.16 dB against 21.52 dB for the float chain | `make test-top_chain`           |
@@ -78,6 +78,7 @@ the make target that measured it.
 | `make ci`          | lint, test, elab and mutants, as continuous integration runs    |
 | `make synth`       | full-size synthesis and timing at the slow corner               |
 | `make cd-accuracy` | wrap and penalty of the generated coefficient banks             |
+| `make we-study`    | CDC output penalty against the output width WE                  |
 
 Tests are registered as described in `dv/tests/README.rst`. The tools, the
 step each one runs and their versions are listed in `tools/README.rst`.
@@ -106,8 +107,11 @@ Targets not met or not measured:
   acquisition word budget of the architecture (section 5) over the
   2^17-symbol target unless the bank is generated while the datapath is
   held in reset.
-- The CDC SNR at N = 448 is measured only on the model (0.02 dB). The
+- The CDC SNR at N = 448 is measured only on the model (0.019 dB). The
   448-point chain is simulated only in the FFT tests.
+- The widths behind the CDC output (equalizer taps and output, phase search,
+  LLR path) are set but not yet chosen by a measured penalty against the
+  float chain. The CDC output width is (`make we-study`).
 - Timing at the slow corner is estimated by synthesis of single units only.
   Multiplier stages show negative slack in the netlist timing report before
   sizing (front-end gain product, equalizer lane, demapper scale).
