@@ -37,13 +37,17 @@ SLANG_WAIVERS := $(shell sed -n 's|^// slang \(-W[^ ]*\).*|\1|p' $(WAIVERS))
 
 LINT_RESULTS := $(foreach n,$(BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt $(BUILD)/results/lint/slang_n$(n).txt)
 
+# Verilator takes tens of minutes on the larger builds, whose timing recovery
+# and coefficient paths unroll into wide loops.
+LINT_TIMEOUT ?= 5400
+
 $(BUILD)/results/lint/verilator_n%.txt: FORCE
-	@$(CHECK) cmd $@ lint:verilator:n$* $(BUILD)/lint/verilator_n$*.log -- \
+	@TIMEOUT=$(LINT_TIMEOUT) $(CHECK) cmd $@ lint:verilator:n$* $(BUILD)/lint/verilator_n$*.log -- \
 	  verilator --lint-only -Wall $(WAIVERS) -DIB_N=$* \
 	  $(if $(LINT_TOP),--top-module $(LINT_TOP)) -F $(RTL_F)
 
 $(BUILD)/results/lint/slang_n%.txt: FORCE
-	@$(CHECK) cmd $@ lint:slang:n$* $(BUILD)/lint/slang_n$*.log -- \
+	@TIMEOUT=$(LINT_TIMEOUT) $(CHECK) cmd $@ lint:slang:n$* $(BUILD)/lint/slang_n$*.log -- \
 	  slang -Werror $(SLANG_WAIVERS) -DIB_N=$* \
 	  $(if $(LINT_TOP),--top $(LINT_TOP)) $(if $(RTL_MODULES),,--lint-only) -F $(RTL_F)
 
@@ -152,8 +156,8 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
 	 else \
 	   $(MAKE) --no-print-directory TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
-	     $(BUILD)/mutants/$(1)/tests/$(2)/verilator.result; \
-	   $(CHECK) mutant $(1) $(BUILD)/mutants/$(1)/tests/$(2)/verilator.result $$@; \
+	     $(BUILD)/mutants/$(1)/tests/$(2)/sim.result; \
+	   $(CHECK) mutant $(1) $(BUILD)/mutants/$(1)/tests/$(2)/sim.result $$@; \
 	 fi
 endef
 $(foreach r,$(MUTANT_ROWS),$(eval $(call MUTANT_RULES,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))

@@ -88,9 +88,9 @@ that it has not been built yet.
        gain equal at every N within a factor of two. The word-length study
        runs at N = 448.
      - ``fft_n64``, ``fft_n256``, ``fft_n448`` and ``fft_roundtrip`` for the
-       FFT alone, ``cdc_snr_n64``, ``cdc_snr_n256`` and the ``cdc_host``
-       tests at N = 64 and 256. At N = 448 the CDC SNR was measured on the
-       model only (0.02 dB with the reset gain target), not on the design.
+       FFT alone, ``cdc_snr_n64``, ``cdc_snr_n256``, ``cdc_snr_n448`` (CDC
+       SNR and saturation counts with the reset gain target) and the
+       ``cdc_host`` tests at N = 64 and 256.
    * - DR-06
      - high
      - The lock target of 2^17 symbols is 669 words at N = 448 but 4,681 at

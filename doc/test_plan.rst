@@ -124,7 +124,7 @@ changed to fit a result.
        same coefficients
      - N = 64, 256 and 448 at default widths
      - ``cdc_snr_n64`` (0.018 and 0.010 dB), ``cdc_snr_n256`` (0.013 and
-       0.010 dB), N = 448 not built yet
+       0.010 dB), ``cdc_snr_n448`` (0.017 and 0.017 dB)
    * - Chain SNR within 0.6 dB of the floating-point chain after
        convergence
      - N = 448

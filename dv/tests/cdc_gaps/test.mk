@@ -5,5 +5,5 @@
 cdc_gaps_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tests/cdc_gaps/tb_cdc_gaps.sv
 cdc_gaps_DEFINES := IB_N=64
 cdc_gaps_GEN      = $(PYTHON) dv/tests/cdc_gaps/gen.py
-cdc_gaps_SIMS    := verilator
+cdc_gaps_SIMS    := verilator sim
 cdc_gaps_DUT     := ib_cdc

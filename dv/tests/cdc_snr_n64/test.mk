@@ -5,5 +5,5 @@
 cdc_snr_n64_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tests/cdc_snr_n64/tb_cdc_snr_n64.sv
 cdc_snr_n64_DEFINES := IB_N=64
 cdc_snr_n64_GEN      = $(PYTHON) dv/tests/cdc_snr_n64/gen.py
-cdc_snr_n64_SIMS    := verilator
+cdc_snr_n64_SIMS    := sim
 cdc_snr_n64_DUT     := ib_cdc

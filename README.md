@@ -56,7 +56,7 @@ the make target that measured it.
 |---------------------------------------------|----------------------|--------------------------------------------|------------------------------------|
 | CDC output SNR against double precision, N = 64 | within 0.3 dB    | 0.018 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n64`            |
 | CDC output SNR against double precision, N = 256 | within 0.3 dB   | 0.013 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n256`           |
-| CDC output SNR against double precision, N = 448 | within 0.3 dB   | 0.019 dB on the model, not on the design   | `make we-study`                    |
+| CDC output SNR against double precision, N = 448 | within 0.3 dB   | 0.017 dB (X), 0.017 dB (Y)                 | `make test-cdc_snr_n448`           |
 | Latency, ADC word to CDC output             | 96 clocks            | 36 (N = 64), 42 (N = 256), fixed           | `make test-cdc_latency_n64`, `make test-cdc_latency_n256` |
 | Latency, ADC word to LLR output, N = 64     | 320 clocks           | 94, fixed                                  | `make test-top_chain`              |
 | Chain sign-bit LLR SNR, loops preset, N = 64 | not a target        | 21.16 dB against 21.52 dB for the float chain | `make test-top_chain`           |
@@ -107,8 +107,8 @@ Targets not met or not measured:
   acquisition word budget of the architecture (section 5) over the
   2^17-symbol target unless the bank is generated while the datapath is
   held in reset.
-- The CDC SNR at N = 448 is measured only on the model (0.019 dB). The
-  448-point chain is simulated only in the FFT tests.
+- At N = 448 only the FFT and the CDC SNR test run. The 448-point chain,
+  the latency at N = 448 and the other CDC cases run at N = 64 and 256 only.
 - The widths behind the CDC output (equalizer taps and output, phase search,
   LLR path) are set but not yet chosen by a measured penalty against the
   float chain. The CDC output width is (`make we-study`).
@@ -118,8 +118,10 @@ Targets not met or not measured:
 
 Verification gaps:
 
-- The top-level tests run in the simulator only, because the Verilator
-  build of the whole chain takes 13 to 25 minutes.
+- The top-level tests, the 256-point and 448-point CDC tests and several
+  64-point CDC tests run in the simulator only, because their Verilator
+  builds take from 8 to 25 minutes. Coverage, which needs Verilator, will
+  need those builds.
 - Mutant M004 (an extra read cycle per generator stage) survives its test,
   and neither a test nor a proof decides it yet. Mutants M005 and M010 are
   waived as equal to the design, with their reasons in
