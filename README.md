@@ -100,6 +100,9 @@ Features not built yet:
   the gate-level test are not run. `make synth` has not been run on the
   full design.
 
+- A CFO statistic per polarization. The register map has one shared
+  CFO_EST, while the requirements ask for CFO statistics per polarization.
+
 Targets not met or not measured:
 
 - Lock time, cycle slips and the full-chain SNR target wait for the adaptive
