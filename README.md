@@ -125,9 +125,12 @@ Verification gaps:
   64-point CDC tests run in the simulator only, because their Verilator
   builds take from 8 to 25 minutes. Coverage, which needs Verilator, will
   need those builds.
-- Mutant M004 (an extra read cycle per generator stage) survives its test,
-  and neither a test nor a proof decides it yet. Mutants M005 and M010 are
+- Mutants M004 (an extra read cycle per generator stage) and M030 (a
+  saturation count tree that also computes unused nodes) survive, and
+  neither a test nor a proof decides them yet. They are listed with their
+  reasons in `dv/mutants/known_survivors.txt`. Mutants M005 and M010 are
   waived as equal to the design, with their reasons in
-  `dv/mutants/waivers.tsv`.
+  `dv/mutants/waivers.tsv`. M003, M007, M013 and M019 are proved equal by
+  EQY.
 - Verilator lint of the 256-point and 448-point builds takes tens of
   minutes.
