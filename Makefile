@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants synth cd-accuracy we-study clean FORCE
+.PHONY: all ci lint lint-full test elab mutants synth cd-accuracy we-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -21,6 +21,9 @@ TOP          ?= ib_rxeq_top
 RTL_F        ?= rtl/ib_rxeq.f
 WAIVERS      := rtl/lint_waivers.vlt
 BUILDS       ?= 64 256 448
+# Verilator on the 448-point build takes over an hour and 7 GB, so continuous
+# integration runs it through lint-full only. slang covers every build.
+CI_VERILATOR_BUILDS ?= 64 256
 ELAB_BUILDS  ?= 64 256 448
 ELAB_TOP     ?= $(TOP)
 SYNTH_N      ?= 448
@@ -35,7 +38,9 @@ LINT_TOP     := $(filter $(TOP),$(RTL_MODULES))
 # Waivers for slang stand in the Verilator waiver file as "// slang -Wno-NAME : reason"
 SLANG_WAIVERS := $(shell sed -n 's|^// slang \(-W[^ ]*\).*|\1|p' $(WAIVERS))
 
-LINT_RESULTS := $(foreach n,$(BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt $(BUILD)/results/lint/slang_n$(n).txt)
+LINT_RESULTS := $(foreach n,$(CI_VERILATOR_BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt) \
+                $(foreach n,$(BUILDS),$(BUILD)/results/lint/slang_n$(n).txt)
+LINT_FULL    := $(foreach n,$(BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt $(BUILD)/results/lint/slang_n$(n).txt)
 
 # Verilator takes tens of minutes on the larger builds, whose timing recovery
 # and coefficient paths unroll into wide loops.
@@ -52,6 +57,9 @@ $(BUILD)/results/lint/slang_n%.txt: FORCE
 	  $(if $(LINT_TOP),--top $(LINT_TOP)) $(if $(RTL_MODULES),,--lint-only) -F $(RTL_F)
 
 lint: $(LINT_RESULTS)
+	@$(CHECK) report $^
+
+lint-full: $(LINT_FULL)
 	@$(CHECK) report $^
 
 # -----------------------------------------------------------------------------

@@ -71,7 +71,8 @@ the make target that measured it.
 
 | Command            | What it does                                                    |
 |--------------------|-----------------------------------------------------------------|
-| `make lint`        | Verilator `-Wall` and slang on the builds N = 64, 256 and 448   |
+| `make lint`        | Verilator `-Wall` on N = 64 and 256, slang on 64, 256 and 448   |
+| `make lint-full`   | `make lint` and Verilator `-Wall` on N = 448 (over an hour)     |
 | `make test`        | every test under `dv/tests/`; `make test-NAME` runs one         |
 | `make elab`        | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make mutants`     | one-line RTL faults of every unit against their tests           |
@@ -132,5 +133,9 @@ Verification gaps:
   waived as equal to the design, with their reasons in
   `dv/mutants/waivers.tsv`. M003, M007, M013 and M019 are proved equal by
   EQY.
-- Verilator lint of the 256-point and 448-point builds takes tens of
-  minutes.
+- Verilator lint takes about 30 minutes on the 256-point build and over an
+  hour and 7 GB on the 448-point build, because the timing recovery's
+  per-lane sample selection unrolls into a large crossbar. Continuous
+  integration therefore lints the 448-point build with slang only, and the
+  Verilator lint of that build runs in `make lint-full`, which has not
+  finished yet on this design.
