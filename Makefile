@@ -147,21 +147,18 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   reason=$$$$(awk -F'\t' '$$$$1 == "$(1)" { print $$$$2 }' dv/mutants/waivers.tsv); \
 	   if [ -n "$$$$reason" ]; then echo "mutant:$(1) WAIVED $$$$reason" > $$@; \
 	   else echo "mutant:$(1) ERROR waived without a reason in dv/mutants/waivers.tsv" > $$@; fi; \
-	 elif [ '$(2)' = eqy ]; then \
-	   if ! $(PYTHON) dv/mutants/draw.py apply --table $(MUTANT_TABLE) --id $(1) --out $(BUILD)/mutants/$(1) \
+	 elif [ '$(2)' != eqy ] && ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
+	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) is not registered" > $$@; \
+	 elif ! $(PYTHON) dv/mutants/draw.py apply --table $(MUTANT_TABLE) --id $(1) --out $(BUILD)/mutants/$(1) \
 	        > $(BUILD)/mutants/$(1).apply.log 2>&1; then \
-	     mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
-	   elif timeout 1200 $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
+	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
+	 elif [ '$(2)' = eqy ]; then \
+	   if timeout 1200 $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
 	        --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy > $(BUILD)/mutants/$(1).eqy.log 2>&1; then \
 	     echo "mutant:$(1) EQUIVALENT proved by eqy" > $$@; \
 	   else \
 	     echo "mutant:$(1) SURVIVED equivalence not proved, see $(BUILD)/mutants/$(1)/eqy/eqy.log" > $$@; \
 	   fi; \
-	 elif ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
-	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) is not registered" > $$@; \
-	 elif ! $(PYTHON) dv/mutants/draw.py apply --table $(MUTANT_TABLE) --id $(1) --out $(BUILD)/mutants/$(1) \
-	        > $(BUILD)/mutants/$(1).apply.log 2>&1; then \
-	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
 	 else \
 	   $(MAKE) --no-print-directory TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
 	     $(BUILD)/mutants/$(1)/tests/$(2)/sim.result; \
