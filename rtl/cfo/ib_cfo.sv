@@ -94,7 +94,9 @@ module ib_cfo
     end
   end
 
-  assign o_sts.freq = freq_r;
+  assign o_sts.freq      = freq_r;
+  assign o_sts.est_valid = 1'b0;
+  assign o_sts.est       = '0;
 
   logic unused_cfg;
   assign unused_cfg = ^{cfg_r.freeze, cfg_r.preset, cfg_r.gain, cfg_r.avg, cfg_r.freq};

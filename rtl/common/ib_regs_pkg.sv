@@ -81,6 +81,8 @@ package ib_regs_pkg;
   localparam logic [AW-1:0] A_CFO_CTRL     = 12'h140;
   localparam logic [AW-1:0] A_CFO_FREQ     = 12'h144;
   localparam logic [AW-1:0] A_CFO_EST      = 12'h148;
+  localparam logic [AW-1:0] A_CFO_EST_X    = 12'h14C;
+  localparam logic [AW-1:0] A_CFO_EST_Y    = 12'h150;
 
   // Carrier phase, shadowed
   localparam logic [AW-1:0] A_CPR_CTRL     = 12'h180;
@@ -88,6 +90,7 @@ package ib_regs_pkg;
   // Demapper, shadowed
   localparam logic [AW-1:0] A_DM_CTRL      = 12'h1C0;
   localparam logic [AW-1:0] A_DM_SCALE     = 12'h1C4;
+  localparam logic [AW-1:0] A_DM_SCALE_RD  = 12'h1C8;
 
   // Acquisition and lock, immediate
   localparam logic [AW-1:0] A_ACQ_CTRL     = 12'h200;
@@ -103,6 +106,7 @@ package ib_regs_pkg;
   localparam logic [AW-1:0] A_SING_COUNT   = 12'h254;
   localparam logic [AW-1:0] A_DROP_COUNT   = 12'h258;
   localparam logic [AW-1:0] A_LOSS_COUNT   = 12'h25C;
+  localparam logic [AW-1:0] A_SNR_EST      = 12'h260;
   localparam logic [AW-1:0] A_SAT_BASE     = 12'h280;   // NSAT words
 
   // ---------------------------------------------------------------------------
@@ -149,6 +153,7 @@ package ib_regs_pkg;
   localparam int CD_CTRL_SCAN   = 2;
   localparam int CD_CTRL_GEN    = 8;    // write 1, reads 0
   localparam int CD_CTRL_SWAP   = 9;    // write 1, reads 0
+  localparam int CD_CTRL_SCAN_GO = 10;  // write 1, reads 0
 
   // STATS_CTRL
   localparam int STATS_SNAP  = 0;       // write 1, reads 0
@@ -235,6 +240,18 @@ package ib_regs_pkg;
     logic [15:0] scale;
   } dm_cfg_t;
 
+  // ACQ_CTRL
+  typedef struct packed {
+    logic        run;                // sequencer runs the loops in order
+    logic [7:0]  settle;             // words for the front-end loops
+  } acq_ctrl_t;
+
+  // LOCK_CFG
+  typedef struct packed {
+    logic [15:0] threshold;          // dB, Q8.8
+    logic [7:0]  windows;            // SNR windows above or below the threshold
+  } lock_cfg_t;
+
   typedef struct packed {
     fe_cfg_t  fe;
     tr_cfg_t  tr;
@@ -246,6 +263,16 @@ package ib_regs_pkg;
 
   // Equalizer tap window, filters xx, xy, yx, yy
   typedef logic [3:0][EQ_TAPS_MAX-1:0][1:0][15:0] eq_taps_t;
+
+  // ---------------------------------------------------------------------------
+  // Acquisition control, register side to the loops
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic            restart;        // pulse, loops return to their presets
+    logic            run;            // loops may adapt
+    logic [NPOL-1:0] lock;           // lock per polarization
+    logic            lock_loss;      // pulse, a polarization lost lock
+  } acq_ctl_t;
 
   // ---------------------------------------------------------------------------
   // Coefficient bank write port
@@ -283,19 +310,29 @@ package ib_regs_pkg;
     logic        drop;               // pulse, symbols dropped in this word
     logic [7:0]  drop_count;         // symbols dropped in this word
     logic [31:0] period;
+    logic        tone_valid;         // pulse, tone of one block
     logic [31:0] tone;
   } tr_sts_t;
 
   typedef struct packed {
     logic [1:0]  mode;
     logic        singular;           // pulse
+    logic        cma_met;            // pulse, CMA switch condition met
     logic [NPOL-1:0][15:0] err_pow;
     logic [NPOL-1:0][15:0] sig_pow;
   } eq_sts_t;
 
   typedef struct packed {
-    logic [31:0] freq;
+    logic [31:0]                  freq;    // NCO, turns per symbol, Q0.32
+    logic                         est_valid;
+    logic [NPOL-1:0][31:0]        est;     // per polarization, Q0.32
   } cfo_sts_t;
+
+  typedef struct packed {
+    logic                   valid;   // pulse, one estimate per window
+    logic [NPOL-1:0][15:0]  snr_db;  // dB, Q8.8
+    logic [15:0]            scale;   // LLR scale in use, Q4.12
+  } snr_sts_t;
 
   typedef struct packed {
     logic [NPOL-1:0] slip;           // pulse per polarization
