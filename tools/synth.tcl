@@ -1,11 +1,19 @@
 # =============================================================================
 # synth.tcl : synthesis and slow-corner timing with gatesyn
 # =============================================================================
-# gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..]
+# gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..] [keep=MODULE,MODULE ..]
 
 set top      [lindex $argv 0]
 set out      [lindex $argv 1]
-set defines  [lrange $argv 2 end]
+set defines  {}
+set keep     {}
+foreach word [lrange $argv 2 end] {
+  if {[string match keep=* $word]} {
+    set keep [split [string range $word 5 end] ,]
+  } else {
+    lappend defines $word
+  }
+}
 set file_list rtl/ib_rxeq.f
 set sdc      syn/ib_rxeq.sdc
 set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -46,7 +54,10 @@ foreach define $defines {
   lappend define_args -define $define
 }
 set_design_rules -same_polarity
-set_thread_count 8
+set_thread_count 4
+if {[llength $keep] > 0} {
+  set_keep_hierarchy -ports {*}$keep
+}
 read_rtl -top $top {*}$define_args {*}$sources
 read_sdc $sdc
 
@@ -57,6 +68,7 @@ synthesize
 
 write_netlist $out/$top.v
 report_design_area
+stat
 report_cell_usage
 report_wns -max
 report_wns -min
