@@ -26,3 +26,10 @@ set_input_delay  -clock i_clk -max $input_max  $input_ports
 set_input_delay  -clock i_clk -min $input_min  $input_ports
 set_output_delay -clock i_clk -max $output_max [all_outputs]
 set_output_delay -clock i_clk -min $output_min [all_outputs]
+
+# Before placement the reset net has no buffer tree and its fanout is in the
+# thousands, so synthesis times data pins only. The layout sets time_reset
+# to 1 once the tree is built.
+if {![info exists time_reset] || !$time_reset} {
+  set_false_path -from [get_ports i_rst_n]
+}
