@@ -320,17 +320,60 @@ the active bank holds. The timing detector uses the spectrum after the
 multiply. The strongest candidate is written to CD_STATUS and generated once.
 With CD_CTRL.SRC clear the result is reported but not generated.
 STATUS.SCAN_BUSY is set while the scan runs, and IRQ_STATUS.SCAN_DONE is set
-when it ends.
+when it ends. Outside acquisition, writing 1 to CD_CTRL.SCAN_GO starts one
+scan at once, with the same outcome. The scan needs the datapath to run, and
+a reset of the datapath stops it with no done status set.
 
 3.4 Acquisition and loops
 -------------------------
 
-With ACQ_CTRL.RUN set, the acquisition sequencer starts when the datapath
-leaves reset. The front-end loops preset and settle for ACQ_CTRL.SETTLE
-words, the programmed dispersion is generated or the scan runs, and then
-timing, equalizer, CFO and phase search run together. Writing 1 to
-CTRL.ACQ_RESTART starts acquisition again without a reset.
-Settings that are frozen or preset by register are respected in every step.
+With ACQ_CTRL.RUN set, the acquisition sequencer brings the loops up in
+order. It starts in the clock after the datapath leaves reset, in the clock
+after a write of 1 to CTRL.ACQ_RESTART, and, with CTRL.AUTO_REACQ set, in
+the clock after a loss of lock. Every start sends the loops a restart, which
+returns them to their presets as a release from reset does, and clears lock
+in both polarizations without counting a loss. The sequencer then passes the
+states listed in the following table, one state per clock at most and at
+least one clock in each state that it passes. ACQ_STATUS.STATE shows the
+state.
+
+=========  ===========================================  =========================================
+State      Left when                                    Next state
+=========  ===========================================  =========================================
+SETTLE     ACQ_CTRL.SETTLE words have left the front    SCAN if CD_CTRL.SCAN is set, else GEN if
+           end since the state was entered, at once     CD_CTRL.SRC is set and ACQ_CTRL.KEEP_BANK
+           if SETTLE is 0                               is clear, else TRACK
+SCAN       the scan that the sequencer started ends     BANK if CD_CTRL.SRC is set, else TRACK
+GEN        the sequencer has started the generator      BANK, or TRACK if CD_CTRL.SRC is cleared
+BANK       the next swap completes (SWAP_DONE)          TRACK
+TRACK      both polarizations are locked                LOCKED
+LOCKED     a polarization loses lock                    TRACK
+=========  ===========================================  =========================================
+
+In SCAN the sequencer starts a scan in the first clock in which no scan runs
+and none was started in the clock before. In GEN it starts the generator for
+CD_DISP in the first clock in which neither the generator nor the scan runs,
+no swap is pending or requested, and no write to CD_CTRL is accepted. The
+front-end loops run from release in every state, as FE_CTRL sets them.
+Settings that are frozen or preset by register are respected in every state.
+
+The register side tells the loops what to do in each state, as shown in the
+following table. Adapting means that the timing, equalizer, CFO and phase
+loops update their state. While they do not adapt they hold their presets.
+
+=====================================  =============  =====================================
+Condition                              Loops adapt    Restart
+=====================================  =============  =====================================
+datapath in reset                      no             no
+ACQ_CTRL.RUN clear (IDLE)              yes            one clock after each start
+SETTLE, SCAN, GEN, BANK                no             one clock on entry to SETTLE
+TRACK, LOCKED                          yes            no
+=====================================  =============  =====================================
+
+With ACQ_CTRL.RUN clear the sequencer stays in IDLE, the loops simply run
+from enable, and a restart returns them to their presets only. Clearing RUN
+during acquisition moves the sequencer to IDLE in the next clock. Setting RUN
+while the datapath runs takes effect at the next start.
 
 The CFO estimator needs separated polarizations, because with a 45-degree
 launch the fourth-power sums of the two mixed outputs can cancel. Its
@@ -340,21 +383,60 @@ estimate after that is loaded into the NCO at gain 1. The same happens after
 every singularity reinitialization. Until the first load the NCO holds
 CFO_FREQ if CFO_CTRL.PRESET is set, else zero. After the load a first-order
 loop with the gain of CFO_CTRL tracks. CFO_EST reports the NCO frequency,
-shared by both polarizations.
+shared by both polarizations, and CFO_EST_X and CFO_EST_Y the last estimate
+of each polarization.
 
-Lock is declared per polarization when the SNR estimate stays above the
-threshold of LOCK_CFG for LOCK_CFG.WINDOWS windows. It sets
-STATUS.LOCK_X or STATUS.LOCK_Y and the matching IRQ_STATUS.LOCK bit. Lock is
-lost when the estimate stays below the threshold for LOCK_CFG.WINDOWS
-windows, and in both polarizations on a gearbox overflow. A loss of a
-polarization that was locked clears its STATUS bit, sets the matching
-IRQ_STATUS.LOCK_LOSS bit and increments LOSS_COUNT, and with CTRL.AUTO_REACQ
-set it restarts acquisition. A reset of the datapath clears lock without
-counting a loss.
+Lock is detected per polarization from the SNR estimate, which the demapper
+delivers once per window. A window counts as above when its estimate is at
+least LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. An
+unlocked polarization is locked in the clock after its WINDOWS-th
+consecutive window above. A locked polarization loses lock in the clock
+after its WINDOWS-th consecutive window below. A WINDOWS of 0 acts as 1. A
+gearbox overflow ends the run of windows of both polarizations, and both
+lose lock if they were locked. Detection runs in TRACK and LOCKED, and in
+IDLE while the datapath runs. In the other states and while the datapath is
+in reset the runs are held at zero and lock stays clear.
+
+A lock sets STATUS.LOCK_X or STATUS.LOCK_Y and the matching IRQ_STATUS.LOCK
+bit. A loss clears the STATUS bit, sets the matching IRQ_STATUS.LOCK_LOSS
+bit, adds 1 to LOSS_COUNT for each polarization that lost lock, and with
+CTRL.AUTO_REACQ set starts acquisition again. A reset of the datapath and a
+start clear lock without counting a loss.
 
 A cycle slip found by the phase search increments SLIP_X or SLIP_Y and sets
 IRQ_STATUS.SLIP_X or SLIP_Y. A singularity reinitialization increments
 SING_COUNT and sets IRQ_STATUS.SINGULAR.
+
+3.5 Lock time
+-------------
+
+The lock time is counted in ADC words from the first valid word after the
+datapath leaves reset to the clock in which STATUS.LOCK_X and STATUS.LOCK_Y
+are both set. The target of 2^17 symbols per polarization is 669 words at
+N = 448. The budget of each step at N = 448 and a duty of 95.7 % is given in
+the following table. The steps are taken as serial, which is the worst
+case. Rows marked as a budget are allotments that the unit must confirm by
+measurement.
+
+==========================================  =====  ===============================
+Step                                        Words  Basis
+==========================================  =====  ===============================
+Front-end preset and settling               16     ACQ_CTRL.SETTLE reset value
+Bank of the programmed dispersion           0      generated before release
+Chain latency to the SNR estimate           125    130 clocks, Architecture, section 6
+Timing pull-in                              64     budget, timing recovery
+Equalizer to the CMA threshold              160    budget, equalizer
+CFO averaging and gain-1 load               32     budget, frequency offset
+Radius-directed settling and phase search   64     budget, equalizer and phase search
+Lock windows (LOCK_CFG.WINDOWS = 8)         32     budget, SNR window of the demapper
+Total                                       493    target 669
+==========================================  =====  ===============================
+
+The total holds when the bank is generated while the datapath is still held
+in reset and ACQ_CTRL.KEEP_BANK is set, or when the host loads the bank. A
+generation in acquisition adds 351 words (337 clocks of generation and
+29 clocks for the first block with the new tag to reach the multiply), and
+the scan adds its own time to that, so both exceed the target at N = 448.
 
 4 Register map
 ==============
@@ -420,10 +502,11 @@ as long as either holds.
    * - Acquisition sequencer
      - idle
      - idle, and acquisition starts again on release
-   * - Lock, SNR and CFO estimates
+   * - Lock, runs of SNR windows, SNR and CFO estimates, timing tone
+       (STATUS and ACQ_STATUS lock bits, CFO_EST_X, CFO_EST_Y, TR_TONE)
      - cleared
      - cleared, with no loss of lock counted
-   * - Statistics counters and their snapshot
+   * - Statistics counters and the statistics snapshot
      - zero
      - kept
    * - Tap window and tap snapshot
@@ -561,3 +644,23 @@ listed in the following table. A request refused with an error has no effect.
      - the bit is set once, and each counter counts every event
    * - CTRL.ACQ_RESTART while the datapath is in reset
      - no effect, because acquisition starts on release
+   * - CTRL.ACQ_RESTART in the write that releases the datapath
+     - one start, on release
+   * - CTRL.ACQ_RESTART in the clock of a loss of lock with AUTO_REACQ
+     - one start, and the loss is counted and its interrupt set
+   * - Loss of lock in the clock of the write that resets the datapath
+     - lock is cleared and no loss is counted
+   * - Lock of a polarization in the clock of a start
+     - the start wins, lock stays clear and IRQ_STATUS.LOCK is not set
+   * - Gearbox overflow in the clock of an SNR estimate
+     - the overflow wins, and the window does not count
+   * - Sequencer start of the generator in the clock of a write to CD_CTRL
+     - the write is taken, and the sequencer starts the generator in a
+       later clock
+   * - CD_CTRL.SCAN_GO during acquisition (ACQ_STATUS.STATE SETTLE to BANK)
+     - refused with an error
+   * - CD_CTRL.GEN or CD_CTRL.SWAP while the scan runs
+     - refused with an error, because the scan starts the generator with its
+       winner
+   * - STATS_CTRL.SNAP in the clock of a lock change or an estimate
+     - the snapshot holds the value before that clock

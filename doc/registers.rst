@@ -73,6 +73,7 @@ Address  Name            Kind         Content
 0x094    CD_SCAN_CFG     immediate    scan step, count and length
 0x098    CD_SCAN_BASE    immediate    first scan candidate
 0x09C    CD_TONE         RO           clock tone of the dispersion scan
+0x0A0    CD_SCAN_DISP    RO           winner of the dispersion scan
 0x0C0    TR_CTRL         shadowed     timing loop control
 0x0C4    TR_BINS         shadowed     timing detector bin window
 0x0C8    TR_PERIOD       shadowed     NCO period preset
@@ -94,13 +95,16 @@ Address  Name            Kind         Content
 0x140    CFO_CTRL        shadowed     frequency loop control
 0x144    CFO_FREQ        shadowed     frequency preset
 0x148    CFO_EST         RO           NCO frequency
+0x14C    CFO_EST_X       RO           frequency estimate, X
+0x150    CFO_EST_Y       RO           frequency estimate, Y
 0x180    CPR_CTRL        shadowed     phase search control
 0x1C0    DM_CTRL         shadowed     demapper control
 0x1C4    DM_SCALE        shadowed     LLR scale
+0x1C8    DM_SCALE_RD     RO           LLR scale in use, X and Y
 0x200    ACQ_CTRL        immediate    acquisition sequencer
 0x204    ACQ_STATUS      RO           sequencer state and lock
-0x208    LOCK_CFG        immediate    lock threshold
-0x240    STATS_CTRL      W1           counter snapshot and clear
+0x208    LOCK_CFG        immediate    lock threshold and windows
+0x240    STATS_CTRL      W1           statistics snapshot and clear
 0x244    SNR_X           RO           error and signal power, X
 0x248    SNR_Y           RO           error and signal power, Y
 0x24C    SLIP_X          RO           cycle slips, X
@@ -108,6 +112,10 @@ Address  Name            Kind         Content
 0x254    SING_COUNT      RO           singularity reinitializations
 0x258    DROP_COUNT      RO           symbols dropped by the gearbox
 0x25C    LOSS_COUNT      RO           losses of lock
+0x260    SNR_EST         RO           SNR estimate, X and Y
+0x264    STATS_CFO_X     RO           frequency estimate, X
+0x268    STATS_CFO_Y     RO           frequency estimate, Y
+0x26C    STATS_LOCK      RO           lock and sequencer state
 0x280    SAT_0 .. SAT_9  RO           saturation counters, one per stage
 =======  ==============  ===========  =========================================
 
@@ -122,7 +130,7 @@ Register   Bits     Field       Type    Reset                           Meaning
 =========  =======  ==========  ======  ==============================  ==========================
 ID         31:0     ID          RO      0x49425251                      block identifier
 VERSION    31:16    MAJOR       RO      0x0001                          map version, major
-VERSION    15:0     MINOR       RO      0x0000                          map version, minor
+VERSION    15:0     MINOR       RO      0x0001                          map version, minor
 BUILD0     23:16    EQ_TAPS     RO      EQ_TAPS                         taps per equalizer filter
 BUILD0     15:0     N           RO      N                               FFT length
 BUILD1     31:24    WE          RO      WE                              CDC output width
@@ -236,9 +244,10 @@ Register       Bits    Field       Type  Reset       Meaning
 =============  ======  ==========  ====  ==========  =========================================
 CD_CTRL        0       SRC         RW    0           owner of the inactive bank, 0 host, 1 generator
 CD_CTRL        1       WINDOW      RW    0           window the generated response
-CD_CTRL        2       SCAN        RW    0           run the dispersion scan in acquisition
+CD_CTRL        2       SCAN        RW    0           scan instead of the programmed dispersion in acquisition
 CD_CTRL        8       GEN         W1    0           start the generator
 CD_CTRL        9       SWAP        W1    0           request a bank swap
+CD_CTRL        10      SCAN_GO     W1    0           start one dispersion scan now
 CD_DISP        15:0    DISP        RW    0           dispersion in ps/nm, signed
 CD_STATUS      0       GEN_BUSY    RO    0           the generator runs
 CD_STATUS      1       SCAN_BUSY   RO    0           the scan runs
@@ -254,13 +263,16 @@ CD_SCAN_CFG    23:16   COUNT       RW    16          candidates
 CD_SCAN_CFG    31:24   BLOCKS      RW    4           blocks per group of candidates
 CD_SCAN_BASE   15:0    BASE        RW    0           first candidate in ps/nm, signed
 CD_TONE        31:0    TONE        RO    0           clock tone of the scan
+CD_SCAN_DISP   15:0    DISP        RO    0           winning candidate after the clamp, signed
 =============  ======  ==========  ====  ==========  =========================================
 
 4.7 Timing recovery
 -------------------
 
 The timing registers are shadowed apart from the two read-only ones. The
-period reset is 8/7 samples per symbol.
+period reset is 8/7 samples per symbol. TR_TONE holds the tone of the last
+block that the detector completed and reads 0 until the first one after the
+datapath leaves reset.
 
 =============  ======  ==========  ====  ===========  ========================================
 Register       Bits    Field       Type  Reset        Meaning
@@ -269,13 +281,18 @@ TR_CTRL        0       FREEZE      RW    0            hold the loop
 TR_CTRL        1       PRESET      RW    0            load period and phase with the commit
 TR_CTRL        11:8    KP          RW    4            proportional gain shift
 TR_CTRL        15:12   KI          RW    10           integral gain shift
-TR_BINS        9:0     LO          RW    0            first bin of the detector window
-TR_BINS        25:16   HI          RW    N - 1        last bin of the detector window
+TR_BINS        9:0     LO          RW    see text     first bin of the detector window
+TR_BINS        25:16   HI          RW    see text     last bin of the detector window
 TR_PERIOD      31:0    PERIOD      RW    0x12492492   samples per symbol, Q4.28
 TR_PHASE       31:0    PHASE       RW    0            fractional sample, Q0.32
 TR_PERIOD_RD   31:0    PERIOD      RO    0            NCO period, Q4.28
 TR_TONE        31:0    TONE        RO    0            timing detector tone
 =============  ======  ==========  ====  ===========  ========================================
+
+The detector window resets to the bins whose pair k + N/8 also lies in the
+occupied band, where the clock tone is: LO = floor((63 N + 159) / 160) and
+HI = floor(77 N / 160), that is 26 to 30 at N = 64, 101 to 123 at N = 256
+and 177 to 215 at N = 448.
 
 4.8 Equalizer
 -------------
@@ -292,17 +309,17 @@ Register       Bits    Field       Type  Reset       Meaning
 EQ_CTRL        0       FREEZE      RW    0           hold the taps
 EQ_CTRL        1       LOAD_TAPS   RW    0           load the tap window with the commit
 EQ_CTRL        5:4     MODE        RW    0           0 sequencer, 1 CMA, 2 RDE
-EQ_CTRL        11:8    MU_CMA      RW    10          CMA step 2^-MU_CMA
-EQ_CTRL        15:12   MU_RDE      RW    12          RDE step 2^-MU_RDE
+EQ_CTRL        11:8    MU_CMA      RW    9           CMA step 2^-MU_CMA
+EQ_CTRL        15:12   MU_RDE      RW    11          RDE step 2^-MU_RDE
 EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
-EQ_CTRL        23:20   SING_K      RW    6           singularity check every 2^SING_K words
-EQ_SWITCH      15:0    WORDS       RW    256         CMA words before the switch to RDE
+EQ_CTRL        23:20   SING_K      RW    4           singularity check every 2^SING_K words
+EQ_SWITCH      15:0    WORDS       RW    768         CMA words before the switch to RDE
 EQ_SWITCH      31:16   ERR         RW    0x0100      CMA error power threshold (1.0)
 EQ_RADIUS      15:0    CMA_R2      RW    0x0D33      CMA radius squared (13.2)
 EQ_RDE_R01     15:0    R0          RW    0x0200      inner radius squared (2)
 EQ_RDE_R01     31:16   R1          RW    0x0A00      middle radius squared (10)
 EQ_RDE_R2      15:0    R2          RW    0x1200      outer radius squared (18)
-EQ_SING        15:0    THR         RW    0x4000      cross-correlation threshold, Q1.15 (0.5)
+EQ_SING        15:0    THR         RW    0x2000      cross-correlation threshold, Q1.15 (0.25)
 EQ_TAP_INDEX   4:0     TAP         RW    0           tap, below EQ_TAPS
 EQ_TAP_INDEX   9:8     FILTER      RW    0           0 xx, 1 xy, 2 yx, 3 yy
 EQ_TAP_DATA    15:0    RE          RW    see text    real part, Q2.14
@@ -315,13 +332,18 @@ EQ_SNAP_DATA   31:16   IM          RO    0           imaginary part of the snaps
 EQ_STATUS      1:0     MODE        RO    0           current error mode
 =============  ======  ==========  ====  ==========  =========================================
 
+The reset step sizes, switch count and singularity settings let a launch at
+45 degrees with 45 degrees of phase between the polarizations separate them
+in CMA before the switch. With the earlier values of 10, 12 and 256 words
+the switch came first and the equalizer stayed near 0 to 3 dB.
+
 The tap window resets to the equalizer's own initial taps, 1.0 (0x4000) in
 the real part of tap (EQ_TAPS - 1) / 2 of xx and yy and zero elsewhere.
 
 4.9 Frequency offset, carrier phase and demapper
 ------------------------------------------------
 
-These registers are shadowed apart from CFO_EST. Formats are given in
+These registers are shadowed apart from the read-only ones. Formats are given in
 ib_cfo: carrier frequency offset removal, section 2, ib_cpr: carrier phase
 recovery, sections 3.3 and 5, and ib_demap: 16-QAM decisions and soft bits,
 section 2.
@@ -335,6 +357,8 @@ CFO_CTRL       11:8    GAIN        RW    4           loop gain shift
 CFO_CTRL       15:12   AVG         RW    4           estimator average over 2^AVG words
 CFO_FREQ       31:0    FREQ        RW    0           turns per symbol, signed Q0.32
 CFO_EST        31:0    FREQ        RO    0           NCO frequency, signed Q0.32
+CFO_EST_X      31:0    FREQ        RO    0           last estimate of X, signed Q0.32
+CFO_EST_Y      31:0    FREQ        RO    0           last estimate of Y, signed Q0.32
 CPR_CTRL       0       BYPASS      RW    0           derotate by PHASE, no search
 CPR_CTRL       15:8    SLIP_THR    RW    16          slip candidate threshold, phase units
 CPR_CTRL       31:16   PHASE       RW    0           fixed phase in turns, Q0.16
@@ -342,28 +366,50 @@ DM_CTRL        0       SCALE_OVR   RW    0           use DM_SCALE instead of the
 DM_CTRL        1       POL_SWAP    RW    0           swap the polarizations of the LLRs
 DM_CTRL        2       DIFF        RW    0           quadrant-differential decoding
 DM_SCALE       15:0    SCALE       RW    0x1000      LLR scale, Q4.12 (1.0)
+DM_SCALE_RD    15:0    X           RO    live        LLR scale in use for X, Q4.12
+DM_SCALE_RD    31:16   Y           RO    live        LLR scale in use for Y, Q4.12
 =============  ======  ==========  ====  ==========  =========================================
+
+CFO_EST, CFO_EST_X, CFO_EST_Y and DM_SCALE_RD read live. CFO_EST_X and
+CFO_EST_Y hold the last complete estimate of the frequency estimator for each
+polarization and read 0 until the first one after the datapath leaves reset.
+DM_SCALE_RD holds the scale that the demapper applies to each polarization,
+DM_SCALE while DM_CTRL.SCALE_OVR is set and the SNR-driven scale otherwise.
 
 4.10 Acquisition and lock
 -------------------------
 
-The acquisition registers are immediate. The sequencer and lock detection
-are not part of this revision. ACQ_STATUS reads 0, the lock bits and
-LOSS_COUNT stay clear, CTRL.ACQ_RESTART and CTRL.AUTO_REACQ have no effect,
-and the fields below are stored for them.
+The acquisition registers are immediate. The sequencer and the lock
+detector are described in section 3.4 of the interface specification.
 
 =============  ======  ==========  ====  ==========  =========================================
 Register       Bits    Field       Type  Reset       Meaning
 =============  ======  ==========  ====  ==========  =========================================
-ACQ_CTRL       0       RUN         RW    0           run the sequencer after enable
-ACQ_CTRL       1       SCAN        RW    0           scan the dispersion in acquisition
+ACQ_CTRL       0       RUN         RW    0           run the sequencer on release and restart
+ACQ_CTRL       2       KEEP_BANK   RW    0           keep the active bank, no generation
 ACQ_CTRL       15:8    SETTLE      RW    16          words for the front-end loops to settle
-ACQ_STATUS     3:0     STATE       RO    0           sequencer state, 0 idle
+ACQ_STATUS     3:0     STATE       RO    0           sequencer state (table below)
 ACQ_STATUS     8       LOCK_X      RO    0           X locked, as STATUS.LOCK_X
 ACQ_STATUS     9       LOCK_Y      RO    0           Y locked, as STATUS.LOCK_Y
-LOCK_CFG       15:0    THRESHOLD   RW    0x0C00      SNR threshold in dB, Q8.8 (12 dB)
-LOCK_CFG       23:16   WINDOWS     RW    8           windows above or below the threshold
+LOCK_CFG       15:0    THRESHOLD   RW    0x0C00      SNR threshold in dB, signed Q8.8 (12 dB)
+LOCK_CFG       23:16   WINDOWS     RW    8           consecutive windows, 0 acts as 1
 =============  ======  ==========  ====  ==========  =========================================
+
+Bit 1 of ACQ_CTRL is reserved. The dispersion scan in acquisition is
+selected by CD_CTRL.SCAN. ACQ_STATUS reads live. The values of
+ACQ_STATUS.STATE are listed below.
+
+=====  ========  ================================================================
+Value  State     Meaning
+=====  ========  ================================================================
+0      IDLE      datapath in reset, or ACQ_CTRL.RUN clear
+1      SETTLE    front-end loops settle for ACQ_CTRL.SETTLE words
+2      SCAN      the dispersion scan runs
+3      GEN       waiting for the generator to start the programmed dispersion
+4      BANK      waiting for the generated bank to reach the multiplier
+5      TRACK     timing, equalizer, CFO and phase loops run
+6      LOCKED    as TRACK, with both polarizations locked
+=====  ========  ================================================================
 
 4.11 Statistics
 ---------------
@@ -372,10 +418,17 @@ The statistics registers are listed below. Every counter is 32 bits and
 saturates at 0xFFFFFFFF, so it never wraps. The counters are reset by the
 chip reset and by STATS_CTRL.CLEAR, and never by the datapath reset.
 
+Every register of this section apart from STATS_CTRL reads the snapshot.
+Writing 1 to STATS_CTRL.SNAP copies every statistic to the snapshot in one
+clock, so a sequence of reads after one SNAP sees one instant. The snapshot
+is zero after the chip reset and is kept through the datapath reset and
+through CLEAR. The live values of lock, sequencer state and frequency
+estimates are read in STATUS, ACQ_STATUS and CFO_EST_X and CFO_EST_Y.
+
 =============  ======  ==========  ====  =====  ==============================================
 Register       Bits    Field       Type  Reset  Meaning
 =============  ======  ==========  ====  =====  ==============================================
-STATS_CTRL     0       SNAP        W1    0      copy every saturation counter to SAT_k
+STATS_CTRL     0       SNAP        W1    0      copy every statistic to the snapshot
 STATS_CTRL     1       CLEAR       W1    0      zero every counter
 SNR_X          15:0    ERR_POW     RO    0      equalizer error power, X
 SNR_X          31:16   SIG_POW     RO    0      equalizer signal power, X
@@ -385,17 +438,24 @@ SLIP_X         31:0    COUNT       RO    0      slip candidates, X
 SLIP_Y         31:0    COUNT       RO    0      slip candidates, Y
 SING_COUNT     31:0    COUNT       RO    0      singularity reinitializations
 DROP_COUNT     31:0    COUNT       RO    0      symbols dropped by the gearbox
-LOSS_COUNT     31:0    COUNT       RO    0      losses of lock
-SAT_k          31:0    COUNT       RO    0      saturated components of stage k, snapshot
+LOSS_COUNT     31:0    COUNT       RO    0      losses of lock, one per polarization
+SNR_EST        15:0    X           RO    0      SNR estimate of X in dB, signed Q8.8
+SNR_EST        31:16   Y           RO    0      SNR estimate of Y in dB, signed Q8.8
+STATS_CFO_X    31:0    FREQ        RO    0      CFO_EST_X
+STATS_CFO_Y    31:0    FREQ        RO    0      CFO_EST_Y
+STATS_LOCK     3:0     STATE       RO    0      ACQ_STATUS.STATE
+STATS_LOCK     8       LOCK_X      RO    0      STATUS.LOCK_X
+STATS_LOCK     9       LOCK_Y      RO    0      STATUS.LOCK_Y
+SAT_k          31:0    COUNT       RO    0      saturated components of stage k
 =============  ======  ==========  ====  =====  ==============================================
 
 SAT_k is at 0x280 + 4k. The stages k = 0 to 9 are front end, FFT, coefficient
 multiply, inverse FFT, inverse FFT output, timing, equalizer, CFO, phase
 search and demapper. A saturation counter adds the count of each valid word
-of its stage and is read only through its snapshot. SLIP, SING, DROP and LOSS
-are read live.
+of its stage. The SNR estimate is the last one that the demapper delivered,
+and it reads 0 until the first one after the datapath leaves reset.
 
-The outcome of a request that meets a counter update in the same clock is
+The outcome of a request that meets a statistic update in the same clock is
 given below.
 
 ====================================================  ====================================================
@@ -404,9 +464,11 @@ Case                                                  Outcome
 SNAP in the clock of a saturation word                the snapshot holds every word presented before that
                                                       clock, and the live counter keeps the word of that
                                                       clock
+SNAP in the clock of an event, an estimate or a       the snapshot holds the value before that clock, and
+lock change                                           the live value takes the update
 CLEAR in the clock of an increment                    the clear wins, and the counter reads zero after it
 SNAP and CLEAR in one write                           the snapshot takes the counts, then they are cleared
-CLEAR                                                 leaves the snapshot as it was
+CLEAR                                                 leaves the snapshot and the estimates as they were
 ====================================================  ====================================================
 
 4.12 Staging, pending and commit
@@ -478,14 +540,21 @@ write                                           the register is read only (Type 
 CTRL with COMMIT                                a commit travels (STATUS.COMMIT_BUSY)
 CD_CTRL changing SRC                            the generator runs, the scan runs, a swap is pending, or
                                                 the generator requests its swap in that clock
-CD_CTRL with SWAP                               the generator runs, a swap is pending, or the generator
-                                                requests its swap in that clock
-CD_CTRL with GEN                                SRC is 0 after the write, the generator runs, a swap is
-                                                pending or requested in that clock, or SWAP is also set
+CD_CTRL with SWAP                               the generator runs, a swap is pending, the generator
+                                                requests its swap in that clock, or the scan runs
+CD_CTRL with GEN                                SRC is 0 after the write, the generator runs, the scan
+                                                runs, a swap is pending or requested in that clock, or
+                                                SWAP is also set
 CD_WIN_DATA with any strobe                     SRC is 1, the generator runs, a swap is pending, or the
                                                 generator requests its swap in that clock
 CD_WIN_INDEX                                    the index after the write is N or more
 EQ_TAP_INDEX or EQ_SNAP_INDEX                   the tap after the write is EQ_TAPS or more
 EQ_TAP_DATA with any strobe                     a commit with EQ_CTRL.LOAD_TAPS travels
 EQ_SNAP_CTRL with TAKE                          the datapath is in reset
+CD_CTRL with SCAN_GO                            the datapath is in reset, the scan runs, ACQ_STATUS.STATE
+                                                is SETTLE to BANK, or GEN is also set
 ==============================================  ===========================================================
+
+The generator runs while STATUS.GEN_BUSY is set and in the clock after a
+start. The scan runs while STATUS.SCAN_BUSY is set and in the clock after a
+start.

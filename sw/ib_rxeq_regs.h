@@ -16,7 +16,7 @@
 #define IB_ID                           0x000u
 #define IB_ID_RESET                     0x49425251u
 #define IB_VERSION                      0x004u
-#define IB_VERSION_RESET                0x00010000u
+#define IB_VERSION_RESET                0x00010001u
 #define IB_VERSION_MINOR_SHIFT          0
 #define IB_VERSION_MINOR_MASK           0x0000FFFFu /* RO */
 #define IB_VERSION_MAJOR_SHIFT          16
@@ -213,6 +213,8 @@
 #define IB_CD_CTRL_GEN_MASK             0x00000100u /* W1 */
 #define IB_CD_CTRL_SWAP_SHIFT           9
 #define IB_CD_CTRL_SWAP_MASK            0x00000200u /* W1 */
+#define IB_CD_CTRL_SCAN_GO_SHIFT        10
+#define IB_CD_CTRL_SCAN_GO_MASK         0x00000400u /* W1 */
 
 #define IB_CD_DISP                      0x084u
 #define IB_CD_DISP_RESET                0x00000000u
@@ -263,6 +265,10 @@
 
 #define IB_CD_TONE                      0x09Cu
 #define IB_CD_TONE_RESET                0x00000000u
+#define IB_CD_SCAN_DISP                 0x0A0u
+#define IB_CD_SCAN_DISP_RESET           0x00000000u
+#define IB_CD_SCAN_DISP_DISP_SHIFT      0
+#define IB_CD_SCAN_DISP_DISP_MASK       0x0000FFFFu /* RO */
 
 /* -----------------------------------------------------------------------------
  * Timing recovery, shadowed
@@ -279,7 +285,7 @@
 #define IB_TR_CTRL_KI_MASK              0x0000F000u /* RW */
 
 #define IB_TR_BINS                      0x0C4u
-#define IB_TR_BINS_RESET(n)             (((unsigned)(n) - 1u) << 16)
+#define IB_TR_BINS_RESET(n)             (((77u * (unsigned)(n) / 160u) << 16) | ((63u * (unsigned)(n) + 159u) / 160u))
 #define IB_TR_BINS_LO_SHIFT             0
 #define IB_TR_BINS_LO_MASK              0x000003FFu /* RW */
 #define IB_TR_BINS_HI_SHIFT             16
@@ -298,7 +304,7 @@
  * Equalizer
  * -------------------------------------------------------------------------- */
 #define IB_EQ_CTRL                      0x100u
-#define IB_EQ_CTRL_RESET                0x0060CA00u
+#define IB_EQ_CTRL_RESET                0x0040B900u
 #define IB_EQ_CTRL_FREEZE_SHIFT         0
 #define IB_EQ_CTRL_FREEZE_MASK          0x00000001u /* RW */
 #define IB_EQ_CTRL_LOAD_TAPS_SHIFT      1
@@ -315,7 +321,7 @@
 #define IB_EQ_CTRL_SING_K_MASK          0x00F00000u /* RW */
 
 #define IB_EQ_SWITCH                    0x104u
-#define IB_EQ_SWITCH_RESET              0x01000100u
+#define IB_EQ_SWITCH_RESET              0x01000300u
 #define IB_EQ_SWITCH_WORDS_SHIFT        0
 #define IB_EQ_SWITCH_WORDS_MASK         0x0000FFFFu /* RW */
 #define IB_EQ_SWITCH_ERR_SHIFT          16
@@ -339,7 +345,7 @@
 #define IB_EQ_RDE_R2_R2_MASK            0x0000FFFFu /* RW */
 
 #define IB_EQ_SING                      0x114u
-#define IB_EQ_SING_RESET                0x00004000u
+#define IB_EQ_SING_RESET                0x00002000u
 #define IB_EQ_SING_THR_SHIFT            0
 #define IB_EQ_SING_THR_MASK             0x0000FFFFu /* RW */
 
@@ -400,6 +406,10 @@
 #define IB_CFO_FREQ_RESET               0x00000000u
 #define IB_CFO_EST                      0x148u
 #define IB_CFO_EST_RESET                0x00000000u
+#define IB_CFO_EST_X                    0x14Cu
+#define IB_CFO_EST_X_RESET              0x00000000u
+#define IB_CFO_EST_Y                    0x150u
+#define IB_CFO_EST_Y_RESET              0x00000000u
 
 #define IB_CPR_CTRL                     0x180u
 #define IB_CPR_CTRL_RESET               0x00001000u
@@ -424,6 +434,13 @@
 #define IB_DM_SCALE_SCALE_SHIFT         0
 #define IB_DM_SCALE_SCALE_MASK          0x0000FFFFu /* RW */
 
+#define IB_DM_SCALE_RD                  0x1C8u
+#define IB_DM_SCALE_RD_RESET            0x00000000u
+#define IB_DM_SCALE_RD_X_SHIFT          0
+#define IB_DM_SCALE_RD_X_MASK           0x0000FFFFu /* RO */
+#define IB_DM_SCALE_RD_Y_SHIFT          16
+#define IB_DM_SCALE_RD_Y_MASK           0xFFFF0000u /* RO */
+
 /* -----------------------------------------------------------------------------
  * Acquisition and lock, immediate
  * -------------------------------------------------------------------------- */
@@ -431,8 +448,8 @@
 #define IB_ACQ_CTRL_RESET               0x00001000u
 #define IB_ACQ_CTRL_RUN_SHIFT           0
 #define IB_ACQ_CTRL_RUN_MASK            0x00000001u /* RW */
-#define IB_ACQ_CTRL_SCAN_SHIFT          1
-#define IB_ACQ_CTRL_SCAN_MASK           0x00000002u /* RW */
+#define IB_ACQ_CTRL_KEEP_BANK_SHIFT     2
+#define IB_ACQ_CTRL_KEEP_BANK_MASK      0x00000004u /* RW */
 #define IB_ACQ_CTRL_SETTLE_SHIFT        8
 #define IB_ACQ_CTRL_SETTLE_MASK         0x0000FF00u /* RW */
 
@@ -445,6 +462,15 @@
 #define IB_ACQ_STATUS_LOCK_Y_SHIFT      9
 #define IB_ACQ_STATUS_LOCK_Y_MASK       0x00000200u /* RO */
 
+/* Values of ACQ_STATUS.STATE */
+#define IB_ACQ_STATE_IDLE               0
+#define IB_ACQ_STATE_SETTLE             1
+#define IB_ACQ_STATE_SCAN               2
+#define IB_ACQ_STATE_GEN                3
+#define IB_ACQ_STATE_BANK               4
+#define IB_ACQ_STATE_TRACK              5
+#define IB_ACQ_STATE_LOCKED             6
+
 #define IB_LOCK_CFG                     0x208u
 #define IB_LOCK_CFG_RESET               0x00080C00u
 #define IB_LOCK_CFG_THRESHOLD_SHIFT     0
@@ -455,6 +481,7 @@
 /* -----------------------------------------------------------------------------
  * Statistics
  * -------------------------------------------------------------------------- */
+/* Every register from SNR_X on reads the snapshot taken by STATS_CTRL.SNAP */
 #define IB_STATS_CTRL                   0x240u
 #define IB_STATS_CTRL_RESET             0x00000000u
 #define IB_STATS_CTRL_SNAP_SHIFT        0
@@ -481,8 +508,26 @@
 #define IB_DROP_COUNT_RESET             0x00000000u
 #define IB_LOSS_COUNT                   0x25Cu
 #define IB_LOSS_COUNT_RESET             0x00000000u
+#define IB_SNR_EST                      0x260u
+#define IB_SNR_EST_RESET                0x00000000u
+#define IB_SNR_EST_X_SHIFT              0
+#define IB_SNR_EST_X_MASK               0x0000FFFFu /* RO */
+#define IB_SNR_EST_Y_SHIFT              16
+#define IB_SNR_EST_Y_MASK               0xFFFF0000u /* RO */
+#define IB_STATS_CFO_X                  0x264u
+#define IB_STATS_CFO_X_RESET            0x00000000u
+#define IB_STATS_CFO_Y                  0x268u
+#define IB_STATS_CFO_Y_RESET            0x00000000u
+#define IB_STATS_LOCK                   0x26Cu
+#define IB_STATS_LOCK_RESET             0x00000000u
+#define IB_STATS_LOCK_STATE_SHIFT       0
+#define IB_STATS_LOCK_STATE_MASK        0x0000000Fu /* RO */
+#define IB_STATS_LOCK_LOCK_X_SHIFT      8
+#define IB_STATS_LOCK_LOCK_X_MASK       0x00000100u /* RO */
+#define IB_STATS_LOCK_LOCK_Y_SHIFT      9
+#define IB_STATS_LOCK_LOCK_Y_MASK       0x00000200u /* RO */
 
-/* Saturation counters, one word per stage, read through STATS_CTRL.SNAP */
+/* Saturation counters, one word per stage */
 #define IB_SAT_BASE                     0x280u
 #define IB_SAT(k)                       (IB_SAT_BASE + 4u * (unsigned)(k))
 #define IB_SAT_RESET                    0x00000000u

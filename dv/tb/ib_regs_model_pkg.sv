@@ -41,7 +41,7 @@ package ib_regs_model_pkg;
   function automatic void build_table();
     regs.delete();
     add("ID", 12'h000, RO, 0, '0, 32'h4942_5251);
-    add("VERSION", 12'h004, RO, 0, '0, 32'h0001_0000);
+    add("VERSION", 12'h004, RO, 0, '0, 32'h0001_0001);
     add("BUILD0", 12'h008, RO, 0, '0, (32'(EQ_TAPS) << 16) | 32'(N));
     add("BUILD1", 12'h00C, RO, 0, '0, (32'(WE) << 24) | (32'(WF) << 16) | (32'(WT) << 8) | 32'(WD));
     add("CTRL", 12'h010, SPECIAL, 0, 32'h0000_0007, 32'h0000_0000);
@@ -70,18 +70,19 @@ package ib_regs_model_pkg;
     add("CD_SCAN_CFG", 12'h094, STORE, 0, 32'hFFFF_FFFF, 32'h0410_0064);
     add("CD_SCAN_BASE", 12'h098, STORE, 0, 32'h0000_FFFF, 32'h0000_0000);
     add("CD_TONE", 12'h09C, RO, 0, '0, 32'h0000_0000);
+    add("CD_SCAN_DISP", 12'h0A0, RO, 0, '0, 32'h0000_0000);
     add("TR_CTRL", 12'h0C0, STORE, 1, 32'h0000_FF03, 32'h0000_A400);
-    add("TR_BINS", 12'h0C4, STORE, 1, 32'h03FF_03FF, 32'(N - 1) << 16);
+    add("TR_BINS", 12'h0C4, STORE, 1, 32'h03FF_03FF, (32'((77 * N) / 160) << 16) | 32'((63 * N + 159) / 160));
     add("TR_PERIOD", 12'h0C8, STORE, 1, 32'hFFFF_FFFF, 32'h1249_2492);
     add("TR_PHASE", 12'h0CC, STORE, 1, 32'hFFFF_FFFF, 32'h0000_0000);
     add("TR_PERIOD_RD", 12'h0D0, RO, 0, '0, 32'h0000_0000);
     add("TR_TONE", 12'h0D4, RO, 0, '0, 32'h0000_0000);
-    add("EQ_CTRL", 12'h100, STORE, 1, 32'h00FF_FF33, 32'h0060_CA00);
-    add("EQ_SWITCH", 12'h104, STORE, 1, 32'hFFFF_FFFF, 32'h0100_0100);
+    add("EQ_CTRL", 12'h100, STORE, 1, 32'h00FF_FF33, 32'h0040_B900);
+    add("EQ_SWITCH", 12'h104, STORE, 1, 32'hFFFF_FFFF, 32'h0100_0300);
     add("EQ_RADIUS", 12'h108, STORE, 1, 32'h0000_FFFF, 32'h0000_0D33);
     add("EQ_RDE_R01", 12'h10C, STORE, 1, 32'hFFFF_FFFF, 32'h0A00_0200);
     add("EQ_RDE_R2", 12'h110, STORE, 1, 32'h0000_FFFF, 32'h0000_1200);
-    add("EQ_SING", 12'h114, STORE, 1, 32'h0000_FFFF, 32'h0000_4000);
+    add("EQ_SING", 12'h114, STORE, 1, 32'h0000_FFFF, 32'h0000_2000);
     add("EQ_TAP_INDEX", 12'h118, SPECIAL, 0, 32'h0000_031F, 32'h0000_0000);
     add("EQ_TAP_DATA", 12'h11C, SPECIAL, 0, 32'hFFFF_FFFF, 32'h0000_0000);
     add("EQ_SNAP_CTRL", 12'h120, ACTION, 0, '0, 32'h0000_0000);
@@ -91,10 +92,13 @@ package ib_regs_model_pkg;
     add("CFO_CTRL", 12'h140, STORE, 1, 32'h0000_FF03, 32'h0000_4400);
     add("CFO_FREQ", 12'h144, STORE, 1, 32'hFFFF_FFFF, 32'h0000_0000);
     add("CFO_EST", 12'h148, RO, 0, '0, 32'h0000_0000);
+    add("CFO_EST_X", 12'h14C, RO, 0, '0, 32'h0000_0000);
+    add("CFO_EST_Y", 12'h150, RO, 0, '0, 32'h0000_0000);
     add("CPR_CTRL", 12'h180, STORE, 1, 32'hFFFF_FF01, 32'h0000_1000);
     add("DM_CTRL", 12'h1C0, STORE, 1, 32'h0000_0007, 32'h0000_0000);
     add("DM_SCALE", 12'h1C4, STORE, 1, 32'h0000_FFFF, 32'h0000_1000);
-    add("ACQ_CTRL", 12'h200, STORE, 0, 32'h0000_FF03, 32'h0000_1000);
+    add("DM_SCALE_RD", 12'h1C8, RO, 0, '0, 32'h0000_0000);
+    add("ACQ_CTRL", 12'h200, STORE, 0, 32'h0000_FF05, 32'h0000_1000);
     add("ACQ_STATUS", 12'h204, RO, 0, '0, 32'h0000_0000);
     add("LOCK_CFG", 12'h208, STORE, 0, 32'h00FF_FFFF, 32'h0008_0C00);
     add("STATS_CTRL", 12'h240, ACTION, 0, '0, 32'h0000_0000);
@@ -105,6 +109,10 @@ package ib_regs_model_pkg;
     add("SING_COUNT", 12'h254, RO, 0, '0, 32'h0000_0000);
     add("DROP_COUNT", 12'h258, RO, 0, '0, 32'h0000_0000);
     add("LOSS_COUNT", 12'h25C, RO, 0, '0, 32'h0000_0000);
+    add("SNR_EST", 12'h260, RO, 0, '0, 32'h0000_0000);
+    add("STATS_CFO_X", 12'h264, RO, 0, '0, 32'h0000_0000);
+    add("STATS_CFO_Y", 12'h268, RO, 0, '0, 32'h0000_0000);
+    add("STATS_LOCK", 12'h26C, RO, 0, '0, 32'h0000_0000);
     for (int k = 0; k < NSAT; k++) begin
       add($sformatf("SAT%0d", k), 12'h280 + 12'(4 * k), RO, 0, '0, 32'h0000_0000);
     end
@@ -204,6 +212,16 @@ package ib_regs_model_pkg;
     return c;
   endfunction
 
+  // Registers of the statistics block, which read the snapshot
+  function automatic bit is_snapshot(string name);
+    case (name)
+      "SNR_X", "SNR_Y", "SLIP_X", "SLIP_Y", "SING_COUNT", "DROP_COUNT", "LOSS_COUNT", "SNR_EST",
+      "STATS_CFO_X", "STATS_CFO_Y", "STATS_LOCK":
+      return 1;
+      default: return name.len() > 3 && name.substr(0, 2) == "SAT";
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Read-only words from the status inputs
   // ---------------------------------------------------------------------------
@@ -221,7 +239,6 @@ package ib_regs_model_pkg;
       "FE_AGC_Y":     return pair(fe.gain[2], fe.gain[3]);
       "CD_TONE":      return cd.tone;
       "TR_PERIOD_RD": return tr.period;
-      "TR_TONE":      return tr.tone;
       "EQ_STATUS":    return 32'(eq.mode);
       "CFO_EST":      return cfo.freq;
       "SNR_X":        return pair(eq.err_pow[0], eq.sig_pow[0]);

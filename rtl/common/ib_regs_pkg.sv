@@ -9,7 +9,7 @@ package ib_regs_pkg;
   localparam int AW = 12;   // byte address bits decoded
 
   localparam logic [31:0] ID_VALUE      = 32'h4942_5251;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // ---------------------------------------------------------------------------
   // Addresses
@@ -52,6 +52,7 @@ package ib_regs_pkg;
   localparam logic [AW-1:0] A_CD_SCAN_CFG  = 12'h094;
   localparam logic [AW-1:0] A_CD_SCAN_BASE = 12'h098;
   localparam logic [AW-1:0] A_CD_TONE      = 12'h09C;
+  localparam logic [AW-1:0] A_CD_SCAN_DISP = 12'h0A0;
 
   // Timing recovery, shadowed
   localparam logic [AW-1:0] A_TR_CTRL      = 12'h0C0;
@@ -107,6 +108,9 @@ package ib_regs_pkg;
   localparam logic [AW-1:0] A_DROP_COUNT   = 12'h258;
   localparam logic [AW-1:0] A_LOSS_COUNT   = 12'h25C;
   localparam logic [AW-1:0] A_SNR_EST      = 12'h260;
+  localparam logic [AW-1:0] A_STATS_CFO_X  = 12'h264;
+  localparam logic [AW-1:0] A_STATS_CFO_Y  = 12'h268;
+  localparam logic [AW-1:0] A_STATS_LOCK   = 12'h26C;
   localparam logic [AW-1:0] A_SAT_BASE     = 12'h280;   // NSAT words
 
   // ---------------------------------------------------------------------------
@@ -155,9 +159,38 @@ package ib_regs_pkg;
   localparam int CD_CTRL_SWAP   = 9;    // write 1, reads 0
   localparam int CD_CTRL_SCAN_GO = 10;  // write 1, reads 0
 
+  // ACQ_CTRL
+  localparam int ACQ_CTRL_RUN       = 0;
+  localparam int ACQ_CTRL_KEEP_BANK = 2;
+  localparam int ACQ_CTRL_SETTLE    = 8;    // 8 bits
+
+  // ACQ_STATUS and STATS_LOCK
+  localparam int ACQ_STS_STATE  = 0;        // 4 bits
+  localparam int ACQ_STS_LOCK_X = 8;
+  localparam int ACQ_STS_LOCK_Y = 9;
+
+  // LOCK_CFG
+  localparam int LOCK_CFG_THRESHOLD = 0;    // 16 bits
+  localparam int LOCK_CFG_WINDOWS   = 16;   // 8 bits
+
   // STATS_CTRL
   localparam int STATS_SNAP  = 0;       // write 1, reads 0
   localparam int STATS_CLEAR = 1;       // write 1, reads 0
+
+  // Statistics snapshot, SN_SNR_X to SN_LOCK in address order from SNR_X
+  localparam int SN_SNR_X   = 0;
+  localparam int SN_SNR_Y   = 1;
+  localparam int SN_SLIP_X  = 2;
+  localparam int SN_SLIP_Y  = 3;
+  localparam int SN_SING    = 4;
+  localparam int SN_DROP    = 5;
+  localparam int SN_LOSS    = 6;
+  localparam int SN_SNR_EST = 7;
+  localparam int SN_CFO_X   = 8;
+  localparam int SN_CFO_Y   = 9;
+  localparam int SN_LOCK    = 10;
+  localparam int SN_SAT     = 11;           // NSAT words
+  localparam int NSNAP      = SN_SAT + NSAT;
 
   // EQ_SNAP_CTRL
   localparam int EQ_SNAP_TAKE = 0;      // write 1, reads 0
@@ -243,14 +276,28 @@ package ib_regs_pkg;
   // ACQ_CTRL
   typedef struct packed {
     logic        run;                // sequencer runs the loops in order
+    logic        keep_bank;          // no generation in acquisition
     logic [7:0]  settle;             // words for the front-end loops
   } acq_ctrl_t;
 
   // LOCK_CFG
   typedef struct packed {
-    logic [15:0] threshold;          // dB, Q8.8
-    logic [7:0]  windows;            // SNR windows above or below the threshold
+    logic signed [15:0] threshold;   // dB, Q8.8
+    logic [7:0]         windows;     // SNR windows above or below the threshold
   } lock_cfg_t;
+
+  // ACQ_STATUS.STATE
+  localparam int W_ACQ_STATE = 4;
+
+  typedef enum logic [W_ACQ_STATE-1:0] {
+    ACQ_IDLE   = 4'd0,
+    ACQ_SETTLE = 4'd1,
+    ACQ_SCAN   = 4'd2,
+    ACQ_GEN    = 4'd3,
+    ACQ_BANK   = 4'd4,
+    ACQ_TRACK  = 4'd5,
+    ACQ_LOCKED = 4'd6
+  } acq_state_e;
 
   typedef struct packed {
     fe_cfg_t  fe;
@@ -331,7 +378,7 @@ package ib_regs_pkg;
   typedef struct packed {
     logic                   valid;   // pulse, one estimate per window
     logic [NPOL-1:0][15:0]  snr_db;  // dB, Q8.8
-    logic [15:0]            scale;   // LLR scale in use, Q4.12
+    logic [NPOL-1:0][15:0]  scale;   // LLR scale in use, Q4.12
   } snr_sts_t;
 
   typedef struct packed {

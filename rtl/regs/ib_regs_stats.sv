@@ -1,30 +1,40 @@
 // =============================================================================
-// ib_regs_stats.sv : saturating statistics counters and snapshot
+// ib_regs_stats.sv : statistics counters, estimates and snapshot
 // =============================================================================
 
 module ib_regs_stats
   import ib_pkg::*;
+  import ib_regs_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  satword_t [  NSAT-1:0]             i_sat,
-    input  logic     [  NSAT-1:0]             i_sat_valid,
-    input  logic                              i_drop,
-    input  logic     [       7:0]             i_drop_count,
-    input  logic     [  NPOL-1:0]             i_slip,
-    input  logic                              i_singular,
-    input  logic                              i_loss,
-    input  logic                              i_snap,
-    input  logic                              i_clear,
-    output logic     [  NSAT-1:0][W_STAT-1:0] o_sat_snap,
-    output logic     [W_STAT-1:0]             o_drop_count,
-    output logic     [  NPOL-1:0][W_STAT-1:0] o_slip_count,
-    output logic     [W_STAT-1:0]             o_sing_count,
-    output logic     [W_STAT-1:0]             o_loss_count,
-    output logic                              o_sat_event
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_dp_active_nxt,
+    input  satword_t [ NSAT-1:0]       i_sat,
+    input  logic     [ NSAT-1:0]       i_sat_valid,
+    input  logic                       i_drop,
+    input  logic     [      7:0]       i_drop_count,
+    input  logic     [ NPOL-1:0]       i_slip,
+    input  logic                       i_singular,
+    input  logic     [ NPOL-1:0]       i_loss,
+    input  logic     [ NPOL-1:0][15:0] i_err_pow,
+    input  logic     [ NPOL-1:0][15:0] i_sig_pow,
+    input  logic                       i_snr_valid,
+    input  logic     [ NPOL-1:0][15:0] i_snr_db,
+    input  logic                       i_cfo_valid,
+    input  logic     [ NPOL-1:0][31:0] i_cfo_est,
+    input  logic                       i_tone_valid,
+    input  logic     [     31:0]       i_tone,
+    input  logic     [     31:0]       i_lock_word,
+    input  logic                       i_snap,
+    input  logic                       i_clear,
+    output logic     [ NPOL-1:0][31:0] o_cfo_est,
+    output logic     [     31:0]       o_tone,
+    output logic                       o_sat_event,
+    output logic     [NSNAP-1:0][31:0] o_snap
 );
 
   localparam logic [W_STAT-1:0] STAT_MAX = '1;
+  localparam logic [W_STAT-1:0] LOSS_BOTH = W_STAT'(NPOL);
 
   // Add without wrapping
   function automatic logic [W_STAT-1:0] add_sat(logic [W_STAT-1:0] count,
@@ -58,7 +68,6 @@ module ib_regs_stats
   // ---------------------------------------------------------------------------
   logic [NSAT-1:0][W_STAT-1:0] sat_count_r;
   logic [NSAT-1:0][W_STAT-1:0] sat_count_sum;
-  logic [NSAT-1:0][W_STAT-1:0] sat_snap_r;
   logic [NSAT-1:0]             sat_nonzero;
 
   always_comb begin
@@ -71,10 +80,8 @@ module ib_regs_stats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sat_count_r <= '0;
-      sat_snap_r  <= '0;
     end else begin
       sat_count_r <= i_clear ? '0 : sat_count_sum;
-      if (i_snap) sat_snap_r <= sat_count_sum;
     end
   end
 
@@ -99,19 +106,71 @@ module ib_regs_stats
         if (i_slip[p]) slip_count_r[p] <= add_sat(slip_count_r[p], W_SATWORD'(1));
       end
       if (i_singular) sing_count_r <= add_sat(sing_count_r, W_SATWORD'(1));
-      if (i_loss) loss_count_r <= add_sat(loss_count_r, W_SATWORD'(1));
+      if (|i_loss) loss_count_r <= add_sat(loss_count_r, W_SATWORD'($countones(i_loss)));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Estimates
+  // ---------------------------------------------------------------------------
+  // The last estimate of each kind is held on the register side and follows
+  // the datapath reset, not CLEAR
+  logic [NPOL-1:0][15:0] snr_est_r;
+  logic [NPOL-1:0][31:0] cfo_est_r;
+  logic [    31:0]       tone_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_dp_active_nxt) begin
+      snr_est_r <= '0;
+      cfo_est_r <= '0;
+      tone_r    <= '0;
+    end else begin
+      if (i_snr_valid) snr_est_r <= i_snr_db;
+      if (i_cfo_valid) cfo_est_r <= i_cfo_est;
+      if (i_tone_valid) tone_r <= i_tone;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot
+  // ---------------------------------------------------------------------------
+  // Every statistic is copied in one clock, with the value it holds in that
+  // clock. The saturation counters take the staged words as well, since
+  // those were presented before the clock of the snapshot.
+  logic [NSNAP-1:0][31:0] live;
+  logic [NSNAP-1:0][31:0] snap_r;
+
+  always_comb begin
+    live             = '0;
+    live[SN_SNR_X]   = {i_sig_pow[int'(POL_X)], i_err_pow[int'(POL_X)]};
+    live[SN_SNR_Y]   = {i_sig_pow[int'(POL_Y)], i_err_pow[int'(POL_Y)]};
+    live[SN_SLIP_X]  = slip_count_r[int'(POL_X)];
+    live[SN_SLIP_Y]  = slip_count_r[int'(POL_Y)];
+    live[SN_SING]    = sing_count_r;
+    live[SN_DROP]    = drop_count_r;
+    live[SN_LOSS]    = loss_count_r;
+    live[SN_SNR_EST] = {snr_est_r[int'(POL_Y)], snr_est_r[int'(POL_X)]};
+    live[SN_CFO_X]   = cfo_est_r[int'(POL_X)];
+    live[SN_CFO_Y]   = cfo_est_r[int'(POL_Y)];
+    live[SN_LOCK]    = i_lock_word;
+    for (int k = 0; k < NSAT; k++) live[SN_SAT+k] = sat_count_sum[k];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_r <= '0;
+    end else if (i_snap) begin
+      snap_r <= live;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_sat_snap   = sat_snap_r;
-  assign o_drop_count = drop_count_r;
-  assign o_slip_count = slip_count_r;
-  assign o_sing_count = sing_count_r;
-  assign o_loss_count = loss_count_r;
-  assign o_sat_event  = |sat_nonzero;
+  assign o_cfo_est   = cfo_est_r;
+  assign o_tone      = tone_r;
+  assign o_sat_event = |sat_nonzero;
+  assign o_snap      = snap_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -137,6 +196,11 @@ module ib_regs_stats
   assert property (!i_clear |=> sing_count_r >= $past(sing_count_r));
 
   a_snap_stable :
-  assert property (!i_snap |=> $stable(sat_snap_r));
+  assert property (!i_snap |=> $stable(snap_r));
+
+  a_loss_step :
+  assert property (!i_clear && loss_count_r < STAT_MAX - LOSS_BOTH |=> loss_count_r - $past(
+      loss_count_r
+  ) <= LOSS_BOTH);
 
 endmodule

@@ -8,111 +8,14 @@ module tb_regs_access;
   import ib_regs_pkg::*;
   import ib_regs_model_pkg::*;
 
-  localparam real CLK_PERIOD_NS = 3.125;
   localparam int RANDOM_OPS = 4000;
+  localparam int WATCHDOG_CYCLES = 400000;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  int   checks = 0;
-  int   errors = 0;
+  `include "ib_regs_harness.svh"
 
-  always #(CLK_PERIOD_NS / 2) clk = ~clk;
-
-  // ---------------------------------------------------------------------------
-  // Unit under test
-  // ---------------------------------------------------------------------------
-  logic                 psel;
-  logic                 penable;
-  logic                 pwrite;
-  logic     [   AW-1:0] paddr;
-  logic     [     31:0] pwdata;
-  logic     [      3:0] pstrb;
-  logic     [      2:0] pprot;
-  logic     [     31:0] prdata;
-  logic                 pready;
-  logic                 pslverr;
-  logic                 dp_rst_n;
-  dp_cfg_t              cfg;
-  logic                 epoch;
-  cd_cfg_t              cd_cfg;
-  logic                 bank;
-  coef_wr_t             host_wr;
-  logic                 rd_pol;
-  logic     [LOG2N-1:0] rd_index;
-  logic     [ 2*WF-1:0] rd_data;
-  logic                 gen_start;
-  eq_taps_t             taps_out;
-  eq_taps_t             taps_in;
-  fe_sts_t              fe_sts;
-  cd_sts_t              cd_sts;
-  tr_sts_t              tr_sts;
-  eq_sts_t              eq_sts;
-  cfo_sts_t             cfo_sts;
-  logic                 irq;
-
-  ib_regs u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_psel            (psel),
-      .i_penable         (penable),
-      .i_pwrite          (pwrite),
-      .i_paddr           (paddr),
-      .i_pwdata          (pwdata),
-      .i_pstrb           (pstrb),
-      .i_pprot           (pprot),
-      .o_prdata          (prdata),
-      .o_pready          (pready),
-      .o_pslverr         (pslverr),
-      .o_dp_rst_n        (dp_rst_n),
-      .o_cfg             (cfg),
-      .o_epoch           (epoch),
-      .o_cd_cfg          (cd_cfg),
-      .o_bank            (bank),
-      .o_host_wr         (host_wr),
-      .o_rd_pol          (rd_pol),
-      .o_rd_index        (rd_index),
-      .i_rd_data         (rd_data),
-      .o_gen_start       (gen_start),
-      .o_taps            (taps_out),
-      .i_taps            (taps_in),
-      .i_epoch_seen      (1'b0),
-      .i_epoch_seen_valid(1'b0),
-      .i_bank_seen       (bank),
-      .i_sat             ('0),
-      .i_sat_valid       ('0),
-      .i_fe_sts          (fe_sts),
-      .i_cd_sts          (cd_sts),
-      .i_tr_sts          (tr_sts),
-      .i_eq_sts          (eq_sts),
-      .i_cfo_sts         (cfo_sts),
-      .i_cpr_sts         ('0),
-      .o_irq             (irq)
-  );
-
-  ib_apb_bfm #(
-      .AW(AW)
-  ) u_apb (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_psel   (psel),
-      .o_penable(penable),
-      .o_pwrite (pwrite),
-      .o_paddr  (paddr),
-      .o_pwdata (pwdata),
-      .o_pstrb  (pstrb),
-      .o_pprot  (pprot),
-      .i_prdata (prdata),
-      .i_pready (pready),
-      .i_pslverr(pslverr)
-  );
-
-  ib_watchdog #(
-      .IDLE_CYCLES (0),
-      .TOTAL_CYCLES(400000)
-  ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(1'b1)
-  );
+  assign bank_seen        = bank;
+  assign epoch_seen       = 1'b0;
+  assign epoch_seen_valid = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Coefficient bank of the multiplier
@@ -149,6 +52,7 @@ module tb_regs_access;
   int              snap_filter;
   logic [    31:0] tap_stage   [   4]   [EQ_TAPS];
   logic [    31:0] tap_snap    [   4]   [EQ_TAPS];
+  logic [    31:0] stats_snap  [string];
 
   function automatic bit dp_active();
     return enable && !dp_reset;
@@ -180,6 +84,19 @@ module tb_regs_access;
     end
     tap_stage[0][(EQ_TAPS-1)/2] = 32'h0000_4000;
     tap_stage[3][(EQ_TAPS-1)/2] = 32'h0000_4000;
+    foreach (regs[i]) if (is_snapshot(regs[i].name)) stats_snap[regs[i].name] = '0;
+  endfunction
+
+  // Live value of a statistic. No counter moves and no SNR estimate or lock
+  // arrives here, while the frequency estimate is valid on every clock and is
+  // held only while the datapath runs.
+  function automatic logic [31:0] live_statistic(string name);
+    case (name)
+      "SNR_X", "SNR_Y": return status_word(name, fe_sts, cd_sts, tr_sts, eq_sts, cfo_sts);
+      "STATS_CFO_X":    return dp_active() ? cfo_sts.est[0] : '0;
+      "STATS_CFO_Y":    return dp_active() ? cfo_sts.est[1] : '0;
+      default:          return '0;
+    endcase
   endfunction
 
   function automatic logic [31:0] coef_word(logic [2*WF-1:0] entry);
@@ -203,6 +120,7 @@ module tb_regs_access;
     bit           commit_req;
     bit           gen_req;
     bit           src_next;
+    bit           scan_go;
     r  = find(addr);
     bm = byte_mask(strb);
     if (r < 0) return 1;
@@ -238,8 +156,11 @@ module tb_regs_access;
       "CD_CTRL": begin
         src_next = strb[0] ? data[0] : cd_src;
         gen_req  = strb[1] && data[CD_CTRL_GEN];
+        scan_go  = strb[1] && data[CD_CTRL_SCAN_GO];
         if (gen_req && !src_next) return 1;
         if (src_next != cd_src && cd_sts.scan_busy) return 1;
+        if (scan_go && (!dp_active() || cd_sts.scan_busy || gen_req)) return 1;
+        if (gen_req && cd_sts.scan_busy) return 1;
         if (strb[0]) begin
           cd_src    = data[0];
           cd_window = data[1];
@@ -288,6 +209,11 @@ module tb_regs_access;
           tap_index++;
         end
       end
+      "STATS_CTRL": begin
+        if (strb[0] && data[STATS_SNAP]) begin
+          foreach (stats_snap[key]) stats_snap[key] = live_statistic(key);
+        end
+      end
       "EQ_SNAP_CTRL": begin
         if (strb[0] && data[EQ_SNAP_TAKE]) begin
           if (!dp_active()) return 1;
@@ -319,7 +245,7 @@ module tb_regs_access;
     endcase
     case (name)
       "ID", "VERSION", "BUILD0", "BUILD1": data = regs[r].reset;
-      "CTRL": data = {29'd0, auto_reacq, dp_reset, enable};
+      "CTRL":                              data = {29'd0, auto_reacq, dp_reset, enable};
       "STATUS": begin
         data                     = '0;
         data[STATUS_COMMIT_BUSY] = commit_busy;
@@ -327,18 +253,18 @@ module tb_regs_access;
         data[STATUS_EPOCH]       = m_epoch;
         data[STATUS_DP_ACTIVE]   = dp_active();
       end
-      "IRQ_STATUS": data = 32'(irq_status);
+      "IRQ_STATUS":                        data = 32'(irq_status);
       "EPOCH": begin
         data = 32'(m_epoch);
         mask = 32'h1;
       end
-      "CD_CTRL": data = {29'd0, cd_scan, cd_window, cd_src};
-      "CD_STATUS": data = {cd_sts.disp_used, 14'd0, cd_sts.scan_busy, 1'b0};
-      "CD_WIN_INDEX": data = 32'(win_index) | (32'(win_pol) << 16);
-      "CD_WIN_DATA": data = coef_word(win_entry[win_pol][win_index]);
-      "EQ_TAP_INDEX": data = 32'(tap_index) | (32'(tap_filter) << 8);
-      "EQ_TAP_DATA": data = tap_stage[tap_filter][tap_index];
-      "EQ_SNAP_INDEX": data = 32'(snap_index) | (32'(snap_filter) << 8);
+      "CD_CTRL":                           data = {29'd0, cd_scan, cd_window, cd_src};
+      "CD_STATUS":                         data = {cd_sts.disp_used, 14'd0, cd_sts.scan_busy, 1'b0};
+      "CD_WIN_INDEX":                      data = 32'(win_index) | (32'(win_pol) << 16);
+      "CD_WIN_DATA":                       data = coef_word(win_entry[win_pol][win_index]);
+      "EQ_TAP_INDEX":                      data = 32'(tap_index) | (32'(tap_filter) << 8);
+      "EQ_TAP_DATA":                       data = tap_stage[tap_filter][tap_index];
+      "EQ_SNAP_INDEX":                     data = 32'(snap_index) | (32'(snap_filter) << 8);
       "EQ_SNAP_DATA": begin
         data = tap_snap[snap_filter][snap_index];
         if (snap_index == EQ_TAPS - 1) begin
@@ -348,11 +274,16 @@ module tb_regs_access;
           snap_index++;
         end
       end
-      "ACQ_STATUS", "SLIP_X", "SLIP_Y", "SING_COUNT", "DROP_COUNT", "LOSS_COUNT": data = '0;
+      "ACQ_STATUS":                        data = '0;
+      "CFO_EST_X":                         data = dp_active() ? cfo_sts.est[0] : '0;
+      "CFO_EST_Y":                         data = dp_active() ? cfo_sts.est[1] : '0;
+      "TR_TONE":                           data = dp_active() ? tr_sts.tone : '0;
+      "DM_SCALE_RD":                       data = {snr_sts.scale[1], snr_sts.scale[0]};
+      "CD_SCAN_DISP":                      data = 32'(scan_disp);
       default: begin
-        if (regs[r].kind == RO && name.substr(0, 2) != "SAT") begin
+        if (is_snapshot(name)) data = stats_snap[name];
+        else if (regs[r].kind == RO)
           data = status_word(name, fe_sts, cd_sts, tr_sts, eq_sts, cfo_sts);
-        end
       end
     endcase
     return 0;
@@ -388,6 +319,8 @@ module tb_regs_access;
     expect_bits({where, ": o_cd_cfg scan"}, {cd_cfg.scan_blocks, cd_cfg.scan_count, cd_cfg.scan_step
                 }, store["CD_SCAN_CFG"]);
     expect_bits({where, ": o_irq"}, 32'(irq), 32'(|(irq_status & store["IRQ_ENABLE"][13:0])));
+    expect_bits({where, ": o_acq_ctl.run"}, 32'(acq_ctl.run), 32'(dp_active()));
+    expect_bits({where, ": o_acq_ctl.lock"}, 32'(acq_ctl.lock), 32'h0);
     for (int f = 0; f < 4; f++) begin
       for (int t = 0; t < EQ_TAPS_MAX; t++) begin
         expect_bits($sformatf("%s: o_taps[%0d][%0d]", where, f, t), taps_word(taps_out, f, t),
@@ -487,6 +420,8 @@ module tb_regs_access;
       end
       // Swaps are covered by the control test, since the bank tag moves
       "CD_CTRL": data[CD_CTRL_SWAP] = 1'b0;
+      // The sequencer is covered by the lock test
+      "ACQ_CTRL": data[ACQ_CTRL_RUN] = 1'b0;
       "CD_WIN_INDEX", "EQ_TAP_INDEX", "EQ_SNAP_INDEX":
       if ($urandom_range(3) != 0) data &= 32'h0001_001F;
       default: ;
@@ -498,6 +433,7 @@ module tb_regs_access;
     int          r;
     logic [11:0] addr;
     logic [ 3:0] strb;
+    do_write(addr_of("ACQ_CTRL"), regs[find_name("ACQ_CTRL")].reset, 4'hF);
     for (int k = 0; k < ops; k++) begin
       if ($urandom_range(19) == 0) begin
         addr = 12'($urandom());
@@ -527,18 +463,23 @@ module tb_regs_access;
     void'($urandom(seed));
     build_table();
 
-    fe_sts           = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
-    cd_sts           = {$urandom(), $urandom()};
-    cd_sts.gen_busy  = 1'b0;
-    cd_sts.gen_done  = 1'b0;
-    cd_sts.swap_req  = 1'b0;
-    cd_sts.clamp     = 1'b0;
-    cd_sts.scan_done = 1'b0;
-    tr_sts           = {$urandom(), $urandom(), $urandom()};
-    tr_sts.drop      = 1'b0;
-    eq_sts           = {$urandom(), $urandom(), $urandom()};
-    eq_sts.singular  = 1'b0;
-    cfo_sts          = $urandom();
+    fe_sts            = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    cd_sts            = {$urandom(), $urandom()};
+    cd_sts.gen_busy   = 1'b0;
+    cd_sts.gen_done   = 1'b0;
+    cd_sts.swap_req   = 1'b0;
+    cd_sts.clamp      = 1'b0;
+    cd_sts.scan_done  = 1'b0;
+    tr_sts            = {$urandom(), $urandom(), $urandom()};
+    tr_sts.drop       = 1'b0;
+    tr_sts.tone_valid = 1'b1;
+    eq_sts            = {$urandom(), $urandom(), $urandom()};
+    eq_sts.singular   = 1'b0;
+    cfo_sts           = {$urandom(), $urandom(), $urandom(), $urandom()};
+    cfo_sts.est_valid = 1'b1;
+    snr_sts           = {$urandom(), $urandom(), $urandom()};
+    snr_sts.valid     = 1'b0;
+    scan_disp         = 16'($urandom());
     for (int f = 0; f < 4; f++) begin
       for (int t = 0; t < EQ_TAPS_MAX; t++) taps_in[f][t] = $urandom();
     end
@@ -556,11 +497,7 @@ module tb_regs_access;
     unmapped();
     random_traffic(RANDOM_OPS);
 
-    checks += u_apb.checks;
-    errors += u_apb.errors;
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    report_result();
     $finish;
   end
 

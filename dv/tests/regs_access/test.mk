@@ -8,3 +8,4 @@ regs_access_DEFINES := IB_N=64
 regs_access_SEEDS   := 1 2 3
 regs_access_SIMS    := verilator sim
 regs_access_DUT     := ib_regs
+regs_access_INCDIRS := dv/tests/regs_common

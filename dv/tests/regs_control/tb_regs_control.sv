@@ -8,113 +8,14 @@ module tb_regs_control;
   import ib_regs_pkg::*;
   import ib_regs_model_pkg::*;
 
-  localparam real CLK_PERIOD_NS = 3.125;
   localparam int CMUL_STAGE = 6;  // blocks from the commutator to the multiplier
   localparam int CHAIN_STAGES = 24;  // blocks from the commutator to the demapper
+  localparam int WATCHDOG_CYCLES = 200000;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  int   checks = 0;
-  int   errors = 0;
-  int   cycle = 0;
+  `include "ib_regs_harness.svh"
 
-  always #(CLK_PERIOD_NS / 2) clk = ~clk;
+  int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
-
-  // ---------------------------------------------------------------------------
-  // Unit under test
-  // ---------------------------------------------------------------------------
-  logic                 psel;
-  logic                 penable;
-  logic                 pwrite;
-  logic     [   AW-1:0] paddr;
-  logic     [     31:0] pwdata;
-  logic     [      3:0] pstrb;
-  logic     [      2:0] pprot;
-  logic     [     31:0] prdata;
-  logic                 pready;
-  logic                 pslverr;
-  logic                 dp_rst_n;
-  dp_cfg_t              cfg;
-  logic                 epoch;
-  cd_cfg_t              cd_cfg;
-  logic                 bank;
-  coef_wr_t             host_wr;
-  logic                 rd_pol;
-  logic     [LOG2N-1:0] rd_index;
-  logic     [ 2*WF-1:0] rd_data;
-  logic                 gen_start;
-  eq_taps_t             taps_out;
-  eq_taps_t             taps_in;
-  logic                 epoch_seen;
-  logic                 epoch_seen_valid;
-  logic                 bank_seen;
-  cd_sts_t              cd_sts;
-  logic                 irq;
-
-  ib_regs u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_psel            (psel),
-      .i_penable         (penable),
-      .i_pwrite          (pwrite),
-      .i_paddr           (paddr),
-      .i_pwdata          (pwdata),
-      .i_pstrb           (pstrb),
-      .i_pprot           (pprot),
-      .o_prdata          (prdata),
-      .o_pready          (pready),
-      .o_pslverr         (pslverr),
-      .o_dp_rst_n        (dp_rst_n),
-      .o_cfg             (cfg),
-      .o_epoch           (epoch),
-      .o_cd_cfg          (cd_cfg),
-      .o_bank            (bank),
-      .o_host_wr         (host_wr),
-      .o_rd_pol          (rd_pol),
-      .o_rd_index        (rd_index),
-      .i_rd_data         (rd_data),
-      .o_gen_start       (gen_start),
-      .o_taps            (taps_out),
-      .i_taps            (taps_in),
-      .i_epoch_seen      (epoch_seen),
-      .i_epoch_seen_valid(epoch_seen_valid),
-      .i_bank_seen       (bank_seen),
-      .i_sat             ('0),
-      .i_sat_valid       ('0),
-      .i_fe_sts          ('0),
-      .i_cd_sts          (cd_sts),
-      .i_tr_sts          ('0),
-      .i_eq_sts          ('0),
-      .i_cfo_sts         ('0),
-      .i_cpr_sts         ('0),
-      .o_irq             (irq)
-  );
-
-  ib_apb_bfm #(
-      .AW(AW)
-  ) u_apb (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_psel   (psel),
-      .o_penable(penable),
-      .o_pwrite (pwrite),
-      .o_paddr  (paddr),
-      .o_pwdata (pwdata),
-      .o_pstrb  (pstrb),
-      .o_pprot  (pprot),
-      .i_prdata (prdata),
-      .i_pready (pready),
-      .i_pslverr(pslverr)
-  );
-
-  ib_watchdog #(
-      .IDLE_CYCLES (0),
-      .TOTAL_CYCLES(200000)
-  ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(1'b1)
-  );
 
   // ---------------------------------------------------------------------------
   // Datapath stand-in
@@ -529,6 +430,11 @@ module tb_regs_control;
     cd_sts.scan_busy <= 1'b1;
     u_apb.idle(1);
     refused("SRC change while the scan runs", A_CD_CTRL, 32'h0);
+    refused("host swap while the scan runs", A_CD_CTRL,
+            32'((1 << CD_CTRL_SWAP) | (1 << CD_CTRL_SRC)));
+    refused("GEN while the scan runs", A_CD_CTRL, 32'((1 << CD_CTRL_GEN) | (1 << CD_CTRL_SRC)));
+    refused("SCAN_GO while the scan runs", A_CD_CTRL,
+            32'((1 << CD_CTRL_SCAN_GO) | (1 << CD_CTRL_SRC)));
     cd_sts.scan_busy <= 1'b0;
     cd_sts.gen_busy  <= 1'b1;
     u_apb.idle(1);
@@ -670,11 +576,7 @@ module tb_regs_control;
     coefficient_cases();
     tap_cases();
 
-    checks += u_apb.checks;
-    errors += u_apb.errors;
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    report_result();
     $finish;
   end
 

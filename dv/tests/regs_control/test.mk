@@ -8,3 +8,4 @@ regs_control_DEFINES := IB_N=64
 regs_control_SEEDS   := 1 2
 regs_control_SIMS    := verilator sim
 regs_control_DUT     := ib_regs
+regs_control_INCDIRS := dv/tests/regs_common

@@ -33,6 +33,8 @@ CONSTANTS = {
     "IB_SAT_COUNT", "IB_SAT_RESET",
     "IB_SAT_FE", "IB_SAT_FFT", "IB_SAT_CMUL", "IB_SAT_IFFT", "IB_SAT_IFO", "IB_SAT_TR",
     "IB_SAT_EQ", "IB_SAT_CFO", "IB_SAT_CPR", "IB_SAT_DEMAP",
+    "IB_ACQ_STATE_IDLE", "IB_ACQ_STATE_SETTLE", "IB_ACQ_STATE_SCAN", "IB_ACQ_STATE_GEN",
+    "IB_ACQ_STATE_BANK", "IB_ACQ_STATE_TRACK", "IB_ACQ_STATE_LOCKED",
 }
 
 # Field groups shared by several registers: prefix, registers and their access
@@ -52,8 +54,10 @@ def c_expr(text, args, values):
     text = text.replace("(unsigned)", "")
     text = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", text)
     env = dict(zip(args, values))
-    if not re.fullmatch(r"[\w\s()+\-*<>|&]*", text):
+    if not re.fullmatch(r"[\w\s()+\-*/<>|&]*", text):
         raise ValueError(f"expression not understood: {text}")
+    # Unsigned C division of the non-negative terms used here is the floor
+    text = text.replace("/", "//")
     return int(eval(text, {"__builtins__": {}}, env)) & 0xFFFFFFFF
 
 

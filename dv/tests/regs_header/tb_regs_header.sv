@@ -7,103 +7,14 @@ module tb_regs_header;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam real CLK_PERIOD_NS = 3.125;
+  localparam int WATCHDOG_CYCLES = 200000;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  int   checks = 0;
-  int   errors = 0;
+  `include "ib_regs_harness.svh"
 
-  always #(CLK_PERIOD_NS / 2) clk = ~clk;
-
-  // ---------------------------------------------------------------------------
-  // Unit under test, datapath side idle
-  // ---------------------------------------------------------------------------
-  logic                 psel;
-  logic                 penable;
-  logic                 pwrite;
-  logic     [   AW-1:0] paddr;
-  logic     [     31:0] pwdata;
-  logic     [      3:0] pstrb;
-  logic     [      2:0] pprot;
-  logic     [     31:0] prdata;
-  logic                 pready;
-  logic                 pslverr;
-  logic                 dp_rst_n;
-  dp_cfg_t              cfg;
-  logic                 epoch;
-  cd_cfg_t              cd_cfg;
-  logic                 bank;
-  coef_wr_t             host_wr;
-  logic                 rd_pol;
-  logic     [LOG2N-1:0] rd_index;
-  logic                 gen_start;
-  eq_taps_t             taps;
-  logic                 irq;
-
-  ib_regs u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_psel            (psel),
-      .i_penable         (penable),
-      .i_pwrite          (pwrite),
-      .i_paddr           (paddr),
-      .i_pwdata          (pwdata),
-      .i_pstrb           (pstrb),
-      .i_pprot           (pprot),
-      .o_prdata          (prdata),
-      .o_pready          (pready),
-      .o_pslverr         (pslverr),
-      .o_dp_rst_n        (dp_rst_n),
-      .o_cfg             (cfg),
-      .o_epoch           (epoch),
-      .o_cd_cfg          (cd_cfg),
-      .o_bank            (bank),
-      .o_host_wr         (host_wr),
-      .o_rd_pol          (rd_pol),
-      .o_rd_index        (rd_index),
-      .i_rd_data         ('0),
-      .o_gen_start       (gen_start),
-      .o_taps            (taps),
-      .i_taps            ('0),
-      .i_epoch_seen      (1'b0),
-      .i_epoch_seen_valid(1'b0),
-      .i_bank_seen       (bank),
-      .i_sat             ('0),
-      .i_sat_valid       ('0),
-      .i_fe_sts          ('0),
-      .i_cd_sts          ('0),
-      .i_tr_sts          ('0),
-      .i_eq_sts          ('0),
-      .i_cfo_sts         ('0),
-      .i_cpr_sts         ('0),
-      .o_irq             (irq)
-  );
-
-  ib_apb_bfm #(
-      .AW(AW)
-  ) u_apb (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_psel   (psel),
-      .o_penable(penable),
-      .o_pwrite (pwrite),
-      .o_paddr  (paddr),
-      .o_pwdata (pwdata),
-      .o_pstrb  (pstrb),
-      .o_pprot  (pprot),
-      .i_prdata (prdata),
-      .i_pready (pready),
-      .i_pslverr(pslverr)
-  );
-
-  ib_watchdog #(
-      .IDLE_CYCLES (0),
-      .TOTAL_CYCLES(200000)
-  ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(1'b1)
-  );
+  assign rd_data          = '0;
+  assign bank_seen        = bank;
+  assign epoch_seen       = 1'b0;
+  assign epoch_seen_valid = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Package names
@@ -142,6 +53,7 @@ module tb_regs_header;
     pkg_addr["CD_SCAN_CFG"]             = A_CD_SCAN_CFG;
     pkg_addr["CD_SCAN_BASE"]            = A_CD_SCAN_BASE;
     pkg_addr["CD_TONE"]                 = A_CD_TONE;
+    pkg_addr["CD_SCAN_DISP"]            = A_CD_SCAN_DISP;
     pkg_addr["TR_CTRL"]                 = A_TR_CTRL;
     pkg_addr["TR_BINS"]                 = A_TR_BINS;
     pkg_addr["TR_PERIOD"]               = A_TR_PERIOD;
@@ -163,9 +75,12 @@ module tb_regs_header;
     pkg_addr["CFO_CTRL"]                = A_CFO_CTRL;
     pkg_addr["CFO_FREQ"]                = A_CFO_FREQ;
     pkg_addr["CFO_EST"]                 = A_CFO_EST;
+    pkg_addr["CFO_EST_X"]               = A_CFO_EST_X;
+    pkg_addr["CFO_EST_Y"]               = A_CFO_EST_Y;
     pkg_addr["CPR_CTRL"]                = A_CPR_CTRL;
     pkg_addr["DM_CTRL"]                 = A_DM_CTRL;
     pkg_addr["DM_SCALE"]                = A_DM_SCALE;
+    pkg_addr["DM_SCALE_RD"]             = A_DM_SCALE_RD;
     pkg_addr["ACQ_CTRL"]                = A_ACQ_CTRL;
     pkg_addr["ACQ_STATUS"]              = A_ACQ_STATUS;
     pkg_addr["LOCK_CFG"]                = A_LOCK_CFG;
@@ -177,6 +92,10 @@ module tb_regs_header;
     pkg_addr["SING_COUNT"]              = A_SING_COUNT;
     pkg_addr["DROP_COUNT"]              = A_DROP_COUNT;
     pkg_addr["LOSS_COUNT"]              = A_LOSS_COUNT;
+    pkg_addr["SNR_EST"]                 = A_SNR_EST;
+    pkg_addr["STATS_CFO_X"]             = A_STATS_CFO_X;
+    pkg_addr["STATS_CFO_Y"]             = A_STATS_CFO_Y;
+    pkg_addr["STATS_LOCK"]              = A_STATS_LOCK;
 
     pkg_field["CTRL.ENABLE"]            = CTRL_ENABLE;
     pkg_field["CTRL.DP_RESET"]          = CTRL_DP_RESET;
@@ -211,6 +130,18 @@ module tb_regs_header;
     pkg_field["CD_CTRL.SCAN"]           = CD_CTRL_SCAN;
     pkg_field["CD_CTRL.GEN"]            = CD_CTRL_GEN;
     pkg_field["CD_CTRL.SWAP"]           = CD_CTRL_SWAP;
+    pkg_field["CD_CTRL.SCAN_GO"]        = CD_CTRL_SCAN_GO;
+    pkg_field["ACQ_CTRL.RUN"]           = ACQ_CTRL_RUN;
+    pkg_field["ACQ_CTRL.KEEP_BANK"]     = ACQ_CTRL_KEEP_BANK;
+    pkg_field["ACQ_CTRL.SETTLE"]        = ACQ_CTRL_SETTLE;
+    pkg_field["ACQ_STATUS.STATE"]       = ACQ_STS_STATE;
+    pkg_field["ACQ_STATUS.LOCK_X"]      = ACQ_STS_LOCK_X;
+    pkg_field["ACQ_STATUS.LOCK_Y"]      = ACQ_STS_LOCK_Y;
+    pkg_field["STATS_LOCK.STATE"]       = ACQ_STS_STATE;
+    pkg_field["STATS_LOCK.LOCK_X"]      = ACQ_STS_LOCK_X;
+    pkg_field["STATS_LOCK.LOCK_Y"]      = ACQ_STS_LOCK_Y;
+    pkg_field["LOCK_CFG.THRESHOLD"]     = LOCK_CFG_THRESHOLD;
+    pkg_field["LOCK_CFG.WINDOWS"]       = LOCK_CFG_WINDOWS;
     pkg_field["STATS_CTRL.SNAP"]        = STATS_SNAP;
     pkg_field["STATS_CTRL.CLEAR"]       = STATS_CLEAR;
     pkg_field["EQ_SNAP_CTRL.TAKE"]      = EQ_SNAP_TAKE;
@@ -352,6 +283,13 @@ module tb_regs_header;
     expect_int("SAT_CFO", hconst["SAT_CFO"], SAT_CFO);
     expect_int("SAT_CPR", hconst["SAT_CPR"], SAT_CPR);
     expect_int("SAT_DEMAP", hconst["SAT_DEMAP"], SAT_DEMAP);
+    expect_int("ACQ_STATE_IDLE", hconst["ACQ_STATE_IDLE"], ACQ_IDLE);
+    expect_int("ACQ_STATE_SETTLE", hconst["ACQ_STATE_SETTLE"], ACQ_SETTLE);
+    expect_int("ACQ_STATE_SCAN", hconst["ACQ_STATE_SCAN"], ACQ_SCAN);
+    expect_int("ACQ_STATE_GEN", hconst["ACQ_STATE_GEN"], ACQ_GEN);
+    expect_int("ACQ_STATE_BANK", hconst["ACQ_STATE_BANK"], ACQ_BANK);
+    expect_int("ACQ_STATE_TRACK", hconst["ACQ_STATE_TRACK"], ACQ_TRACK);
+    expect_int("ACQ_STATE_LOCKED", hconst["ACQ_STATE_LOCKED"], ACQ_LOCKED);
   endfunction
 
   // Registers written here have storage only, with no action on write
@@ -415,11 +353,7 @@ module tb_regs_header;
     check_package();
     check_decode();
 
-    checks += u_apb.checks;
-    errors += u_apb.errors;
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    report_result();
     $finish;
   end
 

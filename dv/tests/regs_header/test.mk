@@ -8,3 +8,4 @@ regs_header_GEN      = $(PYTHON) dv/tests/regs_header/gen.py --n 64 --taps 15 --
 regs_header_SEEDS   := 1
 regs_header_SIMS    := verilator sim
 regs_header_DUT     := ib_regs
+regs_header_INCDIRS := dv/tests/regs_common

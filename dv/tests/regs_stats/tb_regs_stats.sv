@@ -7,110 +7,15 @@ module tb_regs_stats;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam real CLK_PERIOD_NS = 3.125;
   localparam logic [31:0] STAT_MAX = 32'hFFFF_FFFF;
+  localparam int WATCHDOG_CYCLES = 400000;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  int   checks = 0;
-  int   errors = 0;
+  `include "ib_regs_harness.svh"
 
-  always #(CLK_PERIOD_NS / 2) clk = ~clk;
-
-  // ---------------------------------------------------------------------------
-  // Unit under test
-  // ---------------------------------------------------------------------------
-  logic                 psel;
-  logic                 penable;
-  logic                 pwrite;
-  logic     [   AW-1:0] paddr;
-  logic     [     31:0] pwdata;
-  logic     [      3:0] pstrb;
-  logic     [      2:0] pprot;
-  logic     [     31:0] prdata;
-  logic                 pready;
-  logic                 pslverr;
-  logic                 dp_rst_n;
-  dp_cfg_t              cfg;
-  logic                 epoch;
-  cd_cfg_t              cd_cfg;
-  logic                 bank;
-  coef_wr_t             host_wr;
-  logic                 rd_pol;
-  logic     [LOG2N-1:0] rd_index;
-  logic                 gen_start;
-  eq_taps_t             taps_out;
-  satword_t [ NSAT-1:0] sat;
-  logic     [ NSAT-1:0] sat_valid;
-  cd_sts_t              cd_sts;
-  tr_sts_t              tr_sts;
-  eq_sts_t              eq_sts;
-  cpr_sts_t             cpr_sts;
-  logic                 irq;
-
-  ib_regs u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_psel            (psel),
-      .i_penable         (penable),
-      .i_pwrite          (pwrite),
-      .i_paddr           (paddr),
-      .i_pwdata          (pwdata),
-      .i_pstrb           (pstrb),
-      .i_pprot           (pprot),
-      .o_prdata          (prdata),
-      .o_pready          (pready),
-      .o_pslverr         (pslverr),
-      .o_dp_rst_n        (dp_rst_n),
-      .o_cfg             (cfg),
-      .o_epoch           (epoch),
-      .o_cd_cfg          (cd_cfg),
-      .o_bank            (bank),
-      .o_host_wr         (host_wr),
-      .o_rd_pol          (rd_pol),
-      .o_rd_index        (rd_index),
-      .i_rd_data         ('0),
-      .o_gen_start       (gen_start),
-      .o_taps            (taps_out),
-      .i_taps            ('0),
-      .i_epoch_seen      (epoch),
-      .i_epoch_seen_valid(1'b1),
-      .i_bank_seen       (bank),
-      .i_sat             (sat),
-      .i_sat_valid       (sat_valid),
-      .i_fe_sts          ('0),
-      .i_cd_sts          (cd_sts),
-      .i_tr_sts          (tr_sts),
-      .i_eq_sts          (eq_sts),
-      .i_cfo_sts         ('0),
-      .i_cpr_sts         (cpr_sts),
-      .o_irq             (irq)
-  );
-
-  ib_apb_bfm #(
-      .AW(AW)
-  ) u_apb (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_psel   (psel),
-      .o_penable(penable),
-      .o_pwrite (pwrite),
-      .o_paddr  (paddr),
-      .o_pwdata (pwdata),
-      .o_pstrb  (pstrb),
-      .o_pprot  (pprot),
-      .i_prdata (prdata),
-      .i_pready (pready),
-      .i_pslverr(pslverr)
-  );
-
-  ib_watchdog #(
-      .IDLE_CYCLES (0),
-      .TOTAL_CYCLES(400000)
-  ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(1'b1)
-  );
+  assign rd_data          = '0;
+  assign bank_seen        = bank;
+  assign epoch_seen       = epoch;
+  assign epoch_seen_valid = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Counter model
@@ -124,6 +29,7 @@ module tb_regs_stats;
   logic [31:0] drop_total;
   logic [31:0] slip_total            [NPOL];
   logic [31:0] sing_total;
+  logic [31:0] event_snap            [string];
   int          snaps_with_increment;
   int          snaps_taken;
   int          clears_with_increment;
@@ -143,6 +49,24 @@ module tb_regs_stats;
     slip_total[0] = '0;
     slip_total[1] = '0;
     sing_total    = '0;
+    foreach (event_snap[name]) event_snap[name] = '0;
+    take_event_snap();
+  endfunction
+
+  // Every statistic of the snapshot other than the saturation counters.
+  // The datapath stays in reset here, so lock and the estimates read zero.
+  function automatic void take_event_snap();
+    event_snap["SNR_X"]       = {eq_sts.sig_pow[0], eq_sts.err_pow[0]};
+    event_snap["SNR_Y"]       = {eq_sts.sig_pow[1], eq_sts.err_pow[1]};
+    event_snap["SLIP_X"]      = slip_total[0];
+    event_snap["SLIP_Y"]      = slip_total[1];
+    event_snap["SING_COUNT"]  = sing_total;
+    event_snap["DROP_COUNT"]  = drop_total;
+    event_snap["LOSS_COUNT"]  = '0;
+    event_snap["SNR_EST"]     = '0;
+    event_snap["STATS_CFO_X"] = '0;
+    event_snap["STATS_CFO_Y"] = '0;
+    event_snap["STATS_LOCK"]  = '0;
   endfunction
 
   always @(negedge clk) begin
@@ -153,6 +77,7 @@ module tb_regs_stats;
     for (int k = 0; k < NSAT; k++) increment |= sat_valid[k] && sat[k] != 0;
     if (stats_write && pwdata[STATS_SNAP]) begin
       for (int k = 0; k < NSAT; k++) sat_snap[k] = sat_count[k];
+      take_event_snap();
       snaps_taken++;
       if (increment) snaps_with_increment++;
     end
@@ -208,6 +133,10 @@ module tb_regs_stats;
         3
     ) == 0 ? $urandom() : 0) : {inject == IRQ_SLIP_Y, inject == IRQ_SLIP_X};
     eq_sts.singular <= (events && $urandom_range(11) == 0) || inject == IRQ_SINGULAR;
+    if (events) begin
+      eq_sts.err_pow <= {16'($urandom()), 16'($urandom())};
+      eq_sts.sig_pow <= {16'($urandom()), 16'($urandom())};
+    end
     cd_sts.clamp <= inject == IRQ_CD_CLAMP;
     cd_sts.gen_done <= inject == IRQ_GEN_DONE;
     cd_sts.scan_done <= inject == IRQ_SCAN_DONE;
@@ -231,12 +160,44 @@ module tb_regs_stats;
     end
   endtask
 
+  // The event counters read through the snapshot, so each check takes one
   task automatic check_events(string what);
-    u_apb.read_check(A_DROP_COUNT, drop_total, {what, " DROP_COUNT"});
-    u_apb.read_check(A_SLIP_X, slip_total[0], {what, " SLIP_X"});
-    u_apb.read_check(A_SLIP_Y, slip_total[1], {what, " SLIP_Y"});
-    u_apb.read_check(A_SING_COUNT, sing_total, {what, " SING_COUNT"});
-    u_apb.read_check(A_LOSS_COUNT, 32'h0, {what, " LOSS_COUNT"});
+    u_apb.write(A_STATS_CTRL, 32'(1 << STATS_SNAP));
+    u_apb.read_check(A_SNR_X, event_snap["SNR_X"], {what, " SNR_X"});
+    u_apb.read_check(A_SNR_Y, event_snap["SNR_Y"], {what, " SNR_Y"});
+    u_apb.read_check(A_DROP_COUNT, event_snap["DROP_COUNT"], {what, " DROP_COUNT"});
+    u_apb.read_check(A_SLIP_X, event_snap["SLIP_X"], {what, " SLIP_X"});
+    u_apb.read_check(A_SLIP_Y, event_snap["SLIP_Y"], {what, " SLIP_Y"});
+    u_apb.read_check(A_SING_COUNT, event_snap["SING_COUNT"], {what, " SING_COUNT"});
+    u_apb.read_check(A_LOSS_COUNT, event_snap["LOSS_COUNT"], {what, " LOSS_COUNT"});
+    u_apb.read_check(A_SNR_EST, event_snap["SNR_EST"], {what, " SNR_EST"});
+    u_apb.read_check(A_STATS_CFO_X, event_snap["STATS_CFO_X"], {what, " STATS_CFO_X"});
+    u_apb.read_check(A_STATS_CFO_Y, event_snap["STATS_CFO_Y"], {what, " STATS_CFO_Y"});
+    u_apb.read_check(A_STATS_LOCK, event_snap["STATS_LOCK"], {what, " STATS_LOCK"});
+  endtask
+
+  // Events still arrive while the counters are read, so one snapshot must
+  // hold a single instant however long the reads take
+  task automatic snapshot_under_events();
+    logic [31:0] first[string];
+    events = 1'b1;
+    u_apb.idle(40);
+    u_apb.write(A_STATS_CTRL, 32'(1 << STATS_SNAP));
+    foreach (event_snap[name]) first[name] = event_snap[name];
+    u_apb.idle(60);
+    u_apb.read_check(A_SLIP_X, first["SLIP_X"], "held snapshot SLIP_X");
+    u_apb.read_check(A_SLIP_Y, first["SLIP_Y"], "held snapshot SLIP_Y");
+    u_apb.read_check(A_SING_COUNT, first["SING_COUNT"], "held snapshot SING_COUNT");
+    u_apb.read_check(A_DROP_COUNT, first["DROP_COUNT"], "held snapshot DROP_COUNT");
+    u_apb.read_check(A_SNR_X, first["SNR_X"], "held snapshot SNR_X");
+    u_apb.read_check(A_SNR_Y, first["SNR_Y"], "held snapshot SNR_Y");
+    events = 1'b0;
+    u_apb.idle(3);
+    checks++;
+    if (first["DROP_COUNT"] == drop_total && first["SING_COUNT"] == sing_total) begin
+      errors++;
+      $error("no event arrived after the snapshot, so it was not exercised");
+    end
   endtask
 
   // SNAP at random points of a random increment stream, some meeting an increment
@@ -304,6 +265,7 @@ module tb_regs_stats;
     events = 1'b0;
     u_apb.idle(3);
     check_events("events after clear");
+    snapshot_under_events();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -333,8 +295,9 @@ module tb_regs_stats;
       if (!has_source) begin
         u_apb.write(A_IRQ_ENABLE, 32'h3FFF);
         u_apb.idle(2);
-        u_apb.read_check(A_IRQ_STATUS, 32'h0, $sformatf("irq %0d has no source yet", source));
-        expect_value($sformatf("irq %0d: no source", source), irq, 0);
+        u_apb.read_check(A_IRQ_STATUS, 32'h0, $sformatf(
+                         "irq %0d: no lock event with the datapath in reset", source));
+        expect_value($sformatf("irq %0d: no lock event", source), irq, 0);
         continue;
       end
 
@@ -404,11 +367,7 @@ module tb_regs_stats;
     event_counter_cases();
     irq_cases();
 
-    checks += u_apb.checks;
-    errors += u_apb.errors;
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
+    report_result();
     $finish;
   end
 

@@ -7,3 +7,4 @@ regs_stats_DEFINES := IB_N=64
 regs_stats_SEEDS   := 1 2
 regs_stats_SIMS    := verilator sim
 regs_stats_DUT     := ib_regs
+regs_stats_INCDIRS := dv/tests/regs_common

@@ -1,0 +1,792 @@
+// =============================================================================
+// tb_regs_lock.sv : lock detection, loss, reacquisition and sequencer
+// =============================================================================
+
+module tb_regs_lock;
+
+  import ib_pkg::*;
+  import ib_regs_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int GEN_CLOCKS = 23;  // generator stand-in, start to swap request
+  localparam int SCAN_CLOCKS = 31;  // scan stand-in, start to done
+  localparam int CMUL_DELAY = 5;  // clocks for a new bank tag to reach the multiplier
+  localparam logic [31:0] STAT_MAX = 32'hFFFF_FFFF;
+
+  `include "ib_regs_harness.svh"
+
+  assign rd_data          = '0;
+  assign epoch_seen       = epoch;
+  assign epoch_seen_valid = 1'b1;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Datapath stand-ins
+  // ---------------------------------------------------------------------------
+  // Driven on the falling edge from the unit's outputs, so the register file
+  // and the model both sample them settled on the rising edge.
+  int                    fe_duty = 100;  // percent of clocks with a front-end word
+  int                    window = 6;  // clocks per SNR window
+  logic [          15:0] snr_level                                                 [NPOL];
+  bit                    drop_now = 1'b0;
+  int                    window_phase = 0;
+  int                    gen_left = 0;
+  int                    scan_left = 0;
+  bit                    gen_after_scan = 1'b0;
+  logic [CMUL_DELAY-1:0] bank_line;
+
+  always @(negedge clk) begin
+    // Front-end words with gaps
+    sat_valid[SAT_FE] <= dp_rst_n && ($urandom_range(99) < fe_duty);
+
+    // One SNR estimate per window
+    snr_sts.valid <= 1'b0;
+    if (dp_rst_n) begin
+      window_phase <= (window_phase + 1) % window;
+      if (window_phase == window - 1) begin
+        snr_sts.valid     <= 1'b1;
+        snr_sts.snr_db[0] <= snr_level[0];
+        snr_sts.snr_db[1] <= snr_level[1];
+      end
+    end else begin
+      window_phase <= 0;
+    end
+    tr_sts.drop       <= drop_now && dp_rst_n;
+    tr_sts.drop_count <= 8'd3;
+    drop_now = 1'b0;
+
+    // Generator: busy from the clock after its start, requests its swap in
+    // its last busy clock
+    cd_sts.swap_req <= 1'b0;
+    cd_sts.gen_done <= 1'b0;
+    if (gen_left > 0) begin
+      gen_left <= gen_left - 1;
+      if (gen_left == 1) begin
+        cd_sts.swap_req <= 1'b1;
+        cd_sts.gen_done <= 1'b1;
+      end
+    end else if ((gen_start && cd_cfg.src_gen) || gen_after_scan) begin
+      gen_left <= GEN_CLOCKS;
+    end
+    cd_sts.gen_busy <= (gen_left > 0) || (gen_start && cd_cfg.src_gen) || gen_after_scan;
+    gen_after_scan = 1'b0;
+
+    // Scan: ignores a start while busy or in reset, and with the generator
+    // as owner starts a generation in the clock after it ends
+    cd_sts.scan_done <= 1'b0;
+    if (!dp_rst_n) begin
+      scan_left <= 0;
+    end else if (scan_left > 0) begin
+      scan_left <= scan_left - 1;
+      if (scan_left == 1) begin
+        cd_sts.scan_done <= 1'b1;
+        gen_after_scan = cd_cfg.src_gen;
+      end
+    end else if (scan_start) begin
+      scan_left <= SCAN_CLOCKS;
+    end
+    cd_sts.scan_busy <= dp_rst_n && ((scan_left > 0) || scan_start);
+
+    // Multiplier: the tag of the newest block follows the bank
+    if (!dp_rst_n) begin
+      bank_line <= {CMUL_DELAY{bank}};
+      bank_seen <= bank;
+    end else begin
+      bank_line <= {bank_line[CMUL_DELAY-2:0], bank};
+      bank_seen <= bank_line[CMUL_DELAY-1];
+    end
+
+    // Frequency estimate and tone on some clocks
+    cfo_sts.est_valid <= ($urandom_range(15) == 0);
+    cfo_sts.est       <= {$urandom(), $urandom()};
+    tr_sts.tone_valid <= ($urandom_range(15) == 0);
+    tr_sts.tone       <= $urandom();
+    // The scale reads live, so it holds while a transfer is selected
+    if (!psel) snr_sts.scale <= $urandom();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  // Written from the acquisition and lock rules of the interface
+  // specification, section 3.4, and the statistics rules of the register map.
+  // It steps on every rising edge from the inputs of that clock and the APB
+  // write taken in it.
+  typedef enum int {
+    M_IDLE   = 0,
+    M_SETTLE = 1,
+    M_SCAN   = 2,
+    M_GEN    = 3,
+    M_BANK   = 4,
+    M_TRACK  = 5,
+    M_LOCKED = 6
+  } m_state_e;
+
+  bit                 m_enable;
+  bit                 m_dp_reset;
+  bit                 m_auto;
+  bit                 m_dp;
+  bit                 m_run_cfg;
+  bit                 m_keep;
+  int                 m_settle;
+  logic signed [15:0] m_threshold;
+  int                 m_windows;
+  bit                 m_src;
+  bit                 m_scan_sel;
+  m_state_e           m_state;
+  int                 m_seen;
+  bit                 m_scan_issued;
+  bit                 m_lock                                             [NPOL];
+  int                 m_count                                            [NPOL];
+  logic        [31:0] m_loss_count;
+  logic        [ 3:0] m_irq;  // LOCK_LOSS_X, LOCK_LOSS_Y, LOCK_X, LOCK_Y
+  logic        [15:0] m_snr                                              [NPOL];
+  logic        [31:0] m_cfo                                              [NPOL];
+  logic        [31:0] m_tone;
+  bit                 m_restart;
+  bit                 m_run;
+  bit                 m_loss_pulse;
+  bit                 m_scan_pulse;
+  bit                 m_gen_pulse;
+  bit                 m_bank;
+  bit                 m_pending;
+  logic        [31:0] m_snap                                             [string];
+  int                 m_starts;
+  int                 m_losses_seen;
+  int                 m_gains_seen;
+  bit                 m_state_seen                                       [   7];
+  int                 m_entered                                          [   7];
+
+  function automatic void model_reset();
+    m_enable      = 0;
+    m_dp_reset    = 0;
+    m_auto        = 0;
+    m_dp          = 0;
+    m_run_cfg     = 0;
+    m_keep        = 0;
+    m_settle      = 16;
+    m_threshold   = 16'sh0C00;
+    m_windows     = 8;
+    m_src         = 0;
+    m_scan_sel    = 0;
+    m_state       = M_IDLE;
+    m_seen        = 0;
+    m_scan_issued = 0;
+    m_loss_count  = '0;
+    m_irq         = '0;
+    m_tone        = '0;
+    m_restart     = 0;
+    m_run         = 0;
+    m_loss_pulse  = 0;
+    m_scan_pulse  = 0;
+    m_gen_pulse   = 0;
+    m_bank        = 0;
+    m_pending     = 0;
+    for (int p = 0; p < NPOL; p++) begin
+      m_lock[p]  = 0;
+      m_count[p] = 0;
+      m_snr[p]   = '0;
+      m_cfo[p]   = '0;
+    end
+    foreach (m_snap[key]) m_snap[key] = '0;
+    m_snap["SNR_EST"]     = '0;
+    m_snap["STATS_CFO_X"] = '0;
+    m_snap["STATS_CFO_Y"] = '0;
+    m_snap["STATS_LOCK"]  = '0;
+    m_snap["LOSS_COUNT"]  = '0;
+  endfunction
+
+  function automatic logic [31:0] m_lock_word();
+    return 32'(m_state) | (32'(m_lock[0]) << 8) | (32'(m_lock[1]) << 9);
+  endfunction
+
+  // The APB write of each clock is captured on the falling edge, before the
+  // register file's flops move its combinational response
+  bit            cap_wr;
+  logic [AW-1:0] cap_addr;
+  logic [  31:0] cap_data;
+  logic [   3:0] cap_strb;
+
+  always @(negedge clk) begin
+    cap_wr   = psel && penable && pready && pwrite && !pslverr;
+    cap_addr = paddr;
+    cap_data = pwdata;
+    cap_strb = pstrb;
+  end
+
+  always @(posedge clk) begin
+    bit                wr;
+    logic     [AW-1:0] paddr;
+    logic     [  31:0] pwdata;
+    logic     [   3:0] pstrb;
+    bit                w_ctrl;
+    bit                w_restart;
+    bit                w_cd_ctrl;
+    bit                w_scan_go;
+    bit                w_gen;
+    bit                enable_next;
+    bit                reset_next;
+    bit                dp_next;
+    bit                detect;
+    bit                start;
+    bit                gain         [NPOL];
+    bit                loss         [NPOL];
+    bit                any_loss;
+    bit                above;
+    int                target;
+    m_state_e          next;
+    bit                seq_scan;
+    bit                seq_gen;
+    bit                swap_now;
+    bit                pending_next;
+    bit                swap_done;
+    bit                gen_running;
+    bit                scan_running;
+
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      // Write taken in this clock
+      wr          = cap_wr;
+      paddr       = cap_addr;
+      pwdata      = cap_data;
+      pstrb       = cap_strb;
+      w_ctrl      = wr && paddr == A_CTRL && pstrb[0];
+      w_restart   = wr && paddr == A_CTRL && pstrb[1] && pwdata[CTRL_ACQ_RESTART];
+      w_cd_ctrl   = wr && paddr == A_CD_CTRL;
+      w_scan_go   = w_cd_ctrl && pstrb[1] && pwdata[CD_CTRL_SCAN_GO];
+      w_gen       = w_cd_ctrl && pstrb[1] && pwdata[CD_CTRL_GEN];
+
+      enable_next = w_ctrl ? pwdata[CTRL_ENABLE] : m_enable;
+      reset_next  = w_ctrl ? pwdata[CTRL_DP_RESET] : m_dp_reset;
+      dp_next     = enable_next && !reset_next;
+
+      // Lock detection on this clock's estimate
+      detect      = m_dp && (m_state == M_IDLE || m_state == M_TRACK || m_state == M_LOCKED);
+      target      = (m_windows == 0) ? 1 : m_windows;
+      any_loss    = 0;
+      for (int p = 0; p < NPOL; p++) begin
+        gain[p] = 0;
+        loss[p] = 0;
+        if (detect && tr_sts.drop) begin
+          loss[p]    = m_lock[p];
+          m_count[p] = 0;
+        end else if (detect && snr_sts.valid) begin
+          above = $signed(snr_sts.snr_db[p]) >= m_threshold;
+          if (above != m_lock[p]) begin
+            m_count[p]++;
+            if (m_count[p] >= target) begin
+              gain[p]    = !m_lock[p];
+              loss[p]    = m_lock[p];
+              m_count[p] = 0;
+            end
+          end else begin
+            m_count[p] = 0;
+          end
+        end
+        if (!dp_next) loss[p] = 0;
+        any_loss |= loss[p];
+      end
+
+      start = dp_next && ((!m_dp) || w_restart || (m_auto && any_loss));
+      for (int p = 0; p < NPOL; p++) begin
+        if (start || !dp_next) gain[p] = 0;
+        if (gain[p]) m_gains_seen++;
+        if (loss[p]) m_losses_seen++;
+      end
+
+      // Sequencer
+      gen_running  = cd_sts.gen_busy || m_gen_pulse;
+      scan_running = cd_sts.scan_busy || m_scan_pulse;
+      seq_scan     = 0;
+      seq_gen      = 0;
+      next         = m_state;
+      if (!dp_next || !m_run_cfg) begin
+        next = M_IDLE;
+      end else if (start) begin
+        next = M_SETTLE;
+      end else begin
+        case (m_state)
+          M_SETTLE: begin
+            if (m_seen + int'(sat_valid[SAT_FE]) >= m_settle) begin
+              if (m_scan_sel) next = M_SCAN;
+              else if (m_src && !m_keep) next = M_GEN;
+              else next = M_TRACK;
+            end
+          end
+          M_SCAN: begin
+            if (!m_scan_issued) begin
+              seq_scan = !scan_running;
+            end else if (cd_sts.scan_done) begin
+              next = m_src ? M_BANK : M_TRACK;
+            end
+          end
+          M_GEN: begin
+            if (!m_src) begin
+              next = M_TRACK;
+            end else if (!gen_running && !scan_running && !cd_sts.swap_req && !m_pending
+                         && !w_cd_ctrl) begin
+              seq_gen = 1;
+              next    = M_BANK;
+            end
+          end
+          M_BANK:   ;
+          M_TRACK:  if (m_lock[0] && m_lock[1]) next = M_LOCKED;
+          M_LOCKED: if (!(m_lock[0] && m_lock[1])) next = M_TRACK;
+          default:  ;
+        endcase
+      end
+
+      // Bank swap by the generator
+      swap_now     = cd_sts.swap_req && !m_pending;
+      pending_next = dp_next && (swap_now || (m_pending && bank_seen != m_bank));
+      swap_done    = (swap_now && !dp_next) || (m_pending && !pending_next);
+      if (m_state == M_BANK && next == M_BANK && swap_done) next = M_TRACK;
+
+      // Snapshot holds the values of this clock
+      if (wr && paddr == A_STATS_CTRL && pstrb[0] && pwdata[STATS_SNAP]) begin
+        m_snap["SNR_EST"]     = {m_snr[1], m_snr[0]};
+        m_snap["STATS_CFO_X"] = m_cfo[0];
+        m_snap["STATS_CFO_Y"] = m_cfo[1];
+        m_snap["STATS_LOCK"]  = m_lock_word();
+        m_snap["LOSS_COUNT"]  = m_loss_count;
+      end
+
+      // Register updates
+      if (wr && paddr == A_IRQ_STATUS) begin
+        if (pstrb[0] && pwdata[IRQ_LOCK_LOSS_X]) m_irq[0] = 0;
+        if (pstrb[0] && pwdata[IRQ_LOCK_LOSS_Y]) m_irq[1] = 0;
+        if (pstrb[1] && pwdata[IRQ_LOCK_X]) m_irq[2] = 0;
+        if (pstrb[1] && pwdata[IRQ_LOCK_Y]) m_irq[3] = 0;
+      end
+      for (int p = 0; p < NPOL; p++) begin
+        if (loss[p]) m_irq[p] = 1;
+        if (gain[p]) m_irq[2+p] = 1;
+        if (loss[p] && m_loss_count != STAT_MAX) m_loss_count++;
+        if (!dp_next || start) begin
+          m_lock[p]  = 0;
+          m_count[p] = 0;
+        end else if (!detect) begin
+          m_count[p] = 0;
+        end else begin
+          m_lock[p] = (m_lock[p] || gain[p]) && !loss[p];
+        end
+      end
+      if (wr && paddr == A_STATS_CTRL && pstrb[0] && pwdata[STATS_CLEAR]) m_loss_count = '0;
+
+      if (next == M_SETTLE && (m_state != M_SETTLE || start)) m_seen = 0;
+      else if (next == M_SETTLE) m_seen += int'(sat_valid[SAT_FE]);
+      if (next != M_SCAN || start) m_scan_issued = 0;
+      else if (seq_scan) m_scan_issued = 1;
+      if (start) m_starts++;
+      m_state_seen[int'(next)] = 1;
+      if (next != m_state || (start && next == M_SETTLE)) m_entered[int'(next)]++;
+
+      m_restart    = start;
+      m_run        = dp_next && (next == M_IDLE || next == M_TRACK || next == M_LOCKED);
+      m_loss_pulse = any_loss;
+      m_scan_pulse = dp_next && ((w_scan_go) || seq_scan);
+      m_gen_pulse  = w_gen || seq_gen;
+      m_state      = next;
+      m_bank       = m_bank ^ swap_now;
+      m_pending    = pending_next;
+
+      // Estimates follow the datapath reset
+      for (int p = 0; p < NPOL; p++) begin
+        if (!dp_next) begin
+          m_snr[p] = '0;
+          m_cfo[p] = '0;
+        end else begin
+          if (snr_sts.valid) m_snr[p] = snr_sts.snr_db[p];
+          if (cfo_sts.est_valid) m_cfo[p] = cfo_sts.est[p];
+        end
+      end
+      if (!dp_next) m_tone = '0;
+      else if (tr_sts.tone_valid) m_tone = tr_sts.tone;
+
+      // Register values after the write
+      m_enable   = enable_next;
+      m_dp_reset = reset_next;
+      m_dp       = dp_next;
+      if (w_ctrl) m_auto = pwdata[CTRL_AUTO_REACQ];
+      if (wr && paddr == A_ACQ_CTRL) begin
+        if (pstrb[0]) begin
+          m_run_cfg = pwdata[ACQ_CTRL_RUN];
+          m_keep    = pwdata[ACQ_CTRL_KEEP_BANK];
+        end
+        if (pstrb[1]) m_settle = int'(pwdata[15:8]);
+      end
+      if (wr && paddr == A_LOCK_CFG) begin
+        if (pstrb[0]) m_threshold[7:0] = pwdata[7:0];
+        if (pstrb[1]) m_threshold[15:8] = pwdata[15:8];
+        if (pstrb[2]) m_windows = int'(pwdata[23:16]);
+      end
+      if (w_cd_ctrl && pstrb[0]) begin
+        m_src      = pwdata[CD_CTRL_SRC];
+        m_scan_sel = pwdata[CD_CTRL_SCAN];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  function automatic void expect_value(string what, longint got, longint want);
+    checks++;
+    if (got != want) begin
+      errors++;
+      $error("%s: got 0x%0h, expected 0x%0h", what, got, want);
+    end
+  endfunction
+
+  // Loop control and the start pulses are compared on every clock
+  always @(negedge clk) begin
+    if (rst_n) begin
+      expect_value($sformatf("cycle %0d: acq_ctl.run", cycle), acq_ctl.run, m_run);
+      expect_value($sformatf("cycle %0d: acq_ctl.restart", cycle), acq_ctl.restart, m_restart);
+      expect_value($sformatf("cycle %0d: acq_ctl.lock", cycle), acq_ctl.lock, {m_lock[1], m_lock[0]
+                   });
+      expect_value($sformatf("cycle %0d: acq_ctl.lock_loss", cycle), acq_ctl.lock_loss,
+                   m_loss_pulse);
+      expect_value($sformatf("cycle %0d: o_scan_start", cycle), scan_start, m_scan_pulse);
+      expect_value($sformatf("cycle %0d: o_gen_start", cycle), gen_start, m_gen_pulse);
+    end
+  end
+
+  // Every read is checked against the model's value in its setup clock. Both
+  // phases are looked at on the falling edge, where the model holds the
+  // values of that clock.
+  logic [31:0] setup_want;
+  logic [31:0] setup_mask;
+  bit          setup_known = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && psel && !penable && !pwrite) begin
+      setup_known = 1;
+      setup_mask  = '1;
+      case (paddr)
+        A_STATUS: begin
+          setup_want = (32'(m_lock[0]) << STATUS_LOCK_X) | (32'(m_lock[1]) << STATUS_LOCK_Y)
+                     | (32'(m_dp) << STATUS_DP_ACTIVE);
+          setup_mask = (32'(1) << STATUS_LOCK_X) | (32'(1) << STATUS_LOCK_Y)
+                     | (32'(1) << STATUS_DP_ACTIVE);
+        end
+        A_ACQ_STATUS: setup_want = m_lock_word();
+        A_IRQ_STATUS: begin
+          setup_want = (32'(m_irq[0]) << IRQ_LOCK_LOSS_X) | (32'(m_irq[1]) << IRQ_LOCK_LOSS_Y)
+                     | (32'(m_irq[2]) << IRQ_LOCK_X) | (32'(m_irq[3]) << IRQ_LOCK_Y);
+          setup_mask = (32'(1) << IRQ_LOCK_LOSS_X) | (32'(1) << IRQ_LOCK_LOSS_Y)
+                     | (32'(1) << IRQ_LOCK_X) | (32'(1) << IRQ_LOCK_Y);
+        end
+        A_CFO_EST_X: setup_want = m_cfo[0];
+        A_CFO_EST_Y: setup_want = m_cfo[1];
+        A_TR_TONE: setup_want = m_tone;
+        A_DM_SCALE_RD: setup_want = {snr_sts.scale[1], snr_sts.scale[0]};
+        A_SNR_EST: setup_want = m_snap["SNR_EST"];
+        A_STATS_CFO_X: setup_want = m_snap["STATS_CFO_X"];
+        A_STATS_CFO_Y: setup_want = m_snap["STATS_CFO_Y"];
+        A_STATS_LOCK: setup_want = m_snap["STATS_LOCK"];
+        A_LOSS_COUNT: setup_want = m_snap["LOSS_COUNT"];
+        default: setup_known = 0;
+      endcase
+    end
+    if (rst_n && psel && penable && pready && !pwrite && setup_known) begin
+      expect_value($sformatf("cycle %0d: read 0x%03h", cycle, paddr), prdata & setup_mask,
+                   setup_want & setup_mask);
+      setup_known = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+  task automatic set_snr(int x_db_q8, int y_db_q8);
+    snr_level[0] = 16'(x_db_q8);
+    snr_level[1] = 16'(y_db_q8);
+  endtask
+
+  task automatic windows_pass(int count);
+    repeat (count * window + 2) @(posedge clk);
+  endtask
+
+  // A state held for one clock only is caught by its entry count
+  task automatic wait_state(m_state_e want, int limit, string what);
+    int entries;
+    entries = m_entered[int'(want)];
+    for (int k = 0; k < limit; k++) begin
+      if (m_state == want || m_entered[int'(want)] != entries) return;
+      @(posedge clk);
+    end
+    checks++;
+    errors++;
+    $error("%s: model never reached state %0d", what, want);
+  endtask
+
+  task automatic read_all(string what);
+    logic [31:0] data;
+    u_apb.read(A_STATUS, data);
+    u_apb.read(A_ACQ_STATUS, data);
+    u_apb.read(A_IRQ_STATUS, data);
+    u_apb.read(A_CFO_EST_X, data);
+    u_apb.read(A_CFO_EST_Y, data);
+    u_apb.read(A_TR_TONE, data);
+    u_apb.read(A_DM_SCALE_RD, data);
+  endtask
+
+  task automatic snap_and_read();
+    logic [31:0] data;
+    u_apb.write(A_STATS_CTRL, 32'(1 << STATS_SNAP));
+    u_apb.idle($urandom_range(20));
+    u_apb.read(A_SNR_EST, data);
+    u_apb.read(A_STATS_LOCK, data);
+    u_apb.read(A_STATS_CFO_X, data);
+    u_apb.read(A_STATS_CFO_Y, data);
+    u_apb.read(A_LOSS_COUNT, data);
+  endtask
+
+  task automatic enable_run(logic [31:0] acq_ctrl);
+    u_apb.write(A_ACQ_CTRL, acq_ctrl);
+    u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
+    read_all("after enable");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  // Lock in each polarization at its own time, then loss of one
+  task automatic lock_and_loss();
+    u_apb.write(A_LOCK_CFG, 32'h0004_0A00);  // 10 dB over 4 windows
+    set_snr(16'h0400, 16'h0400);
+    fe_duty = 70;
+    enable_run(32'h0000_0A01);  // RUN, settle 10 words
+    wait_state(M_TRACK, 200, "settle to track");
+    read_all("track");
+    windows_pass(3);
+    set_snr(16'h0F00, 16'h0400);
+    windows_pass(5);
+    read_all("X locked");
+    set_snr(16'h0F00, 16'h0A00);  // exactly at the threshold counts as above
+    windows_pass(5);
+    read_all("both locked");
+    expect_value("state after both locks", m_state, M_LOCKED);
+    snap_and_read();
+
+    // A short dip does not lose lock, a long one does
+    set_snr(16'hFF00, 16'h0B00);  // -1 dB on X
+    windows_pass(2);
+    set_snr(16'h0F00, 16'h0B00);
+    windows_pass(2);
+    read_all("dip");
+    set_snr(16'h09FF, 16'h0B00);
+    windows_pass(5);
+    read_all("X lost");
+    snap_and_read();
+    u_apb.write(A_IRQ_STATUS, 32'h3FFF);
+    read_all("irq cleared");
+  endtask
+
+  // Loss with AUTO_REACQ restarts acquisition, and the other lock goes too
+  task automatic auto_reacquire();
+    set_snr(16'h0F00, 16'h0F00);
+    wait_state(M_LOCKED, 400, "relock");
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_AUTO_REACQ)));
+    set_snr(16'h0F00, 16'h0100);
+    wait_state(M_SETTLE, 200, "auto reacquisition");
+    read_all("reacquiring");
+    set_snr(16'h0F00, 16'h0F00);
+    wait_state(M_LOCKED, 400, "lock after reacquisition");
+    read_all("relocked");
+
+    // Overflow loses both
+    drop_now = 1'b1;
+    wait_state(M_SETTLE, 20, "overflow restart");
+    read_all("after overflow");
+    snap_and_read();
+    wait_state(M_LOCKED, 400, "lock after overflow");
+    u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
+  endtask
+
+  // Host restart in tracking and while acquiring
+  task automatic host_restart();
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    read_all("restart");
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    read_all("restart in settle");
+    wait_state(M_LOCKED, 400, "lock after restart");
+    read_all("locked after restart");
+  endtask
+
+  // Generation and scan steps with the generator as owner
+  task automatic bank_steps();
+    u_apb.write(A_CD_CTRL, 32'(1 << CD_CTRL_SRC));
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_GEN, 100, "generation step");
+    read_all("gen");
+    u_apb.write_error(A_CD_CTRL, 32'((1 << CD_CTRL_SRC) | (1 << CD_CTRL_SCAN_GO)), 4'hF,
+                      "SCAN_GO while acquiring");
+    wait_state(M_BANK, 100, "bank step");
+    read_all("bank");
+    wait_state(M_TRACK, 200, "track after the bank");
+    wait_state(M_LOCKED, 400, "lock after generation");
+
+    // KEEP_BANK skips the generation
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A05);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 100, "keep bank");
+    read_all("keep bank");
+
+    // Scan, then its generation
+    u_apb.write(A_CD_CTRL, 32'((1 << CD_CTRL_SRC) | (1 << CD_CTRL_SCAN)));
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_SCAN, 100, "scan step");
+    read_all("scan");
+    wait_state(M_BANK, 200, "bank after scan");
+    read_all("bank after scan");
+    wait_state(M_LOCKED, 600, "lock after scan");
+
+    // Scan started by the host in tracking
+    u_apb.write(A_CD_CTRL, 32'((1 << CD_CTRL_SRC) | (1 << CD_CTRL_SCAN_GO)));
+    read_all("scan go");
+    u_apb.write_error(A_CD_CTRL, 32'((1 << CD_CTRL_SRC) | (1 << CD_CTRL_SCAN_GO)), 4'hF,
+                      "SCAN_GO while the scan runs");
+    u_apb.idle(SCAN_CLOCKS + GEN_CLOCKS + 20);
+    u_apb.write(A_CD_CTRL, 32'h0);
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+  endtask
+
+  // Each reset alone in mid-acquisition, with an access in the first clock
+  // after its release
+  task automatic resets_mid_acquisition();
+    logic [31:0] rdata;
+    bit          slverr;
+    int          held;
+
+    // Datapath reset in tracking with lock: no loss is counted
+    wait_state(M_LOCKED, 400, "lock before DP_RESET");
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_DP_RESET)));
+    read_all("in DP_RESET");
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART) | (1 << CTRL_DP_RESET)));
+    read_all("restart in DP_RESET");
+    u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
+    u_apb.read(A_ACQ_STATUS, rdata);
+    read_all("after DP_RESET");
+    snap_and_read();
+
+    // Disable while the settle count runs
+    fe_duty = 20;
+    u_apb.write(A_ACQ_CTRL, 32'h0000_4001);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    u_apb.idle(30);
+    expect_value("settling before disable", m_state, M_SETTLE);
+    u_apb.write(A_CTRL, 32'h0);
+    read_all("disabled");
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    u_apb.read(A_ACQ_STATUS, rdata);
+    read_all("after disable");
+    fe_duty = 90;
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+
+    // Datapath reset during the scan stops it with no done status
+    u_apb.write(A_CD_CTRL, 32'((1 << CD_CTRL_SRC) | (1 << CD_CTRL_SCAN)));
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_SCAN, 100, "scan before DP_RESET");
+    u_apb.idle(5);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_DP_RESET)));
+    read_all("scan stopped");
+    u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
+    u_apb.read(A_ACQ_STATUS, rdata);
+    wait_state(M_LOCKED, 800, "lock after the scan reset");
+    u_apb.write(A_CD_CTRL, 32'h0);
+
+    // Chip reset in tracking, with a read held across its release
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 100, "track before chip reset");
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    fork
+      begin
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      u_apb.transfer_across_reset(1'b0, A_ACQ_STATUS, '0, rdata, slverr, held);
+    join
+    expect_value("ACQ_STATUS held across chip reset", rdata, 0);
+    expect_value("ACQ_STATUS held across chip reset: PSLVERR", slverr, 0);
+    read_all("after chip reset");
+    snap_and_read();
+  endtask
+
+  // With RUN clear the loops run from enable and lock is still detected
+  task automatic run_clear();
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A00);
+    u_apb.write(A_LOCK_CFG, 32'h0000_0A00);  // WINDOWS 0 acts as 1
+    set_snr(16'h0F00, 16'h0F00);
+    u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
+    read_all("run clear");
+    windows_pass(2);
+    read_all("run clear locked");
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    read_all("run clear restart");
+    windows_pass(2);
+    set_snr(16'hF000, 16'h0F00);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_AUTO_REACQ)));
+    windows_pass(2);
+    read_all("run clear loss");
+
+    // RUN set while running waits for the next start
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+    read_all("run set while running");
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    read_all("run set, restart");
+    // Clearing RUN during acquisition
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A00);
+    read_all("run cleared in settle");
+    snap_and_read();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    m_starts      = 0;
+    m_losses_seen = 0;
+    m_gains_seen  = 0;
+    foreach (m_state_seen[s]) begin
+      m_state_seen[s] = 0;
+      m_entered[s]    = 0;
+    end
+    set_snr(0, 0);
+    window = 4 + $urandom_range(4);
+
+    rst_n  = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    read_all("reset");
+
+    lock_and_loss();
+    auto_reacquire();
+    host_restart();
+    bank_steps();
+    resets_mid_acquisition();
+    run_clear();
+
+    // The scenarios must have reached what they aimed at
+    foreach (m_state_seen[s]) expect_value($sformatf("state %0d visited", s), m_state_seen[s], 1);
+    checks++;
+    if (m_losses_seen < 4 || m_gains_seen < 8 || m_starts < 10) begin
+      errors++;
+      $error("too few events: %0d losses, %0d locks, %0d starts", m_losses_seen, m_gains_seen,
+             m_starts);
+    end
+    $display("%0d losses, %0d locks, %0d starts", m_losses_seen, m_gains_seen, m_starts);
+    report_result();
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+# =============================================================================
+# test.mk : lock detection, reacquisition, sequencer and resets
+# =============================================================================
+
+regs_lock_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_apb_bfm.sv dv/tests/regs_lock/tb_regs_lock.sv
+regs_lock_DEFINES := IB_N=64
+regs_lock_SEEDS   := 1 2 3
+regs_lock_SIMS    := verilator sim
+regs_lock_DUT     := ib_regs
+regs_lock_INCDIRS := dv/tests/regs_common
