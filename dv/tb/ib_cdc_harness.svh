@@ -101,16 +101,23 @@ ib_fe u_fe (
   .o_sts  (fe_sts)
 );
 
-cd_sts_t gen_sts;
+cd_sts_t            gen_sts;
+logic signed [15:0] scan_disp;
 
 ib_cdest u_cdest (
-  .i_clk  (clk),
-  .i_rst_n(cfg_rst_n),
-  .i_cfg  (cd_cfg),
-  .i_start(gen_start),
-  .i_bank (bank),
-  .o_wr   (gen_wr),
-  .o_sts  (gen_sts)
+  .i_clk         (clk),
+  .i_rst_n       (cfg_rst_n),
+  .i_cfg         (cd_cfg),
+  .i_start       (gen_start),
+  .i_bank        (bank),
+  .o_wr          (gen_wr),
+  .o_sts         (gen_sts),
+  .i_dp_rst_n    (dp_rst_n),
+  .i_scan_start  (1'b0),
+  .i_swap_pending(1'b0),
+  .i_spec_valid  (spec_valid),
+  .i_spec        (spec),
+  .o_scan_disp   (scan_disp)
 );
 
 ib_cdc u_cdc (

@@ -8,17 +8,25 @@ module ib_cdest
   import ib_cdest_pkg::*;
   import ib_cdest_table_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  cd_cfg_t               i_cfg,
-    input  logic                  i_start,
-    input  logic                  i_bank,
-    output coef_wr_t [G_COEF-1:0] o_wr,
-    output cd_sts_t               o_sts
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  cd_cfg_t                             i_cfg,
+    input  logic                                i_start,
+    input  logic                                i_bank,
+    output coef_wr_t    [G_COEF-1:0]            o_wr,
+    output cd_sts_t                             o_sts,
+
+    // Scan
+    input  logic                                i_dp_rst_n,
+    input  logic                                i_scan_start,
+    input  logic                                i_swap_pending,
+    input  logic                                i_spec_valid,
+    input  cd_t         [NPOL-1:0][   N-1:0]    i_spec,
+    output logic signed [  W_DISP-1:0]          o_scan_disp
 );
 
   localparam int QUARTER_N = N / 4;
-  localparam int WRITE_STEP = N / FILL;
+  localparam int WRITE_STEP = N / G_COEF;
   localparam int FILL_CLOCKS = N / FILL + 3;
   localparam int SEG4_WORDS = N / 4;
   localparam int SEG7_WORDS = N / RMAX;
@@ -40,12 +48,19 @@ module ib_cdest
   logic signed [ W_DISP-1:0] disp_clamped;
   logic                      disp_over;
 
-  // Scan fields are read by the scan, which is not part of this unit yet
+  logic                      scan_busy;
+  logic                      scan_done;
+  logic                      scan_clamp;
+  logic                      scan_load;
+  logic signed [ W_DISP-1:0] scan_disp;
+  logic        [       31:0] scan_tone;
+
+  // The scan enable is read by the register side
   logic                      unused_cfg;
 
-  assign unused_cfg = ^{i_cfg.scan, i_cfg.scan_base, i_cfg.scan_step, i_cfg.scan_count, i_cfg.scan_blocks};
+  assign unused_cfg = i_cfg.scan;
 
-  assign start_ok = i_start && i_cfg.src_gen && (state_r == GEN_IDLE);
+  assign start_ok = (i_start || scan_load) && i_cfg.src_gen && (state_r == GEN_IDLE);
   assign disp_wide = (W_DISP + 1)'(i_cfg.disp);
 
   always_comb begin
@@ -105,8 +120,8 @@ module ib_cdest
             state_r     <= GEN_INIT;
             bank_r      <= i_bank;
             window_r    <= i_cfg.window;
-            disp_used_r <= disp_clamped;
-            clamp_r     <= disp_over;
+            disp_used_r <= scan_load ? scan_disp : disp_clamped;
+            clamp_r     <= !scan_load && disp_over;
           end
         end
         GEN_INIT: begin
@@ -147,6 +162,30 @@ module ib_cdest
       endcase
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Dispersion scan
+  // ---------------------------------------------------------------------------
+  ib_cdest_scan u_scan (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dp_rst_n    (i_dp_rst_n),
+      .i_cfg         (i_cfg),
+      .i_start       (i_scan_start),
+      .i_spec_valid  (i_spec_valid),
+      .i_spec        (i_spec),
+      .i_gen_idle    (state_r == GEN_IDLE),
+      .i_gen_start   (i_start),
+      .i_swap_pending(i_swap_pending),
+      .o_busy        (scan_busy),
+      .o_done        (scan_done),
+      .o_clamp       (scan_clamp),
+      .o_load        (scan_load),
+      .o_disp        (scan_disp),
+      .o_tone        (scan_tone)
+  );
+
+  assign o_scan_disp = scan_disp;
 
   // ---------------------------------------------------------------------------
   // Phasors
@@ -235,7 +274,7 @@ module ib_cdest
         end
       end
       GEN_WRITE: begin
-        a_shift = SHIFT_CHAIN4;
+        a_shift = SHIFT_OUT;
         a_in    = a_chain;
       end
       default: begin
@@ -307,6 +346,9 @@ module ib_cdest
     factor_t                    f;
     quadrant = (e < QUARTER_N) ? 0 : (e < 2 * QUARTER_N) ? 1 : (e < 3 * QUARTER_N) ? 2 : 3;
     offset   = e - quadrant * QUARTER_N;
+
+    // Exponents past one turn only occur on lanes whose factor is dropped
+    if (offset < 0 || offset > QUARTER_N) offset = 0;
     near     = TWIDDLE_COS[TWIDDLE_BASE+offset];
     far      = TWIDDLE_COS[TWIDDLE_BASE+QUARTER_N-offset];
     unique case (quadrant)
@@ -334,12 +376,24 @@ module ib_cdest
   function automatic factor_t window(int t, logic taper);
     localparam int EDGE = N / 16;
     factor_t f;
-    f.im = '0;
-    f.re = W_FACTOR'(1 << Q);
-    if (t > N / 2) f.re = '0;
-    else if (taper && t < EDGE) f.re = RAMP[RAMP_BASE+t];
-    else if (taper && N / 2 - t < EDGE) f.re = RAMP[RAMP_BASE+N/2-t];
+    int      edge_index;
+    f.im       = '0;
+    f.re       = W_FACTOR'(1 << Q);
+    edge_index = (t < EDGE) ? t : N / 2 - t;
+    if (edge_index < 0 || edge_index >= EDGE) edge_index = 0;
+    if (t < 0 || t > N / 2) f.re = '0;
+    else if (taper && (t < EDGE || N / 2 - t < EDGE)) f.re = RAMP[RAMP_BASE+edge_index];
     return f;
+  endfunction
+
+  // Time index at position radix x c + p after the inverse transform
+  function automatic int time_of(int c, int p);
+    int digits;
+    int reversed;
+    digits   = (N7 == 7) ? M : M - 1;
+    reversed = 0;
+    for (int d = 0; d < digits; d++) reversed = reversed | (((c >> (2 * d)) & 3) << (2 * (digits - 1 - d)));
+    return reversed + (p << (2 * digits));
   endfunction
 
   always_comb begin
@@ -359,8 +413,7 @@ module ib_cdest
         pos        = 0;
         time_index = 0;
         if (!stage_dit && stage_last) begin
-          if (N7 == 7) time_index = digit_rev4(t, M - 1) + (g << (2 * (M - 1))) + (p << (2 * M));
-          else time_index = digit_rev4(t, M - 2) + (g << (2 * (M - 2))) + (p << (2 * (M - 1)));
+          time_index = time_of(c, p);
           factor_nxt[g][p] = window(time_index, window_r);
         end else if (!stage_dit) begin
           span = 1 << (2 * stage_dif);
@@ -425,7 +478,7 @@ module ib_cdest
       o_wr[i].valid = (state_r == GEN_WRITE);
       o_wr[i].bank  = !bank_r;
       o_wr[i].pol   = pass_r;
-      o_wr[i].index = LOG2N'(FILL * int'(count_r) + i);
+      o_wr[i].index = LOG2N'(G_COEF * int'(count_r) + i);
       o_wr[i].re    = a_chain[i/ROW][i%ROW].re[WF-1:0];
       o_wr[i].im    = a_chain[i/ROW][i%ROW].im[WF-1:0];
     end
@@ -436,8 +489,11 @@ module ib_cdest
     o_sts.gen_busy  = (state_r != GEN_IDLE);
     o_sts.gen_done  = (state_r == GEN_SWAP);
     o_sts.swap_req  = (state_r == GEN_SWAP);
-    o_sts.clamp     = clamp_r;
+    o_sts.clamp     = clamp_r || scan_clamp;
     o_sts.disp_used = disp_used_r;
+    o_sts.scan_busy = scan_busy;
+    o_sts.scan_done = scan_done;
+    o_sts.tone      = scan_tone;
   end
 
   // ---------------------------------------------------------------------------
@@ -447,8 +503,8 @@ module ib_cdest
   initial begin
     assert (table_ok(N))
     else $fatal(1, "no generator tables for N = %0d", N);
-    assert (G_COEF == FILL)
-    else $fatal(1, "write lanes %0d differ from fill lanes %0d", G_COEF, FILL);
+    assert (N % G_COEF == 0 && N % (2 * FILL) == 0)
+    else $fatal(1, "bank writes %0d or fill lanes %0d do not divide N", G_COEF, FILL);
   end
 
   a_write_only_when_busy :
@@ -479,7 +535,10 @@ module ib_cdest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_ok |=> o_sts.gen_busy);
 
   a_clamp_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sts.clamp |-> $past(start_ok));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clamp_r |-> $past(start_ok));
+
+  a_scan_load_starts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_load |-> start_ok && !i_start);
 
   a_src_held_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sts.gen_busy |-> i_cfg.src_gen);

@@ -55,11 +55,11 @@ module ib_cdest_phasor
       slope_r <= '0;
     end else if (run_r) begin
       if (backward) begin
-        base_r  <= base_r - (slope_r <<< 4) + (curv_r <<< 8);
-        slope_r <= slope_r - (curv_r <<< 5);
+        base_r  <= base_r - (slope_r <<< LOG2_FILL) + (curv_r <<< (2 * LOG2_FILL));
+        slope_r <= slope_r - (curv_r <<< (LOG2_FILL + 1));
       end else begin
-        base_r  <= base_r + (slope_r <<< 4) + (curv_r <<< 8);
-        slope_r <= slope_r + (curv_r <<< 5);
+        base_r  <= base_r + (slope_r <<< LOG2_FILL) + (curv_r <<< (2 * LOG2_FILL));
+        slope_r <= slope_r + (curv_r <<< (LOG2_FILL + 1));
       end
     end
   end

@@ -37,6 +37,10 @@ module ib_cdest_store
           rows_nxt[j*SEG4+SEG4-1] = i_rows[j];
         end
       end
+      SHIFT_OUT: begin
+        for (int i = 0; i < NROW - OUT_ROWS; i++) rows_nxt[i] = rows_r[i+OUT_ROWS];
+        for (int j = 0; j < OUT_ROWS; j++) rows_nxt[NROW-OUT_ROWS+j] = i_rows[j];
+      end
       SHIFT_CHAIN7: begin
         if (N7 == 7) begin
           for (int i = 0; i < NROW - RMAX; i++) rows_nxt[i] = rows_r[i+RMAX];
@@ -77,6 +81,8 @@ module ib_cdest_store
   initial begin
     assert (NROW % 4 == 0 && NROW % RMAX == 0)
     else $fatal(1, "store rows %0d do not split into segments", NROW);
+    assert (OUT_ROWS >= 1 && OUT_ROWS * ROW == G_COEF && OUT_ROWS <= RMAX)
+    else $fatal(1, "bank writes of %0d do not fill whole rows", G_COEF);
   end
 
   if (N7 != 7) begin : g_no_radix7

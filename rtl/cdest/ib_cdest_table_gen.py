@@ -9,6 +9,8 @@ SIZES = (64, 256, 448)
 Q = 14
 W_PHASE = 36
 W_INDEX = 11
+W_SCAN_INDEX = 8
+Q_SCAN = 8
 SPREAD = 1e-3 * 1550e-9**2 * (60e9 * 8 / 7) ** 2 / 299792458.0
 
 
@@ -36,6 +38,7 @@ def main():
         edge = n // 16
         ramp_base[n] = len(ramp)
         ramp += [rnd(2**Q * (0.5 - 0.5 * math.cos(math.pi * (i + 1) / (edge + 1)))) for i in range(edge)]
+    scan_quarter = [rnd(2**Q_SCAN * math.cos(2 * math.pi * j / 2**W_SCAN_INDEX)) for j in range(2 ** (W_SCAN_INDEX - 2) + 1)]
     c7 = [rnd(2**Q * math.cos(2 * math.pi * m / 7)) for m in range(4)]
     s7 = [rnd(2**Q * math.sin(2 * math.pi * m / 7)) for m in range(4)]
     step = {n: rnd(SPREAD * 2.0**W_PHASE / (2 * n * n)) for n in SIZES}
@@ -76,6 +79,11 @@ def main():
     out.append("  // Window edge, raised cosine of N/16 taps, Q1.14, all sizes")
     out.append("  // ---------------------------------------------------------------------------")
     out.append(array("RAMP", ramp))
+    out.append("")
+    out.append("  // ---------------------------------------------------------------------------")
+    out.append("  // Scan ramp quarter-wave cosine, 256 steps per turn, Q1.8")
+    out.append("  // ---------------------------------------------------------------------------")
+    out.append(array("SCAN_COS", scan_quarter))
     out.append("")
     out.append("  // ---------------------------------------------------------------------------")
     out.append("  // Seven-point DFT constants, Q1.14")

@@ -29,9 +29,10 @@ def package_limit(n):
 
 def swap_clocks(b):
     # start to swap request, in clocks
-    reads = [b.n // (4 * r) for r in b.radix]
+    # eight butterflies and 32 phasors per clock, 16 bank writes per clock
+    reads = [b.n // (8 * r) for r in b.radix]
     stages = sum(2 * (x + 6) for x in reads)
-    return 2 + (b.n // 16 + 3) + stages + b.n // 8
+    return 2 + (b.n // 32 + 3) + stages + 2 * b.n // 16
 
 
 def main():

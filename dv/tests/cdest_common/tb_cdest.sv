@@ -23,14 +23,24 @@ module tb_cdest;
 
   always #1.5625 clk = ~clk;
 
+  // Scan held idle
+  cd_t         [NPOL-1:0][N-1:0] spec = '0;
+  logic signed [          15:0] scan_disp;
+
   ib_cdest u_dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_cfg  (cfg),
-      .i_start(start),
-      .i_bank (bank),
-      .o_wr   (wr),
-      .o_sts  (sts)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_start       (start),
+      .i_bank        (bank),
+      .o_wr          (wr),
+      .o_sts         (sts),
+      .i_dp_rst_n    (1'b1),
+      .i_scan_start  (1'b0),
+      .i_swap_pending(1'b0),
+      .i_spec_valid  (1'b0),
+      .i_spec        (spec),
+      .o_scan_disp   (scan_disp)
   );
 
   // ---------------------------------------------------------------------------
