@@ -12,11 +12,20 @@ DM_CTRL.DIFF set the quadrant bits are decoded differentially across
 consecutive symbols, and with DM_CTRL.POL_SWAP set the two polarizations
 change places at the output.
 
+The LLR scale of each polarization comes from its own SNR estimate unless
+DM_CTRL.SCALE_OVR selects the register scale. The estimate is formed at the
+input of the unit from the power of the decision error and the power of the
+decisions over a window of words. Its reciprocal sets the scale, and its
+logarithm is reported in dB. Neither needs a divider, because both are read
+from tables indexed by the normalized window sums.
+
 The unit is an array of 2S identical lanes, one per polarization and symbol
 position. Lane s takes the plain sign-bit LLRs of lane s - 1 for the
 differential decoding, and lane 0 takes those of the last symbol of the
 previous word from a small history. A shared part holds the active settings,
-swaps the polarizations and counts the clipped LLRs.
+swaps the polarizations and counts the clipped LLRs. The SNR estimator is a
+module of its own beside the lanes, with one decision and power lane per
+polarization and symbol position.
 
 1.1 Ports
 ---------
@@ -37,7 +46,19 @@ o_valid    out  logic                              output word valid
 o_data     out  llr_t [NPOL-1:0][S-1:0][3:0]       LLR b of symbol s of polarization p
 o_side     out  side_t                             sideband of the word
 o_sat      out  satword_t                          LLRs clipped in this word
+o_snr      out  snr_sts_t                          SNR estimate and LLR scale
 =========  ===  =================================  ================================================
+
+The fields of ``o_snr`` are listed below. They are zero after reset, apart
+from the scale.
+
+==========  ======  ==============================================================
+Field       Width   Meaning
+==========  ======  ==============================================================
+valid       1       pulse, snr_db was written in this clock (one per window)
+snr_db[p]   16      SNR estimate of polarization p, dB, signed Q8.8
+scale[p]    16      LLR scale of polarization p in the latest valid word, Q4.12
+==========  ======  ==============================================================
 
 2 Formats
 =========
@@ -46,9 +67,9 @@ An input symbol is a complex pair of 12-bit integers on the symbol scale of
 the equalizer, with the 16-QAM levels at -768, -256, 256 and 768
 (SYM_UNIT = 256). An LLR is a 6-bit two's complement integer from -32 to 31.
 
-The LLR scale g is DM_SCALE, an unsigned 16-bit value in Q4.12, so 4096 is
-1.0. The SNR-driven scale is not part of this revision. Both settings of
-DM_CTRL.SCALE_OVR therefore use DM_SCALE.
+The LLR scale g is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
+polarization has its own scale. With DM_CTRL.SCALE_OVR set both use
+DM_SCALE, and with it clear each uses its SNR scale (section 5).
 
 3 Plain LLRs
 ============
@@ -61,14 +82,14 @@ b2 and b3) the max-log values in units of 1/256 of the grid are given in the
 following table. They are the interface values (-4x for a sign bit inside
 the outer levels, and so on) multiplied by 256.
 
-=========================  ============================
-Bit and region             Metric m (integer)
-=========================  ============================
-sign bit, v > 512          -8 (v - 256)
-sign bit, -512 <= v <= 512 -4 v
-sign bit, v < -512         -8 (v + 256)
-inner bit, any v           4 (abs(v) - 512)
-=========================  ============================
+============================  ============================
+Bit and region                Metric m (integer)
+============================  ============================
+sign bit, v > 512             -8 (v - 256)
+sign bit, -512 <= v <= 512    -4 v
+sign bit, v < -512            -8 (v + 256)
+inner bit, any v              4 (abs(v) - 512)
+============================  ============================
 
 3.2 Scale and saturation
 ------------------------
@@ -85,10 +106,128 @@ unit), and saturate clips to -32 .. 31. At g = 1.0 a point on the grid
 therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR counts once
 in ``o_sat``.
 
-4 Differential decoding
+Every symbol of a word uses the scale of its polarization for that word, so
+the scale changes only between words. The product v g is formed per
+component as two partial products with the low and high bytes of g, and
+m g is then assembled from them and g by shifts and adds. The result is the
+exact product m g of the formula above.
+
+4 SNR estimate
+==============
+
+4.1 Decisions and powers
+------------------------
+
+For every input symbol of polarization p the decision d of each component v
+is the nearest 16-QAM level, as given in the following table.
+
+=======================  ==========
+Component                Decision
+=======================  ==========
+v >= 512                 768
+0 <= v < 512             256
+-512 <= v < 0            -256
+v < -512                 -768
+=======================  ==========
+
+The error power of the symbol is er^2 + ei^2 with e = v - d per component,
+and its signal power is dr^2 + di^2, both in units of 1/65536 of a squared
+grid unit.
+
+4.2 Windows
+-----------
+
+A window is 16 valid words, K = 16 S symbols per polarization (448, 1792 and
+3136 at N = 64, 256 and 448). The first valid word after reset starts window
+0, and the windows follow each other without a gap. For each window and
+polarization the sums Esum of the error power and Psum of the signal power
+are exact, held in 34-bit unsigned accumulators that saturate at 2^34 - 1
+(they cannot reach it).
+
+4.3 Conversion
+--------------
+
+Both sums are converted through a normalization. For an integer x >= 1 let
+b be its bit length (2^(b-1) <= x < 2^b) and i the eight bits that follow
+the leading one:
+
+.. code-block:: text
+
+   i = (x >> (b - 9)) mod 256    for b >= 9
+   i = (x << (9 - b)) mod 256    for b < 9
+
+Two tables of 256 entries are indexed by i:
+
+.. code-block:: text
+
+   LG(i) = floor(4096 log2(1 + (i + 0.5) / 256) + 0.5)
+   RC(i) = floor(2^24 / (256 + i + 0.5) + 0.5)
+
+The logarithm of x in Q.12 is lg(x) = 4096 (b - 1) + LG(i). The estimate in
+dB, signed Q8.8, is
+
+.. code-block:: text
+
+   D      = lg(Psum) - lg(Esum)
+   snr_db = saturate(round_shift(12330 D, 16), 16)
+
+where 12330 is 10 log10(2) in Q.12. A window with Esum = 0 gives
+snr_db = 32767. Both polarizations are written together, and ``o_snr.valid``
+pulses for one clock, 12 clocks after the last word of the window entered.
+
+4.4 Accuracy
+------------
+
+The reference is the SNR of the symbols at the input of the unit, the power
+of the transmitted points over the power of the difference from them, and
+not the SNR of the optical channel, which the chain lowers further. For
+16-QAM with additive white Gaussian noise at the nominal power the
+decision-directed estimate is biased upward at low SNR, because a wrong
+decision shortens the error. The bias is about 0.05 dB at 16 dB, 0.25 dB at
+14 dB and 0.8 dB at 12 dB. The random part has a standard deviation of
+about 4.3 / sqrt(K) dB per window. The tests compare the mean of at least 8
+windows with the reference and allow 0.5 dB from 14 to 24 dB.
+
+5 LLR scale
+===========
+
+5.1 Mapping
+-----------
+
+For additive white Gaussian noise of variance E per complex symbol (E/2 per
+dimension), the max-log LLR of a bit in natural-log units is the difference
+of the squared distances divided by E. The LLR LSB is half a natural-log
+unit, so the scale that matches the estimate is g = 2 / E, where
+E = Esum / (65536 K) in squared grid units. At the nominal signal power of
+10 squared grid units this is g = SNR / 5 with the SNR as a ratio. In Q4.12
+this is G = 2^29 K / Esum, formed from the normalization of Esum (b and i
+as in section 4.3) as
+
+.. code-block:: text
+
+   X = K RC(i)
+   G = saturate_u16(round_shift(X, b - 14))    for b > 14
+   G = saturate_u16(X << (14 - b))             for b <= 14
+
+where saturate_u16 clips to 0 .. 65535. A window with Esum = 0 gives
+G = 65535. The scale therefore saturates at about 16.0, which is reached
+above an SNR of about 19 dB at the nominal power, where the LLRs of the grid
+points are clipped to 6 bits in any case.
+
+5.2 Application
+---------------
+
+The scale G(n) of window n is used for every word of window n + 2, so window
+w uses G(w - 2). Windows 0 and 1 after reset use 4096 (1.0). With
+DM_CTRL.SCALE_OVR set in the settings of a word, every symbol of that word
+uses DM_SCALE, and the SNR scale keeps being computed and replaced as above.
+``o_snr.scale`` holds the scales that the latest valid word used, after this
+selection, and 4096 for both polarizations before the first word.
+
+6 Differential decoding
 =======================
 
-4.1 Quadrant metrics
+6.1 Quadrant metrics
 --------------------
 
 With DM_CTRL.DIFF set the LLRs u0 and u2 are decoded from the plain sign-bit
@@ -117,7 +256,7 @@ and the two LLRs are
 where round_shift by 1 adds 1 and shifts right arithmetically. A clipped u0
 or u2 counts once in ``o_sat``, in addition to any plain LLR clipped before.
 
-4.2 Inner bits and the output
+6.2 Inner bits and the output
 -----------------------------
 
 The output carries u0, u1, u2, u3 at the positions of b0 to b3. u1 and u3 are
@@ -125,7 +264,7 @@ the plain l1 and l3 if the real and imaginary parts of the symbol have the
 same sign, and l3 and l1 if they differ. A component of zero counts as
 positive. With DM_CTRL.DIFF clear the output is l0 to l3.
 
-4.3 Previous symbol
+6.3 Previous symbol
 -------------------
 
 The previous symbol of symbol s > 0 is symbol s - 1 of the same word and
@@ -133,14 +272,14 @@ polarization. For symbol 0 it is symbol S - 1 of the previous valid word.
 The history of l0 and l2 is updated by every valid word whatever the
 setting of DIFF, and it is zero after any reset of the datapath.
 
-5 Polarization swap
+7 Polarization swap
 ===================
 
 With DM_CTRL.POL_SWAP set, output polarization 0 carries the LLRs of input
 polarization 1 and the other way round. The swap follows the differential
 decoding, which always works on the input polarizations.
 
-6 Settings
+8 Settings
 ==========
 
 The unit keeps an active copy of its settings and an active epoch. While
@@ -149,7 +288,7 @@ every clock. A valid word whose epoch differs from the active epoch loads the
 pending settings and takes its epoch. The settings that a word loads apply to
 every symbol of that word, the scale, DIFF and POL_SWAP alike.
 
-7 Timing
+9 Timing
 ========
 
 The latency is 5 clocks at every N, which is the budget LAT_DEMAP.
@@ -159,21 +298,76 @@ sideband of the same word. The pipeline stages are listed below.
 =====  ==================================================================
 Clock  Stage
 =====  ==================================================================
-1      metrics m
-2      product m g with the rounding offset, saturation (plain LLRs)
+1      scale select, partial products of v g (12 by 9 bits), regions
+2      m g from shifts and adds with the rounding offset, saturation
 3      quadrant metrics and best pair per step
 4      differential LLRs, output select
 5      polarization swap, clip count and output register
 =====  ==================================================================
 
-Stages 3 and 4 work on values of at most 10 bits, so their several
-comparison levels fit the clock period.
+The scale multiply has a stage of its own, split into two 12 by 9 bit
+halves, because a 16 by 16 product takes about half of the clock period at
+the slow corner and the input word arrives late in the first stage. Stages 3
+and 4 work on values of at most 10 bits, so their several comparison levels
+fit the clock period.
 
-8 Assertions
-============
+The SNR estimator takes the same input words. Its stages are listed below,
+counted from the clock in which the last word of a window enters.
+
+=========  ==================================================================
+Clock      Stage
+=========  ==================================================================
+1          decisions and errors
+2          error and signal power per symbol
+3 to 5     adder trees over the S symbols of a word
+6          window accumulation with saturation
+7          bit length of each sum
+8          table index
+9          table lookup
+10         logarithm difference D, product K RC(i)
+11         product 12330 D, rounding offset of the scale product
+12         shift, saturation, ``o_snr`` written
+=========  ==================================================================
+
+10 Verification
+===============
+
+The unit tests are listed in the following table. ``demap_snr`` compares
+every LLR, clip count, window estimate and scale in use with the integer
+model of sections 3 to 5, and checks the mean estimate of each SNR step with
+the reference of section 4.4. Its steps are 14, 17, 20 and 23 dB for 10
+windows each, a commit that selects DM_SCALE in mid-window and another that
+returns to the SNR scale, gaps, and two datapath resets of one clock, one
+with a window estimate in flight and one in mid-window.
+
+=============================  ======  ===================================================
+Make target                    N       Cases
+=============================  ======  ===================================================
+``make test-demap_unit``       64      LLRs at every grid point, DM_SCALE extremes,
+                                       differential decoding, slips, swap
+``make test-demap_snr``        64      SNR steps, SNR scale, override, saturation,
+                                       resets in mid-traffic
+``make test-demap_snr_n448``   448     as ``demap_snr``
+=============================  ======  ===================================================
+
+The measured mean estimates over both polarizations are given below.
+
+==========  ========================  ==============================
+Reference   N = 64 (``demap_snr``)    N = 448 (``demap_snr_n448``)
+==========  ========================  ==============================
+14.0 dB     14.27 dB                  14.27 dB
+17.0 dB     16.95 dB                  17.02 dB
+20.0 dB     19.94 dB                  20.00 dB
+23.0 dB     23.04 dB                  23.01 dB
+==========  ========================  ==============================
+
+11 Assertions
+=============
 
 The module checks the following properties in simulation: the output valid
 is the input valid delayed by the latency, the sideband travels with its
 word, the differential history changes only with a word and is zero after
-reset, and no unknown value leaves with a valid word. Each lane checks the
-range of its step metrics.
+reset, the scale in use changes only with a valid word, and no unknown value
+leaves with a valid word. Each lane checks the range of its step metrics.
+The SNR estimator checks that its accumulators change only with a valid word
+and never wrap, and that a scale is ready at every application word.

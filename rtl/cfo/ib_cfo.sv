@@ -5,6 +5,7 @@
 module ib_cfo
   import ib_pkg::*;
   import ib_regs_pkg::*;
+  import ib_cfo_pkg::*;
 (
   input  logic                       i_clk,
   input  logic                       i_rst_n,
@@ -16,6 +17,11 @@ module ib_cfo
   // Pending settings from the register side
   input  cfo_cfg_t                   i_cfg,
   input  logic                       i_epoch,
+
+  // Restart events from the equalizer and the sequencer
+  input  logic                       i_cma_met,
+  input  logic                       i_singular,
+  input  acq_ctl_t                   i_acq,
 
   output logic                       o_valid,
   output csym_t    [NPOL-1:0][S-1:0] o_data,
@@ -60,57 +66,132 @@ module ib_cfo
   end
 
   // ---------------------------------------------------------------------------
-  // Active settings and NCO
+  // Active settings
   // ---------------------------------------------------------------------------
-  // The frequency of a word applies to its own lanes and to the advance that
-  // follows it. The estimator is not part of this unit yet, so the frequency
-  // changes only by a preset with a new epoch.
   cfo_cfg_t cfg_r;
   logic     epoch_r;
   logic     load;
-  phase_t   freq_nxt;
-  phase_t   freq_r;
-  phase_t   phase_r;
-  phase_t   base_r;
+  cfo_cfg_t word_cfg;
 
   assign load     = i_valid && (i_side.epoch != epoch_r);
-  assign freq_nxt = (load && i_cfg.preset) ? i_cfg.freq : freq_r;
+  assign word_cfg = load ? i_cfg : cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_r   <= i_cfg;
       epoch_r <= i_epoch;
+    end else if (load) begin
+      cfg_r   <= i_cfg;
+      epoch_r <= i_side.epoch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop
+  // ---------------------------------------------------------------------------
+  phase_t freq_r;
+  logic   word_first;
+  logic   word_last;
+  logic   acq_word;
+  logic   apply;
+  phase_t target;
+  logic   est_valid;
+  phase_t est_combined;
+
+  ib_cfo_loop u_loop (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_valid       (i_valid),
+    .i_freeze      (word_cfg.freeze),
+    .i_avg         (word_cfg.avg),
+    .i_gain        (word_cfg.gain),
+    .i_preset_word (load && i_cfg.preset),
+    .i_cma_met     (i_cma_met),
+    .i_singular    (i_singular),
+    .i_acq_restart (i_acq.restart),
+    .i_run         (i_acq.run),
+    .i_freq        (freq_r),
+    .i_est_valid   (est_valid),
+    .i_est         (est_combined),
+    .o_first       (word_first),
+    .o_last        (word_last),
+    .o_acq_word    (acq_word),
+    .o_apply       (apply),
+    .o_target      (target)
+  );
+
+  // Lock state of the sequencer is not used here
+  logic unused_acq;
+  assign unused_acq = ^{i_acq.lock, i_acq.lock_loss};
+
+  // ---------------------------------------------------------------------------
+  // NCO
+  // ---------------------------------------------------------------------------
+  // The frequency of a word applies to its own lanes and to the advance that
+  // follows it.
+  phase_t freq_nxt;
+  phase_t phase_r;
+  phase_t base_r;
+
+  always_comb begin
+    if (acq_word) begin
+      freq_nxt = word_cfg.preset ? word_cfg.freq : '0;
+    end else if (load && i_cfg.preset) begin
+      freq_nxt = i_cfg.freq;
+    end else if (apply) begin
+      freq_nxt = target;
+    end else begin
+      freq_nxt = freq_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       freq_r  <= i_cfg.preset ? i_cfg.freq : '0;
       phase_r <= '0;
       base_r  <= '0;
     end else if (i_valid) begin
-      if (load) begin
-        cfg_r   <= i_cfg;
-        epoch_r <= i_side.epoch;
-      end
       freq_r  <= freq_nxt;
       base_r  <= phase_r;
       phase_r <= phase_r + phase_t'(S) * freq_nxt;
     end
   end
 
-  assign o_sts.freq      = freq_r;
-  assign o_sts.est_valid = 1'b0;
-  assign o_sts.est       = '0;
-
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_r.freeze, cfg_r.preset, cfg_r.gain, cfg_r.avg, cfg_r.freq};
-
   // ---------------------------------------------------------------------------
   // Input stage
   // ---------------------------------------------------------------------------
   csym_t [NPOL-1:0][S-1:0] in_data_r;
+  logic                    in_first_r;
+  logic                    in_last_r;
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      in_data_r <= i_data;
+      in_data_r  <= i_data;
+      in_first_r <= word_first;
+      in_last_r  <= word_last;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Estimator
+  // ---------------------------------------------------------------------------
+  logic [NPOL-1:0][31:0] est;
+
+  ib_cfo_est u_est (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_load         (valid_r[0]),
+    .i_first        (in_first_r),
+    .i_last         (in_last_r),
+    .i_data         (in_data_r),
+    .o_est_valid    (est_valid),
+    .o_est          (est),
+    .o_est_combined (est_combined)
+  );
+
+  assign o_sts.freq      = freq_r;
+  assign o_sts.est_valid = est_valid;
+  assign o_sts.est       = est;
 
   // ---------------------------------------------------------------------------
   // Lanes

@@ -6,7 +6,8 @@
 
 Entry i of the quarter-wave table is sin(pi/2 * i / 2^ADDR) scaled by
 2^(W-1) and rounded half up. The endpoint i = 2^ADDR is kept so that the
-mirrored cosine lookup needs no special case.
+mirrored cosine lookup needs no special case. Entry i of the CORDIC table is
+atan(2^-i) in turns, scaled by 2^ATAN_W and rounded half up.
 """
 
 import math
@@ -15,6 +16,8 @@ from pathlib import Path
 
 ADDR = 8
 WIDTH = 12
+ATAN_W = 24
+ATAN_N = 15
 
 
 def table():
@@ -29,7 +32,17 @@ def table():
     return values
 
 
-def render(values):
+def atan_table():
+    values = []
+    for i in range(ATAN_N):
+        exact = math.atan(2.0 ** -i) / (2 * math.pi) * (1 << ATAN_W)
+        if abs(exact - math.floor(exact) - 0.5) < 1e-9:
+            raise SystemExit(f"angle {i} sits on a rounding tie")
+        values.append(math.floor(exact + 0.5))
+    return values
+
+
+def render(values, angles):
     rule = "// " + "=" * 77
     lines = [
         rule,
@@ -47,13 +60,24 @@ def render(values):
         row = ", ".join(f"{v:4d}" for v in values[start:start + 8])
         last = start + 8 >= len(values)
         lines.append(f"    {row}{'' if last else ','}")
+    lines += [
+        "  };",
+        "",
+        f"  localparam int CFO_ATAN_W = {ATAN_W};",
+        "",
+        f"  localparam int CFO_ATAN[{len(angles)}] = '{{",
+    ]
+    for start in range(0, len(angles), 4):
+        row = ", ".join(f"{v:7d}" for v in angles[start:start + 4])
+        last = start + 4 >= len(angles)
+        lines.append(f"    {row}{'' if last else ','}")
     lines += ["  };", "", "endpackage", ""]
     return "\n".join(lines)
 
 
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).with_name("ib_cfo_table_pkg.sv")
-    out.write_text(render(table()))
+    out.write_text(render(table(), atan_table()))
 
 
 if __name__ == "__main__":

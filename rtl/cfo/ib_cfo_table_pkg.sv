@@ -43,4 +43,13 @@ package ib_cfo_table_pkg;
     2048
   };
 
+  localparam int CFO_ATAN_W = 24;
+
+  localparam int CFO_ATAN[15] = '{
+    2097152, 1238021,  654136,  332050,
+     166669,   83416,   41718,   20860,
+      10430,    5215,    2608,    1304,
+        652,     326,     163
+  };
+
 endpackage

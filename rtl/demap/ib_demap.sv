@@ -20,14 +20,14 @@ module ib_demap
   output logic                            o_valid,
   output llr_t     [NPOL-1:0][S-1:0][3:0] o_data,
   output side_t                           o_side,
-  output satword_t                        o_sat
+  output satword_t                        o_sat,
+  output snr_sts_t                        o_snr
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int LATENCY    = 5;
-  localparam int LOG2_UNIT  = 8;      // grid unit of the symbol, 256 steps
   localparam int W_SCALE    = 16;     // LLR scale, unsigned Q4.12
   localparam int SCALE_FRAC = 12;
   localparam int NFLAG      = NPOL * S * 6;
@@ -94,10 +94,42 @@ module ib_demap
     end
   end
 
-  // The SNR-driven scale is not built yet, so both settings of SCALE_OVR use
-  // the register scale.
-  logic unused_cfg;
-  assign unused_cfg = word_cfg.scale_ovr;
+  // ---------------------------------------------------------------------------
+  // SNR estimate and scale of each word
+  // ---------------------------------------------------------------------------
+  logic                          snr_valid;
+  logic [NPOL-1:0][15:0]         snr_db;
+  logic [NPOL-1:0][W_SCALE-1:0]  snr_scale;
+  logic [NPOL-1:0][W_SCALE-1:0]  word_scale;
+  logic [NPOL-1:0][W_SCALE-1:0]  scale_used_r;
+
+  ib_demap_snr u_snr (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_valid  (i_valid),
+    .i_data   (i_data),
+    .o_valid  (snr_valid),
+    .o_snr_db (snr_db),
+    .o_scale  (snr_scale)
+  );
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      word_scale[p] = word_cfg.scale_ovr ? word_cfg.scale : snr_scale[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_used_r <= {NPOL{W_SCALE'(1) << SCALE_FRAC}};
+    end else if (i_valid) begin
+      scale_used_r <= word_scale;
+    end
+  end
+
+  assign o_snr.valid  = snr_valid;
+  assign o_snr.snr_db = snr_db;
+  assign o_snr.scale  = scale_used_r;
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -119,18 +151,14 @@ module ib_demap
         assign prev = plain[p][s-1];
       end
 
-      ib_demap_lane #(
-        .LOG2_UNIT  (LOG2_UNIT),
-        .W_SCALE    (W_SCALE),
-        .SCALE_FRAC (SCALE_FRAC)
-      ) u_lane (
+      ib_demap_lane u_lane (
         .i_clk          (i_clk),
         .i_load_metric  (i_valid),
         .i_load_plain   (valid_r[0]),
         .i_load_pair    (valid_r[1]),
         .i_load_result  (valid_r[2]),
         .i_data         (i_data[p][s]),
-        .i_scale        (word_cfg.scale),
+        .i_scale        (word_scale[p]),
         .i_diff         (word_cfg.diff),
         .i_prev         (prev),
         .o_plain        (plain[p][s]),
@@ -208,6 +236,10 @@ module ib_demap
 
   a_history_reset: assert property (@(posedge i_clk)
     !i_rst_n |=> (history_r == '0));
+
+  // The scale of a word is taken at its first stage, so it changes only between words
+  a_scale_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_valid) |-> $stable(scale_used_r));
 
   // No unknown value leaves with a valid word
   a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,11 +4,7 @@
 
 module ib_demap_lane
   import ib_pkg::*;
-#(
-  parameter int LOG2_UNIT  = 8,
-  parameter int W_SCALE    = 16,
-  parameter int SCALE_FRAC = 12
-) (
+(
   input  logic               i_clk,
 
   // Stage loads, one per pipeline register
@@ -18,7 +14,7 @@ module ib_demap_lane
   input  logic               i_load_result,
 
   input  csym_t              i_data,
-  input  logic [W_SCALE-1:0] i_scale,
+  input  logic [15:0]        i_scale,      // Q4.12
   input  logic               i_diff,
 
   // Sign-bit LLRs (l0, l2) of the previous symbol, and of this one
@@ -32,16 +28,19 @@ module ib_demap_lane
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
+  // The lane takes no parameters so that a hierarchical build can share it
+  localparam int LOG2_UNIT  = LOG2_SYM_UNIT;
+  localparam int W_SCALE    = 16;     // LLR scale, unsigned Q4.12
+  localparam int SCALE_FRAC = 12;
   localparam int W_METRIC = W_SYM + 4;
   localparam int W_PROD   = W_METRIC + W_SCALE + 1;
+  localparam int W_HALF   = W_SYM + W_SCALE / 2 + 1;
   localparam int SHIFT    = SCALE_FRAC + LOG2_UNIT;
   localparam int W_SHIFT  = W_PROD - SHIFT;
   localparam int W_PAIR   = W_LLR + 3;
   localparam int W_DIFF   = W_PAIR + 1;
 
   localparam logic signed [W_SYM-1:0]    TWO_UNITS      = W_SYM'(2) <<< LOG2_UNIT;
-  localparam logic signed [W_METRIC-1:0] UNIT           = W_METRIC'(1) <<< LOG2_UNIT;
-  localparam logic signed [W_METRIC-1:0] TWO_UNITS_WIDE = W_METRIC'(2) <<< LOG2_UNIT;
   localparam logic signed [W_PROD-1:0]   HALF           = W_PROD'(1) <<< (SHIFT - 1);
   localparam logic signed [W_LLR-1:0]    LLR_MAX        = {1'b0, {(W_LLR - 1) {1'b1}}};
   localparam logic signed [W_LLR-1:0]    LLR_MIN        = {1'b1, {(W_LLR - 1) {1'b0}}};
@@ -50,19 +49,26 @@ module ib_demap_lane
   localparam int DIM_I = 0;
   localparam int DIM_Q = 1;
 
-  typedef logic signed [W_METRIC-1:0] metric_t;
   typedef logic signed [W_PROD-1:0]   prod_t;
+  typedef logic signed [W_HALF-1:0]   half_t;
   typedef logic signed [W_PAIR-1:0]   pair_t;
   typedef logic signed [W_DIFF-1:0]   diff_t;
 
   // ---------------------------------------------------------------------------
-  // Max-log metrics per dimension, in 1/256 of the grid
+  // Scale products and regions
   // ---------------------------------------------------------------------------
+  // The metric is piecewise linear in v, so m g is assembled in the next stage
+  // from v g and g. The product is split into two 12 by 9 bit halves because
+  // the input arrives late in the first stage.
   logic signed [1:0][W_SYM-1:0] component;
-  metric_t [3:0]                metric_nxt;
-  metric_t [3:0]                metric_r;
-  logic    [1:0]                negative_r;
-  logic    [W_SCALE-1:0]        scale_r;
+  half_t       [1:0]            low_nxt;
+  half_t       [1:0]            high_nxt;
+  half_t       [1:0]            low_r;
+  half_t       [1:0]            high_r;
+  logic        [1:0]            negative_r;
+  logic        [1:0]            above_r;
+  logic        [1:0]            below_r;
+  logic        [W_SCALE-1:0]    scale_r;
   logic                         diff_metric_r;
 
   assign component[DIM_I] = i_data.re;
@@ -70,34 +76,35 @@ module ib_demap_lane
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
-      metric_t value;
-      value = W_METRIC'($signed(component[d]));
-      if ($signed(component[d]) > TWO_UNITS) begin
-        metric_nxt[2*d] = -((value - UNIT) <<< 3);
-      end else if ($signed(component[d]) < -TWO_UNITS) begin
-        metric_nxt[2*d] = -((value + UNIT) <<< 3);
-      end else begin
-        metric_nxt[2*d] = -(value <<< 2);
-      end
-      metric_nxt[2*d+1] = ((component[d][W_SYM-1] ? -value : value) - TWO_UNITS_WIDE) <<< 2;
+      low_nxt[d]  = W_HALF'($signed(component[d])) * W_HALF'($signed({1'b0, i_scale[W_SCALE/2-1:0]}));
+      high_nxt[d] = W_HALF'($signed(component[d])) * W_HALF'($signed({1'b0, i_scale[W_SCALE-1:W_SCALE/2]}));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_load_metric) begin
-      metric_r      <= metric_nxt;
-      negative_r    <= {component[DIM_Q][W_SYM-1], component[DIM_I][W_SYM-1]};
-      scale_r       <= i_scale;
-      diff_metric_r <= i_diff;
+      low_r          <= low_nxt;
+      high_r         <= high_nxt;
+      negative_r     <= {component[DIM_Q][W_SYM-1], component[DIM_I][W_SYM-1]};
+      above_r[DIM_I] <= $signed(component[DIM_I]) > TWO_UNITS;
+      above_r[DIM_Q] <= $signed(component[DIM_Q]) > TWO_UNITS;
+      below_r[DIM_I] <= $signed(component[DIM_I]) < -TWO_UNITS;
+      below_r[DIM_Q] <= $signed(component[DIM_Q]) < -TWO_UNITS;
+      scale_r        <= i_scale;
+      diff_metric_r  <= i_diff;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Plain LLRs: scale, round and saturate
+  // Plain LLRs: assemble m g, round and saturate
   // ---------------------------------------------------------------------------
-  // The rounding offset enters the product sum, and the saturation test only
-  // looks at the bits above the LLR, so the stage holds one multiplier.
-  prod_t                     product [4];
+  // Sign bit: -8 v g + 8 u g above, -8 v g - 8 u g below, -4 v g between.
+  // Inner bit: 4 |v| g - 8 u g, with u the grid unit. Each sum is one adder
+  // tree over the two halves, the unit term and the rounding offset.
+  prod_t                     unit_scale;
+  prod_t [1:0]               low;
+  prod_t [1:0]               high;
+  prod_t                     scaled [4];
   logic signed [W_SHIFT-1:0] shifted [4];
   logic  [3:0]               over;
   logic  [3:0]               under;
@@ -107,10 +114,27 @@ module ib_demap_lane
   logic  [1:0]               negative_plain_r;
   logic                      diff_plain_r;
 
+  assign unit_scale = W_PROD'($signed({1'b0, scale_r})) <<< (LOG2_UNIT + 3);
+
   always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      low[d]  = W_PROD'(low_r[d]);
+      high[d] = W_PROD'(high_r[d]) <<< (W_SCALE / 2);
+      if (above_r[d]) begin
+        scaled[2*d] = -(high[d] <<< 3) - (low[d] <<< 3) + unit_scale + HALF;
+      end else if (below_r[d]) begin
+        scaled[2*d] = -(high[d] <<< 3) - (low[d] <<< 3) - unit_scale + HALF;
+      end else begin
+        scaled[2*d] = -(high[d] <<< 2) - (low[d] <<< 2) + HALF;
+      end
+      if (negative_r[d]) begin
+        scaled[2*d+1] = -(high[d] <<< 2) - (low[d] <<< 2) - unit_scale + HALF;
+      end else begin
+        scaled[2*d+1] = (high[d] <<< 2) + (low[d] <<< 2) - unit_scale + HALF;
+      end
+    end
     for (int b = 0; b < 4; b++) begin
-      product[b]   = W_PROD'(metric_r[b]) * W_PROD'($signed({1'b0, scale_r})) + HALF;
-      shifted[b]   = W_SHIFT'(product[b] >>> SHIFT);
+      shifted[b]   = W_SHIFT'(scaled[b] >>> SHIFT);
       over[b]      = shifted[b] > W_SHIFT'(LLR_MAX);
       under[b]     = shifted[b] < W_SHIFT'(LLR_MIN);
       plain_nxt[b] = over[b] ? LLR_MAX : under[b] ? LLR_MIN : shifted[b][W_LLR-1:0];

@@ -46,18 +46,21 @@ module tb_cfo_unit;
   always #1.5625 clk = ~clk;
 
   ib_cfo u_dut (
-    .i_clk   (clk),
-    .i_rst_n (rst_n),
-    .i_valid (valid),
-    .i_data  (data),
-    .i_side  (side),
-    .i_cfg   (cfg),
-    .i_epoch (epoch),
-    .o_valid (out_valid),
-    .o_data  (out_data),
-    .o_side  (out_side),
-    .o_sat   (out_sat),
-    .o_sts   (out_sts)
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_valid    (valid),
+    .i_data     (data),
+    .i_side     (side),
+    .i_cfg      (cfg),
+    .i_epoch    (epoch),
+    .i_cma_met  (1'b0),
+    .i_singular (1'b0),
+    .i_acq      ('0),
+    .o_valid    (out_valid),
+    .o_data     (out_data),
+    .o_side     (out_side),
+    .o_sat      (out_sat),
+    .o_sts      (out_sts)
   );
 
   ib_watchdog #(

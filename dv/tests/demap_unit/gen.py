@@ -28,6 +28,9 @@ W_LLR = 6
 LATENCY = 5
 UNIT = 256
 
+# Flag of DM_CTRL.SCALE_OVR: this test programs the scale by register
+SCALE_OVR = 4
+
 # Gray bits of the levels -3, -1, 1, 3 (first bit the sign)
 GRAY = {-3: (0, 0), -1: (0, 1), 1: (1, 1), 3: (1, 0)}
 # Quadrant step of the differential bits (u0, u2)
@@ -184,7 +187,7 @@ def build(seed):
                 "rst_n": rst_n, "valid": valid, "epoch": state["epoch"],
                 "bank": int(rng.integers(0, 2)),
                 "pending": state["epoch"] if pending is None else pending,
-                "flags": flags, "select": select, "data": data,
+                "flags": flags | SCALE_OVR, "select": select, "data": data,
                 "word": stim.pack(fields, W_SYM),
             })
 

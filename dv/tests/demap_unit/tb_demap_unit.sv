@@ -42,6 +42,7 @@ module tb_demap_unit;
   llr_t [NPOL-1:0][S-1:0][3:0] out_data;
   side_t                      out_side;
   satword_t                   out_sat;
+  snr_sts_t                   out_snr;
 
   always #1.5625 clk = ~clk;
 
@@ -56,7 +57,8 @@ module tb_demap_unit;
     .o_valid (out_valid),
     .o_data  (out_data),
     .o_side  (out_side),
-    .o_sat   (out_sat)
+    .o_sat   (out_sat),
+    .o_snr   (out_snr)
   );
 
   ib_watchdog #(

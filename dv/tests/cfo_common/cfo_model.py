@@ -1,0 +1,175 @@
+# =============================================================================
+# cfo_model.py : frequency estimator, CORDIC and loop model
+# =============================================================================
+"""Integer model of the CFO estimator, its CORDIC and the loop, written from
+the CFO unit specification (sections 3 and 4)."""
+
+import math
+
+import numpy as np
+
+W_ACC = 42
+ITER = 15
+ATAN = [math.floor(2.0 ** 24 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5) for i in range(ITER)]
+MASK32 = (1 << 32) - 1
+
+
+def round_shift(x, n):
+    return (x + (1 << (n - 1))) >> n
+
+
+def saturate(x, n):
+    hi = (1 << (n - 1)) - 1
+    return np.clip(x, -hi - 1, hi)
+
+
+def signed32(x):
+    x &= MASK32
+    return x - (1 << 32) if x >> 31 else x
+
+
+# -----------------------------------------------------------------------------
+# Estimator
+# -----------------------------------------------------------------------------
+def word_sum(y):
+    """y: complex integer array [S] of one polarization -> (sum qr, sum qi)."""
+    u = y[1::2]
+    v = y[0::2]
+    ur = u.real.astype(np.int64)
+    ui = u.imag.astype(np.int64)
+    vr = v.real.astype(np.int64)
+    vi = v.imag.astype(np.int64)
+    zr = saturate(round_shift(ur * vr + ui * vi, 10), 14)
+    zi = saturate(round_shift(ui * vr - ur * vi, 10), 14)
+    wr = saturate(round_shift(zr * zr - zi * zi, 10), 16)
+    wi = saturate(round_shift(2 * zr * zi, 10), 16)
+    qr = saturate(round_shift(wr * wr - wi * wi, 10), 20)
+    qi = saturate(round_shift(2 * wr * wi, 10), 20)
+    return int(qr.sum()), int(qi.sum())
+
+
+def cordic(ar, ai):
+    """Angle of (ar, ai) as a signed 24-bit value in turns."""
+    m = max(abs(ar), abs(ai))
+    if m == 0:
+        return 0
+    s = m.bit_length() - 16
+    if s > 0:
+        x, y = ar >> s, ai >> s
+    else:
+        x, y = ar << -s, ai << -s
+    theta = 0
+    if x < 0:
+        x, y, theta = -x, -y, -(1 << 23)
+    x <<= 3
+    y <<= 3
+    for i in range(ITER):
+        if y >= 0:
+            x, y, theta = x + (y >> i), y - (x >> i), theta + ATAN[i]
+        else:
+            x, y, theta = x - (y >> i), y + (x >> i), theta - ATAN[i]
+        assert -(1 << 21) <= x < (1 << 21) and -(1 << 21) <= y < (1 << 21)
+    theta &= (1 << 24) - 1
+    return theta - (1 << 24) if theta >> 23 else theta
+
+
+def estimate(ar, ai):
+    """Estimate in turns per symbol, signed Q0.32, from an accumulated vector."""
+    return cordic(ar, ai) << 6
+
+
+# -----------------------------------------------------------------------------
+# Unit
+# -----------------------------------------------------------------------------
+class CfoModel:
+    """Estimator and loop, one call per valid word (sections 2.3, 3.2 and 4).
+
+    cfg is the active copy of the settings after the word has loaded it, a
+    dict with freeze, preset, gain, avg and freq.
+    """
+
+    HOLD, LOAD, TRACK = 0, 1, 2
+
+    def __init__(self, cfg):
+        self.reset(cfg)
+        self.estimates = []       # (est_x, est_y, est) per complete interval
+
+    def reset(self, cfg):
+        self.freq = cfg["freq"] & MASK32 if cfg["preset"] else 0
+        self.mode = self.HOLD
+        self.pending_acq = False
+        self.pending_load = False
+        self._restart()
+
+    def _restart(self):
+        self.index = 0
+        self.length = 1 << 5
+        self.has_previous = False
+        self.acc = [[0, 0], [0, 0]]
+        self.last = None
+        self.target = None
+
+    def pulse(self, kinds):
+        """Restart pulses of one clock, after its word: 'eq' and 'acq'.
+
+        An equalizer pulse arms the gain-1 load. A sequencer restart returns
+        the NCO to its preset and cancels a load armed before it, also in the
+        same clock.
+        """
+        if "eq" in kinds:
+            self.pending_load = True
+        if "acq" in kinds:
+            self.pending_acq = True
+            self.pending_load = False
+
+    def word(self, y, cfg, run, preset_load):
+        """y: complex integer array [2][S]. Returns the frequency of the word."""
+        acq, load = self.pending_acq, self.pending_load
+        self.pending_acq = self.pending_load = False
+        restart = acq or load or preset_load
+        if restart:
+            self._restart()
+            if load:
+                self.mode = self.LOAD
+            elif acq:
+                self.mode = self.HOLD
+        # frequency of this word, highest priority first
+        if acq:
+            self.freq = cfg["freq"] & MASK32 if cfg["preset"] else 0
+        elif preset_load:
+            self.freq = cfg["freq"] & MASK32
+        elif self.target is not None and self.index == 0:
+            self.freq = self.target
+        self.target = None
+        first = self.index == 0
+        if first:
+            self.length = 1 << max(cfg["avg"], 5)
+        hi = (1 << (W_ACC - 1)) - 1
+        for p in range(2):
+            sr, si = word_sum(y[p])
+            if first:
+                self.acc[p] = [0, 0]
+            self.acc[p][0] = max(-hi - 1, min(hi, self.acc[p][0] + sr))
+            self.acc[p][1] = max(-hi - 1, min(hi, self.acc[p][1] + si))
+        if not first and self.index == self.length - 1:
+            if self.has_previous:
+                held = cfg["freeze"] or not run
+                est = self.last[2]
+                f = signed32(self.freq)
+                if held or self.mode == self.HOLD:
+                    pass
+                elif self.mode == self.LOAD:
+                    self.target = est & MASK32
+                    self.mode = self.TRACK
+                else:
+                    self.target = (f + ((est - f) >> cfg["gain"])) & MASK32
+            ex = estimate(*self.acc[0])
+            ey = estimate(*self.acc[1])
+            e = estimate(self.acc[0][0] + self.acc[1][0], self.acc[0][1] + self.acc[1][1])
+            self.last = (ex, ey, e)
+            self.estimates.append(self.last)
+            self.has_previous = True
+            self.index = 0
+        else:
+            self.index += 1
+        return self.freq

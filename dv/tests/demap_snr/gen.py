@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : SNR estimate, LLR scale and saturation against a known channel
+# =============================================================================
+"""Write the demapper SNR test files into the build folder.
+
+Usage: gen.py [--n N] BUILD_DIR
+
+The channel is dual-polarization 16-QAM at the nominal power of 10 squared
+grid units with additive white Gaussian noise of a known SNR. The expected
+estimates, scales and LLRs come from the model of the demapper specification
+(snr_model.py). The mean estimate of each SNR step is also checked against
+the channel SNR with the tolerance of the specification.
+"""
+
+import argparse
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "demap_common"))
+import snr_model  # noqa: E402
+
+NPOL = 2
+W_SYM = 12
+W_LLR = 6
+LATENCY = 5
+LEVELS = np.array([-768, -256, 256, 768])
+TOLERANCE_DB = 0.5
+# Clocks from the last word of a window to its estimate at the output
+SNR_LATENCY = 12
+WINDOWS_PER_STEP = 10
+
+
+def build(n, seed):
+    s = 7 * (n // 2) // 8
+    rng = np.random.default_rng(seed)
+    cycles = []
+    words = []
+    state = dict(epoch=0, ovr=0, scale=4096, snr=14.0)
+
+    def word():
+        sigma = math.sqrt(10 * 65536 / 10 ** (state["snr"] / 10) / 2)
+        y = np.zeros((NPOL, s), dtype=complex)
+        for p in range(NPOL):
+            a = rng.choice(LEVELS, s) + 1j * rng.choice(LEVELS, s)
+            v = a + sigma * (rng.standard_normal(s) + 1j * rng.standard_normal(s))
+            y[p] = np.clip(np.round(v.real), -2048, 2047) + 1j * np.clip(np.round(v.imag), -2048, 2047)
+        return y
+
+    def add(count, rst_n=1, duty=1.0, toggle=False):
+        sent = 0
+        while sent < count:
+            first = toggle and sent == 0
+            if first:
+                state["epoch"] ^= 1
+            valid = 1 if first else int(rng.random() < duty)
+            cyc = dict(rst_n=rst_n, valid=valid, epoch=state["epoch"], ovr=state["ovr"],
+                       scale=state["scale"], snr=state["snr"])
+            if rst_n and valid:
+                cyc["word"] = len(words)
+                words.append(word())
+                sent += 1
+            elif not rst_n or duty == 0.0:
+                sent += 1
+            cycles.append(cyc)
+
+    add(4, rst_n=0)
+    steps = []
+    for index, snr in enumerate([14.0, 17.0, 20.0, 23.0]):
+        state["snr"] = snr
+        steps.append((len(words) // snr_model.WINDOW, WINDOWS_PER_STEP, snr))
+        add(WINDOWS_PER_STEP * snr_model.WINDOW, duty=0.8 if index == 1 else 1.0)
+    # Register scale by a commit in mid-window, then back to the SNR scale
+    state["snr"] = 18.0
+    add(5)
+    state.update(ovr=1, scale=int(rng.integers(1, 1 << 16)))
+    add(1, toggle=True)
+    add(20, duty=0.7)
+    state.update(ovr=1, scale=0xFFFF)
+    add(1, toggle=True)
+    add(9)
+    state.update(ovr=0)
+    add(1, toggle=True)
+    add(30, duty=0.9)
+    # Resets of one clock in mid-traffic: with a window estimate in flight,
+    # then in the middle of a window
+    add(2)
+    add(1, rst_n=0)
+    add(snr_model.WINDOW * 2 + 7)
+    add(1, rst_n=0)
+    add(snr_model.WINDOW * 3, duty=0.9)
+    add(LATENCY + 14, duty=0.0)
+    return s, cycles, words, steps
+
+
+def surviving(cycles, t, latency):
+    """A result of the word at cycle t leaves if no reset follows within latency."""
+    return t + latency <= len(cycles) and all(c["rst_n"] for c in cycles[t + 1:t + latency])
+
+
+def replay(s, cycles, words):
+    model = snr_model.SnrModel(s)
+    cfg = None
+    epoch = 0
+    llr_words = []
+    scales = []
+    results = []
+    clips_total = 0
+    for t, cyc in enumerate(cycles):
+        if not cyc["rst_n"]:
+            model = snr_model.SnrModel(s)
+            cfg = (cyc["ovr"], cyc["scale"])
+            epoch = cyc["epoch"]
+            continue
+        if not cyc["valid"]:
+            continue
+        if cyc["epoch"] != epoch:
+            epoch = cyc["epoch"]
+            cfg = (cyc["ovr"], cyc["scale"])
+        y = words[cyc["word"]]
+        count = len(model.results)
+        snr_scale = model.word(y)
+        if len(model.results) > count and surviving(cycles, t, SNR_LATENCY):
+            results.append(model.results[-1])
+        used = [cfg[1] if cfg[0] else snr_scale[p] for p in range(NPOL)]
+        scales.append(used)
+        llrs = []
+        clips = 0
+        for p in range(NPOL):
+            l, c = snr_model.plain_llrs(y[p], used[p])
+            llrs.append(l)
+            clips += c
+        if surviving(cycles, t, LATENCY):
+            clips_total += clips
+            llr_words.append((llrs, clips, used))
+    return results, llr_words, scales, clips_total
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--n", type=int, default=64)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("out")
+    args = parser.parse_args()
+
+    s, cycles, words, steps = build(args.n, args.seed)
+    results, llr_words, scales, clips_total = replay(s, cycles, words)
+
+    # Model against the channel, and the cases the test must reach
+    report = []
+    for start, count, snr in steps:
+        mean = np.mean([results[w][0] for w in range(start, start + count)]) / 256
+        if abs(mean - snr) > TOLERANCE_DB:
+            raise SystemExit(f"model estimate {mean:.2f} dB misses the channel {snr} dB")
+        scale_mean = np.mean([results[w][1] for w in range(start, start + count)]) / 4096
+        report.append(f"channel {snr:.1f} dB: model mean {mean:.3f} dB, SNR scale {scale_mean:.2f}")
+    if 65535 not in [g for r in results for g in r[1]]:
+        raise SystemExit("the SNR scale never saturates")
+    if clips_total == 0:
+        raise SystemExit("no LLR clipped")
+    changes = sum(1 for a, b in zip(scales, scales[1:]) if a[0] != b[0])
+    if changes < 8:
+        raise SystemExit("the scale hardly changes")
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    with open(out / "ctrl.hex", "w") as f:
+        for cyc in cycles:
+            w = cyc["rst_n"] | cyc["valid"] << 1 | cyc["epoch"] << 2 | cyc["ovr"] << 3 | cyc["scale"] << 16
+            f.write(f"{w:08x}\n")
+    digits = (NPOL * s * 2 * W_SYM + 3) // 4
+    with open(out / "data.hex", "w") as f:
+        for y in words:
+            w = 0
+            for p in range(NPOL):
+                for k in range(s):
+                    for i, v in enumerate((y[p, k].real, y[p, k].imag)):
+                        w |= (int(v) & 0xFFF) << (((p * s + k) * 2 + i) * W_SYM)
+            f.write(f"{w:0{digits}x}\n")
+    llr_bits = NPOL * s * 4 * W_LLR
+    with open(out / "expect.hex", "w") as f:
+        for llrs, clips, used in llr_words:
+            w = 0
+            for p in range(NPOL):
+                for k in range(s):
+                    for b in range(4):
+                        w |= (int(llrs[p][k, b]) & 0x3F) << (W_LLR * (4 * (s * p + k) + b))
+            w |= clips << llr_bits
+            f.write(f"{w:0{(llr_bits + 16 + 3) // 4}x}\n")
+    with open(out / "scale.hex", "w") as f:
+        for used in scales:
+            f.write(f"{used[1] << 16 | used[0]:08x}\n")
+    with open(out / "snr.hex", "w") as f:
+        for snrs, _ in results:
+            f.write(f"{(snrs[1] & 0xFFFF) << 16 | (snrs[0] & 0xFFFF):08x}\n")
+    with open(out / "steps.hex", "w") as f:
+        for start, count, snr in steps:
+            f.write(f"{start << 32 | count << 16 | int(round(snr * 256)):016x}\n")
+    with open(out / "sizes.txt", "w") as f:
+        f.write(f"{len(cycles)} {len(scales)} {len(llr_words)} {len(results)} {len(steps)} "
+                f"{int(TOLERANCE_DB * 256)}\n")
+    for line in report:
+        print(line)
+    print(f"{len(cycles)} cycles, {len(words)} words, {len(results)} windows, {clips_total} clipped LLRs, "
+          f"{changes} scale changes")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,449 @@
+// =============================================================================
+// ib_demap_snr.sv : decision-directed SNR estimate and LLR scale
+// =============================================================================
+
+module ib_demap_snr
+  import ib_pkg::*;
+  import ib_demap_table_pkg::*;
+(
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+
+  input  logic                          i_valid,
+  input  csym_t    [NPOL-1:0][S-1:0]    i_data,
+
+  // Estimate of each window, and the SNR scale for the next input word
+  output logic                          o_valid,
+  output logic     [NPOL-1:0][15:0]     o_snr_db,
+  output logic     [NPOL-1:0][15:0]     o_scale
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int LOG2_WINDOW = 4;                     // 16 words per window
+  localparam int WINDOW      = 1 << LOG2_WINDOW;
+  localparam int K           = WINDOW * S;            // symbols per window and polarization
+  localparam int W_ERR       = 22;
+  localparam int W_SIG       = 21;
+  localparam int W_WORD      = 32;
+  localparam int W_SUM       = 34;
+  localparam int W_LENGTH    = 6;
+  localparam int W_K         = $clog2(K + 1);
+  localparam int W_DIFF      = 20;
+  localparam int W_DB_PROD   = W_DIFF + 16;
+  localparam int W_RECIP_X   = W_K + DM_RECIP_W;
+  localparam int DEPTH       = 6;                     // lane, three tree stages, accumulation
+  localparam int ACC         = 5;
+  localparam int SCALE_SHIFT = 14;                    // bit length with G = K RC(i)
+  localparam int DB_SHIFT    = 16;
+
+  localparam logic [15:0]            SCALE_ONE  = 16'h1000;
+  localparam logic [15:0]            SCALE_MAX  = 16'hFFFF;
+  localparam logic signed [15:0]     DB_MAX     = 16'sh7FFF;
+  localparam logic signed [15:0]     DB_MIN     = 16'sh8000;
+  localparam logic [W_SUM-1:0]       SUM_MAX    = '1;
+  localparam int                     DB_PER_BIT = 12330;   // 10 log10(2) in Q.12
+
+  typedef logic        [W_SUM-1:0]     sum_t;
+  typedef logic signed [W_WORD-1:0]    word_t;
+  typedef logic        [W_LENGTH-1:0]  length_t;
+  typedef logic        [DM_INDEX_BITS-1:0] index_t;
+  typedef logic signed [W_DIFF-1:0]    diff_t;
+  typedef logic signed [W_DB_PROD-1:0] db_prod_t;
+  typedef logic        [W_RECIP_X-1:0] recip_x_t;
+
+  // ---------------------------------------------------------------------------
+  // Windows
+  // ---------------------------------------------------------------------------
+  logic [LOG2_WINDOW-1:0] index_r;
+  logic                   has_previous_r;
+  logic                   first;
+  logic                   last;
+  logic                   update;
+
+  assign first  = (index_r == '0);
+  assign last   = (index_r == '1);
+  assign update = i_valid && last && has_previous_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_r        <= '0;
+      has_previous_r <= 1'b0;
+    end else if (i_valid) begin
+      index_r <= index_r + 1'b1;
+      if (last) begin
+        has_previous_r <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage valids and tags
+  // ---------------------------------------------------------------------------
+  logic [DEPTH-1:0] load_r;
+  logic [DEPTH-1:0] first_r;
+  logic [DEPTH-1:0] last_r;
+  logic [DEPTH:0]   load;
+  logic [DEPTH:0]   first_tag;
+  logic [DEPTH:0]   last_tag;
+
+  assign load      = {load_r, i_valid};
+  assign first_tag = {first_r, first};
+  assign last_tag  = {last_r, last};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r  <= '0;
+      first_r <= '0;
+      last_r  <= '0;
+    end else begin
+      load_r  <= load[DEPTH-1:0];
+      first_r <= first_tag[DEPTH-1:0] & load[DEPTH-1:0];
+      last_r  <= last_tag[DEPTH-1:0] & load[DEPTH-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol lanes and word sums
+  // ---------------------------------------------------------------------------
+  word_t [NPOL-1:0] word_err;
+  word_t [NPOL-1:0] word_sig;
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_pol
+    logic [S-1:0][W_ERR:0] lane_err;
+    logic [S-1:0][W_SIG:0] lane_sig;
+
+    for (genvar s = 0; s < S; s++) begin : g_lane
+      logic [W_ERR-1:0] err;
+      logic [W_SIG-1:0] sig;
+
+      ib_demap_snr_lane u_lane (
+        .i_clk        (i_clk),
+        .i_load_error (i_valid),
+        .i_load_power (load[1]),
+        .i_data       (i_data[p][s]),
+        .o_err        (err),
+        .o_sig        (sig)
+      );
+
+      assign lane_err[s] = {1'b0, err};
+      assign lane_sig[s] = {1'b0, sig};
+    end
+
+    ib_sum_tree #(
+      .NIN   (S),
+      .W_IN  (W_ERR + 1),
+      .W_OUT (W_WORD)
+    ) u_sum_err (
+      .i_clk  (i_clk),
+      .i_load (load[4:2]),
+      .i_data (lane_err),
+      .o_sum  (word_err[p])
+    );
+
+    ib_sum_tree #(
+      .NIN   (S),
+      .W_IN  (W_SIG + 1),
+      .W_OUT (W_WORD)
+    ) u_sum_sig (
+      .i_clk  (i_clk),
+      .i_load (load[4:2]),
+      .i_data (lane_sig),
+      .o_sum  (word_sig[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window accumulation
+  // ---------------------------------------------------------------------------
+  sum_t [NPOL-1:0] acc_err_r;
+  sum_t [NPOL-1:0] acc_sig_r;
+
+  function automatic sum_t accumulate(sum_t acc, word_t word, logic restart);
+    logic [W_SUM:0] wide;
+    wide = restart ? (W_SUM + 1)'(word) : (W_SUM + 1)'(acc) + (W_SUM + 1)'(word);
+    return wide[W_SUM] ? SUM_MAX : wide[W_SUM-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_err_r <= '0;
+      acc_sig_r <= '0;
+    end else if (load[ACC]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        acc_err_r[p] <= accumulate(acc_err_r[p], word_err[p], first_tag[ACC]);
+        acc_sig_r[p] <= accumulate(acc_sig_r[p], word_sig[p], first_tag[ACC]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Conversion, stage 1: bit lengths
+  // ---------------------------------------------------------------------------
+  function automatic length_t bit_length(sum_t value);
+    length_t length;
+    length = '0;
+    for (int b = 0; b < W_SUM; b++) begin
+      if (value[b]) length = length_t'(b + 1);
+    end
+    return length;
+  endfunction
+
+  logic                     length_valid_r;
+  sum_t    [NPOL-1:0]       length_err_sum_r;
+  sum_t    [NPOL-1:0]       length_sig_sum_r;
+  length_t [NPOL-1:0]       length_err_r;
+  length_t [NPOL-1:0]       length_sig_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      length_valid_r <= 1'b0;
+    end else begin
+      length_valid_r <= load[ACC+1] && last_tag[ACC+1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load[ACC+1] && last_tag[ACC+1]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        length_err_sum_r[p] <= acc_err_r[p];
+        length_sig_sum_r[p] <= acc_sig_r[p];
+        length_err_r[p]     <= bit_length(acc_err_r[p]);
+        length_sig_r[p]     <= bit_length(acc_sig_r[p]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: table index, the eight bits after the leading one
+  // ---------------------------------------------------------------------------
+  sum_t [NPOL-1:0] normalized_err;
+  sum_t [NPOL-1:0] normalized_sig;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      normalized_err[p] = length_err_sum_r[p] << (W_SUM - int'(length_err_r[p]));
+      normalized_sig[p] = length_sig_sum_r[p] << (W_SUM - int'(length_sig_r[p]));
+    end
+  end
+
+  // The leading one and the bits below the index are not needed
+  logic unused_normalized;
+  assign unused_normalized = ^{normalized_err, normalized_sig};
+
+  logic                index_valid_r;
+  index_t  [NPOL-1:0]  index_err_r;
+  index_t  [NPOL-1:0]  index_sig_r;
+  length_t [NPOL-1:0]  index_length_err_r;
+  length_t [NPOL-1:0]  index_length_sig_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_valid_r <= 1'b0;
+    end else begin
+      index_valid_r <= length_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (length_valid_r) begin
+      for (int p = 0; p < NPOL; p++) begin
+        index_err_r[p]        <= normalized_err[p][W_SUM-2-:DM_INDEX_BITS];
+        index_sig_r[p]        <= normalized_sig[p][W_SUM-2-:DM_INDEX_BITS];
+        index_length_err_r[p] <= length_err_r[p];
+        index_length_sig_r[p] <= length_sig_r[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: table lookup
+  // ---------------------------------------------------------------------------
+  logic                                lookup_valid_r;
+  logic    [NPOL-1:0][DM_LOG_W-1:0]    log_err_r;
+  logic    [NPOL-1:0][DM_LOG_W-1:0]    log_sig_r;
+  logic    [NPOL-1:0][DM_RECIP_W-1:0]  recip_r;
+  length_t [NPOL-1:0]                  lookup_length_err_r;
+  length_t [NPOL-1:0]                  lookup_length_sig_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else begin
+      lookup_valid_r <= index_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (index_valid_r) begin
+      for (int p = 0; p < NPOL; p++) begin
+        log_err_r[p]           <= DM_LOG_W'(DM_LOG[index_err_r[p]]);
+        log_sig_r[p]           <= DM_LOG_W'(DM_LOG[index_sig_r[p]]);
+        recip_r[p]             <= DM_RECIP_W'(DM_RECIP[index_err_r[p]]);
+        lookup_length_err_r[p] <= index_length_err_r[p];
+        lookup_length_sig_r[p] <= index_length_sig_r[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: logarithm difference and reciprocal product
+  // ---------------------------------------------------------------------------
+  logic                           ratio_valid_r;
+  diff_t    [NPOL-1:0]            diff_r;
+  recip_x_t [NPOL-1:0]            recip_x_r;
+  logic     [NPOL-1:0]            zero_r;
+  logic     [NPOL-1:0]            scale_full_r;
+  logic     [NPOL-1:0][W_LENGTH-1:0] scale_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ratio_valid_r <= 1'b0;
+    end else begin
+      ratio_valid_r <= lookup_valid_r;
+    end
+  end
+
+  // The reciprocal product exceeds 65535 for every window size, so a
+  // bit length of SCALE_SHIFT or less saturates the scale directly.
+  always_ff @(posedge i_clk) begin
+    if (lookup_valid_r) begin
+      for (int p = 0; p < NPOL; p++) begin
+        diff_r[p]        <= ((diff_t'(lookup_length_sig_r[p]) - diff_t'(lookup_length_err_r[p])) <<< DM_LOG_W)
+                          + diff_t'(log_sig_r[p]) - diff_t'(log_err_r[p]);
+        recip_x_r[p]     <= recip_x_t'(K) * recip_x_t'(recip_r[p]);
+        zero_r[p]        <= (lookup_length_err_r[p] == '0);
+        scale_full_r[p]  <= (lookup_length_err_r[p] <= length_t'(SCALE_SHIFT));
+        scale_shift_r[p] <= lookup_length_err_r[p] - length_t'(SCALE_SHIFT);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: dB product and rounding offsets
+  // ---------------------------------------------------------------------------
+  logic                                round_valid_r;
+  db_prod_t [NPOL-1:0]                 db_prod_r;
+  recip_x_t [NPOL-1:0]                 recip_round_r;
+  logic     [NPOL-1:0]                 round_zero_r;
+  logic     [NPOL-1:0]                 round_full_r;
+  logic     [NPOL-1:0][W_LENGTH-1:0]   round_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_valid_r <= 1'b0;
+    end else begin
+      round_valid_r <= ratio_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ratio_valid_r) begin
+      for (int p = 0; p < NPOL; p++) begin
+        db_prod_r[p]     <= db_prod_t'(diff_r[p]) * db_prod_t'(DB_PER_BIT) + (db_prod_t'(1) <<< (DB_SHIFT - 1));
+        recip_round_r[p] <= recip_x_r[p] + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
+        round_zero_r[p]  <= zero_r[p];
+        round_full_r[p]  <= scale_full_r[p];
+        round_shift_r[p] <= scale_shift_r[p];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: shift and saturate
+  // ---------------------------------------------------------------------------
+  logic                    result_valid_r;
+  logic [NPOL-1:0][15:0]   snr_db_r;
+  logic [NPOL-1:0][15:0]   result_scale_r;
+  db_prod_t [NPOL-1:0]     db_shifted;
+  recip_x_t [NPOL-1:0]     scale_shifted;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      db_shifted[p]    = db_prod_r[p] >>> DB_SHIFT;
+      scale_shifted[p] = recip_round_r[p] >> round_shift_r[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= 1'b0;
+      snr_db_r       <= '0;
+      result_scale_r <= {NPOL{SCALE_ONE}};
+    end else begin
+      result_valid_r <= round_valid_r;
+      if (round_valid_r) begin
+        for (int p = 0; p < NPOL; p++) begin
+          if (round_zero_r[p] || db_shifted[p] > db_prod_t'(DB_MAX)) begin
+            snr_db_r[p] <= DB_MAX;
+          end else if (db_shifted[p] < db_prod_t'(DB_MIN)) begin
+            snr_db_r[p] <= DB_MIN;
+          end else begin
+            snr_db_r[p] <= db_shifted[p][15:0];
+          end
+          if (round_full_r[p] || scale_shifted[p] > recip_x_t'(SCALE_MAX)) begin
+            result_scale_r[p] <= SCALE_MAX;
+          end else begin
+            result_scale_r[p] <= scale_shifted[p][15:0];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_valid  = result_valid_r;
+  assign o_snr_db = snr_db_r;
+
+  // ---------------------------------------------------------------------------
+  // Scale in use
+  // ---------------------------------------------------------------------------
+  // Window n sets the scale at the last word of window n + 1, so every word of
+  // window n + 2 sees it whatever the gaps.
+  logic [NPOL-1:0][15:0] scale_r;
+  logic                  result_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_r      <= {NPOL{SCALE_ONE}};
+      result_new_r <= 1'b0;
+    end else begin
+      if (update) begin
+        scale_r <= result_scale_r;
+      end
+      result_new_r <= result_valid_r || (result_new_r && !update);
+    end
+  end
+
+  assign o_scale = scale_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Accumulators move only with a word, and never wrap
+  a_acc_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(load[ACC]) |-> $stable(acc_err_r) && $stable(acc_sig_r));
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_acc_check
+    a_acc_no_wrap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load[ACC] && !first_tag[ACC] |=> (acc_err_r[p] >= $past(acc_err_r[p]))
+                                    && (acc_sig_r[p] >= $past(acc_sig_r[p])));
+
+    a_word_positive: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load[ACC] |-> (word_err[p] >= 0) && (word_sig[p] > 0));
+  end
+
+  // The estimate of the previous window is ready at every update word
+  a_result_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    update |-> result_new_r);
+
+  // The scale in use changes only with a word
+  a_scale_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_valid) |-> $stable(scale_r));
+
+  a_valid_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |=> !o_valid);
+`endif
+
+endmodule

@@ -1,0 +1,99 @@
+// =============================================================================
+// ib_demap_snr_lane.sv : decision error and signal power of one symbol
+// =============================================================================
+
+module ib_demap_snr_lane
+  import ib_pkg::*;
+(
+  input  logic              i_clk,
+
+  // Stage loads, one per pipeline register
+  input  logic              i_load_error,
+  input  logic              i_load_power,
+
+  input  csym_t             i_data,
+
+  output logic [21:0]       o_err,
+  output logic [20:0]       o_sig
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int W_ERR   = 22;
+  localparam int W_SIG   = 21;
+  localparam int W_ERROR = W_SYM + 1;
+
+  localparam logic signed [W_SYM-1:0] TWO_UNITS = W_SYM'(2) <<< LOG2_SYM_UNIT;
+  localparam logic signed [W_SYM-1:0] UNIT      = W_SYM'(1) <<< LOG2_SYM_UNIT;
+  localparam int                      INNER     = SYM_UNIT * SYM_UNIT;
+  localparam int                      OUTER     = 9 * SYM_UNIT * SYM_UNIT;
+
+  typedef logic signed [W_SYM-1:0]     sym_t;
+  typedef logic signed [W_ERROR-1:0]   error_t;
+  typedef logic signed [2*W_ERROR-1:0] square_t;
+
+  // ---------------------------------------------------------------------------
+  // Decisions
+  // ---------------------------------------------------------------------------
+  sym_t   [1:0] component;
+  error_t [1:0] error;
+  logic   [1:0] outer;
+
+  assign component[0] = i_data.re;
+  assign component[1] = i_data.im;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      sym_t level;
+      if (component[d] >= TWO_UNITS) begin
+        level = 3 * UNIT;
+      end else if (!component[d][W_SYM-1]) begin
+        level = UNIT;
+      end else if (component[d] >= -TWO_UNITS) begin
+        level = -UNIT;
+      end else begin
+        level = -3 * UNIT;
+      end
+      outer[d] = (component[d] >= TWO_UNITS) || (component[d] < -TWO_UNITS);
+      error[d] = error_t'(component[d]) - error_t'(level);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Powers
+  // ---------------------------------------------------------------------------
+  // The squares take a stage of their own because the symbol arrives late in
+  // the first one.
+  error_t [1:0] error_r;
+  logic   [1:0] outer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_error) begin
+      error_r <= error;
+      outer_r <= outer;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_power) begin
+      o_err <= W_ERR'(square_t'(error_r[0]) * square_t'(error_r[0]) + square_t'(error_r[1]) * square_t'(error_r[1]));
+      o_sig <= W_SIG'(outer_r[0] ? OUTER : INNER) + W_SIG'(outer_r[1] ? OUTER : INNER);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  if (W_ERR < $clog2(2 * 1280 * 1280 + 1) || W_SIG < $clog2(2 * OUTER + 1)) begin : g_width_check
+    $error("power word lengths too small");
+  end
+
+  // A decision error never exceeds the distance from the outer level to full scale
+  a_error_range: assert property (@(posedge i_clk)
+    i_load_error && !$isunknown(i_data) |-> (error[0] <= error_t'(1280)) && (error[0] >= -error_t'(1280))
+                                   && (error[1] <= error_t'(1280)) && (error[1] >= -error_t'(1280)));
+`endif
+
+endmodule
