@@ -22,6 +22,9 @@ module ib_tr
     input tr_cfg_t i_cfg,
     input logic    i_epoch,
 
+    // Acquisition control
+    input acq_ctl_t i_acq,
+
     output logic                            o_valid,
     output ce_t      [NPOL-1:0][S-1:0][1:0] o_data,
     output side_t                           o_side,
@@ -99,27 +102,56 @@ module ib_tr
   end
 
   // ---------------------------------------------------------------------------
+  // Restart and hold of the loop
+  // ---------------------------------------------------------------------------
+  logic restart_r;
+  logic preset;
+  logic hold;
+
+  // A restart waits for the next word, which reloads the NCO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_r <= 1'b0;
+    end else if (i_acq.restart) begin
+      restart_r <= 1'b1;
+    end else if (i_valid) begin
+      restart_r <= 1'b0;
+    end
+  end
+
+  assign preset = cfg_load && i_cfg.preset;
+  assign hold   = (cfg_load ? i_cfg.freeze : cfg_r.freeze) || !i_acq.run;
+
+  // ---------------------------------------------------------------------------
   // NCO
   // ---------------------------------------------------------------------------
-  logic [   LANES-1:0][  W_SEL-1:0] sel;
-  logic [   LANES-1:0][  W_SEL-1:0] sel_half;
-  logic [   LANES-1:0][MU_BITS-1:0] mu;
-  logic [   LANES-1:0][MU_BITS-1:0] mu_half;
-  logic [W_PERIOD-1:0]              period;
+  logic        [   LANES-1:0][  W_SEL-1:0] sel;
+  logic        [   LANES-1:0][  W_SEL-1:0] sel_half;
+  logic        [   LANES-1:0][MU_BITS-1:0] mu;
+  logic        [   LANES-1:0][MU_BITS-1:0] mu_half;
+  logic        [W_PERIOD-1:0]              period;
+  logic        [W_PERIOD-1:0]              period_base;
+  logic        [     W_U-1:0]              position;
+  logic signed [ W_DELTA-1:0]              delta;
 
   ib_tr_nco u_nco (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_valid),
-      .i_take    (cfg_load && i_cfg.preset),
-      .i_period  (i_cfg.period),
-      .i_phase   (i_cfg.phase),
-      .o_count   (count),
-      .o_sel     (sel),
-      .o_sel_half(sel_half),
-      .o_mu      (mu),
-      .o_mu_half (mu_half),
-      .o_period  (period)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid),
+      .i_take        (preset),
+      .i_restart     (restart_r),
+      .i_period      (i_cfg.period),
+      .i_phase       (i_cfg.phase),
+      .i_phase_active(cfg_r.phase),
+      .i_delta       (delta),
+      .o_position    (position),
+      .o_period_base (period_base),
+      .o_count       (count),
+      .o_sel         (sel),
+      .o_sel_half    (sel_half),
+      .o_mu          (mu),
+      .o_mu_half     (mu_half),
+      .o_period      (period)
   );
 
   // ---------------------------------------------------------------------------
@@ -257,18 +289,53 @@ module ib_tr
   );
 
   // ---------------------------------------------------------------------------
-  // Detector
+  // Detector and tone angle
   // ---------------------------------------------------------------------------
-  logic [31:0] tone;
+  logic                      tone_valid;
+  logic        [       31:0] tone;
+  logic                      angle_valid;
+  logic signed [W_ANGLE-1:0] angle;
+  logic                      angle_empty;
 
   ib_tr_ted u_ted (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (i_spec_valid),
-      .i_spec  (i_spec),
-      .i_bin_lo(cfg_r.bin_lo),
-      .i_bin_hi(cfg_r.bin_hi),
-      .o_tone  (tone)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_spec_valid),
+      .i_spec      (i_spec),
+      .i_bin_lo    (cfg_r.bin_lo),
+      .i_bin_hi    (cfg_r.bin_hi),
+      .o_tone_valid(tone_valid),
+      .o_tone      (tone)
+  );
+
+  ib_tr_angle u_angle (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tone_valid),
+      .i_re   (tone[TONE_BITS-1:0]),
+      .i_im   (tone[2*TONE_BITS-1:TONE_BITS]),
+      .o_valid(angle_valid),
+      .o_angle(angle),
+      .o_empty(angle_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Loop filter
+  // ---------------------------------------------------------------------------
+  ib_tr_loop u_loop (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_angle_valid(angle_valid),
+      .i_angle      (angle),
+      .i_angle_empty(angle_empty),
+      .i_valid      (i_valid),
+      .i_load       (preset || restart_r),
+      .i_hold       (hold),
+      .i_position   (position),
+      .i_kp         (cfg_r.kp),
+      .i_ki         (cfg_r.ki),
+      .i_period_base(period_base),
+      .o_delta      (delta)
   );
 
   // ---------------------------------------------------------------------------
@@ -284,12 +351,14 @@ module ib_tr
     o_sts.drop       = drop;
     o_sts.drop_count = drop_count;
     o_sts.period     = period;
+    o_sts.tone_valid = tone_valid;
     o_sts.tone       = tone;
   end
 
-  // Loop settings are held for the loop filter
+  // The active period and preset bit act only through the pending copy at a
+  // load, and lock state is for other units
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_r.freeze, cfg_r.preset, cfg_r.kp, cfg_r.ki, cfg_r.period, cfg_r.phase};
+  assign unused_cfg = ^{cfg_r.preset, cfg_r.period, i_acq.lock, i_acq.lock_loss};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -312,6 +381,25 @@ module ib_tr
   ) && $stable(
       epoch_r
   ));
+
+  // A load holds the base period for the loop delay
+  int words_since_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      words_since_load <= LOOP_DELAY;
+    end else if (i_valid) begin
+      if (preset || restart_r) begin
+        words_since_load <= 1;
+      end else if (words_since_load < LOOP_DELAY) begin
+        words_since_load <= words_since_load + 1;
+      end
+    end
+  end
+
+  a_load_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !preset && !restart_r && (words_since_load < LOOP_DELAY) |-> u_nco.loop_offset_r == '0);
 
   // Drop pulse carries a count, and none without a pulse
   a_drop :

@@ -45,41 +45,37 @@ module ib_tr_gearbox
   // ---------------------------------------------------------------------------
   // Arriving symbols shifted behind the backlog
   // ---------------------------------------------------------------------------
-  tr_sym_t [  W_SHIFT:0][QUEUE-1:0] shift_step;
-  tr_sym_t [  QUEUE-1:0]            placed;
-  logic    [W_SHIFT-1:0]            shift;
+  logic [W_SHIFT-1:0] shift;
 
   assign shift = W_SHIFT'(fill_r);
 
-  for (genvar j = 0; j < QUEUE; j++) begin : g_lane_in
-    if (j < LANES) begin : g_sym
-      assign shift_step[0][j] = i_sym[j];
-    end else begin : g_zero
-      assign shift_step[0][j] = '0;
-    end
-  end
+  // One unpacked array per shifter level keeps the lint and simulation models
+  // from treating the whole network as one wide vector
+  for (genvar k = 0; k <= W_SHIFT; k++) begin : g_level
+    tr_sym_t slot[QUEUE];
 
-  for (genvar k = 0; k < W_SHIFT; k++) begin : g_shift
     for (genvar j = 0; j < QUEUE; j++) begin : g_slot
-      if (j >= (1 << k)) begin : g_move
-        assign shift_step[k+1][j] = shift[k] ? shift_step[k][j-(1<<k)] : shift_step[k][j];
+      if (k == 0 && j < LANES) begin : g_sym
+        assign slot[j] = i_sym[j];
+      end else if (k == 0) begin : g_zero
+        assign slot[j] = '0;
+      end else if (j >= (1 << (k - 1))) begin : g_move
+        assign slot[j] = shift[k-1] ? g_level[k-1].slot[j-(1<<(k-1))] : g_level[k-1].slot[j];
       end else begin : g_fill
-        assign shift_step[k+1][j] = shift[k] ? '0 : shift_step[k][j];
+        assign slot[j] = shift[k-1] ? '0 : g_level[k-1].slot[j];
       end
     end
   end
 
-  assign placed = shift_step[W_SHIFT];
-
   // ---------------------------------------------------------------------------
   // Backlog and emission
   // ---------------------------------------------------------------------------
-  tr_sym_t [BACKLOG-1:0] backlog_r;
-  tr_sym_t [  QUEUE-1:0] merged;
+  tr_sym_t backlog_r[BACKLOG];
+  tr_sym_t merged   [QUEUE];
 
   always_comb begin
     for (int j = 0; j < QUEUE; j++) begin
-      merged[j] = (j < BACKLOG && W_FILL'(j) < fill_r) ? backlog_r[(j<BACKLOG)?j : 0] : placed[j];
+      merged[j] = (j < BACKLOG && W_FILL'(j) < fill_r) ? backlog_r[(j<BACKLOG)?j : 0] : g_level[W_SHIFT].slot[j];
     end
   end
 
@@ -114,7 +110,9 @@ module ib_tr_gearbox
 
   always_ff @(posedge i_clk) begin
     if (emit) begin
-      o_sym <= merged[S-1:0];
+      for (int s = 0; s < S; s++) begin
+        o_sym[s] <= merged[s];
+      end
     end
   end
 

@@ -12,10 +12,19 @@ module ib_tr_nco
     // Word at the input and NCO load with it
     input logic i_valid,
     input logic i_take,
+    input logic i_restart,
 
-    // Pending settings
+    // Pending settings, and the active phase for a restart
     input logic [W_PERIOD-1:0] i_period,
     input logic [  W_FRAC-1:0] i_phase,
+    input logic [  W_FRAC-1:0] i_phase_active,
+
+    // Loop offset of the period
+    input logic signed [W_DELTA-1:0] i_delta,
+
+    // Position u(m) of the word at the input, for the loop
+    output logic [W_U-1:0] o_position,
+    output logic [W_PERIOD-1:0] o_period_base,
 
     // Stage 1, loaded with the word
     output logic [  W_LANE-1:0]              o_count,
@@ -87,23 +96,20 @@ module ib_tr_nco
   end
 
   // ---------------------------------------------------------------------------
-  // Active period, steps and position
+  // Base period and steps of the last load
   // ---------------------------------------------------------------------------
   logic [W_PERIOD-1:0] period_r;
   pos_t [     LANES:0] step_r;
   pos_t [   LANES-1:0] half_r;
-  pos_t                position_r;
-  pos_t                position_nxt;
+  pos_t                restart_position_r;
 
   logic                take;
-  pos_t [     LANES:0] step;
-  pos_t [   LANES-1:0] half;
-  pos_t                position;
+  logic                restart;
+  logic                reload;
 
-  assign take     = !i_rst_n || (i_valid && i_take);
-  assign step     = take ? step_pend_r : step_r;
-  assign half     = take ? half_pend_r : half_r;
-  assign position = take ? phase_pend3_r : position_r;
+  assign take    = !i_rst_n || (i_valid && i_take);
+  assign restart = i_valid && i_restart && !i_take;
+  assign reload  = take || restart;
 
   always_ff @(posedge i_clk) begin
     if (take) begin
@@ -112,6 +118,80 @@ module ib_tr_nco
       half_r   <= half_pend_r;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    restart_position_r <= pos_t'(i_phase_active) + pos_t'(MU_HALF_LSB);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Loop offset multiples, two word stages
+  // ---------------------------------------------------------------------------
+  pos_t [  LANES:0] offset_low_r;
+  pos_t [  LANES:0] offset_high_r;
+  pos_t             offset_half_r;
+  pos_t             offset_r;
+  pos_t [  LANES:0] loop_step_r;
+  pos_t [LANES-1:0] loop_half_r;
+  pos_t             loop_offset_r;
+
+  for (genvar i = 0; i <= LANES; i++) begin : g_offset
+    localparam int LOW_DIGIT = i % 16;
+    localparam int HIGH_DIGIT = i / 16;
+
+    always_ff @(posedge i_clk) begin
+      if (reload) begin
+        offset_low_r[i]  <= '0;
+        offset_high_r[i] <= '0;
+      end else if (i_valid) begin
+        offset_low_r[i]  <= pos_t'(LOW_DIGIT) * (pos_t'(i_delta) <<< 4);
+        offset_high_r[i] <= pos_t'(HIGH_DIGIT) * (pos_t'(i_delta) <<< 8);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reload) begin
+      offset_half_r <= '0;
+      offset_r      <= '0;
+    end else if (i_valid) begin
+      offset_half_r <= pos_t'(i_delta) <<< 3;
+      offset_r      <= pos_t'(i_delta);
+    end
+  end
+
+  // Steps of the running period, base steps after a load
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      loop_step_r   <= step_pend_r;
+      loop_half_r   <= half_pend_r;
+      loop_offset_r <= '0;
+    end else if (restart) begin
+      loop_step_r   <= step_r;
+      loop_half_r   <= half_r;
+      loop_offset_r <= '0;
+    end else if (i_valid) begin
+      for (int i = 0; i <= LANES; i++) begin
+        loop_step_r[i] <= step_r[i] + offset_low_r[i] + offset_high_r[i];
+      end
+      for (int i = 0; i < LANES; i++) begin
+        loop_half_r[i] <= half_r[i] + offset_low_r[i] + offset_high_r[i] + offset_half_r;
+      end
+      loop_offset_r <= offset_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Steps and position of the word
+  // ---------------------------------------------------------------------------
+  pos_t [  LANES:0] step;
+  pos_t [LANES-1:0] half;
+  pos_t             position_r;
+  pos_t             position_nxt;
+  pos_t             position;
+
+  assign step     = take ? step_pend_r : (restart ? step_r : loop_step_r);
+  assign half     = take ? half_pend_r : (restart ? half_r : loop_half_r);
+  assign position = take ? phase_pend3_r : (restart ? restart_position_r : position_r);
 
   // ---------------------------------------------------------------------------
   // Lane instants and symbol count
@@ -186,7 +266,20 @@ module ib_tr_nco
     end
   end
 
-  assign o_period = period_r;
+  // Period shown: the base period plus the offset in use
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      o_period <= period_pend3_r;
+    end else if (restart) begin
+      o_period <= period_r;
+    end else begin
+      o_period <= W_PERIOD'(pos_t'(period_r) + loop_offset_r);
+    end
+  end
+
+  // Positions lie in [0, 2 samples), so the bits above are zero
+  assign o_position    = position[W_FRAC-W_ERR+:W_U];
+  assign o_period_base = period_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -213,12 +306,21 @@ module ib_tr_nco
   end
 
   // The next position lies inside one period
-  logic [W_PERIOD-1:0] period_now;
-  assign period_now = take ? period_pend3_r : period_r;
+  pos_t period_now;
+  assign period_now = take ? pos_t'(period_pend3_r) : (restart ? pos_t'(period_r) : pos_t'(period_r) + loop_offset_r);
 
   a_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> (position_nxt >= 0) && (position_nxt < (pos_t'(period_now) <<< 4)));
+    i_valid |-> (position_nxt >= 0) && (position_nxt < (period_now <<< 4)));
+
+  // The running period stays inside the clamp
+  a_period_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (period_now >= pos_t'(PERIOD_MIN)) && (period_now <= pos_t'(PERIOD_MAX)));
+
+  // A load starts from the base period
+  a_reload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reload |=> loop_offset_r == '0);
 
   // Pending settings settle before they are taken
   a_settled :

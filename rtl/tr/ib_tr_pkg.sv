@@ -131,6 +131,41 @@ package ib_tr_pkg;
   localparam int LAT_TED = 4 + TED_STAGES;
 
   // ---------------------------------------------------------------------------
+  // Tone angle
+  // ---------------------------------------------------------------------------
+  localparam int W_ANGLE = 16;  // turns, Q0.16
+  localparam int ANGLE_ITER = 13;
+  localparam int ANGLE_GROUP = 3;  // rotations per stage after the first
+  localparam int L_ANGLE = 5;
+  localparam int W_XY = TONE_BITS + 9;
+  localparam int W_TURN = 20;  // angle accumulator, Q0.20 turns
+
+  // ---------------------------------------------------------------------------
+  // Timing loop
+  // ---------------------------------------------------------------------------
+  localparam int TONE_DEPTH = 16;
+  localparam int W_TONE_PTR = $clog2(TONE_DEPTH);
+  localparam int LOOP_DELAY = 9;
+  localparam int W_U = 17;  // NCO position in 2^-16 sample
+  localparam int W_ERR = 16;  // phase error, turns in Q0.16
+  localparam int W_GAIN = 16;
+  localparam int W_SCALED = 32;  // scaled error, 2^-36 sample per symbol
+  localparam int W_INTEG = 30;
+  localparam int W_FILTER = W_SCALED + 2;
+  localparam int W_LIMIT = 36;
+  localparam int W_DELTA = 26;  // loop offset of the period, Q4.28
+  localparam int W_SHIFT_GAIN = 4;
+  localparam int DELTA_FRAC = 8;  // filter bits below the period LSB
+  localparam longint INTEG_MAX = longint'(1) << 28;
+  localparam longint LOOP_GAIN = ((longint'(1) << 24) / (7 * longint'(S)) + 1) >> 1;
+  localparam int ERR_OFFSET = -8080;
+
+  typedef struct packed {
+    logic                      empty;
+    logic signed [W_ANGLE-1:0] angle;
+  } tone_entry_t;
+
+  // ---------------------------------------------------------------------------
   // Pipeline
   // ---------------------------------------------------------------------------
   localparam int LANE_STAGES = 7;  // stages 2 to 8

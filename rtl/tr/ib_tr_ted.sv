@@ -12,6 +12,7 @@ module ib_tr_ted
     input  cd_t  [ NPOL-1:0][N-1:0] i_spec,
     input  logic [W_BIN-1:0]        i_bin_lo,
     input  logic [W_BIN-1:0]        i_bin_hi,
+    output logic                    o_tone_valid,
     output logic [     31:0]        o_tone
 );
 
@@ -144,9 +145,13 @@ module ib_tr_ted
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_tone <= '0;
-    end else if (load[ST_PACK]) begin
-      o_tone <= {exponent_r, im_shift[TONE_BITS-1:0], re_shift[TONE_BITS-1:0]};
+      o_tone       <= '0;
+      o_tone_valid <= 1'b0;
+    end else begin
+      o_tone_valid <= load[ST_PACK];
+      if (load[ST_PACK]) begin
+        o_tone <= {exponent_r, im_shift[TONE_BITS-1:0], re_shift[TONE_BITS-1:0]};
+      end
     end
   end
 
@@ -165,7 +170,7 @@ module ib_tr_ted
                    && (im_shift == zsum_t'(signed'(im_shift[TONE_BITS-1:0]))));
 
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_tone));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_tone, o_tone_valid}));
 `endif
 
 endmodule

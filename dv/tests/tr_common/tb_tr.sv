@@ -48,6 +48,10 @@ module tb_tr;
   side_t                           out_side;
   satword_t                        out_sat;
   tr_sts_t                         sts;
+  acq_ctl_t                        acq;
+
+  // The loop is held, so the NCO runs as preset and the model needs no loop
+  assign acq = '0;
 
   ib_tr dut (
       .i_clk       (clk),
@@ -59,6 +63,7 @@ module tb_tr;
       .i_spec      (spec),
       .i_cfg       (cfg),
       .i_epoch     (epoch),
+      .i_acq       (acq),
       .o_valid     (out_valid),
       .o_data      (out_data),
       .o_side      (out_side),
@@ -131,6 +136,11 @@ module tb_tr;
     if (sts.drop !== (drop_expect != 0) || int'(sts.drop_count) != drop_expect) begin
       $error("clock %0d: drop %0b count %0d, expected %0d", t, sts.drop, sts.drop_count,
              drop_expect);
+      errors++;
+    end
+
+    if (sts.tone_valid !== tone_at.exists(t)) begin
+      $error("clock %0d: tone valid %0b, expected %0b", t, sts.tone_valid, tone_at.exists(t));
       errors++;
     end
 
