@@ -12,22 +12,25 @@ symbol. Every clock with a valid word it forms S output symbols per
 polarization from the 2S half-symbol samples of each input polarization and
 the history of earlier words.
 
-The unit is an array of S identical lanes, one per output symbol position.
-A lane computes both polarizations of its symbol with 16 EQ_TAPS real
-multipliers and a pipelined adder tree. A shared part holds the sample
-history, the taps and the active settings, and counts the clipped
-components.
+The unit is an array of S identical lanes, one per output symbol position,
+and one shared adaptation module. A lane computes both polarizations of its
+symbol with 16 EQ_TAPS real multipliers and a pipelined adder tree. The
+adaptation module holds the taps and adapts them by a delayed, decimated LMS
+update. The error is the constant modulus (CMA) error during acquisition and
+the radius-directed (RDE) error for 16-QAM after the switch. The adaptation
+module also checks the taps for the singular solution, in which both outputs
+carry the same polarization, measures the error and signal power of each
+output, and counts the clipped components.
 
-The taps are held in registers. They are loaded from the tap window with a
-new configuration epoch and are otherwise constant. The adaptive update and
-the singularity check are not part of this revision.
+The taps start as a centre spike or from the tap window, and they can be
+frozen and loaded by register.
 
 1.1 Ports
 ---------
 
 The ports are listed below. Complex words hold the real part in the low half.
-``eq_cfg_t``, ``eq_taps_t`` and ``eq_sts_t`` are defined in the register
-package.
+``eq_cfg_t``, ``eq_taps_t``, ``eq_sts_t`` and ``acq_ctl_t`` are defined in the
+register package.
 
 =========  ===  ===============================  ==================================================
 Port       Dir  Type                             Meaning
@@ -40,6 +43,7 @@ i_side     in   side_t                           sideband of the word
 i_cfg      in   eq_cfg_t                         pending settings
 i_epoch    in   logic                            pending epoch, taken while in reset
 i_taps     in   eq_taps_t                        tap window
+i_acq      in   acq_ctl_t                        acquisition control (restart, run, lock_loss)
 o_valid    out  logic                            output word valid
 o_data     out  csym_t [NPOL-1:0][S-1:0]         symbols, index 0 earliest
 o_side     out  side_t                           sideband of the word
@@ -70,7 +74,17 @@ A tap is a complex pair of W_TAP-bit (16-bit) two's complement integers in
 Q2.14, so 16384 is 1.0 and the range is -2.0 to 2.0 - 2^-14. Entry
 ``[f][t][r]`` of ``eq_taps_t`` is filter f (0 xx, 1 xy, 2 yx, 3 yy), tap t
 (0 first) and part r (0 real, 1 imaginary). Only taps 0 to EQ_TAPS - 1 are
-used, and ``o_taps`` reads zero beyond them.
+used, and ``o_taps`` reads zero beyond them. Filters xx and xy form the X row
+and filters yx and yy the Y row.
+
+2.3 Radii and powers
+--------------------
+
+Radii, error power and signal power are squared level units in unsigned
+Q8.8, so 256 is one squared level unit. The CMA radius of 16-QAM is 13.2 and
+the three RDE radii are 2, 10 and 18. In the arithmetic below the squared
+magnitude of a symbol, p = re^2 + im^2, is an exact integer with 65536 per
+squared level unit, so a radius R enters as 256 R.
 
 3 Filtering
 ===========
@@ -122,8 +136,9 @@ Each real part of A is rounded and saturated once:
 
    y = saturate(round_shift(A, 12), 12)
 
-where round_shift adds 2^11 and shifts right arithmetically by 12 bits, and
-saturate clips to -2048 .. 2047. A real part that is clipped counts once in
+where round_shift(v, k) adds 2^(k-1) and shifts right arithmetically by k
+bits (floor((v + 2^(k-1)) / 2^k)), and saturate(v, b) clips to the range of
+a b-bit two's complement integer. A real part that is clipped counts once in
 ``o_sat``, which is the number of clipped real parts of both polarizations in
 the word (0 to 4S). No intermediate value is rounded or can wrap.
 
@@ -134,44 +149,308 @@ The history holds the last 2D + c samples of each polarization from earlier
 valid words (table in section 3.2). This is within the history rule of the
 architecture description, section 2 (a window of ceil(span / S) + 1 words for
 a span of c + 1 symbols, the current word included), and it is checked at
-elaboration. The
-history is zeroed while the datapath is in reset and moves only with a valid
-word.
+elaboration. The history is zeroed while the datapath is in reset and moves
+only with a valid word.
 
 4 Taps and settings
 ===================
 
+4.1 Clock numbering
+-------------------
+
+The timing of every rule below is given in clocks relative to the entry of a
+word. Word k enters at clock t_k, the rising edge at which ``i_valid`` is
+sampled high. "At clock t" means at that rising edge, and a value "held at
+clock t" is the value a register holds just before that edge. Word k is
+filtered with the taps held at clock t_k + 1, which are the taps written at
+clock t_k or earlier.
+
+4.2 Active settings and tap loads
+---------------------------------
+
 The unit keeps an active copy of its settings and an active epoch. The taps
-are loaded by the rules in the following table. ``i_cfg`` is the pending
-copy.
+are written by the events in the following table, in falling priority. At
+most one row applies in a clock. ``i_cfg`` is the pending copy.
 
-==============================================  ===============================================
-Event                                           Effect
-==============================================  ===============================================
-Every clock while ``i_rst_n`` is low            settings copied, epoch set to ``i_epoch``,
-                                                taps set to the window if ``i_cfg.load_taps``
-                                                is 1, else to the centre spike
-Valid word whose epoch differs from the active  settings copied, epoch taken from the word,
-epoch                                           taps set to the window if ``i_cfg.load_taps``
-                                                is 1, else kept
-Any other clock                                 nothing changes
-==============================================  ===============================================
+===================================================  ===============================================
+Event at clock t                                     Taps written at clock t
+===================================================  ===============================================
+``i_rst_n`` low                                      the window if ``i_cfg.load_taps`` is 1, else the
+                                                     centre spike. Settings copied, epoch set to
+                                                     ``i_epoch``
+``i_acq.restart`` high                               the window if the load flag L is 1, else the
+                                                     centre spike
+Valid word whose epoch differs from the active       the window if ``i_cfg.load_taps`` is 1, else
+epoch                                                no write
+Singularity recovery due (section 5.7)               the Y row rewritten from the X row
+Update due (section 5.5)                             every tap updated
+===================================================  ===============================================
 
-The centre spike is 1.0 (16384 real) at tap c of xx and yy, and zero
-elsewhere. Every output symbol of the word that brings a new epoch is formed
-with the taps that this word loads, including the D symbols whose samples
-arrived with the previous word. ``o_taps`` shows the active taps from the
-clock after a load.
+A valid word whose epoch differs from the active epoch also copies the
+settings and takes the epoch of the word, whatever row applies. The load flag
+L of a restart is ``i_cfg.load_taps`` if the same clock loads a new epoch, and
+the active ``load_taps`` otherwise. The centre spike is 1.0 (16384 real) at
+tap c of xx and yy, and zero elsewhere. Every output symbol of the word that
+brings a new epoch is formed with the taps that this word loads, including
+the D symbols whose samples arrived with the previous word.
 
-5 Timing
+All taps of all four filters change in the same clock, so ``o_taps``, which
+shows the tap registers, never holds a partly updated set. ``o_taps`` shows
+the taps written at clock t from the clock after t.
+
+5 Adaptation
+============
+
+5.1 Overview
+------------
+
+Each valid word yields one gradient per tap. It is formed from the output
+symbols of G_LMS = S / 7 gradient lanes of the word (4, 16 and 28 at N = 64,
+256 and 448) and is applied to all taps at clock t_k + 10, so the update
+delay is 10 clocks, which is 10 words at full duty and fewer with gaps. A
+word whose gradient is applied is said to update the taps. The steps and the
+clock at which each result of word k is registered are given in the
+following table.
+
+=============  ================================================================
+Clock          Step
+=============  ================================================================
+t_k + 1        gradient lanes selected, their samples registered
+t_k + 4        output symbols of the word (lane result)
+t_k + 5        squared magnitudes, products y conj(u)
+t_k + 6        error factors d, mode of the word fixed
+t_k + 7        gradient terms d q, squared RDE factors
+t_k + 8        first adder stage of the gradient, word powers
+t_k + 9        gradient sums, power averages
+t_k + 10       tap update, switch decision, ``cma_met``
+=============  ================================================================
+
+5.2 Gradient lanes
+------------------
+
+The gradient lanes of word k are lanes s = a_k + 7g for g = 0 to G_LMS - 1.
+The start lane a_k is k mod 7, where k counts the valid words since the
+datapath left reset, so the start lane advances by one each word and every
+interpolator phase is seen. ``i_acq.restart`` does not change the count.
+For each gradient lane the symbol y_o of both output polarizations o is taken
+as it leaves the filter (section 3.3), and the samples u_i(2n + c - t) of
+both input polarizations i and every tap t are those the filter used for it.
+
+5.3 Error factor
+----------------
+
+The error of both CMA and RDE is e = y (\|y\|^2 - R), with R the CMA radius
+or the RDE radius nearest to \|y\|^2. Because the factor (\|y\|^2 - R) is
+real, the unit forms it as a separate error factor d per gradient lane and
+output polarization, in Q8.8 squared level units, with p = re^2 + im^2 of y:
+
+.. code-block:: text
+
+   d = saturate(round_shift(p - 256 R, 8), 16)
+
+For CMA, R is EQ_RADIUS.CMA_R2. For RDE, R is the radius R_j of EQ_RDE_R01
+and EQ_RDE_R2 chosen as follows, with R0, R1 and R2 taken as unsigned
+integers:
+
+* j = 2 if 2p > 256 (R1 + R2),
+* else j = 0 if 2p <= 256 (R0 + R1),
+* else j = 1.
+
+The RDE factor d_R of the four lanes g = 0 to 3 is also formed in CMA mode,
+for the error power of section 5.8.
+
+5.4 Error mode
+--------------
+
+The error mode of word k is fixed at clock t_k + 6 from the settings and the
+switch state held at that clock, as given in the following table.
+
+=============  ====================  ===========================
+EQ_CTRL.MODE   Switch state          Error mode of the word
+=============  ====================  ===========================
+1              any                   CMA
+2              any                   RDE
+0 or 3         CMA                   CMA
+0 or 3         RDE                   RDE
+=============  ====================  ===========================
+
+The error mode travels with the word and selects both the error factor and
+the step size of its update.
+
+5.5 Tap update
+--------------
+
+For output polarization o, input polarization i and tap t, word k gives the
+gradient
+
+.. code-block:: text
+
+   q     = y_o conj(u_i(2n + c - t))                      exact, per lane
+   G     = sum over the gradient lanes of d_o q + 2^(M - 1) exact
+   delta = floor(G / 2^M)                                  M = MU + SHIFT_LMS
+
+where MU is EQ_CTRL.MU_CMA in CMA mode and EQ_CTRL.MU_RDE in RDE mode, and
+SHIFT_LMS = 12 + ceil(log2(G_LMS)), which is 14, 16 and 17 at N = 64, 256 and
+448. The product q is formed with the symbol and sample as integers, its
+real part y_re u_re + y_im u_im and its imaginary part y_im u_re - y_re u_im,
+and d multiplies both parts. The rounding constant 2^(M - 1) is added once
+per sum, so delta is round_shift(sum, M). In level units a lane moves a tap
+by 2^-(MU + 6) e conj(u) at N = 64, and SHIFT_LMS scales this by
+4 / 2^ceil(log2(G_LMS)) at the larger sizes, so that one word moves the taps
+by about the same amount at every N. Real and imaginary parts of the tap
+held at clock t_k + 10 are updated separately as
+
+.. code-block:: text
+
+   w = saturate(w - leak(w) - delta, 16)
+
+where leak(w) is 0 if EQ_CTRL.LEAK is 0 and otherwise w / 2^LEAK truncated
+toward zero. The leakage never raises the magnitude of a tap, and a tap that
+would leave the 16-bit range is clipped to it. All of G and delta are exact
+integers, so no intermediate value is rounded other than by these formulas.
+
+Word k updates the taps at clock t_k + 10 if all of the following hold at
+that clock:
+
+* no event of a higher priority in the table of section 4.2 applies,
+* word k has not been discarded (section 5.6),
+* EQ_CTRL.FREEZE is 0 in the active settings and ``i_acq.run`` is 1.
+
+Otherwise its gradient is dropped and the taps keep their values.
+
+5.6 Discarded words
+-------------------
+
+An event at clock t that rewrites the taps or the settings discards every word
+that entered from clock t - 10 to clock t - 1. The events are a restart, a
+valid word with a new epoch (with or without a tap load) and a singularity
+recovery. A word discarded at clock t makes no contribution registered at
+clock t or later: it does not update the taps, and it adds nothing to the
+power averages, the age count, the CMA word count or the switch decision. The
+start lane and the check count of sections 5.2 and 5.7 count every valid
+word, discarded or not. The word that enters at clock t itself is kept,
+because it is filtered with the taps written at clock t. The datapath reset
+discards every word in flight.
+
+5.7 Singularity check and recovery
+----------------------------------
+
+A check starts at the entry of every word k whose count since the datapath
+reset, taken modulo 2^15, has its low EQ_CTRL.SING_K bits all at one, so the
+first check is on word 2^SING_K - 1 and then every 2^SING_K words. SING_K
+and THR are those of the settings that word k is filtered with, so a word
+that brings a new epoch uses the new settings. The check reads the taps held
+at clock t_k + 1 (those word k is filtered with). With wx(t) the X row
+(xx, xy) and wy(t) the Y row (yx, yy) as complex integers, it forms:
+
+.. code-block:: text
+
+   C   = sum over t of  wxx(t) conj(wyx(t)) + wxy(t) conj(wyy(t))
+   Ex  = sum over t of  |wxx(t)|^2 + |wxy(t)|^2
+   Ey  = sum over t of  |wyx(t)|^2 + |wyy(t)|^2
+   cr  = round_shift(Re C, 14)        ci = round_shift(Im C, 14)
+   ex  = round_shift(Ex, 14)          ey = round_shift(Ey, 14)
+   ax  = round_shift(THR ex, 15)      ay = round_shift(THR ey, 15)
+   singular  =  cr^2 + ci^2  >  ax ay
+
+with THR the unsigned value of EQ_SING.THR (Q1.15). The test is the squared
+normalized cross-correlation \|C\|^2 / (Ex Ey) against THR^2 without a divide,
+and it is false when either row is zero. Every value is exact, and none
+needs saturation (cr and ci fit in 24 bits, ex, ey, ax and ay in 24 bits
+unsigned).
+
+If the check of word k finds the taps singular, the recovery is due at clock
+t_k + 8. It then takes place if no restart, new epoch or reset applies in
+that clock, the check has not been discarded by an event from clock t_k + 1
+to t_k + 7 (the events of section 5.6), EQ_CTRL.FREEZE is 0 and
+``i_acq.run`` is 1. The recovery rewrites the Y row as the time-reversed
+conjugate orthogonal of the X row held in that clock:
+
+.. code-block:: text
+
+   wyx(t) = -conj(wxy(EQ_TAPS - 1 - t))
+   wyy(t) =  conj(wxx(EQ_TAPS - 1 - t))
+
+Negation is saturated, so -32768 becomes 32767. The X row keeps its value and
+the update otherwise due in that clock is dropped. ``o_sts.singular`` is
+high for exactly the one clock in which the new Y row first shows on
+``o_taps``, and the register side counts it in SING_COUNT.
+
+5.8 Error and signal power
+--------------------------
+
+Each kept word adds to the power averages of both polarizations at clock
+t_k + 9, from the four gradient lanes g = 0 to 3 (lanes a_k, a_k + 7,
+a_k + 14, a_k + 21), whatever the error mode:
+
+.. code-block:: text
+
+   x_sig = floor((p_0 + p_1 + p_2 + p_3) / 2^10)
+   x_err = saturate_u(floor((dR_0^2 + dR_1^2 + dR_2^2 + dR_3^2) / 2^12), 16)
+   A     = A + x - floor(A / 16)            20 bits, for each of the two
+   pow   = floor(A / 16)
+
+where p_g is the squared magnitude and dR_g the RDE error factor of lane g,
+and saturate_u clips to 0 to 65535. x_sig is the mean squared magnitude in
+Q8.8 and cannot exceed 32768. x_err is the mean of dR^2 / 4 in Q8.8, with dR
+in squared level units. Both accumulators A stay below 2^20 with no
+saturation. ``o_sts.sig_pow[p]`` and ``o_sts.err_pow[p]`` show pow for
+polarization p (0 X, 1 Y) as registered at clock t_k + 9.
+
+Note that the error power separates a mixed output from a separated one
+only weakly, because the radii of a mixed output fall between the three
+rings. The reset value of EQ_SWITCH.ERR (1.0) is met only by a separated
+output at a high SNR, so at a lower SNR the switch comes from
+EQ_SWITCH.WORDS unless ERR is raised.
+
+5.9 Mode switch
+---------------
+
+The switch state is CMA or RDE. It is CMA after the datapath reset and
+changes only at clock t_k + 10 of a kept word k or on an ``i_acq`` pulse, as
+follows. A kept word at clock t_k + 10 first updates two counters and then
+the state:
+
+* the age count (0 to 64, saturating) counts kept words since the last start,
+* the CMA word count (16 bits, saturating) counts kept words that update the
+  taps while the state is CMA.
+
+The error condition holds when the age count is 64 and the error power of
+both polarizations, held at clock t_k + 10, is below EQ_SWITCH.ERR. The
+switch condition holds in state CMA when the error condition holds or the
+CMA word count has reached EQ_SWITCH.WORDS, so a WORDS of 0 switches on the
+first kept word. When it holds the state becomes RDE, and ``o_sts.cma_met``
+is registered high at clock t_k + 10 for one cycle. It therefore pulses once
+after each start, whatever EQ_CTRL.MODE forces, and the CFO estimator uses
+it to restart its averaging.
+
+A start is the datapath reset, a restart or a lock loss. At a start clock
+the state is set to CMA and both counters and the four power accumulators
+are set to zero, and any word contribution due to them in that clock is
+lost. A restart also rewrites the taps (section 4.2) and discards the words
+in flight. A lock loss (``i_acq.lock_loss``) leaves the taps and the words in
+flight alone. ``i_acq.lock`` is not used. A restart or lock loss while the
+datapath is in reset has no effect.
+
+5.10 Freezing and holding
+-------------------------
+
+While EQ_CTRL.FREEZE is 1 in the active settings or ``i_acq.run`` is 0, the
+taps change only by the reset, a restart or a tap load with a new epoch. The
+gradient, powers, counters and switch state keep running, so the error power
+can be read with frozen or loaded taps. The CMA word count does not advance
+because no word updates the taps.
+
+6 Timing
 ========
 
-5.1 Latency
+6.1 Latency
 -----------
 
 The latency is 6 clocks at every EQ_TAPS and N, within the budget LAT_EQ of
 14. ``o_valid`` is ``i_valid`` delayed by 6 clocks, and ``o_side`` is the
-sideband of the same word. The pipeline stages are listed below.
+sideband of the same word. The pipeline stages of the filter are listed
+below.
 
 =====  ==================================================================
 Clock  Stage
@@ -188,18 +467,42 @@ The rounding offset 2^11 enters the tree as one more leaf. Each real output
 has 4 EQ_TAPS + 1 leaves, at most 85, so two group stages leave at most two
 terms for the last addition.
 
-5.2 Status
-----------
+6.2 Adaptation stages
+---------------------
 
-``o_sts.mode`` reports the mode field of the active settings. The error and
-signal powers and the singularity pulse belong to the adaptive update and
-read zero in this revision.
+Each stage of the adaptation holds at most one multiplier or about three
+adder levels. The gradient sum has G_LMS + 1 leaves (with the rounding
+constant) per real part, at most 29, which two stages of groups of eight
+add. The tap update stage holds the two shifters, one three-input addition
+and the saturation, and it is the only stage that reads the taps it writes.
+The singularity check registers the tap products, adds them in three
+stages, forms the squares and scaled energies in one multiplier stage, the
+sum of squares in one adder stage and the product of the energies in one
+more multiplier stage, and compares in the clock of the recovery.
 
-6 Assertions
+7 Status
+========
+
+The fields of ``o_sts`` are given in the following table.
+
+============  =======  =================================================================
+Field         Width    Meaning
+============  =======  =================================================================
+mode          2        error mode a word at clock t_k + 6 would take now, 1 CMA, 2 RDE
+singular      1        pulse, the Y row was rewritten by a singularity recovery
+cma_met       1        pulse, switch condition met after a start (section 5.9)
+err_pow       2 x 16   error power per polarization, Q8.8 (section 5.8)
+sig_pow       2 x 16   signal power per polarization, Q8.8 (section 5.8)
+============  =======  =================================================================
+
+8 Assertions
 ============
 
-The module checks the following properties in simulation: the output valid
+The filter checks the following properties in simulation: the output valid
 is the input valid delayed by the latency, the sideband travels with its
 word, the history changes only with a valid word and is zero after reset,
-the taps change only on a load, and no unknown value leaves with a valid
-word. The tap span and the latency are checked at elaboration.
+and no unknown value leaves with a valid word. The adaptation module checks
+that the taps change only with a kept valid word, a recovery, a restart or a
+load, that the leakage never raises the magnitude of a tap, that a tap which
+leaves the range is clipped to its limit, and that the taps are stable while
+frozen or held. The tap span and the latency are checked at elaboration.

@@ -13,10 +13,11 @@ module ib_eq
   input  ce_t      [NPOL-1:0][S-1:0][1:0] i_data,
   input  side_t                           i_side,
 
-  // Pending settings and tap window from the register side
+  // Pending settings, tap window and acquisition control
   input  eq_cfg_t                         i_cfg,
   input  logic                            i_epoch,
   input  eq_taps_t                        i_taps,
+  input  acq_ctl_t                        i_acq,
 
   output logic                            o_valid,
   output csym_t    [NPOL-1:0][S-1:0]      o_data,
@@ -30,7 +31,6 @@ module ib_eq
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int LATENCY    = 6;
-  localparam int NFILTER    = 2 * NPOL;
   localparam int CENTRE     = (EQ_TAPS - 1) / 2;
   localparam int DELAY      = (EQ_TAPS - 1) / 4;    // symbols
   localparam int SPAN       = CENTRE + 1;           // symbols
@@ -38,12 +38,11 @@ module ib_eq
   localparam int WORD       = 2 * S;                // samples per word
   localparam int TAIL       = 2 * DELAY + CENTRE;   // past samples read
   localparam int WINDOW     = TAIL + WORD;
-  localparam int SHIFT      = W_TAP - 2 - (W_SYM - WE);
   localparam int NFLAG      = 2 * NPOL * S;
-
-  localparam logic [W_TAP-1:0] TAP_ONE = W_TAP'(1) << (W_TAP - 2);
-
-  typedef logic [1:0][W_TAP-1:0] tap_t;
+  localparam int NSTAGE     = 10;                   // through the tap update
+  localparam int NGRAD      = G_LMS;
+  localparam int GRAD_SPAN  = EQ_TAPS + 12;         // samples a gradient lane can read
+  localparam int W_ERR      = 16;                   // error factor, Q8.8
 
   if (LATENCY > LAT_EQ) begin : g_latency_check
     $error("ib_eq latency exceeds its budget");
@@ -57,10 +56,14 @@ module ib_eq
     $error("build parameters out of range");
   end
 
+  if (7 * NGRAD != S || NGRAD < 4) begin : g_grad_check
+    $error("gradient lanes do not tile the word");
+  end
+
   // ---------------------------------------------------------------------------
   // Valid and side pipeline
   // ---------------------------------------------------------------------------
-  logic  [LATENCY-1:0] valid_r;
+  logic  [NSTAGE-1:0]  valid_r;
   side_t [LATENCY-1:0] side_r;
 
   always_ff @(posedge i_clk) begin
@@ -68,7 +71,7 @@ module ib_eq
       valid_r <= '0;
       side_r  <= '0;
     end else begin
-      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+      valid_r <= {valid_r[NSTAGE-2:0], i_valid};
       if (i_valid) begin
         side_r[0] <= i_side;
       end
@@ -79,65 +82,6 @@ module ib_eq
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Active settings and taps
-  // ---------------------------------------------------------------------------
-  // The taps change at the input edge of the first word of a new epoch, so
-  // every symbol of that word is formed with the new taps.
-  eq_cfg_t cfg_r;
-  logic    epoch_r;
-  logic    load;
-  tap_t    spike       [NFILTER][EQ_TAPS];
-  tap_t    window_taps [NFILTER][EQ_TAPS];
-  tap_t    taps_r      [NFILTER][EQ_TAPS];
-
-  assign load = i_valid && (i_side.epoch != epoch_r);
-
-  always_comb begin
-    for (int f = 0; f < NFILTER; f++) begin
-      for (int t = 0; t < EQ_TAPS; t++) begin
-        spike[f][t]       = '0;
-        window_taps[f][t] = i_taps[f][t];
-      end
-    end
-    spike[0][CENTRE][0]         = TAP_ONE;
-    spike[NFILTER-1][CENTRE][0] = TAP_ONE;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cfg_r   <= i_cfg;
-      epoch_r <= i_epoch;
-      taps_r  <= i_cfg.load_taps ? window_taps : spike;
-    end else if (load) begin
-      cfg_r   <= i_cfg;
-      epoch_r <= i_side.epoch;
-      if (i_cfg.load_taps) begin
-        taps_r <= window_taps;
-      end
-    end
-  end
-
-  always_comb begin
-    o_taps = '0;
-    for (int f = 0; f < NFILTER; f++) begin
-      for (int t = 0; t < EQ_TAPS; t++) begin
-        o_taps[f][t] = taps_r[f][t];
-      end
-    end
-  end
-
-  // Error and signal power belong to the adaptive loop and read zero here
-  always_comb begin
-    o_sts      = '0;
-    o_sts.mode = cfg_r.mode;
-  end
-
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_r.freeze, cfg_r.load_taps, cfg_r.mu_cma, cfg_r.mu_rde, cfg_r.leak,
-                        cfg_r.sing_k, cfg_r.switch_words, cfg_r.switch_err, cfg_r.cma_r2,
-                        cfg_r.rde_r2, cfg_r.sing_thr, i_taps};
 
   // ---------------------------------------------------------------------------
   // Sample window
@@ -190,6 +134,7 @@ module ib_eq
   // half-symbols after it.
   csym_t [NPOL-1:0][S-1:0]      result;
   logic  [S-1:0][NPOL-1:0][1:0] clip;
+  logic  [1:0][W_TAP-1:0]       lane_taps [2*NPOL][EQ_TAPS];
 
   for (genvar s = 0; s < S; s++) begin : g_lane
     ce_t              samples [NPOL][EQ_TAPS];
@@ -202,21 +147,110 @@ module ib_eq
       assign result[p][s] = lane_data[p];
     end
 
-    ib_eq_lane #(
-      .TAPS  (EQ_TAPS),
-      .SHIFT (SHIFT)
-    ) u_lane (
+    ib_eq_lane u_lane (
       .i_clk          (i_clk),
       .i_load_product (valid_r[0]),
       .i_load_group   (valid_r[1]),
       .i_load_block   (valid_r[2]),
       .i_load_result  (valid_r[3]),
       .i_samples      (samples),
-      .i_taps         (taps_r),
+      .i_taps         (lane_taps),
       .o_data         (lane_data),
       .o_clip         (clip[s])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Gradient lanes
+  // ---------------------------------------------------------------------------
+  // Gradient lane g serves lanes 7g to 7g + 6 and reads the window from the
+  // earliest sample that lane 7g uses.
+  logic [2:0]                   start;
+  logic                         rde;
+  logic signed [2*W_SYM+1:0]    offset [4];
+  logic [2*W_SYM-1:0]           split_low;
+  logic [2*W_SYM-1:0]           split_high;
+  logic signed [W_ERR+W_SYM+WE:0] term      [NGRAD][NPOL][NPOL][EQ_TAPS][2];
+  logic [2*W_SYM-1:0]           power     [NGRAD][NPOL];
+  logic signed [W_ERR-1:0]      rde_error [NGRAD][NPOL];
+
+  for (genvar g = 0; g < NGRAD; g++) begin : g_grad
+    ce_t   grad_window  [NPOL][GRAD_SPAN];
+    csym_t grad_symbols [7][NPOL];
+
+    for (genvar p = 0; p < NPOL; p++) begin : g_pol
+      for (genvar j = 0; j < GRAD_SPAN; j++) begin : g_sample
+        assign grad_window[p][j] = window[p][TAIL+2*(7*g-DELAY)-CENTRE+j];
+      end
+      for (genvar a = 0; a < 7; a++) begin : g_symbol
+        assign grad_symbols[a][p] = result[p][7*g+a];
+      end
+    end
+
+    ib_eq_grad_lane #(
+      .TAPS  (EQ_TAPS),
+      .W_ERR (W_ERR)
+    ) u_grad (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_load_select  (valid_r[0]),
+      .i_load_hold    (valid_r[3:1]),
+      .i_load_product (valid_r[4]),
+      .i_load_error   (valid_r[5]),
+      .i_load_term    (valid_r[6]),
+      .i_start        (start),
+      .i_window       (grad_window),
+      .i_symbols      (grad_symbols),
+      .i_rde          (rde),
+      .i_offset       (offset),
+      .i_split_low    (split_low),
+      .i_split_high   (split_high),
+      .o_term         (term[g]),
+      .o_power        (power[g]),
+      .o_rde_error    (rde_error[g])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Adaptation
+  // ---------------------------------------------------------------------------
+  logic [2*W_SYM-1:0]      power_stat [4][NPOL];
+  logic signed [W_ERR-1:0] error_stat [4][NPOL];
+
+  always_comb begin
+    for (int g = 0; g < 4; g++) begin
+      power_stat[g] = power[g];
+      error_stat[g] = rde_error[g];
+    end
+  end
+
+  ib_eq_adapt #(
+    .TAPS   (EQ_TAPS),
+    .NGRAD  (NGRAD),
+    .W_ERR  (W_ERR),
+    .NSTAGE (NSTAGE)
+  ) u_adapt (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_valid      (i_valid),
+    .i_word_epoch (i_side.epoch),
+    .i_stage      (valid_r),
+    .i_cfg        (i_cfg),
+    .i_epoch      (i_epoch),
+    .i_taps       (i_taps),
+    .i_acq        (i_acq),
+    .i_term       (term),
+    .i_power      (power_stat),
+    .i_rde_error  (error_stat),
+    .o_start      (start),
+    .o_rde        (rde),
+    .o_offset     (offset),
+    .o_split_low  (split_low),
+    .o_split_high (split_high),
+    .o_lane_taps  (lane_taps),
+    .o_taps       (o_taps),
+    .o_sts        (o_sts)
+  );
 
   // ---------------------------------------------------------------------------
   // Output stage and clip count
@@ -284,16 +318,10 @@ module ib_eq
   a_history_reset: assert property (@(posedge i_clk)
     !i_rst_n |=> !(|window_flat));
 
-  // Taps change only on a load
-  a_taps_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(load) |-> $stable(o_taps));
-
   // No unknown value leaves with a valid word
   a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> !$isunknown({o_data, o_side, o_sat}));
 
-  a_known_taps: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(o_taps));
 `endif
 
 endmodule

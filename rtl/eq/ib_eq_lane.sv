@@ -4,10 +4,7 @@
 
 module ib_eq_lane
   import ib_pkg::*;
-#(
-  parameter int TAPS  = 15,
-  parameter int SHIFT = 12
-) (
+(
   input  logic                  i_clk,
 
   // Stage loads, one per pipeline register
@@ -17,8 +14,8 @@ module ib_eq_lane
   input  logic                  i_load_result,
 
   // Sample under tap t of each input polarization, and the taps
-  input  ce_t                   i_samples [NPOL][TAPS],
-  input  logic [1:0][W_TAP-1:0] i_taps    [2*NPOL][TAPS],
+  input  ce_t                   i_samples [NPOL][EQ_TAPS],
+  input  logic [1:0][W_TAP-1:0] i_taps    [2*NPOL][EQ_TAPS],
 
   output csym_t [NPOL-1:0]      o_data,
   output logic  [NPOL-1:0][1:0] o_clip
@@ -27,6 +24,10 @@ module ib_eq_lane
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
+  // Sizes come from the package only, so that the lane can be built once as
+  // a hierarchical block for every instance.
+  localparam int TAPS    = EQ_TAPS;
+  localparam int SHIFT   = W_TAP - 2 - (W_SYM - WE);
   localparam int NFILTER = 2 * NPOL;
   localparam int NOUT    = 2 * NPOL;               // x re, x im, y re, y im
   localparam int NPART   = 4;                      // real products per complex tap

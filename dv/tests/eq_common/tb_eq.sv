@@ -40,6 +40,7 @@ module tb_eq;
   eq_cfg_t                       cfg;
   logic                          epoch;
   eq_taps_t                      taps;
+  acq_ctl_t                      acq = '0;
   logic                          out_valid;
   csym_t    [NPOL-1:0][S-1:0]    out_data;
   side_t                         out_side;
@@ -58,6 +59,7 @@ module tb_eq;
     .i_cfg   (cfg),
     .i_epoch (epoch),
     .i_taps  (taps),
+    .i_acq   (acq),
     .o_valid (out_valid),
     .o_data  (out_data),
     .o_side  (out_side),

@@ -1,0 +1,368 @@
+# =============================================================================
+# ib_eq_adapt_model.py : clock-exact model of the equalizer adaptation
+# =============================================================================
+"""ib_eq with its adaptation, clock by clock.
+
+The model follows the equalizer datasheet: filtering and rounding (section
+3), the tap write priority (4.2), gradient lanes, error factors, error mode,
+tap update with rounding, leakage and saturation, discarded words,
+singularity check and recovery, error and signal power, mode switch and
+freezing (5.1 to 5.10), and the status fields (7).
+
+Every call of step() is one rising edge. Its inputs are the values held at
+that edge, and its result is what the outputs show in the following clock,
+so a testbench compares them at the falling edge after the same edge.
+"""
+
+from dataclasses import dataclass, field, replace
+import math
+
+import numpy as np
+
+NPOL = 2
+WE = 10
+W_SYM = 12
+W_TAP = 16
+LATENCY = 6
+UPDATE_AT = 10
+RECOVER_AT = 8
+POWER_AT = 9
+MODE_AT = 6
+AGE_MAX = 64
+CMA, RDE = 1, 2
+
+
+def round_shift(x, k):
+    return (x + (1 << (k - 1))) >> k if k > 0 else x
+
+
+def saturate(x, width):
+    hi = (1 << (width - 1)) - 1
+    lo = -(1 << (width - 1))
+    return np.clip(x, lo, hi)
+
+
+def trunc_shift(x, k):
+    """x / 2^k truncated toward zero."""
+    return np.where(x < 0, -((-x) >> k), x >> k)
+
+
+@dataclass
+class EqConfig:
+    freeze: int = 0
+    load_taps: int = 0
+    mode: int = 0
+    mu_cma: int = 10
+    mu_rde: int = 12
+    leak: int = 0
+    sing_k: int = 6
+    switch_words: int = 256
+    switch_err: int = 0x0100
+    cma_r2: int = 0x0D33
+    rde_r2: tuple = (0x0200, 0x0A00, 0x1200)
+    sing_thr: int = 0x4000
+
+
+@dataclass
+class EqInputs:
+    rst_n: int = 1
+    valid: int = 0
+    data: np.ndarray = None        # (NPOL, S, 2) complex integers
+    side_epoch: int = 0
+    side_bank: int = 0
+    cfg: EqConfig = field(default_factory=EqConfig)
+    epoch: int = 0
+    window: np.ndarray = None      # (4, EQ_TAPS) complex integers
+    restart: int = 0
+    run: int = 1
+    lock_loss: int = 0
+
+
+@dataclass
+class Word:
+    k: int
+    t: int
+    y: np.ndarray                  # (NPOL, S) complex
+    uq: np.ndarray                 # (NPOL in, G, T) complex samples of the gradient lanes
+    lanes: np.ndarray
+    check: bool
+    singular: bool = False
+    discarded: bool = False
+    mode: int = CMA
+    d: np.ndarray = None           # (NPOL, G)
+    d_rde: np.ndarray = None
+    p: np.ndarray = None
+
+
+class EqAdapt:
+    def __init__(self, n=64, eq_taps=15):
+        self.n = n
+        self.p = n // 2
+        self.s = 7 * self.p // 8
+        self.g = self.s // 7
+        self.taps_n = eq_taps
+        self.c = (eq_taps - 1) // 2
+        self.dly = (eq_taps - 1) // 4
+        self.shift_lms = 12 + math.ceil(math.log2(self.g))
+        self.clock = 0
+        self.reset_state(EqInputs(rst_n=0))
+
+    # -------------------------------------------------------------------------
+    # State
+    # -------------------------------------------------------------------------
+    def spike(self):
+        w = np.zeros((4, self.taps_n), dtype=complex)
+        w[0, self.c] = 16384
+        w[3, self.c] = 16384
+        return w
+
+    def window_or_spike(self, load, window):
+        if load:
+            return np.array(window, dtype=complex).copy()
+        return self.spike()
+
+    def reset_state(self, inp):
+        self.cfg = replace(inp.cfg)
+        self.epoch = inp.epoch
+        self.wr = np.zeros((4, self.taps_n), dtype=np.int64)
+        self.wi = np.zeros((4, self.taps_n), dtype=np.int64)
+        self.set_taps(self.window_or_spike(inp.cfg.load_taps, inp.window))
+        pad = 2 * self.taps_n + 2 * self.s
+        self.u = [np.zeros(pad, dtype=np.int64) for _ in range(4)]
+        self.base = -pad
+        self.words = {}
+        self.count = 0
+        self.state = CMA
+        self.age = 0
+        self.cma_words = 0
+        self.acc = np.zeros((2, NPOL), dtype=np.int64)      # sig, err
+        self.singular_pulse = 0
+        self.cma_met_pulse = 0
+        self.outputs = {}
+
+    def set_taps(self, w):
+        self.wr = np.rint(np.real(w)).astype(np.int64)
+        self.wi = np.rint(np.imag(w)).astype(np.int64)
+
+    def taps(self):
+        """Live taps as an int array (4, T, 2)."""
+        return np.stack([self.wr, self.wi], axis=-1)
+
+    def powers(self):
+        return self.acc // 16
+
+    def status_mode(self):
+        if self.cfg.mode in (1, 2):
+            return self.cfg.mode
+        return self.state
+
+    # -------------------------------------------------------------------------
+    # Filter
+    # -------------------------------------------------------------------------
+    def filter_word(self, k, data):
+        """Append word k and form its S outputs with the live taps."""
+        s, t_n, c, d = self.s, self.taps_n, self.c, self.dly
+        for pol in range(NPOL):
+            seq = np.asarray(data[pol]).reshape(-1)
+            self.u[2 * pol] = np.concatenate([self.u[2 * pol], np.real(seq).astype(np.int64)])
+            self.u[2 * pol + 1] = np.concatenate([self.u[2 * pol + 1], np.imag(seq).astype(np.int64)])
+        n = s * k + np.arange(s) - d
+        idx = 2 * n[:, None] + c - np.arange(t_n)[None, :] - self.base   # (S, T)
+        ur = np.stack([self.u[0][idx], self.u[2][idx]])                  # (in, S, T)
+        ui = np.stack([self.u[1][idx], self.u[3][idx]])
+        acc_r = np.zeros((NPOL, s), dtype=np.int64)
+        acc_i = np.zeros((NPOL, s), dtype=np.int64)
+        for o in range(NPOL):
+            for i in range(NPOL):
+                f = 2 * o + i
+                acc_r[o] += ur[i] @ self.wr[f] - ui[i] @ self.wi[f]
+                acc_i[o] += ui[i] @ self.wr[f] + ur[i] @ self.wi[f]
+        yr_raw = round_shift(acc_r, 12)
+        yi_raw = round_shift(acc_i, 12)
+        yr = saturate(yr_raw, W_SYM)
+        yi = saturate(yi_raw, W_SYM)
+        clips = int(np.count_nonzero(yr != yr_raw) + np.count_nonzero(yi != yi_raw))
+        lanes = (k % 7) + 7 * np.arange(self.g)
+        uq = ur[:, lanes, :] + 1j * ui[:, lanes, :]                      # (in, G, T)
+
+        # Only the last word and its history are read again
+        keep = 4 * s + 2 * t_n
+        extra = len(self.u[0]) - keep
+        if extra > 0:
+            self.u = [v[extra:] for v in self.u]
+            self.base += extra
+        return yr, yi, clips, lanes, uq
+
+    # -------------------------------------------------------------------------
+    # Adaptation arithmetic
+    # -------------------------------------------------------------------------
+    def error_factors(self, y, mode):
+        p = np.real(y).astype(np.int64) ** 2 + np.imag(y).astype(np.int64) ** 2
+        r0, r1, r2 = (int(v) for v in self.cfg.rde_r2)
+        radius = np.where(2 * p > 256 * (r1 + r2), r2, np.where(2 * p <= 256 * (r0 + r1), r0, r1))
+        d_rde = saturate(round_shift(p - 256 * radius, 8), 16)
+        d_cma = saturate(round_shift(p - 256 * int(self.cfg.cma_r2), 8), 16)
+        return (d_cma if mode == CMA else d_rde), d_rde, p
+
+    def delta(self, word):
+        """Rounded gradient of a word, (4, T) complex integers."""
+        mu = self.cfg.mu_cma if word.mode == CMA else self.cfg.mu_rde
+        m = mu + self.shift_lms
+        yl = word.y[:, word.lanes]                                       # (out, G)
+        yr = np.real(yl).astype(np.int64)
+        yi = np.imag(yl).astype(np.int64)
+        ur = np.real(word.uq).astype(np.int64)                           # (in, G, T)
+        ui = np.imag(word.uq).astype(np.int64)
+        out_r = np.zeros((4, self.taps_n), dtype=np.int64)
+        out_i = np.zeros((4, self.taps_n), dtype=np.int64)
+        for o in range(NPOL):
+            for i in range(NPOL):
+                qr = yr[o][:, None] * ur[i] + yi[o][:, None] * ui[i]     # (G, T)
+                qi = yi[o][:, None] * ur[i] - yr[o][:, None] * ui[i]
+                gr = np.sum(word.d[o][:, None] * qr, axis=0) + (1 << (m - 1))
+                gi = np.sum(word.d[o][:, None] * qi, axis=0) + (1 << (m - 1))
+                out_r[2 * o + i] = gr >> m
+                out_i[2 * o + i] = gi >> m
+        return out_r, out_i
+
+    def singular_test(self):
+        wr, wi = self.wr, self.wi
+        # C = sum wx conj(wy)
+        cr_full = np.sum(wr[0] * wr[2] + wi[0] * wi[2] + wr[1] * wr[3] + wi[1] * wi[3])
+        ci_full = np.sum(wi[0] * wr[2] - wr[0] * wi[2] + wi[1] * wr[3] - wr[1] * wi[3])
+        ex_full = np.sum(wr[0] ** 2 + wi[0] ** 2 + wr[1] ** 2 + wi[1] ** 2)
+        ey_full = np.sum(wr[2] ** 2 + wi[2] ** 2 + wr[3] ** 2 + wi[3] ** 2)
+        cr = round_shift(int(cr_full), 14)
+        ci = round_shift(int(ci_full), 14)
+        ex = round_shift(int(ex_full), 14)
+        ey = round_shift(int(ey_full), 14)
+        thr = int(self.cfg.sing_thr)
+        ax = round_shift(thr * ex, 15)
+        ay = round_shift(thr * ey, 15)
+        return cr * cr + ci * ci > ax * ay
+
+    def recover(self):
+        neg = lambda v: np.minimum(-v, (1 << (W_TAP - 1)) - 1)
+        new_r2 = neg(self.wr[1, ::-1])
+        new_i2 = self.wi[1, ::-1].copy()
+        new_r3 = self.wr[0, ::-1].copy()
+        new_i3 = neg(self.wi[0, ::-1])
+        self.wr[2], self.wi[2] = new_r2, new_i2
+        self.wr[3], self.wi[3] = new_r3, new_i3
+
+    # -------------------------------------------------------------------------
+    # One clock
+    # -------------------------------------------------------------------------
+    def step(self, inp):
+        t = self.clock
+        self.clock += 1
+        self.singular_pulse = 0
+        self.cma_met_pulse = 0
+        if not inp.rst_n:
+            self.reset_state(inp)
+            return self.snapshot(None)
+
+        cfg = self.cfg
+        new_epoch = bool(inp.valid and inp.side_epoch != self.epoch)
+        restart = bool(inp.restart)
+        start = restart or bool(inp.lock_loss)
+        w6 = self.words.get(t - MODE_AT)
+        w8 = self.words.get(t - RECOVER_AT)
+        w9 = self.words.get(t - POWER_AT)
+        w10 = self.words.get(t - UPDATE_AT)
+        held_pow = self.powers()
+        held_state = self.state
+
+        # Error mode and factors, fixed at t_k + 6
+        if w6 is not None:
+            if cfg.mode == 1:
+                w6.mode = CMA
+            elif cfg.mode == 2:
+                w6.mode = RDE
+            else:
+                w6.mode = held_state
+            w6.d, w6.d_rde, w6.p = self.error_factors(w6.y[:, w6.lanes], w6.mode)
+
+        # Recovery due at t_k + 8
+        recovery = (w8 is not None and w8.check and w8.singular and not w8.discarded
+                    and not restart and not new_epoch and not cfg.freeze and inp.run)
+
+        # Update due at t_k + 10
+        update = (w10 is not None and not w10.discarded and not restart and not new_epoch
+                  and not recovery and not cfg.freeze and inp.run)
+
+        # Tap writes by priority
+        if restart:
+            load = inp.cfg.load_taps if new_epoch else cfg.load_taps
+            self.set_taps(self.window_or_spike(load, inp.window))
+        elif new_epoch:
+            if inp.cfg.load_taps:
+                self.set_taps(np.array(inp.window, dtype=complex))
+        elif recovery:
+            self.recover()
+            self.singular_pulse = 1
+        elif update:
+            dr, di = self.delta(w10)
+            leak_r = trunc_shift(self.wr, cfg.leak) if cfg.leak else 0
+            leak_i = trunc_shift(self.wi, cfg.leak) if cfg.leak else 0
+            self.wr = saturate(self.wr - leak_r - dr, W_TAP)
+            self.wi = saturate(self.wi - leak_i - di, W_TAP)
+
+        # Words discarded by an event of this clock add nothing from this clock on
+        if restart or new_epoch or recovery:
+            for tw, word in self.words.items():
+                if t - UPDATE_AT <= tw <= t - 1:
+                    word.discarded = True
+
+        # Power averages at t_k + 9
+        if w9 is not None and not w9.discarded and not start:
+            p4 = w9.p[:, :4]
+            x_sig = np.sum(p4, axis=1) >> 10
+            x_err = np.minimum(np.sum(w9.d_rde[:, :4].astype(np.int64) ** 2, axis=1) >> 12, 65535)
+            self.acc[0] = self.acc[0] + x_sig - (self.acc[0] >> 4)
+            self.acc[1] = self.acc[1] + x_err - (self.acc[1] >> 4)
+
+        # Counters and switch at t_k + 10
+        if w10 is not None and not w10.discarded and not start and not restart and not new_epoch \
+                and not recovery:
+            self.age = min(self.age + 1, AGE_MAX)
+            if update and self.state == CMA:
+                self.cma_words = min(self.cma_words + 1, 0xFFFF)
+            met = self.age == AGE_MAX and all(held_pow[1] < cfg.switch_err)
+            if self.state == CMA and (met or self.cma_words >= cfg.switch_words):
+                self.state = RDE
+                self.cma_met_pulse = 1
+
+        # Starts
+        if start:
+            self.state = CMA
+            self.age = 0
+            self.cma_words = 0
+            self.acc[:] = 0
+
+        # Settings with a new epoch
+        if new_epoch:
+            self.cfg = replace(inp.cfg)
+            self.epoch = inp.side_epoch
+
+        # Word entry, filtered with the taps written in this clock
+        if inp.valid:
+            k = self.count
+            yr, yi, clips, lanes, uq = self.filter_word(k, inp.data)
+            mask = (1 << self.cfg.sing_k) - 1
+            check = ((k % (1 << 15)) & mask) == mask
+            word = Word(k=k, t=t, y=yr + 1j * yi, uq=uq, lanes=lanes, check=check)
+            if check:
+                word.singular = bool(self.singular_test())
+            self.words[t] = word
+            self.outputs[t + LATENCY] = (yr, yi, clips, inp.side_epoch, inp.side_bank)
+            self.count += 1
+        for tw in [tw for tw in self.words if tw < t - UPDATE_AT]:
+            del self.words[tw]
+        out = self.outputs.pop(t + 1, None)
+        return self.snapshot(out)
+
+    def snapshot(self, out):
+        pw = self.powers()
+        return dict(taps=self.taps(), out=out, mode=self.status_mode(), singular=self.singular_pulse,
+                    cma_met=self.cma_met_pulse, sig_pow=pw[0].copy(), err_pow=pw[1].copy())

@@ -1,0 +1,459 @@
+// =============================================================================
+// tb_eq_adapt.sv : equalizer adaptation against the clock-exact model
+// =============================================================================
+
+module tb_eq_adapt;
+
+  import ib_pkg::*;
+  import ib_regs_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int MAX_CYC   = 9000;
+  localparam int MAX_TAB   = 16;
+  localparam int MAX_CHK   = 32;
+  localparam int W_DATA    = NPOL * S * 2 * 2 * WE;
+  localparam int W_OUT     = NPOL * S * 2 * W_SYM;
+  localparam int W_TABLE   = $bits(eq_taps_t);
+  localparam real TAP_ONE  = 16384.0;
+  localparam real SYM_ONE  = 256.0;
+
+  // ---------------------------------------------------------------------------
+  // Schedule and expected values
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit rst_n;
+    bit valid;
+    bit side_epoch;
+    bit side_bank;
+    bit epoch;
+    int cfg;
+    int win;
+    bit restart;
+    bit run;
+    bit lock_loss;
+  } ctrl_t;
+
+  typedef struct {
+    bit          valid;
+    bit          epoch;
+    bit          bank;
+    int          sat;
+    int          mode;
+    bit          singular;
+    bit          cma_met;
+    int unsigned err_pow[NPOL];
+    int unsigned sig_pow[NPOL];
+  } sts_t;
+
+  ctrl_t             ctrl_mem  [MAX_CYC];
+  sts_t              sts_mem   [MAX_CYC];
+  logic [W_DATA-1:0] data_mem  [MAX_CYC];
+  logic [W_TABLE-1:0] taps_mem [MAX_CYC];
+  logic [W_OUT-1:0]  out_mem   [MAX_CYC];
+  logic [W_TABLE-1:0] win_mem  [MAX_TAB];
+  eq_cfg_t           cfg_mem   [MAX_TAB];
+  string             check_mem [MAX_CHK];
+  int                n_cycles;
+  int                n_cfg;
+  int                n_win;
+  int                n_check;
+
+  // ---------------------------------------------------------------------------
+  // Unit under test
+  // ---------------------------------------------------------------------------
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  logic                            valid = 1'b0;
+  ce_t      [NPOL-1:0][S-1:0][1:0] data;
+  side_t                           side;
+  eq_cfg_t                         cfg;
+  logic                            epoch;
+  eq_taps_t                        taps;
+  acq_ctl_t                        acq;
+  logic                            out_valid;
+  csym_t    [NPOL-1:0][S-1:0]      out_data;
+  side_t                           out_side;
+  satword_t                        out_sat;
+  eq_taps_t                        out_taps;
+  eq_sts_t                         out_sts;
+
+  always #1.5625 clk = ~clk;
+
+  ib_eq u_dut (
+    .i_clk   (clk),
+    .i_rst_n (rst_n),
+    .i_valid (valid),
+    .i_data  (data),
+    .i_side  (side),
+    .i_cfg   (cfg),
+    .i_epoch (epoch),
+    .i_taps  (taps),
+    .i_acq   (acq),
+    .o_valid (out_valid),
+    .o_data  (out_data),
+    .o_side  (out_side),
+    .o_sat   (out_sat),
+    .o_taps  (out_taps),
+    .o_sts   (out_sts)
+  );
+
+  ib_watchdog #(
+    .IDLE_CYCLES  (2000),
+    .TOTAL_CYCLES (MAX_CYC + 100)
+  ) u_watchdog (
+    .i_clk      (clk),
+    .i_progress (1'b1)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  int checks = 0;
+  int errors = 0;
+  int tap_errors = 0;
+  int out_errors = 0;
+  int sts_errors = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_eq_adapt: %s", what);
+    end
+  endtask
+
+  // Only the first few differences of each kind are printed
+  function automatic bit quiet(ref int count);
+    count++;
+    return count > 5;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design outputs kept for the scenario checks
+  // ---------------------------------------------------------------------------
+  eq_taps_t seen_taps   [MAX_CYC];
+  bit       seen_valid  [MAX_CYC];
+  bit       seen_sing   [MAX_CYC];
+  bit       seen_met    [MAX_CYC];
+  int       seen_mode   [MAX_CYC];
+  csym_t    [NPOL-1:0][S-1:0] seen_data [MAX_CYC];
+
+  function automatic real tap_re(eq_taps_t w, int f, int t);
+    return real'($signed(w[f][t][0])) / TAP_ONE;
+  endfunction
+
+  function automatic real tap_im(eq_taps_t w, int f, int t);
+    return real'($signed(w[f][t][1])) / TAP_ONE;
+  endfunction
+
+  function automatic real energy(eq_taps_t w);
+    real e = 0.0;
+    for (int f = 0; f < 4; f++) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        e += tap_re(w, f, t) ** 2 + tap_im(w, f, t) ** 2;
+      end
+    end
+    return e;
+  endfunction
+
+  // Squared normalized cross-correlation of the X and Y rows
+  function automatic real row_corr(eq_taps_t w);
+    real cr = 0.0;
+    real ci = 0.0;
+    real ex = 0.0;
+    real ey = 0.0;
+    for (int i = 0; i < 2; i++) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        real xr = tap_re(w, i, t);
+        real xi = tap_im(w, i, t);
+        real yr = tap_re(w, 2 + i, t);
+        real yi = tap_im(w, 2 + i, t);
+        cr += xr * yr + xi * yi;
+        ci += xi * yr - xr * yi;
+        ex += xr * xr + xi * xi;
+        ey += yr * yr + yi * yi;
+      end
+    end
+    return (ex * ey > 0.0) ? (cr * cr + ci * ci) / (ex * ey) : 0.0;
+  endfunction
+
+  function automatic real slice(real v);
+    real l = 2.0 * $floor(v / 2.0) + 1.0;
+    return (l > 3.0) ? 3.0 : (l < -3.0) ? -3.0 : l;
+  endfunction
+
+  // Decision-directed SNR of one polarization after a fourth-power phase
+  function automatic real snr_of(int p, int first, int last);
+    real sr = 0.0;
+    real si = 0.0;
+    real pw = 0.0;
+    real c;
+    real s;
+    real theta;
+    real gain;
+    real err = 0.0;
+    int  count = 0;
+    for (int k = first; k <= last; k++) begin
+      if (!seen_valid[k]) continue;
+      for (int n = 0; n < S; n++) begin
+        real zr = real'(seen_data[k][p][n].re) / SYM_ONE;
+        real zi = real'(seen_data[k][p][n].im) / SYM_ONE;
+        real r2 = zr * zr - zi * zi;
+        real i2 = 2.0 * zr * zi;
+        sr += r2 * r2 - i2 * i2;
+        si += 2.0 * r2 * i2;
+        pw += zr * zr + zi * zi;
+        count++;
+      end
+    end
+    if (count == 0) return -99.0;
+    theta = $atan2(-si, -sr) / 4.0;
+    c = $cos(theta);
+    s = $sin(theta);
+    gain = $sqrt(10.0 * count / pw);
+    for (int k = first; k <= last; k++) begin
+      if (!seen_valid[k]) continue;
+      for (int n = 0; n < S; n++) begin
+        real zr = real'(seen_data[k][p][n].re) / SYM_ONE;
+        real zi = real'(seen_data[k][p][n].im) / SYM_ONE;
+        real ur = gain * (zr * c + zi * s);
+        real ui = gain * (zi * c - zr * s);
+        err += (ur - slice(ur)) ** 2 + (ui - slice(ui)) ** 2;
+      end
+    end
+    return 10.0 * $log10(10.0 * count / err);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-clock comparison with the model
+  // ---------------------------------------------------------------------------
+  task automatic compare(int k);
+    sts_t e = sts_mem[k];
+    seen_taps[k]  = out_taps;
+    seen_valid[k] = out_valid;
+    seen_data[k]  = out_data;
+    seen_sing[k]  = out_sts.singular;
+    seen_met[k]   = out_sts.cma_met;
+    seen_mode[k]  = int'(out_sts.mode);
+
+    checks++;
+    if (out_taps !== eq_taps_t'(taps_mem[k])) begin
+      errors++;
+      if (!quiet(tap_errors)) begin
+        $error("tb_eq_adapt: clock %0d: live taps differ from the model", k);
+        for (int f = 0; f < 4; f++) begin
+          for (int t = 0; t < EQ_TAPS; t++) begin
+            eq_taps_t m = taps_mem[k];
+            if (out_taps[f][t] !== m[f][t])
+              $display("  filter %0d tap %0d: design %0d %0d, model %0d %0d", f, t,
+                       $signed(out_taps[f][t][0]), $signed(out_taps[f][t][1]),
+                       $signed(m[f][t][0]), $signed(m[f][t][1]));
+          end
+        end
+      end
+    end
+
+    checks++;
+    if (out_valid !== e.valid || (e.valid && (out_data !== out_mem[k] || out_sat !== satword_t'(e.sat)
+        || out_side.epoch !== e.epoch || out_side.bank !== e.bank))) begin
+      errors++;
+      if (!quiet(out_errors))
+        $error("tb_eq_adapt: clock %0d: output valid %b (model %0d), data %s, clip count %0d (model %0d)",
+               k, out_valid, e.valid, (out_data === out_mem[k]) ? "equal" : "differs", out_sat, e.sat);
+    end
+
+    checks++;
+    if (int'(out_sts.mode) != e.mode || out_sts.singular !== e.singular || out_sts.cma_met !== e.cma_met
+        || out_sts.err_pow[0] !== 16'(e.err_pow[0]) || out_sts.err_pow[1] !== 16'(e.err_pow[1])
+        || out_sts.sig_pow[0] !== 16'(e.sig_pow[0]) || out_sts.sig_pow[1] !== 16'(e.sig_pow[1])) begin
+      errors++;
+      if (!quiet(sts_errors))
+        $error("tb_eq_adapt: clock %0d: status mode %0d sing %b met %b err %0d %0d sig %0d %0d, model %0d %0d %0d err %0d %0d sig %0d %0d",
+               k, out_sts.mode, out_sts.singular,
+               out_sts.cma_met, out_sts.err_pow[0], out_sts.err_pow[1], out_sts.sig_pow[0],
+               out_sts.sig_pow[1], e.mode, e.singular, e.cma_met, e.err_pow[0], e.err_pow[1],
+               e.sig_pow[0], e.sig_pow[1]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenario checks on the design outputs
+  // ---------------------------------------------------------------------------
+  //   snr FIRST LAST MIN     both polarizations at least MIN dB over the clocks
+  //   hold FIRST LAST        every tap unchanged over the clocks
+  //   energy FIRST LAST MAX  tap energy at most MAX over the clocks
+  //   sing FIRST LAST COUNT  at least COUNT singularity pulses
+  //   rows CLOCK MAX         row cross-correlation squared at most MAX
+  //   mode CLOCK VALUE       status mode at the clock
+  //   met FIRST LAST COUNT   at least COUNT cma_met pulses
+  task automatic scenario_check(string line);
+    string kind;
+    int    a;
+    int    b;
+    real   v;
+    int    count;
+    void'($sscanf(line, "%s", kind));
+    case (kind)
+      "snr": begin
+        void'($sscanf(line, "%s %d %d %f", kind, a, b, v));
+        for (int p = 0; p < NPOL; p++) begin
+          real got = snr_of(p, a, b);
+          $display("tb_eq_adapt: SNR pol %0d over clocks %0d to %0d: %0.2f dB, bound %0.2f dB", p, a, b,
+                   got, v);
+          check(got >= v, $sformatf("pol %0d SNR %0.2f dB below %0.2f dB", p, got, v));
+        end
+      end
+      "hold": begin
+        void'($sscanf(line, "%s %d %d", kind, a, b));
+        count = 0;
+        for (int k = a; k <= b; k++) if (seen_taps[k] !== seen_taps[a]) count++;
+        $display("tb_eq_adapt: taps held over clocks %0d to %0d, %0d clocks differ", a, b, count);
+        check(count == 0, $sformatf("taps changed on %0d clocks of a hold", count));
+      end
+      "energy": begin
+        real peak = 0.0;
+        void'($sscanf(line, "%s %d %d %f", kind, a, b, v));
+        for (int k = a; k <= b; k++) peak = (energy(seen_taps[k]) > peak) ? energy(seen_taps[k]) : peak;
+        $display("tb_eq_adapt: peak tap energy %0.3f, bound %0.3f", peak, v);
+        check(peak <= v, $sformatf("tap energy %0.3f above %0.3f", peak, v));
+      end
+      "sing": begin
+        void'($sscanf(line, "%s %d %d %d", kind, a, b, count));
+        v = 0.0;
+        for (int k = a; k <= b; k++) v += seen_sing[k];
+        $display("tb_eq_adapt: %0d singularity pulses over clocks %0d to %0d", int'(v), a, b);
+        check(int'(v) >= count, $sformatf("%0d singularity pulses, at least %0d expected", int'(v), count));
+      end
+      "rows": begin
+        void'($sscanf(line, "%s %d %f", kind, a, v));
+        $display("tb_eq_adapt: row correlation %0.4f at clock %0d", row_corr(seen_taps[a]), a);
+        check(row_corr(seen_taps[a]) <= v, $sformatf("rows still correlated: %0.4f", row_corr(seen_taps[a])));
+      end
+      "mode": begin
+        void'($sscanf(line, "%s %d %d", kind, a, b));
+        check(seen_mode[a] == b, $sformatf("mode %0d at clock %0d, %0d expected", seen_mode[a], a, b));
+      end
+      "met": begin
+        void'($sscanf(line, "%s %d %d %d", kind, a, b, count));
+        v = 0.0;
+        for (int k = a; k <= b; k++) v += seen_met[k];
+        check(int'(v) >= count, $sformatf("%0d cma_met pulses, %0d expected", int'(v), count));
+      end
+      default: $fatal(1, "tb_eq_adapt: unknown check %s", kind);
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Replay
+  // ---------------------------------------------------------------------------
+  string dir;
+
+  function automatic int open_read(string name);
+    int fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) $fatal(1, "tb_eq_adapt: cannot open %s", name);
+    return fd;
+  endfunction
+
+  task automatic load_files();
+    int fd;
+    int v[14];
+    int ok;
+    fd = open_read("sizes.txt");
+    if ($fscanf(fd, "%d %d %d %d", n_cycles, n_cfg, n_win, n_check) != 4) $fatal(1, "sizes.txt unreadable");
+    $fclose(fd);
+    if (n_cycles > MAX_CYC || n_cfg > MAX_TAB || n_win > MAX_TAB || n_check > MAX_CHK)
+      $fatal(1, "tb_eq_adapt: schedule too long");
+
+    fd = open_read("ctrl.txt");
+    for (int k = 0; k < n_cycles; k++) begin
+      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7],
+                   v[8], v[9]);
+      if (ok != 10) $fatal(1, "ctrl.txt line %0d", k);
+      ctrl_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]};
+    end
+    $fclose(fd);
+
+    fd = open_read("cfg.txt");
+    for (int k = 0; k < n_cfg; k++) begin
+      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5],
+                   v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13]);
+      if (ok != 14) $fatal(1, "cfg.txt line %0d", k);
+      cfg_mem[k]              = '0;
+      cfg_mem[k].freeze       = v[0];
+      cfg_mem[k].load_taps    = v[1];
+      cfg_mem[k].mode         = v[2];
+      cfg_mem[k].mu_cma       = v[3];
+      cfg_mem[k].mu_rde       = v[4];
+      cfg_mem[k].leak         = v[5];
+      cfg_mem[k].sing_k       = v[6];
+      cfg_mem[k].switch_words = v[7];
+      cfg_mem[k].switch_err   = v[8];
+      cfg_mem[k].cma_r2       = v[9];
+      cfg_mem[k].rde_r2[0]    = v[10];
+      cfg_mem[k].rde_r2[1]    = v[11];
+      cfg_mem[k].rde_r2[2]    = v[12];
+      cfg_mem[k].sing_thr     = v[13];
+    end
+    $fclose(fd);
+
+    fd = open_read("exp_sts.txt");
+    for (int k = 0; k < n_cycles; k++) begin
+      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7],
+                   v[8], v[9], v[10]);
+      if (ok != 11) $fatal(1, "exp_sts.txt line %0d", k);
+      sts_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], '{v[7], v[8]}, '{v[9], v[10]}};
+    end
+    $fclose(fd);
+
+    fd = open_read("checks.txt");
+    for (int k = 0; k < n_check; k++) begin
+      if ($fgets(check_mem[k], fd) == 0) $fatal(1, "checks.txt line %0d", k);
+    end
+    $fclose(fd);
+
+    $readmemh({dir, "/data.hex"}, data_mem);
+    $readmemh({dir, "/win.hex"}, win_mem);
+    $readmemh({dir, "/exp_taps.hex"}, taps_mem);
+    $readmemh({dir, "/exp_data.hex"}, out_mem);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("builddir=%s", dir)) dir = ".";
+    load_files();
+    acq = '0;
+
+    for (int cycle = 0; cycle <= n_cycles; cycle++) begin
+      @(negedge clk);
+      if (cycle > 0) compare(cycle - 1);
+      if (cycle < n_cycles) begin
+        automatic ctrl_t c = ctrl_mem[cycle];
+        rst_n         = c.rst_n;
+        valid         = c.valid;
+        side.epoch    = c.side_epoch;
+        side.bank     = c.side_bank;
+        epoch         = c.epoch;
+        cfg           = cfg_mem[c.cfg];
+        taps          = win_mem[c.win];
+        acq.restart   = c.restart;
+        acq.run       = c.run;
+        acq.lock      = '0;
+        acq.lock_loss = c.lock_loss;
+        data          = data_mem[cycle];
+      end
+    end
+
+    $display("tb_eq_adapt: %0d clocks, %0d tap, %0d output and %0d status mismatches", n_cycles, tap_errors,
+             out_errors, sts_errors);
+    for (int k = 0; k < n_check; k++) scenario_check(check_mem[k]);
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $error("TEST FAILED (%0d of %0d checks)", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,589 @@
+// =============================================================================
+// ib_eq_adapt.sv : equalizer taps, LMS update and mode control
+// =============================================================================
+
+module ib_eq_adapt
+  import ib_pkg::*;
+  import ib_regs_pkg::*;
+#(
+  parameter int TAPS   = 15,
+  parameter int NGRAD  = 4,
+  parameter int W_ERR  = 16,
+  parameter int NSTAGE = 10
+) (
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+
+  // Input word and stage valids of the words in flight
+  input  logic                          i_valid,
+  input  logic                          i_word_epoch,
+  input  logic [NSTAGE-1:0]             i_stage,
+
+  // Settings, tap window and acquisition control
+  input  eq_cfg_t                       i_cfg,
+  input  logic                          i_epoch,
+  input  eq_taps_t                      i_taps,
+  input  acq_ctl_t                      i_acq,
+
+  // Gradient lanes
+  input  logic signed [W_ERR+W_SYM+WE:0] i_term      [NGRAD][NPOL][NPOL][TAPS][2],
+  input  logic [2*W_SYM-1:0]            i_power     [4][NPOL],
+  input  logic signed [W_ERR-1:0]       i_rde_error [4][NPOL],
+  output logic [2:0]                    o_start,
+  output logic                          o_rde,
+  output logic signed [2*W_SYM+1:0]     o_offset    [4],
+  output logic [2*W_SYM-1:0]            o_split_low,
+  output logic [2*W_SYM-1:0]            o_split_high,
+
+  // Taps to the lanes and to the register side
+  output logic [1:0][W_TAP-1:0]         o_lane_taps [2*NPOL][TAPS],
+  output eq_taps_t                      o_taps,
+  output eq_sts_t                       o_sts
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int NFILTER   = 2 * NPOL;
+  localparam int CENTRE    = (TAPS - 1) / 2;
+  localparam int W_TERM    = W_ERR + W_SYM + WE + 1;
+  localparam int NLEAF     = NGRAD + 1;                 // with the rounding leaf
+  localparam int GROUP     = 8;
+  localparam int NGROUP    = (NLEAF + GROUP - 1) / GROUP;
+  localparam int W_GRAD    = W_TERM + $clog2(NLEAF) + 1;
+  localparam int W_FULL    = W_GRAD + 2;
+  localparam int SHIFT_LMS = 12 + $clog2(NGRAD);
+  localparam int W_ACC     = 20;                        // power accumulators
+  localparam int AVG_SHIFT = 4;
+  localparam int AGE_FULL  = 64;
+  localparam int W_AGE     = $clog2(AGE_FULL + 1);
+  localparam int W_WORD    = 15;                        // word count of the check
+  localparam int SING_LAT  = 8;
+  localparam int UPD_LAT   = 10;
+
+  localparam logic [W_TAP-1:0] TAP_ONE = W_TAP'(1) << (W_TAP - 2);
+  localparam logic signed [W_FULL-1:0] TAP_MAX = W_FULL'((1 << (W_TAP - 1)) - 1);
+  localparam logic signed [W_FULL-1:0] TAP_MIN = -W_FULL'(1 << (W_TAP - 1));
+
+  // Error modes as reported
+  localparam logic [1:0] MODE_CMA = 2'd1;
+  localparam logic [1:0] MODE_RDE = 2'd2;
+
+  typedef logic [1:0][W_TAP-1:0] tap_t;
+  typedef logic signed [W_TERM-1:0] term_t;
+  typedef logic signed [W_GRAD-1:0] grad_t;
+
+  typedef enum logic {
+    SWITCH_CMA = 1'b0,
+    SWITCH_RDE = 1'b1
+  } switch_e;
+
+  if (NSTAGE < UPD_LAT || NGROUP > 4) begin : g_stage_check
+    $error("adaptation pipeline does not fit its stages");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active settings and tap events
+  // ---------------------------------------------------------------------------
+  eq_cfg_t cfg_r;
+  logic    epoch_r;
+  logic    load;
+  logic    restart;
+  logic    lock_loss;
+  logic    load_flag;
+  logic    discard;
+  logic    sing_fire;
+  logic    update_fire;
+  logic    hold;
+
+  assign load      = i_valid && (i_word_epoch != epoch_r);
+  assign restart   = i_acq.restart;
+  assign lock_loss = i_acq.lock_loss;
+  assign load_flag = load ? i_cfg.load_taps : cfg_r.load_taps;
+  assign hold      = cfg_r.freeze || !i_acq.run;
+  assign discard   = restart || load || sing_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r   <= i_cfg;
+      epoch_r <= i_epoch;
+    end else if (load) begin
+      cfg_r   <= i_cfg;
+      epoch_r <= i_word_epoch;
+    end
+  end
+
+  // Radius constants, one clock behind the active settings
+  logic signed [2*W_SYM+1:0] offset_r [4];
+  logic [2*W_SYM-1:0]        split_low_r;
+  logic [2*W_SYM-1:0]        split_high_r;
+
+  always_ff @(posedge i_clk) begin
+    offset_r[0]  <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.cma_r2, 8'h00});
+    for (int j = 0; j < 3; j++) begin
+      offset_r[j+1] <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.rde_r2[j], 8'h00});
+    end
+    split_low_r  <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[0]) + (17)'(cfg_r.rde_r2[1]), 7'h00});
+    split_high_r <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[1]) + (17)'(cfg_r.rde_r2[2]), 7'h00});
+  end
+
+  assign o_offset     = offset_r;
+  assign o_split_low  = split_low_r;
+  assign o_split_high = split_high_r;
+
+  // ---------------------------------------------------------------------------
+  // Start lane and word count
+  // ---------------------------------------------------------------------------
+  // The word count runs modulo 2^15 on purpose. Every check period 2^SING_K
+  // divides that modulus, so the wrap keeps the checks evenly spaced.
+  logic [2:0]        start_next_r;
+  logic [2:0]        start_r;
+  logic [W_WORD-1:0] word_r;
+  logic [3:0]        sing_k;
+  logic [W_WORD-1:0] sing_mask;
+  logic              check_start;
+
+  assign sing_k      = load ? i_cfg.sing_k : cfg_r.sing_k;
+  assign sing_mask   = W_WORD'((32'(1) << sing_k) - 1);
+  assign check_start = i_valid && ((word_r & sing_mask) == sing_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_next_r <= '0;
+      start_r      <= '0;
+      word_r       <= '0;
+    end else if (i_valid) begin
+      start_r      <= start_next_r;
+      start_next_r <= (start_next_r == 3'd6) ? 3'd0 : start_next_r + 3'd1;
+      word_r       <= word_r + W_WORD'(1);
+    end
+  end
+
+  assign o_start = start_r;
+
+  // ---------------------------------------------------------------------------
+  // Words in flight
+  // ---------------------------------------------------------------------------
+  // Bit j is set for a kept word that entered j clocks ago. An event that
+  // rewrites the taps or the settings clears every word behind the one that
+  // enters with it.
+  logic [UPD_LAT-1:0]  live_r;
+  logic [SING_LAT-1:0] check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r  <= '0;
+      check_r <= '0;
+    end else begin
+      live_r[0]  <= i_valid;
+      check_r[0] <= check_start;
+      for (int j = 1; j < UPD_LAT; j++) begin
+        live_r[j] <= live_r[j-1] && !discard;
+      end
+      for (int j = 1; j < SING_LAT; j++) begin
+        check_r[j] <= check_r[j-1] && !discard;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error mode
+  // ---------------------------------------------------------------------------
+  switch_e state_r;
+  logic    rde_now;
+  logic    rde_word_r [6:9];
+
+  always_comb begin
+    case (cfg_r.mode)
+      2'd1:    rde_now = 1'b0;
+      2'd2:    rde_now = 1'b1;
+      default: rde_now = (state_r == SWITCH_RDE);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stage[5]) rde_word_r[6] <= rde_now;
+    if (i_stage[6]) rde_word_r[7] <= rde_word_r[6];
+    if (i_stage[7]) rde_word_r[8] <= rde_word_r[7];
+    if (i_stage[8]) rde_word_r[9] <= rde_word_r[8];
+  end
+
+  assign o_rde = rde_now;
+
+  // ---------------------------------------------------------------------------
+  // Gradient sums
+  // ---------------------------------------------------------------------------
+  logic [5:0] shift_group;
+  logic [5:0] shift_update;
+  grad_t      half;
+  grad_t      leaf      [NFILTER][TAPS][2][NGROUP*GROUP];
+  grad_t      group_nxt [NFILTER][TAPS][2][4];
+  grad_t      group_r   [NFILTER][TAPS][2][4];
+  grad_t      grad_nxt  [NFILTER][TAPS][2];
+  grad_t      grad_r    [NFILTER][TAPS][2];
+
+  assign shift_group  = 6'(rde_word_r[7] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1);
+  assign shift_update = 6'(rde_word_r[9] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS);
+  assign half         = W_GRAD'(1) <<< shift_group;
+
+  always_comb begin
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        for (int r = 0; r < 2; r++) begin
+          for (int j = 0; j < NGROUP * GROUP; j++) begin
+            leaf[f][t][r][j] = '0;
+          end
+          for (int g = 0; g < NGRAD; g++) begin
+            leaf[f][t][r][g] = W_GRAD'(i_term[g][f/NPOL][f%NPOL][t][r]);
+          end
+          leaf[f][t][r][NGRAD] = half;
+          for (int b = 0; b < 4; b++) begin
+            group_nxt[f][t][r][b] = '0;
+          end
+          for (int b = 0; b < NGROUP; b++) begin
+            group_nxt[f][t][r][b] = ((leaf[f][t][r][GROUP*b+0] + leaf[f][t][r][GROUP*b+1])
+                                   + (leaf[f][t][r][GROUP*b+2] + leaf[f][t][r][GROUP*b+3]))
+                                  + ((leaf[f][t][r][GROUP*b+4] + leaf[f][t][r][GROUP*b+5])
+                                   + (leaf[f][t][r][GROUP*b+6] + leaf[f][t][r][GROUP*b+7]));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stage[7]) begin
+      group_r <= group_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        for (int r = 0; r < 2; r++) begin
+          grad_nxt[f][t][r] = (group_r[f][t][r][0] + group_r[f][t][r][1])
+                            + (group_r[f][t][r][2] + group_r[f][t][r][3]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stage[8]) begin
+      grad_r <= grad_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tap update
+  // ---------------------------------------------------------------------------
+  tap_t                     taps_r      [NFILTER][TAPS];
+  tap_t                     spike       [NFILTER][TAPS];
+  tap_t                     window_taps [NFILTER][TAPS];
+  tap_t                     updated     [NFILTER][TAPS];
+  tap_t                     orthogonal  [NFILTER][TAPS];
+  logic signed [W_FULL-1:0] tap_full    [NFILTER][TAPS][2];
+  logic signed [W_TAP-1:0]  leak        [NFILTER][TAPS][2];
+
+  function automatic logic [W_TAP-1:0] negate(input logic [W_TAP-1:0] value);
+    logic signed [W_TAP:0] wide;
+    wide = -(W_TAP + 1)'($signed(value));
+    return (wide > (W_TAP + 1)'((1 << (W_TAP - 1)) - 1)) ? {1'b0, {(W_TAP - 1) {1'b1}}}
+                                                          : W_TAP'(wide);
+  endfunction
+
+  // Truncation toward zero: floor of the shift plus one for a negative tap
+  // with bits shifted out.
+  function automatic logic signed [W_TAP-1:0] leak_of(input logic [W_TAP-1:0] value,
+                                                      input logic [3:0]       shift);
+    logic signed [W_TAP-1:0] floor;
+    logic [W_TAP-1:0]        lost;
+    floor = $signed(value) >>> shift;
+    lost  = value & W_TAP'((32'(1) << shift) - 1);
+    if (shift == 4'd0) return '0;
+    return floor + W_TAP'(value[W_TAP-1] && (lost != '0));
+  endfunction
+
+  always_comb begin
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        spike[f][t]       = '0;
+        window_taps[f][t] = i_taps[f][t];
+        for (int r = 0; r < 2; r++) begin
+          leak[f][t][r]     = leak_of(taps_r[f][t][r], cfg_r.leak);
+          tap_full[f][t][r] = W_FULL'($signed(taps_r[f][t][r])) - W_FULL'(leak[f][t][r])
+                            - W_FULL'(grad_r[f][t][r] >>> shift_update);
+          if (tap_full[f][t][r] > TAP_MAX) begin
+            updated[f][t][r] = TAP_MAX[W_TAP-1:0];
+          end else if (tap_full[f][t][r] < TAP_MIN) begin
+            updated[f][t][r] = TAP_MIN[W_TAP-1:0];
+          end else begin
+            updated[f][t][r] = tap_full[f][t][r][W_TAP-1:0];
+          end
+        end
+      end
+    end
+    spike[0][CENTRE][0]         = TAP_ONE;
+    spike[NFILTER-1][CENTRE][0] = TAP_ONE;
+
+    // X row kept, Y row from the time-reversed conjugate orthogonal
+    for (int t = 0; t < TAPS; t++) begin
+      orthogonal[0][t]    = taps_r[0][t];
+      orthogonal[1][t]    = taps_r[1][t];
+      orthogonal[2][t][0] = negate(taps_r[1][TAPS-1-t][0]);
+      orthogonal[2][t][1] = taps_r[1][TAPS-1-t][1];
+      orthogonal[3][t][0] = taps_r[0][TAPS-1-t][0];
+      orthogonal[3][t][1] = negate(taps_r[0][TAPS-1-t][1]);
+    end
+  end
+
+  assign update_fire = live_r[UPD_LAT-1] && !discard && !hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taps_r <= i_cfg.load_taps ? window_taps : spike;
+    end else if (restart) begin
+      taps_r <= load_flag ? window_taps : spike;
+    end else if (load) begin
+      if (i_cfg.load_taps) begin
+        taps_r <= window_taps;
+      end
+    end else if (sing_fire) begin
+      taps_r <= orthogonal;
+    end else if (update_fire) begin
+      taps_r <= updated;
+    end
+  end
+
+  always_comb begin
+    o_taps = '0;
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        o_taps[f][t] = taps_r[f][t];
+      end
+    end
+  end
+
+  assign o_lane_taps = taps_r;
+
+  // ---------------------------------------------------------------------------
+  // Singularity check
+  // ---------------------------------------------------------------------------
+  logic singular;
+  logic singular_r;
+
+  ib_eq_sing #(
+    .TAPS (TAPS)
+  ) u_sing (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load      (check_r[SING_LAT-2:0]),
+    .i_taps      (taps_r),
+    .i_threshold (cfg_r.sing_thr),
+    .o_singular  (singular)
+  );
+
+  assign sing_fire = check_r[SING_LAT-1] && singular && !restart && !load && !hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      singular_r <= 1'b0;
+    end else begin
+      singular_r <= sing_fire;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word powers
+  // ---------------------------------------------------------------------------
+  logic [2*W_SYM+1:0]   signal_sum_r [NPOL];
+  logic [2*W_ERR-1:0]   error_sq_r   [NPOL][4];
+  logic [15:0]          signal_x_r   [NPOL];
+  logic [15:0]          error_x_r    [NPOL];
+  logic [2*W_ERR+1:0]   error_sum    [NPOL];
+  logic [2*W_ERR-11:0]  error_scaled [NPOL];
+
+  always_ff @(posedge i_clk) begin
+    if (i_stage[6]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        signal_sum_r[p] <= (2 * W_SYM + 2)'(i_power[0][p]) + (2 * W_SYM + 2)'(i_power[1][p])
+                         + (2 * W_SYM + 2)'(i_power[2][p]) + (2 * W_SYM + 2)'(i_power[3][p]);
+        for (int g = 0; g < 4; g++) begin
+          error_sq_r[p][g] <= (2 * W_ERR)'((2 * W_ERR)'(i_rde_error[g][p])
+                                         * (2 * W_ERR)'(i_rde_error[g][p]));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      error_sum[p]    = (2 * W_ERR + 2)'(error_sq_r[p][0]) + (2 * W_ERR + 2)'(error_sq_r[p][1])
+                      + (2 * W_ERR + 2)'(error_sq_r[p][2]) + (2 * W_ERR + 2)'(error_sq_r[p][3]);
+      error_scaled[p] = error_sum[p][2*W_ERR+1:12];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stage[7]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        signal_x_r[p] <= 16'(signal_sum_r[p] >> 10);
+        error_x_r[p]  <= (error_scaled[p] > (2 * W_ERR - 10)'(16'hFFFF)) ? 16'hFFFF
+                                                                         : 16'(error_scaled[p]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Power averages and switch state
+  // ---------------------------------------------------------------------------
+  // An accumulator of 2^4 times the average needs no saturation, because
+  // A + x - A/16 stays below 2^20 for every x below 2^16.
+  logic                 start;
+  logic                 kept_power;
+  logic                 kept;
+  logic [W_ACC-1:0]     signal_acc_r [NPOL];
+  logic [W_ACC-1:0]     error_acc_r  [NPOL];
+  logic [NPOL-1:0][15:0] signal_pow;
+  logic [NPOL-1:0][15:0] error_pow;
+  logic [W_AGE-1:0]     age_r;
+  logic [W_AGE-1:0]     age_nxt;
+  logic [15:0]          cma_words_r;
+  logic [15:0]          cma_words_nxt;
+  logic                 met_r;
+  logic                 error_low;
+  logic                 switch_now;
+
+  assign start      = restart || lock_loss;
+  assign kept_power = live_r[UPD_LAT-2] && !discard;
+  assign kept       = live_r[UPD_LAT-1] && !discard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      for (int p = 0; p < NPOL; p++) begin
+        signal_acc_r[p] <= '0;
+        error_acc_r[p]  <= '0;
+      end
+    end else if (kept_power) begin
+      for (int p = 0; p < NPOL; p++) begin
+        signal_acc_r[p] <= signal_acc_r[p] + W_ACC'(signal_x_r[p])
+                         - W_ACC'(signal_acc_r[p] >> AVG_SHIFT);
+        error_acc_r[p]  <= error_acc_r[p] + W_ACC'(error_x_r[p])
+                         - W_ACC'(error_acc_r[p] >> AVG_SHIFT);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      signal_pow[p] = 16'(signal_acc_r[p] >> AVG_SHIFT);
+      error_pow[p]  = 16'(error_acc_r[p] >> AVG_SHIFT);
+    end
+    age_nxt       = (age_r == W_AGE'(AGE_FULL)) ? age_r : age_r + W_AGE'(1);
+    cma_words_nxt = cma_words_r;
+    if (state_r == SWITCH_CMA && update_fire && cma_words_r != 16'hFFFF) begin
+      cma_words_nxt = cma_words_r + 16'd1;
+    end
+    error_low  = (age_nxt == W_AGE'(AGE_FULL)) && (error_pow[0] < cfg_r.switch_err)
+              && (error_pow[1] < cfg_r.switch_err);
+    switch_now = (state_r == SWITCH_CMA) && (error_low || cma_words_nxt >= cfg_r.switch_words);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      state_r     <= SWITCH_CMA;
+      age_r       <= '0;
+      cma_words_r <= '0;
+      met_r       <= 1'b0;
+    end else begin
+      met_r <= kept && switch_now;
+      if (kept) begin
+        age_r       <= age_nxt;
+        cma_words_r <= cma_words_nxt;
+        if (switch_now) begin
+          state_r <= SWITCH_RDE;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_sts          = '0;
+    o_sts.mode     = rde_now ? MODE_RDE : MODE_CMA;
+    o_sts.singular = singular_r;
+    o_sts.cma_met  = met_r;
+    o_sts.err_pow  = error_pow;
+    o_sts.sig_pow  = signal_pow;
+  end
+
+  logic unused_input;
+  assign unused_input = ^{i_acq.lock, i_stage[NSTAGE-1], i_stage[4:0]};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [UPD_LAT:0] run_r;
+  logic             leak_ok;
+  logic             clip_ok;
+  tap_t [NFILTER-1:0][TAPS-1:0] taps_flat;
+
+  always_ff @(posedge i_clk) begin
+    run_r <= {run_r[UPD_LAT-1:0], i_rst_n};
+  end
+
+  always_comb begin
+    leak_ok = 1'b1;
+    clip_ok = 1'b1;
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        taps_flat[f][t] = taps_r[f][t];
+        for (int r = 0; r < 2; r++) begin
+          // Leakage moves a tap toward zero and never across it
+          if ($signed(taps_r[f][t][r]) >= 0) begin
+            leak_ok &= (leak[f][t][r] >= 0) && (leak[f][t][r] <= $signed(taps_r[f][t][r]));
+          end else begin
+            leak_ok &= (leak[f][t][r] <= 0) && (leak[f][t][r] >= $signed(taps_r[f][t][r]));
+          end
+          // Out of range results take the limit on their own side
+          if (tap_full[f][t][r] > TAP_MAX) begin
+            clip_ok &= (updated[f][t][r] == TAP_MAX[W_TAP-1:0]);
+          end else if (tap_full[f][t][r] < TAP_MIN) begin
+            clip_ok &= (updated[f][t][r] == TAP_MIN[W_TAP-1:0]);
+          end else begin
+            clip_ok &= (W_FULL'($signed(updated[f][t][r])) == tap_full[f][t][r]);
+          end
+        end
+      end
+    end
+  end
+
+  // An update comes from a valid word that entered UPD_LAT clocks before
+  a_update_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (&run_r) && update_fire |-> $past(i_valid, UPD_LAT));
+
+  // Taps change only by a load, a restart, a recovery or an update
+  a_taps_event: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(load || restart || sing_fire || update_fire) |-> $stable(taps_flat));
+
+  // Frozen or held taps move only with a load or a restart
+  a_taps_frozen: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $past(hold) && !$past(load || restart) |-> $stable(taps_flat));
+
+  a_leak: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    leak_ok);
+
+  a_clip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    update_fire |-> clip_ok);
+
+  a_mode: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sts.mode == MODE_CMA || o_sts.mode == MODE_RDE);
+
+  a_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(met_r && $past(met_r)) && !(singular_r && $past(singular_r)));
+
+  a_known_taps: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !$isunknown(taps_flat));
+`endif
+
+endmodule
