@@ -19,7 +19,9 @@ DC, rho and gain are each held by an adaptive loop. A loop takes one estimate
 from the block statistics of every valid word and smooths it into its state
 with a step of 2^-mu. The first estimate after reset can replace the state
 outright (preset from block statistics), the state can be loaded from a
-register, and every loop can be frozen.
+register, and every loop can be frozen. After a preset from statistics the
+step shifts gear from 1/2 down to 2^-mu, so the state is close to the mean of
+all estimates so far until the step reaches 2^-mu.
 
 The unit is a pipeline of fixed latency. A gap in the input travels through as
 a bubble, and every register that holds data or statistics advances only on a
@@ -220,7 +222,8 @@ mu from cfg(n), and the constants L and W of the table below.
 
 The register value of X is X_init = init << 16, where init is read as a
 signed number for DC and rho and as an unsigned number for the gain. While
-i_rst_n is low, X = X_init of i_cfg, and a flag first is set.
+i_rst_n is low, X = X_init of i_cfg, and the update count k of the loop is
+zero.
 
 The value used for word n is
 
@@ -234,12 +237,29 @@ statistics of word j = n - L + 1 (sections 4.2 to 4.4):
 
    X[n + 1] = X~[n] - (X~[n] >> s) + (E[j] >> s).
 
-The shift s is 0 when first is set and preset = 0, and mu otherwise. The
-first applied update clears first. So with preset = 0 the first update replaces
-the state with the estimate (preset from block statistics), and with
-preset = 1 the loop starts from the register value. When no update is applied,
-X[n + 1] = X~[n]. The state never leaves its range, since the result is a
-weighted mean of two values inside it.
+The shift s is
+
+   s = mu                      if preset = 1,
+
+   s = min(mu, lg(k + 1))      if preset = 0,
+
+where k is the number of updates the loop has applied since reset, counted
+before this one. Every applied update increments k, and k stops counting once
+lg(k + 1) is 15. With preset = 0 the first update (k = 0) replaces the state
+with the estimate (preset from block statistics), the next two average with
+a step of 1/2, the next four with 1/4, and so on down to 2^-mu. With
+preset = 1 the loop starts from the register value at the step 2^-mu. When no
+update is applied, X[n + 1] = X~[n] and k holds. The state never leaves its
+range, since the result is a weighted mean of two values inside it.
+
+The gear shift is there because one word is a small sample. At P = 32 a word
+carries about 28 symbols, so the estimates of a single word scatter by about
+1.5 ADC LSB in DC, 0.2 in rho and 10 to 20 percent in gain at 12 dB
+backoff, and the gain errors of the I and Q lanes are independent. Held as a
+preset at a step of 2^-8 (DC, rho) or 2^-6 (gain), such errors last for
+hundreds of words, which the equalizer sees as a changing IQ imbalance while
+it acquires. With the gear shift the error falls with the square root of the
+number of words averaged.
 
 The loop constants are listed below. The update taken from word j first
 affects word j + L. W is the first word whose statistics are used, chosen so
@@ -320,10 +340,14 @@ percent at P = 32). The smoothed power of lane l is
 
    A[j] = S_vv[j]                                     for j <= 14
 
-   A[j] = A[j-1] - (A[j-1] >> 3) + (S_vv[j] >> 3)     for j > 14,
+   A[j] = A[j-1] - (A[j-1] >> a) + (S_vv[j] >> a)     for j > 14,
+
+   a = min(3, lg(j - 13)),
 
 where 14 is W of the gain loop, so A never holds statistics from before the
-preset. With T = agc_target of cfg(j),
+preset. The step a shifts gear like the loops do (1/2 for words 15 and 16,
+1/4 for words 17 to 20 and 1/8 from word 21 on), so A is close to the mean
+power of the words since word 14. With T = agc_target of cfg(j),
 
    h = max(A[j], 1),   f = lg(h) >> 1,   i = h << (6 - 2f)
 
@@ -355,8 +379,8 @@ elaboration.
 
 While i_rst_n is low the unit drops every input word and clears every valid
 in the pipeline. The active settings follow i_cfg and i_epoch on every clock,
-each loop state holds its register value X_init of i_cfg, the flag first of
-each loop is set, and the skew history is zero. Word counting restarts, so
+each loop state holds its register value X_init of i_cfg, the update count k
+of each loop is zero, and the skew history is zero. Word counting restarts, so
 the first valid word after the release is word 0 and sees zeros ahead of its
 first sample. Statistics taken before the reset are never used.
 
@@ -405,6 +429,7 @@ DC removal works to 2^-4 ADC LSB and rho to 2^-14, both well below the ADC
 quantization noise. The gain is applied at 2^-12. The statistics use the
 samples rounded to 2^-2 ADC LSB, which adds no bias to rho or to the RMS that
 matters at 6-bit input. The preset from block statistics is within the
-table error of the block estimate. The loops then settle with no error from
-the tables except the 0.4 percent of the gain target, and a gain bias below
-0.2 percent from the smoothed power at P = 32.
+table error of the block estimate, and the gear shift then averages the
+estimates of the following words. The loops settle with no error from the
+tables except the 0.4 percent of the gain target, and a gain bias below 0.2
+percent from the smoothed power at P = 32.

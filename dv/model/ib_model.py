@@ -377,16 +377,20 @@ def rs_int(x, k):
 class Loop:
     """One adaptive state with the common update of the front end document."""
 
+    GEAR_MAX = 15
+
     def __init__(self, init, lag, first_word):
         self.x = init << 16
         self.lag = lag
         self.first_word = first_word
-        self.first = True
+        self.updates = 0
 
     def update(self, n, x_used, estimate, freeze, preset, mu):
         if n >= self.first_word + self.lag - 1 and not freeze:
-            s = 0 if (self.first and not preset) else mu
-            self.first = False
+            # Gear shift: s = min(mu, lg(k + 1)) after k applied updates
+            gear = min(lg(self.updates + 1), self.GEAR_MAX)
+            s = mu if preset else min(mu, gear)
+            self.updates += 1
             self.x = x_used - (x_used >> s) + (estimate >> s)
         else:
             self.x = x_used
@@ -472,11 +476,12 @@ class FrontEnd:
             for l in range(NLANE):
                 v_s = [rs_int(int(x), 2) for x in v[l]]
                 s_vv = sum(x * x for x in v_s)
-                # Power smoothed from the gain loop's first word on
+                # Power smoothed from the gain loop's first word on, in gears
                 if n <= gain[l].first_word:
                     power[l] = s_vv
                 else:
-                    power[l] = power[l] - (power[l] >> 3) + (s_vv >> 3)
+                    a = min(3, lg(n - gain[l].first_word + 1))
+                    power[l] = power[l] - (power[l] >> a) + (s_vv >> a)
                 h = max(power[l], 1)
                 f = lg(h) >> 1
                 index = shift_left(h, 6 - 2 * f)
@@ -850,4 +855,4 @@ class Generator:
     def duration(self):
         """Clocks from the start to the swap request."""
         n = self.b.n
-        return 2 + (n // 16 + 3) + 2 * sum(n // (4 * r) + 6 for r in self.radices) + n // 8
+        return 2 + (n // 32 + 3) + 2 * sum(n // (8 * r) + 6 for r in self.radices) + 2 * n // 16

@@ -87,6 +87,33 @@ module ib_fe
     end
   end
 
+  // Steps of the next word in each loop stage, for the registered shifts
+  logic       dc_preset_nxt;
+  logic [3:0] dc_mu_nxt;
+  logic       iq_preset_nxt;
+  logic [3:0] iq_mu_nxt;
+  logic       agc_preset_nxt;
+  logic [3:0] agc_mu_nxt;
+
+  always_comb begin
+    dc_preset_nxt  = cfg_0_r.dc_preset;
+    dc_mu_nxt      = cfg_0_r.dc_mu;
+    iq_preset_nxt  = valid_r[0] ? cfg_0_r.iq_preset : cfg_r[1].iq_preset;
+    iq_mu_nxt      = valid_r[0] ? cfg_0_r.iq_mu : cfg_r[1].iq_mu;
+    agc_preset_nxt = valid_r[2] ? cfg_r[2].agc_preset : cfg_r[3].agc_preset;
+    agc_mu_nxt     = valid_r[2] ? cfg_r[2].agc_mu : cfg_r[3].agc_mu;
+    if (!i_rst_n || reload_nxt) begin
+      dc_preset_nxt = i_cfg.dc_preset;
+      dc_mu_nxt     = i_cfg.dc_mu;
+    end
+    if (!i_rst_n) begin
+      iq_preset_nxt  = i_cfg.iq_preset;
+      iq_mu_nxt      = i_cfg.iq_mu;
+      agc_preset_nxt = i_cfg.agc_preset;
+      agc_mu_nxt     = i_cfg.agc_mu;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Skew and DC removal, stages 0 to 1
   // ---------------------------------------------------------------------------
@@ -97,19 +124,21 @@ module ib_fe
 
   for (genvar lane = 0; lane < NLANE; lane++) begin : g_dc
     ib_fe_dc u_dc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (valid_r[0]),
-      .i_adc       (adc_0_r[lane]),
-      .i_skew      (cfg_0_r.skew[lane]),
-      .i_reload    (reload_0_r),
-      .i_freeze    (cfg_0_r.dc_freeze),
-      .i_preset    (cfg_0_r.dc_preset),
-      .i_mu        (cfg_0_r.dc_mu),
-      .i_init      (cfg_0_r.dc_init[lane]),
-      .i_reset_init(i_cfg.dc_init[lane]),
-      .o_y         (y[lane]),
-      .o_dc        (o_sts.dc[lane])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[0]),
+      .i_adc        (adc_0_r[lane]),
+      .i_skew       (cfg_0_r.skew[lane]),
+      .i_reload     (reload_0_r),
+      .i_freeze     (cfg_0_r.dc_freeze),
+      .i_preset     (cfg_0_r.dc_preset),
+      .i_mu         (cfg_0_r.dc_mu),
+      .i_preset_next(dc_preset_nxt),
+      .i_mu_next    (dc_mu_nxt),
+      .i_init       (cfg_0_r.dc_init[lane]),
+      .i_reset_init (i_cfg.dc_init[lane]),
+      .o_y          (y[lane]),
+      .o_dc         (o_sts.dc[lane])
     );
   end
 
@@ -118,21 +147,23 @@ module ib_fe
   // ---------------------------------------------------------------------------
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_iq
     ib_fe_iq u_iq (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (valid_r[1]),
-      .i_valid_2   (valid_r[2]),
-      .i_y_i       (y[2*pol]),
-      .i_y_q       (y[2*pol+1]),
-      .i_reload    (reload_r[1]),
-      .i_freeze    (cfg_r[1].iq_freeze),
-      .i_preset    (cfg_r[1].iq_preset),
-      .i_mu        (cfg_r[1].iq_mu),
-      .i_init      (cfg_r[1].iq_init[pol]),
-      .i_reset_init(i_cfg.iq_init[pol]),
-      .o_v_i       (v[2*pol]),
-      .o_v_q       (v[2*pol+1]),
-      .o_rho       (o_sts.rho[pol])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[1]),
+      .i_valid_2    (valid_r[2]),
+      .i_y_i        (y[2*pol]),
+      .i_y_q        (y[2*pol+1]),
+      .i_reload     (reload_r[1]),
+      .i_freeze     (cfg_r[1].iq_freeze),
+      .i_preset     (cfg_r[1].iq_preset),
+      .i_mu         (cfg_r[1].iq_mu),
+      .i_preset_next(iq_preset_nxt),
+      .i_mu_next    (iq_mu_nxt),
+      .i_init       (cfg_r[1].iq_init[pol]),
+      .i_reset_init (i_cfg.iq_init[pol]),
+      .o_v_i        (v[2*pol]),
+      .o_v_q        (v[2*pol+1]),
+      .o_rho        (o_sts.rho[pol])
     );
   end
 
@@ -141,22 +172,24 @@ module ib_fe
   // ---------------------------------------------------------------------------
   for (genvar lane = 0; lane < NLANE; lane++) begin : g_agc
     ib_fe_agc u_agc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (valid_r[3]),
-      .i_valid_4   (valid_r[4]),
-      .i_valid_5   (valid_r[5]),
-      .i_v         (v[lane]),
-      .i_reload    (reload_r[3]),
-      .i_freeze    (cfg_r[3].agc_freeze),
-      .i_preset    (cfg_r[3].agc_preset),
-      .i_mu        (cfg_r[3].agc_mu),
-      .i_target    (cfg_r[3].agc_target),
-      .i_init      (cfg_r[3].agc_init[lane]),
-      .i_reset_init(i_cfg.agc_init[lane]),
-      .o_z         (z[lane]),
-      .o_clipped   (clipped[lane]),
-      .o_gain      (o_sts.gain[lane])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[3]),
+      .i_valid_4    (valid_r[4]),
+      .i_valid_5    (valid_r[5]),
+      .i_v          (v[lane]),
+      .i_reload     (reload_r[3]),
+      .i_freeze     (cfg_r[3].agc_freeze),
+      .i_preset     (cfg_r[3].agc_preset),
+      .i_mu         (cfg_r[3].agc_mu),
+      .i_preset_next(agc_preset_nxt),
+      .i_mu_next    (agc_mu_nxt),
+      .i_target     (cfg_r[3].agc_target),
+      .i_init       (cfg_r[3].agc_init[lane]),
+      .i_reset_init (i_cfg.agc_init[lane]),
+      .o_z          (z[lane]),
+      .o_clipped    (clipped[lane]),
+      .o_gain       (o_sts.gain[lane])
     );
   end
 

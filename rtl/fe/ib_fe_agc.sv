@@ -16,6 +16,8 @@ module ib_fe_agc
   input  logic                             i_freeze,
   input  logic                             i_preset,
   input  logic [             3:0]          i_mu,
+  input  logic                             i_preset_next,
+  input  logic [             3:0]          i_mu_next,
   input  logic [            15:0]          i_target,
   input  logic [            15:0]          i_init,
   input  logic [            15:0]          i_reset_init,
@@ -145,23 +147,38 @@ module ib_fe_agc
   // ---------------------------------------------------------------------------
   // The smoothed power restarts from the word sum up to the first word the
   // loop uses, so statistics from before the reset never reach the estimate.
+  // After that the step shifts gear from 1/2 down to 2^-POWER_SHIFT, which
+  // keeps the smoothed power close to the mean of the words since the restart.
   localparam int SMOOTH_FROM = START_AGC + 5;
-  localparam int W_WORDS = $clog2(SMOOTH_FROM + 1);
+  localparam int SMOOTH_FULL = SMOOTH_FROM + (1 << POWER_SHIFT) - 2;
+  localparam int W_WORDS = $clog2(SMOOTH_FULL + 1);
+  localparam int W_SMOOTH_SHIFT = $clog2(POWER_SHIFT + 1);
 
-  logic [W_WORDS-1:0] words_r;
-  logic [  W_SVV-1:0] smooth_5_r;
-  logic [  W_SVV-1:0] smooth_nxt;
+  logic [       W_WORDS-1:0] words_r;
+  logic [         W_SVV-1:0] smooth_5_r;
+  logic [         W_SVV-1:0] smooth_nxt;
+  logic [W_SMOOTH_SHIFT-1:0] smooth_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       words_r <= '0;
-    end else if (i_valid && words_r != W_WORDS'(SMOOTH_FROM)) begin
+    end else if (i_valid && words_r != W_WORDS'(SMOOTH_FULL)) begin
       words_r <= words_r + 1'b1;
     end
   end
 
-  assign smooth_nxt = (words_r != W_WORDS'(SMOOTH_FROM)) ? W_SVV'(power_sum)
-                    : smooth_5_r - (smooth_5_r >> POWER_SHIFT) + (W_SVV'(power_sum) >> POWER_SHIFT);
+  // Leading one of the words since the restart, at most POWER_SHIFT
+  always_comb begin
+    logic [W_WORDS-1:0] since;
+    since        = words_r - W_WORDS'(SMOOTH_FROM - 2);
+    smooth_shift = W_SMOOTH_SHIFT'(POWER_SHIFT);
+    for (int b = POWER_SHIFT - 1; b >= 0; b--) begin
+      if (since < W_WORDS'(2 << b)) smooth_shift = W_SMOOTH_SHIFT'(b);
+    end
+  end
+
+  assign smooth_nxt = (words_r < W_WORDS'(SMOOTH_FROM)) ? W_SVV'(power_sum)
+                    : smooth_5_r - (smooth_5_r >> smooth_shift) + (W_SVV'(power_sum) >> smooth_shift);
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
@@ -233,6 +250,8 @@ module ib_fe_agc
     .i_freeze     (i_freeze),
     .i_preset     (i_preset),
     .i_mu         (i_mu),
+    .i_preset_next(i_preset_next),
+    .i_mu_next    (i_mu_next),
     .i_estimate   ({1'b0, estimate_8_r}),
     .o_read       (gain),
     .o_status     (o_gain)
@@ -244,7 +263,7 @@ module ib_fe_agc
 `ifndef SYNTHESIS
   a_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && words_r == W_WORDS'(SMOOTH_FROM) |-> index >= 8'd64);
+                   i_valid && words_r >= W_WORDS'(SMOOTH_FROM) |-> index >= 8'd64);
 
   a_power_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

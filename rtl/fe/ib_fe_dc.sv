@@ -15,6 +15,8 @@ module ib_fe_dc
   input  logic                         i_freeze,
   input  logic                         i_preset,
   input  logic [       3:0]            i_mu,
+  input  logic                         i_preset_next,
+  input  logic [       3:0]            i_mu_next,
   input  logic [      15:0]            i_init,
   input  logic [      15:0]            i_reset_init,
   output logic [     P-1:0][  W_Y-1:0] o_y,
@@ -131,6 +133,8 @@ module ib_fe_dc
     .i_freeze     (i_freeze),
     .i_preset     (i_preset),
     .i_mu         (i_mu),
+    .i_preset_next(i_preset_next),
+    .i_mu_next    (i_mu_next),
     .i_estimate   (mean_r),
     .o_read       (dc_read),
     .o_status     (o_dc)

@@ -16,6 +16,8 @@ module ib_fe_iq
   input  logic                  i_freeze,
   input  logic                  i_preset,
   input  logic [  3:0]          i_mu,
+  input  logic                  i_preset_next,
+  input  logic [  3:0]          i_mu_next,
   input  logic [ 15:0]          i_init,
   input  logic [ 15:0]          i_reset_init,
   output logic [P-1:0][W_V-1:0] o_v_i,
@@ -222,6 +224,8 @@ module ib_fe_iq
     .i_freeze     (i_freeze),
     .i_preset     (i_preset),
     .i_mu         (i_mu),
+    .i_preset_next(i_preset_next),
+    .i_mu_next    (i_mu_next),
     .i_estimate   (estimate_8_r),
     .o_read       (rho),
     .o_status     (o_rho)

@@ -291,6 +291,35 @@ def main():
     phase.write("repeat", cfg_a, cfg_a, 1 << 30, "periodic 22 23", [(words, None)], checks=checks)
     phases.append(phase.name)
 
+    # -------------------------------------------------------------------------
+    # Gear shift: loops preset from statistics at the reset steps
+    # -------------------------------------------------------------------------
+    # A single word misses the DC by about sigma / sqrt(P) and rho by about
+    # 1 / sqrt(P). At steps of 2^-8 such a preset would still be most of that
+    # error a hundred words later, while the gear shift has averaged it down
+    # by about a factor of ten by then.
+    count = 170
+    offsets = [1.2, -0.6, 2.4, -1.8]
+    angles = [math.radians(8.0), math.radians(-5.0)]
+    base = rng.normal(0, 8.0, size=(count, 4, p))
+    channel = base.copy()
+    for pol in range(2):
+        channel[:, 2 * pol + 1] = (math.sin(angles[pol]) * base[:, 2 * pol]
+                                   + math.cos(angles[pol]) * base[:, 2 * pol + 1])
+    channel += np.array(offsets)[None, :, None]
+    words = quantize(channel)
+    cfg_a = settings(dc_freeze=0, dc_preset=0, dc_mu=8, iq_freeze=0, iq_preset=0, iq_mu=8,
+                     agc_freeze=0, agc_preset=0, agc_mu=6, agc_target=0x3000)
+    window = (100, count)
+    checks = []
+    for lane in range(4):
+        checks.append(("dc_sts", lane, *window, offsets[lane], 0.5))
+    for pol in range(2):
+        checks.append(("rho_sts", pol, *window, math.sin(angles[pol]), 0.06))
+    phase = Phase("gear", p, wd, args.folder)
+    phase.write("repeat", cfg_a, cfg_a, 1 << 30, "random 900000", [(words, None)], checks=checks)
+    phases.append(phase.name)
+
     with open(os.path.join(args.folder, "phases.txt"), "w") as f:
         f.write("\n".join(phases) + "\n")
 
