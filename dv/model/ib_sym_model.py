@@ -207,8 +207,23 @@ def eq_delay(eq_taps):
     return (eq_taps - 1) // 4
 
 
-def equalize(re, im, taps, exact=False):
-    """Half-symbol stream (NPOL, J, 2) and taps (4, T, 2) to symbols (NPOL, J)."""
+def requantize_symbol(acc, shift, w_sym=W_SYM):
+    """Round and clip to w_sym bits on the W_SYM-bit symbol scale.
+
+    A narrower symbol keeps the headroom above the grid and drops low bits, so
+    its values are multiples of 2^(W_SYM - w_sym) on the usual scale.
+    """
+    drop = W_SYM - w_sym
+    assert drop >= 0
+    y, hit = sat(rs(acc, shift + drop), w_sym)
+    return y << drop, hit
+
+
+def equalize(re, im, taps, exact=False, shift=12, w_sym=W_SYM):
+    """Half-symbol stream (NPOL, J, 2) and taps (4, T, 2) to symbols (NPOL, J).
+
+    shift is the output shift, WE + 2 for another equalizer input width.
+    """
     taps = np.asarray(taps, dtype=float if exact else np.int64)
     count_taps = taps.shape[1]
     c = (count_taps - 1) // 2
@@ -231,9 +246,9 @@ def equalize(re, im, taps, exact=False):
                 acc_re[out] += w[t, 0] * ur - w[t, 1] * ui
                 acc_im[out] += w[t, 0] * ui + w[t, 1] * ur
     if exact:
-        return acc_re / 4096.0, acc_im / 4096.0, np.zeros(j, dtype=np.int64)
-    yr, hr = sat(rs(acc_re, 12), W_SYM)
-    yi, hi = sat(rs(acc_im, 12), W_SYM)
+        return acc_re / 2.0**shift, acc_im / 2.0**shift, np.zeros(j, dtype=np.int64)
+    yr, hr = requantize_symbol(acc_re, shift, w_sym)
+    yi, hi = requantize_symbol(acc_im, shift, w_sym)
     return yr, yi, hr.sum(axis=0) + hi.sum(axis=0)
 
 
@@ -249,7 +264,7 @@ def cfo_phase(count, freq):
     return (np.arange(count, dtype=np.int64) * w) & 0xFFFFFFFF
 
 
-def cfo_derotate(re, im, freq, exact=False):
+def cfo_derotate(re, im, freq, exact=False, w_sym=W_SYM):
     phi = cfo_phase(re.shape[-1], freq)
     if exact:
         rot = np.exp(-2j * np.pi * phi / 2.0**32)
@@ -262,8 +277,8 @@ def cfo_derotate(re, im, freq, exact=False):
     t_b = CFO_TABLE[256 - a]
     cos = np.select([q == 0, q == 1, q == 2, q == 3], [t_b, -t_a, -t_b, t_a])
     sin = np.select([q == 0, q == 1, q == 2, q == 3], [t_a, t_b, -t_a, -t_b])
-    yr, hr = sat(rs(re * cos + im * sin, 11), W_SYM)
-    yi, hi = sat(rs(im * cos - re * sin, 11), W_SYM)
+    yr, hr = requantize_symbol(re * cos + im * sin, 11, w_sym)
+    yi, hi = requantize_symbol(im * cos - re * sin, 11, w_sym)
     return yr, yi, hr.sum(axis=0) + hi.sum(axis=0)
 
 
@@ -285,14 +300,28 @@ def cpr_phasor(a, scale):
             round_half_up(scale * np.sin(2 * np.pi * a / 2048)))
 
 
-def cpr_metric(xr, xi, a):
-    """Distance metric of symbols (...) at test phases a, broadcast."""
-    ct, st = cpr_phasor(a, 128)
+CPR_PHASOR_BITS = 9
+CPR_DIST_BITS = 5
+CPR_DEROT_BITS = 14
+
+
+def cpr_metric(xr, xi, a, phasor_bits=CPR_PHASOR_BITS, dist_bits=CPR_DIST_BITS):
+    """Distance metric of symbols (...) at test phases a, broadcast.
+
+    phasor_bits is the signed test phasor width (scale 2^(phasor_bits - 2)),
+    dist_bits the clipped distance width (LSB 2^(6 - dist_bits) after the
+    metric shift).
+    """
+    ct, st = cpr_phasor(a, 1 << (phasor_bits - 2))
+    shift = phasor_bits - 2 + CPR_MS
+    drop = 6 - dist_bits
+    d_max = (1 << dist_bits) - 1
     out = []
-    for v in (rs(xr * ct + xi * st, 7 + CPR_MS), rs(xi * ct - xr * st, 7 + CPR_MS)):
+    for v in (rs(xr * ct + xi * st, shift), rs(xi * ct - xr * st, shift)):
         u = np.abs(v)
         e = np.where(u < 2 * CPR_L, np.abs(u - CPR_L), np.abs(u - 3 * CPR_L))
-        out.append(np.minimum(e // 2, CPR_DMAX))
+        d = e >> drop if drop >= 0 else e << -drop
+        out.append(np.minimum(d, d_max))
     return out[0] ** 2 + out[1] ** 2
 
 
@@ -307,7 +336,8 @@ class CprResult:
     slip: np.ndarray        # slip candidate per centre
 
 
-def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0):
+def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0, w_sym=W_SYM,
+            phasor_bits=CPR_PHASOR_BITS, dist_bits=CPR_DIST_BITS, derot_bits=CPR_DEROT_BITS):
     """ib_cpr on symbol streams (NPOL, J). Output stream index m is centre m - H."""
     j = re.shape[-1]
     words = j // s
@@ -318,7 +348,8 @@ def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0):
     for pol in range(NPOL):
         xr = np.concatenate([np.zeros(pad, np.int64), re[pol]])
         xi = np.concatenate([np.zeros(pad, np.int64), im[pol]])
-        coarse = cpr_metric(xr[None, :], xi[None, :], (32 * np.arange(CPR_NC))[:, None])
+        coarse = cpr_metric(xr[None, :], xi[None, :], (32 * np.arange(CPR_NC))[:, None],
+                            phasor_bits, dist_bits)
         raw = np.zeros(words * s, dtype=np.int64)
         for w in range(words):
             for i in range(nseg):
@@ -328,7 +359,8 @@ def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0):
                 best = int(np.argmin(coarse[:, window].sum(axis=1)))
                 fine_phase = 32 * best + 10 * np.arange(CPR_NF) - 35
                 span = np.arange(t0 - 15, t0 + seg + 16) + pad
-                metric = cpr_metric(xr[span][None, :], xi[span][None, :], fine_phase[:, None])
+                metric = cpr_metric(xr[span][None, :], xi[span][None, :], fine_phase[:, None],
+                                    phasor_bits, dist_bits)
                 prefix = np.concatenate([np.zeros((CPR_NF, 1), np.int64), np.cumsum(metric, axis=1)], axis=1)
                 sums = prefix[:, CPR_W:CPR_W + seg] - prefix[:, :seg]
                 winner = np.argmin(sums, axis=0)
@@ -343,12 +375,12 @@ def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0):
         if bypass:
             phase = np.full_like(phase, ((fixed_phase + 16) >> 5) % 2048)
             slip = np.zeros_like(slip)
-        cos, sin = cpr_phasor(phase, 4096)
+        cos, sin = cpr_phasor(phase, 1 << (derot_bits - 2))
         centre_index = np.arange(words * s) - CPR_H + pad
         sr = xr[centre_index]
         si = xi[centre_index]
-        yr, hr = sat(rs(sr * cos + si * sin, 12), W_SYM)
-        yi, hi = sat(rs(si * cos - sr * sin, 12), W_SYM)
+        yr, hr = requantize_symbol(sr * cos + si * sin, derot_bits - 2, w_sym)
+        yi, hi = requantize_symbol(si * cos - sr * sin, derot_bits - 2, w_sym)
         for key, value in (("re", yr), ("im", yi), ("clips", hr.astype(np.int64) + hi),
                            ("raw", raw), ("step", step), ("phase", phase), ("slip", slip)):
             out[key].append(value)
@@ -369,12 +401,16 @@ def inner_metric(v):
 QUADRANT_SIGNS = np.array([(-1, -1), (1, -1), (1, 1), (-1, 1)], dtype=np.int64)
 
 
-def demap(re, im, scale=0x1000, diff=False, pol_swap=False):
-    """Symbol streams (NPOL, J) to LLRs (NPOL, J, 4) and clip counts per symbol."""
+def demap(re, im, scale=0x1000, diff=False, pol_swap=False, w_llr=W_LLR, llr_shift=20):
+    """Symbol streams (NPOL, J) to LLRs (NPOL, J, 4) and clip counts per symbol.
+
+    w_llr and llr_shift give another LLR width and LSB; the port uses the
+    defaults.
+    """
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
     metrics = [sign_metric(re), inner_metric(re), sign_metric(im), inner_metric(im)]
-    plain, hits = zip(*(sat(rs(m * int(scale), 20), W_LLR) for m in metrics))
+    plain, hits = zip(*(sat(rs(m * int(scale), llr_shift), w_llr) for m in metrics))
     plain = np.stack(plain, axis=-1)
     clips = np.stack(hits, axis=-1).sum(axis=(0, 2))
     llr = plain.copy()
@@ -385,8 +421,8 @@ def demap(re, im, scale=0x1000, diff=False, pol_swap=False):
         prev = np.concatenate([np.zeros((4, NPOL, 1), np.int64), m2[:, :, :-1]], axis=2)
         best = np.stack([np.max(np.stack([prev[p] + m2[(p + d) % 4] for p in range(4)]), axis=0)
                          for d in range(4)])
-        u0, h0 = sat(rs(np.maximum(best[0], best[1]) - np.maximum(best[2], best[3]), 1), W_LLR)
-        u2, h2 = sat(rs(np.maximum(best[0], best[3]) - np.maximum(best[1], best[2]), 1), W_LLR)
+        u0, h0 = sat(rs(np.maximum(best[0], best[1]) - np.maximum(best[2], best[3]), 1), w_llr)
+        u2, h2 = sat(rs(np.maximum(best[0], best[3]) - np.maximum(best[1], best[2]), 1), w_llr)
         same = (re >= 0) == (im >= 0)
         llr[..., 0] = u0
         llr[..., 2] = u2

@@ -1,0 +1,262 @@
+# =============================================================================
+# ib_carrier_model.py : frequency loop, SNR estimate, LLR scale and lock
+# =============================================================================
+"""Floating-point models of the adaptive carrier and lock functions.
+
+Words are counted per unit, valid words only. Frequencies are in turns per
+symbol and SNRs in dB. The models follow the unit and interface
+specifications in their timing (intervals, windows, update and application
+words), and use real arithmetic where the design rounds, so they are held to
+the design by tolerances.
+"""
+
+import math
+
+import numpy as np
+
+import ib_sym_model as sm
+
+NPOL = 2
+BAUD = 60e9
+AVG_MIN = 5
+SNR_WINDOW_WORDS = 16
+SCALE_ONE = 4096
+SCALE_MAX = 65535
+
+
+def hz(turns):
+    return turns * BAUD
+
+
+def turns(freq_hz):
+    return freq_hz / BAUD
+
+
+def q32(value):
+    """Signed Q0.32 register value of a frequency in turns per symbol."""
+    return int(round(value * 2**32)) & 0xFFFFFFFF
+
+
+def q88(db):
+    return int(math.floor(db * 256 + 0.5))
+
+
+# -----------------------------------------------------------------------------
+# Frequency estimator and loop
+# -----------------------------------------------------------------------------
+def pair_sums(y):
+    """Fourth power of the pair products of one word, summed per polarization.
+
+    y is (NPOL, S) complex in grid units. Pair j takes lanes 2j + 1 and 2j.
+    """
+    z = y[:, 1::2] * np.conj(y[:, 0::2])
+    return np.sum(z**4, axis=-1)
+
+
+def estimate(total):
+    """Quarter of the angle of a fourth-power sum, turns per symbol."""
+    if total == 0:
+        return 0.0
+    return math.atan2(total.imag, total.real) / (2 * math.pi) / 4
+
+
+class FrequencyLoop:
+    """ib_cfo estimator, modes and NCO frequency, word by word."""
+
+    HOLD, LOAD, TRACK = "hold", "load", "track"
+
+    def __init__(self, avg=4, gain=4, preset=False, freq=0.0):
+        self.length = 2 ** max(avg, AVG_MIN)
+        self.gain = gain
+        self.preset = preset
+        self.preset_freq = freq
+        self.reset()
+
+    def reset(self):
+        self.mode = self.HOLD
+        self.freq = self.preset_freq if self.preset else 0.0
+        self.start_interval()
+        self.est = [0.0, 0.0]
+        self.history = []
+
+    def start_interval(self):
+        self.interval = 0
+        self.position = 0
+        self.acc = np.zeros(NPOL, dtype=complex)
+        self.ready = None          # E(k) of the interval that ended last
+        self.target = None         # (interval of application, value)
+
+    def restart(self, nco=False):
+        """i_cma_met, i_singular or, with nco, the sequencer restart."""
+        self.mode = self.LOAD
+        if nco:
+            self.freq = self.preset_freq if self.preset else 0.0
+        self.start_interval()
+
+    def word(self, y, freeze=False, run=True):
+        """One valid word of CFO input symbols; returns the frequency it used."""
+        if self.position == 0 and self.target is not None and self.target[0] == self.interval:
+            self.freq = self.target[1]
+            self.target = None
+        used = self.freq
+
+        self.acc += pair_sums(y)
+        self.position += 1
+        if self.position < self.length:
+            return used
+
+        # Last word of an interval: it is the update word of the previous estimate
+        if self.ready is not None and not freeze and run:
+            if self.mode == self.LOAD:
+                self.target = (self.interval + 1, self.ready)
+                self.mode = self.TRACK
+            elif self.mode == self.TRACK:
+                step = (self.ready - self.freq) / 2**self.gain
+                self.target = (self.interval + 1, self.freq + step)
+        self.est = [estimate(self.acc[p]) for p in range(NPOL)]
+        self.ready = estimate(self.acc.sum())
+        self.history.append((self.interval, self.ready, list(self.est)))
+        self.acc[:] = 0
+        self.interval += 1
+        self.position = 0
+        return used
+
+
+def estimator_sigma_hz(pairs, snr_db):
+    """Standard deviation of one estimate as the specification states it."""
+    per_pair = np.interp(snr_db, [12.0, 16.0], [17e9, 11e9])
+    return per_pair / math.sqrt(pairs)
+
+
+# -----------------------------------------------------------------------------
+# NCO and derotation, integer as specified
+# -----------------------------------------------------------------------------
+def nco_phases(word_freqs, s):
+    """Q0.32 phase of every symbol for the frequency code of each word."""
+    theta = 0
+    out = np.zeros(len(word_freqs) * s, dtype=np.int64)
+    k = np.arange(s, dtype=np.int64)
+    for w, code in enumerate(word_freqs):
+        code = int(code) & 0xFFFFFFFF
+        out[w * s:(w + 1) * s] = (theta + k * code) & 0xFFFFFFFF
+        theta = (theta + s * code) & 0xFFFFFFFF
+    return out
+
+
+def derotate(re, im, phases):
+    """ib_cfo derotation of streams (NPOL, J) by per-symbol phases."""
+    m = ((phases + (1 << 21)) >> 22) & 1023
+    q = m >> 8
+    a = m & 255
+    t_a = sm.CFO_TABLE[a]
+    t_b = sm.CFO_TABLE[256 - a]
+    cos = np.select([q == 0, q == 1, q == 2, q == 3], [t_b, -t_a, -t_b, t_a])
+    sin = np.select([q == 0, q == 1, q == 2, q == 3], [t_a, t_b, -t_a, -t_b])
+    yr, _ = sm.sat(sm.rs(re * cos + im * sin, 11), sm.W_SYM)
+    yi, _ = sm.sat(sm.rs(im * cos - re * sin, 11), sm.W_SYM)
+    return yr, yi
+
+
+# -----------------------------------------------------------------------------
+# SNR estimate and LLR scale
+# -----------------------------------------------------------------------------
+def decide(v):
+    """Nearest 16-QAM level of components in grid units."""
+    return np.select([v >= 2, v >= 0, v >= -2], [3.0, 1.0, -1.0], -3.0)
+
+
+class SnrEstimator:
+    """Windows of 16 words at the demapper input, per polarization."""
+
+    def __init__(self):
+        self.esum = np.zeros(NPOL)
+        self.psum = np.zeros(NPOL)
+        self.position = 0
+        self.window = 0
+        self.snr = []              # per window, (NPOL,) dB
+        self.scale = []            # per window, (NPOL,) Q4.12
+
+    def word(self, x):
+        """x (NPOL, S) complex symbols in grid units; True when a window ends."""
+        d = decide(x.real) + 1j * decide(x.imag)
+        self.esum += np.sum(np.abs(x - d) ** 2, axis=-1)
+        self.psum += np.sum(np.abs(d) ** 2, axis=-1)
+        self.position += 1
+        if self.position < SNR_WINDOW_WORDS:
+            return False
+        k = SNR_WINDOW_WORDS * x.shape[-1]
+        with np.errstate(divide="ignore"):
+            snr = np.where(self.esum > 0, 10 * np.log10(self.psum / self.esum), 127.996)
+            scale = np.where(self.esum > 0, 2.0 * k / self.esum * SCALE_ONE, SCALE_MAX)
+        self.snr.append(snr)
+        self.scale.append(np.minimum(np.round(scale), SCALE_MAX).astype(np.int64))
+        self.esum[:] = 0
+        self.psum[:] = 0
+        self.position = 0
+        self.window += 1
+        return True
+
+    def scale_of_word(self, word):
+        """SNR scale of each polarization used by a word (words from reset)."""
+        source = word // SNR_WINDOW_WORDS - 2
+        if source < 0:
+            return np.full(NPOL, SCALE_ONE, dtype=np.int64)
+        return self.scale[source]
+
+
+# -----------------------------------------------------------------------------
+# Lock
+# -----------------------------------------------------------------------------
+class LockDetector:
+    """Lock per polarization from the window estimates."""
+
+    def __init__(self, threshold_db=12.0, windows=8, auto_reacq=False):
+        self.threshold = q88(threshold_db)
+        self.windows = max(1, windows)
+        self.auto_reacq = auto_reacq
+        self.reset()
+        self.loss_count = 0
+        self.events = []
+
+    def reset(self):
+        self.locked = [False] * NPOL
+        self.above = [0] * NPOL
+        self.below = [0] * NPOL
+
+    def window(self, index, snr_db, overflow=False):
+        """One window estimate; returns True when acquisition is to restart."""
+        if overflow:
+            lost = [p for p in range(NPOL) if self.locked[p]]
+            self.reset()
+            return self.lose(index, lost)
+        lost = []
+        for p in range(NPOL):
+            above = q88(snr_db[p]) >= self.threshold
+            self.above[p] = self.above[p] + 1 if above else 0
+            self.below[p] = 0 if above else self.below[p] + 1
+            if not self.locked[p] and self.above[p] >= self.windows:
+                self.locked[p] = True
+                self.events.append((index, "lock", p))
+            elif self.locked[p] and self.below[p] >= self.windows:
+                self.locked[p] = False
+                lost.append(p)
+        return self.lose(index, lost)
+
+    def lose(self, index, lost):
+        for p in lost:
+            self.loss_count += 1
+            self.events.append((index, "loss", p))
+        if lost and self.auto_reacq:
+            self.reset()
+            return True
+        return False
+
+
+def windows_to_lock(snr_windows, threshold_db=12.0, windows=8):
+    """Index of the window after which both polarizations are locked, or None."""
+    detector = LockDetector(threshold_db, windows)
+    for index, snr in enumerate(snr_windows):
+        detector.window(index, snr)
+        if all(detector.locked):
+            return index
+    return None

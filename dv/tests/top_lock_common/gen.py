@@ -1,0 +1,638 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen.py : stimulus and expected values of the carrier and lock tests
+# =============================================================================
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tests" / "top_common"))
+
+import gen as top  # noqa: E402
+import ib_carrier_model as cm  # noqa: E402
+import ib_model  # noqa: E402
+import ib_sym_model as sm  # noqa: E402
+
+N = top.N
+EQ_TAPS = top.EQ_TAPS
+
+# -----------------------------------------------------------------------------
+# Registers
+# -----------------------------------------------------------------------------
+A_CTRL = 0x010
+A_STATUS = 0x014
+A_IRQ_STATUS = 0x018
+A_CFO_CTRL = 0x140
+A_CFO_FREQ = 0x144
+A_CFO_EST = 0x148
+A_CFO_EST_X = 0x14C
+A_CFO_EST_Y = 0x150
+A_DM_CTRL = 0x1C0
+A_DM_SCALE = 0x1C4
+A_DM_SCALE_RD = 0x1C8
+A_ACQ_CTRL = 0x200
+A_ACQ_STATUS = 0x204
+A_LOCK_CFG = 0x208
+A_STATS_CTRL = 0x240
+A_SLIP_X = 0x24C
+A_SLIP_Y = 0x250
+A_LOSS_COUNT = 0x25C
+A_SNR_EST = 0x260
+A_SNR_X = 0x244
+A_SNR_Y = 0x248
+A_SING_COUNT = 0x254
+
+CTRL_ENABLE = 0x001
+CTRL_AUTO_REACQ = 0x004
+CTRL_COMMIT = 0x100
+CTRL_ACQ_RESTART = 0x200
+STATUS_LOCK_X = 0x040
+STATUS_LOCK_Y = 0x080
+IRQ_LOCK_LOSS_X = 0x008
+IRQ_LOCK_LOSS_Y = 0x010
+IRQ_LOCK_X = 0x100
+IRQ_LOCK_Y = 0x200
+DM_SCALE_OVR = 0x1
+DM_DIFF = 0x4
+STATE_SETTLE = 1
+ACQ_SETTLE = 16
+STATE_TRACK = 5
+STATE_LOCKED = 6
+
+# ADC words from a word entering the port to the same word at the CFO input
+# and at the end of an SNR window, at full duty (chain latency of 94 clocks
+# less the phase search, derotation and demapper).
+CFO_INPUT_DELAY = 53
+TRAIN_WORDS = 400
+SNR_DELAY = 94 - 5 + 12
+WORD_SLACK = 16
+
+
+def cfo_ctrl(preset=False, freeze=False, gain=4, avg=4):
+    return int(freeze) | (int(preset) << 1) | (gain << 8) | (avg << 12)
+
+
+def lock_cfg(threshold_db=12.0, windows=8):
+    return (cm.q88(threshold_db) & 0xFFFF) | (windows << 16)
+
+
+# -----------------------------------------------------------------------------
+# Case
+# -----------------------------------------------------------------------------
+class Case:
+    """One stimulus through the bit-exact chain up to the equalizer and the
+    carrier models after it."""
+
+    def __init__(self, out, tag, words, seed=1, snr=22.0, cfo=0.0, linewidth=100e3, disp=400.0,
+                 theta=35.0, phi=25.0, phase=0.3, carrier_deg=27.0, diff=True):
+        self.out = Path(out)
+        self.tag = tag
+        self.b = ib_model.Build(n=N)
+        self.snr = snr
+        self.cfo = cfo
+        self.diff = diff
+        self.coef = ib_model.cd_bank(self.b, disp)
+        period, tr_phase, self.offset = top.timing_preset(self.b, phase)
+        self.cfg = sm.ChainConfig(period=period, phase=tr_phase, diff=diff)
+        # Taps depend on the channel and not on the record, so a short one
+        # trains them. The target carries the frequency offset, as the output
+        # of an equalizer that has converged with the offset present does.
+        clean = top.make_channel(min(words, TRAIN_WORDS), disp, seed, None, cfo, 0.0, theta, phi, phase,
+                                 0.0, 0.0, 12.0, diff)
+        ramp = np.exp(2j * np.pi * cm.turns(cfo) * np.arange(clean["count"]))
+        clean["points"] = clean["points"] * ramp[:, None]
+        self.cfg.taps = top.train_taps(self.b, self.coef, self.cfg, clean, self.offset)
+        self.chan = top.make_channel(words, disp, seed, snr, cfo, linewidth, theta, phi, phase, 0.0,
+                                     carrier_deg, 12.0, diff)
+        self.fixed = sm.run_fixed(self.b, self.chan["adc"], self.coef, self.cfg)
+        self.words = self.fixed["eq_re"].shape[1] // self.b.s
+        top.write_adc(self.out / f"{tag}_adc.hex", self.chan["adc"])
+
+    # Symbols at the CFO input, word w
+    def cfo_input(self, w):
+        s = self.b.s
+        part = slice(w * s, (w + 1) * s)
+        return (self.fixed["eq_re"][:, part] + 1j * self.fixed["eq_im"][:, part]) / sm.SYM_UNIT
+
+    def cfo_word_at(self, adc_words):
+        """CFO input word that a restart written after adc_words ADC words acts on."""
+        source = self.fixed["source"]
+        s = self.b.s
+        for w in range(self.words):
+            if source[w * s + s - 1] + CFO_INPUT_DELAY > adc_words:
+                return w
+        return self.words
+
+    def run_loop(self, avg, gain, preset=False, freq=0.0, restart=None, freeze=False):
+        """Frequency loop over every word; restart is the CFO word of a restart."""
+        loop = cm.FrequencyLoop(avg, gain, preset, freq)
+        freqs = []
+        estimates = []
+        for w in range(self.words):
+            if restart is not None and w == restart:
+                loop.restart(nco=True)
+            before = len(loop.history)
+            freqs.append(loop.word(self.cfo_input(w), freeze=freeze))
+            if len(loop.history) > before:
+                estimates.append((w, loop.ready, list(loop.est)))
+        return np.array(freqs), estimates
+
+    def downstream(self, freqs, scale=None):
+        """Derotation, phase search and demapper for a frequency per word."""
+        s = self.b.s
+        codes = [cm.q32(f) for f in freqs]
+        phases = cm.nco_phases(codes, s)
+        count = len(phases)
+        re, im = cm.derotate(self.fixed["eq_re"][:, :count], self.fixed["eq_im"][:, :count], phases)
+        cpr = sm.cpr_run(re, im, s)
+        snr = cm.SnrEstimator()
+        for w in range(count // s):
+            snr.word((cpr.re[:, w * s:(w + 1) * s] + 1j * cpr.im[:, w * s:(w + 1) * s]) / sm.SYM_UNIT)
+        g = scale if scale is not None else int(np.median(np.array(snr.scale)[-4:, 0]))
+        llr, _ = sm.demap(cpr.re, cpr.im, g, diff=self.diff)
+        return cpr, snr, llr
+
+    def reference(self, count):
+        """Transmitted points and bits of each output stream symbol."""
+        delay = sm.CPR_H + sm.eq_delay(EQ_TAPS)
+        k = (np.arange(count) - delay + self.offset) % self.chan["count"]
+        return self.chan["points"][k].T, self.chan["bits"][k]
+
+    def symbol_snr(self, cpr, first, last):
+        """SNR at the demapper input against the transmitted points, per polarization."""
+        points, _ = self.reference(cpr.re.shape[1])
+        z = (cpr.re + 1j * cpr.im)[:, first:last] / sm.SYM_UNIT
+        out = []
+        for p in range(2):
+            best = None
+            for r in range(4):
+                ref = points[p, first:last] * 1j**r
+                value = 10 * np.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(z[p] - ref) ** 2))
+                best = value if best is None else max(best, value)
+            out.append(best)
+        return out
+
+    def bits_file(self, llr, first, name):
+        """Transmitted bits from symbol first on; returns the model's bit errors."""
+        count = llr.shape[1]
+        _, bits = self.reference(count)
+        errors = 0
+        with open(self.out / name, "w") as f:
+            for m in range(first, count):
+                bx = "".join(str(int(v)) for v in bits[m, 0])
+                by = "".join(str(int(v)) for v in bits[m, 1])
+                f.write(f"{m} {bx} {by}\n")
+                errors += int(np.sum((llr[:, m] < 0) != (bits[m] == 1)) + np.sum(llr[:, m] == 0))
+        return errors
+
+    def quadrant_file(self, first, name):
+        """Transmitted quadrant of each output symbol, for slip counting."""
+        count = self.fixed["eq_re"].shape[1]
+        points, _ = self.reference(count)
+        quadrant = np.where(points.real > 0, np.where(points.imag > 0, 0, 3),
+                            np.where(points.imag > 0, 1, 2))
+        with open(self.out / name, "w") as f:
+            for m in range(first, count):
+                f.write(f"{m} {quadrant[0, m]} {quadrant[1, m]}\n")
+
+    def count_slips(self, cpr, first, block):
+        """Changes of the best quadrant rotation between blocks, per polarization."""
+        points, _ = self.reference(cpr.re.shape[1])
+        z = (cpr.re + 1j * cpr.im)[:, first:] / sm.SYM_UNIT
+        ref = points[:, first:]
+        blocks = z.shape[1] // block
+        out = []
+        for p in range(2):
+            best = []
+            for k in range(blocks):
+                part = slice(k * block, (k + 1) * block)
+                best.append(int(np.argmin([np.sum(np.abs(z[p, part] - ref[p, part] * 1j**r) ** 2)
+                                           for r in range(4)])))
+            out.append(int(np.count_nonzero(np.diff(best))))
+        return out
+
+    def regs(self, extra, name):
+        writes = top.register_writes(self.b, self.coef, self.cfg, self.diff)
+        assert writes[-1] == (top.A_CTRL, CTRL_COMMIT)
+        writes = writes[:-1] + list(extra) + [(top.A_CTRL, CTRL_COMMIT)]
+        with open(self.out / name, "w") as f:
+            for addr, data in writes:
+                f.write(f"{addr:03x} {data & 0xFFFFFFFF:08x}\n")
+
+
+# -----------------------------------------------------------------------------
+# Script helpers
+# -----------------------------------------------------------------------------
+class Script:
+    def __init__(self, out):
+        self.out = Path(out)
+        self.lines = []
+        self.log = {}
+
+    def __call__(self, text):
+        self.lines.append(text)
+
+    def freq_range(self, addr, centre, half, name):
+        """Signed Q0.32 field within half turns per symbol of centre."""
+        lo = int(math.floor((centre - half) * 2**32))
+        hi = int(math.ceil((centre + half) * 2**32))
+        self(f"field {addr:03x} 0 32 1 {lo} {hi} {name}")
+
+    def start(self, tag, acq_run=0, ctrl=CTRL_ENABLE):
+        self("rst 8")
+        self(f"load {tag}_adc.hex")
+        self(f"prog {tag}_regs.txt")
+        self(f"w {A_ACQ_CTRL:03x} {acq_run | (ACQ_SETTLE << 8):08x}")
+        self("clear")
+        self(f"w {A_CTRL:03x} {ctrl:08x}")
+
+    def write(self):
+        (self.out / "script.txt").write_text("\n".join(self.lines) + "\n")
+        (self.out / "summary.json").write_text(json.dumps(self.log, indent=2))
+        for key, value in self.log.items():
+            print(f"{key}: {value}")
+
+
+def sigma_turns_pairs(pairs, snr_db):
+    return cm.turns(cm.estimator_sigma_hz(pairs, min(snr_db, 16.0)))
+
+
+def sigma_turns(case, avg, snr_db):
+    """Standard deviation of one combined estimate, turns per symbol."""
+    pairs = 2 * (case.b.s // 2) * 2 ** max(avg, cm.AVG_MIN)
+    return cm.turns(cm.estimator_sigma_hz(pairs, min(snr_db, 16.0)))
+
+
+# -----------------------------------------------------------------------------
+# Frequency pull-in
+# -----------------------------------------------------------------------------
+PULL_AVG = 11
+PULL_GAIN = 1
+PULL_SNR = 24.0
+MODEL_TOLERANCE = cm.turns(15e6)
+EDGE_LINEWIDTH = 200e3
+CPR_RANGE = cm.turns(83e6)
+
+
+def pull_case(sc, tag, cfo, seed, linewidth=100e3):
+    """Restart in IDLE, estimates of interval 0, the gain-1 load and tracking."""
+    avg = PULL_AVG
+    length = 2**avg
+    est_read = length + CFO_INPUT_DELAY + 40
+    restart_words = est_read + 20
+    words = restart_words + 5 * length
+    case = Case(sc.out, tag, words + 8, seed=seed, snr=PULL_SNR, cfo=cfo, linewidth=linewidth)
+    case.regs([(A_CFO_CTRL, cfo_ctrl(gain=PULL_GAIN, avg=avg)), (A_CFO_FREQ, 0),
+               (A_DM_CTRL, DM_DIFF), (A_LOCK_CFG, lock_cfg())], f"{tag}_regs.txt")
+    truth = cm.turns(cfo)
+    sigma = sigma_turns(case, avg, PULL_SNR)
+
+    # Restart alignment is known to a few words, so the model runs each
+    restart = case.cfo_word_at(restart_words)
+    runs = {r: case.run_loop(avg, PULL_GAIN, restart=r) for r in range(restart - 2, restart + 3)}
+    freqs, estimates = runs[restart]
+
+    # Interval 0 from reset, reported before the restart
+    _, hold_est = case.run_loop(avg, PULL_GAIN)
+    first = hold_est[0]
+    sc.log[f"{tag}.cfo_hz"] = cfo
+    sc.log[f"{tag}.restart_cfo_word"] = restart
+    sc.log[f"{tag}.est0_hz"] = [round(cm.hz(v)) for v in first[2]]
+    sc.log[f"{tag}.sigma_hz"] = round(cm.hz(sigma))
+
+    # Words at which each reading is taken, in ADC words from the first
+    load_read = restart + 2 * length + CFO_INPUT_DELAY + 40
+    end_read = restart + 4 * length + CFO_INPUT_DELAY + 40
+    assert end_read < words
+
+    def spread(word, pick):
+        values = [pick(runs[r][0][word - CFO_INPUT_DELAY]) for r in runs]
+        return min(values), max(values)
+
+    load_lo, load_hi = spread(load_read, lambda v: v)
+    end_lo, end_hi = spread(end_read, lambda v: v)
+    sc.log[f"{tag}.load_hz"] = [round(cm.hz(load_lo)), round(cm.hz(load_hi))]
+    sc.log[f"{tag}.end_hz"] = [round(cm.hz(end_lo)), round(cm.hz(end_hi))]
+
+    # Demodulation after the loop has settled
+    cpr, snr, llr = case.downstream(freqs)
+    settle = (restart + 3 * length) * case.b.s
+    errors = case.bits_file(llr, settle, f"{tag}_bits.txt")
+    residual = abs(freqs[-1] - truth)
+    sc.log[f"{tag}.model_residual_hz"] = round(cm.hz(residual))
+    sc.log[f"{tag}.model_bit_errors"] = errors
+    if errors or residual > CPR_RANGE:
+        raise SystemExit(f"{tag}: the model itself does not settle, so the case is no check")
+
+    sc.start(tag)
+    sc(f"playbg {words}")
+    sc(f"waitw {est_read}")
+    sc(f"field {A_CFO_EST:03x} 0 32 1 0 0 {tag}_nco_held")
+    for p, addr in enumerate((A_CFO_EST_X, A_CFO_EST_Y)):
+        sc.freq_range(addr, first[2][p], MODEL_TOLERANCE, f"{tag}_est{p}_model")
+        sc.freq_range(addr, truth, 4 * math.sqrt(2) * sigma, f"{tag}_est{p}_channel")
+    sc(f"waitw {restart_words}")
+    sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_ACQ_RESTART:08x}")
+    sc(f"waitw {load_read}")
+    sc.freq_range(A_CFO_EST, 0.5 * (load_lo + load_hi), 0.5 * (load_hi - load_lo) + MODEL_TOLERANCE,
+                  f"{tag}_load_model")
+    sc.freq_range(A_CFO_EST, truth, 4 * sigma, f"{tag}_load_channel")
+    sc(f"waitw {end_read}")
+    sc.freq_range(A_CFO_EST, 0.5 * (end_lo + end_hi), 0.5 * (end_hi - end_lo) + MODEL_TOLERANCE,
+                  f"{tag}_track_model")
+    sc("waitdone")
+    sc("flush 800")
+    sc(f"ber {tag}_bits.txt 0")
+    return case
+
+
+def scenario_pull(sc):
+    for tag, cfo, seed in (("zero", 0.0, 3), ("plus1g", 1.0e9, 4), ("minus1g", -1.0e9, 5)):
+        pull_case(sc, tag, cfo, seed)
+
+
+def scenario_edge(sc):
+    """Range edges with phase noise, differential decoding, a seam step after settling."""
+    for tag, cfo in (("edgepos", 1.98e9), ("edgeneg", -1.98e9)):
+        chosen = None
+        for seed in range(20, 23):
+            trial = Script(sc.out)
+            case = pull_case(trial, tag, cfo, seed, linewidth=EDGE_LINEWIDTH)
+            restart = trial.log[f"{tag}.restart_cfo_word"]
+            freqs, _ = case.run_loop(PULL_AVG, PULL_GAIN, restart=restart)
+            cpr, _, _ = case.downstream(freqs)
+            s = case.b.s
+            settle = (restart + 3 * 2**PULL_AVG) * s
+            steps = [int(c) for p, c in zip(*np.nonzero(cpr.step)) if c >= settle and c % s == 0]
+            if steps:
+                chosen = (seed, steps, trial)
+                break
+        if chosen is None:
+            raise SystemExit(f"{tag}: no seed puts a quadrant step at a word seam after settling")
+        seed, steps, trial = chosen
+        sc.lines += trial.lines
+        sc.log.update(trial.log)
+        sc.log[f"{tag}.seed"] = seed
+        sc.log[f"{tag}.seam_steps"] = steps[:8]
+
+
+# -----------------------------------------------------------------------------
+# SNR estimate, LLR scale and lock
+# -----------------------------------------------------------------------------
+LOCK_WINDOWS = 8
+
+
+def lock_case(sc, tag, snr_db, seed, words, error_free=True):
+    """Loops preset, CFO preset to the channel, SNR scale in use."""
+    case = Case(sc.out, tag, words + 8, seed=seed, snr=snr_db, cfo=0.0, linewidth=100e3)
+    case.regs([(A_CFO_CTRL, cfo_ctrl(preset=True, freeze=True)), (A_CFO_FREQ, 0),
+               (A_DM_CTRL, DM_DIFF), (A_LOCK_CFG, lock_cfg(12.0, LOCK_WINDOWS))], f"{tag}_regs.txt")
+    freqs = np.zeros(case.words)
+    cpr, snr, llr = case.downstream(freqs)
+    windows = np.array(snr.snr)
+    lock_window = cm.windows_to_lock(windows, 12.0, LOCK_WINDOWS)
+    if lock_window is None:
+        raise SystemExit(f"{tag}: the model does not lock")
+    s = case.b.s
+    first = 4 * cm.SNR_WINDOW_WORDS * s
+    truth = case.symbol_snr(cpr, first, cpr.re.shape[1])
+    sc.log[f"{tag}.channel_snr_db"] = snr_db
+    sc.log[f"{tag}.demapper_input_snr_db"] = [round(float(v), 2) for v in truth]
+    sc.log[f"{tag}.model_window_snr_db"] = [round(float(v), 2) for v in windows[4:].mean(axis=0)]
+    sc.log[f"{tag}.model_lock_window"] = int(lock_window)
+    errors = case.bits_file(llr, first, f"{tag}_bits.txt")
+    sc.log[f"{tag}.model_bit_errors"] = errors
+    if errors and error_free:
+        raise SystemExit(f"{tag}: the model makes {errors} bit errors")
+    return case, truth, lock_window, windows
+
+
+def snr_lines(sc, truth, tolerance=0.5):
+    """Mean of eight windows of SNR_EST against the demapper input SNR."""
+    lo = [cm.q88(v - tolerance) for v in truth]
+    hi = [cm.q88(v + tolerance) for v in truth]
+    sc(f"snrmean 8 {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
+
+
+def scale_lines(sc, truth, name):
+    """DM_SCALE_RD within 25 % of SNR / 5 at the demapper input SNR, X."""
+    g = min(10 ** (truth[0] / 10) / 5 * cm.SCALE_ONE, cm.SCALE_MAX)
+    sc(f"field {A_DM_SCALE_RD:03x} 0 16 0 {int(0.75 * g)} {min(int(1.25 * g) + 1, cm.SCALE_MAX)} {name}")
+
+
+def scenario_lock(sc):
+    words = 2000
+    low_words = 900
+    window_words = cm.SNR_WINDOW_WORDS
+    high, truth_high, lock_window, _ = lock_case(sc, "high", 22.0, 7, words, error_free=False)
+    low, truth_low, _, _ = lock_case(sc, "low", 15.0, 8, low_words, error_free=False)
+    lock_at = (lock_window + 1) * window_words + SNR_DELAY
+    lock_mask = STATUS_LOCK_X | STATUS_LOCK_Y
+
+    # Lock, SNR estimate and SNR scale, then the register scale
+    sc.start("high")
+    sc(f"playbg {words}")
+    sc(f"poll {A_STATUS:03x} {lock_mask:08x} {lock_mask:08x} {lock_at + window_words} high_lock {lock_at - WORD_SLACK}")
+    sc(f"r {A_IRQ_STATUS:03x} {IRQ_LOCK_X | IRQ_LOCK_Y:08x} {IRQ_LOCK_X | IRQ_LOCK_Y | IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x}")
+    sc(f"r {A_ACQ_STATUS:03x} {0x300:08x} {0x30F:08x}")
+    snr_lines(sc, truth_high)
+    scale_lines(sc, truth_high, "high_snr_scale")
+    sc(f"w {A_DM_CTRL:03x} {DM_DIFF | DM_SCALE_OVR:08x}")
+    sc(f"w {A_DM_SCALE:03x} 00002345")
+    sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_COMMIT:08x}")
+    sc("wait 300")
+    sc(f"r {A_DM_SCALE_RD:03x} 00002345 0000ffff")
+    sc(f"w {A_DM_CTRL:03x} {DM_DIFF:08x}")
+    sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_COMMIT:08x}")
+    sc("wait 300")
+    scale_lines(sc, truth_high, "high_snr_scale_again")
+
+    # Loss by a threshold above the estimate, counted once per polarization
+    sc(f"w {A_LOCK_CFG:03x} {lock_cfg(40.0, LOCK_WINDOWS):08x}")
+    sc(f"pollrel {A_STATUS:03x} 00000000 {lock_mask:08x} {(LOCK_WINDOWS + 2) * window_words} high_loss")
+    sc(f"r {A_IRQ_STATUS:03x} {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x} {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x}")
+    sc(f"w {A_STATS_CTRL:03x} 00000001")
+    sc(f"r {A_LOSS_COUNT:03x} 00000002 ffffffff")
+    sc("waitdone")
+
+    # Sequencer: SETTLE, TRACK and LOCKED, a restart that clears lock without a
+    # loss, then a loss with AUTO_REACQ that starts again
+    sc.start("high", acq_run=1)
+    sc(f"w {A_LOCK_CFG:03x} {lock_cfg(12.0, LOCK_WINDOWS):08x}")
+    sc(f"playbg {words}")
+    sc(f"r {A_ACQ_STATUS:03x} {STATE_SETTLE:08x} 0000000f")
+    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_TRACK:08x} 0000000f 40 run_track")
+    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_LOCKED | 0x300:08x} 0000030f {lock_at + 2 * window_words} run_locked")
+    sc(f"w {A_IRQ_STATUS:03x} ffffffff")
+    sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_ACQ_RESTART:08x}")
+    sc(f"r {A_STATUS:03x} 00000000 {lock_mask:08x}")
+    sc(f"r {A_ACQ_STATUS:03x} {STATE_SETTLE:08x} 0000030f")
+    sc(f"w {A_STATS_CTRL:03x} 00000001")
+    sc(f"r {A_LOSS_COUNT:03x} 00000000 ffffffff")
+    sc(f"r {A_IRQ_STATUS:03x} 00000000 {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x}")
+    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_LOCKED | 0x300:08x} 0000030f {(LOCK_WINDOWS + 3) * window_words} run_relock")
+    sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_AUTO_REACQ:08x}")
+    sc(f"w {A_LOCK_CFG:03x} {lock_cfg(40.0, LOCK_WINDOWS):08x}")
+    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_SETTLE:08x} 0000000f {(LOCK_WINDOWS + 2) * window_words} run_reacq")
+    sc(f"r {A_STATUS:03x} 00000000 {lock_mask:08x}")
+    sc(f"r {A_IRQ_STATUS:03x} {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x} {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x}")
+    sc(f"w {A_STATS_CTRL:03x} 00000001")
+    sc(f"r {A_LOSS_COUNT:03x} 00000002 ffffffff")
+    sc("waitdone")
+
+    # SNR estimate and scale at a low SNR
+    sc.start("low")
+    sc(f"playbg {low_words}")
+    sc(f"waitw {6 * window_words + SNR_DELAY}")
+    snr_lines(sc, truth_low)
+    scale_lines(sc, truth_low, "low_snr_scale")
+    sc("waitdone")
+
+
+# -----------------------------------------------------------------------------
+# Cycle slips at the operating SNR
+# -----------------------------------------------------------------------------
+SLIP_SNR = 16.88
+SLIP_BLOCK = 64
+SLIP_ALLOWED = 1
+SLIP_CFO = 1.0e9
+SLIP_AVG = 8
+SLIP_GAIN = 4
+SLIP_SETTLE_INTERVALS = 16
+
+
+def scenario_slips(sc, words=37500):
+    """Plain mapping, quadrant of every symbol against the transmitted one.
+
+    The first case has the frequency preset and held, the second closes the
+    frequency loop after a restart and counts from the end of its settling.
+    """
+    for tag, closed in (("slip", False), ("slipcl", True)):
+        length = 2**SLIP_AVG
+        settle = (2 + SLIP_SETTLE_INTERVALS) * length if closed else 8
+        total = words + settle + (CFO_INPUT_DELAY + 40 if closed else 0)
+        case = Case(sc.out, tag, total + 8, seed=31, snr=SLIP_SNR, cfo=SLIP_CFO if closed else 0.0,
+                    linewidth=100e3, diff=False)
+        if closed:
+            ctrl = cfo_ctrl(preset=True, gain=SLIP_GAIN, avg=SLIP_AVG)
+            freq = cm.q32(cm.turns(SLIP_CFO))
+        else:
+            ctrl = cfo_ctrl(preset=True, freeze=True)
+            freq = 0
+        case.regs([(A_CFO_CTRL, ctrl), (A_CFO_FREQ, freq), (A_DM_CTRL, 0), (A_LOCK_CFG, lock_cfg())],
+                  f"{tag}_regs.txt")
+        first = settle * case.b.s
+        case.quadrant_file(first, f"{tag}_quadrants.txt")
+        if closed:
+            restart = case.cfo_word_at(CFO_INPUT_DELAY + 40)
+            freqs, _ = case.run_loop(SLIP_AVG, SLIP_GAIN, preset=True, freq=cm.turns(SLIP_CFO),
+                                     restart=restart)
+        else:
+            freqs = np.zeros(case.words)
+        cpr, _, _ = case.downstream(freqs)
+        sc.log[f"{tag}.symbols_per_pol"] = int(cpr.re.shape[1] - first)
+        sc.log[f"{tag}.model_slips"] = case.count_slips(cpr, first, SLIP_BLOCK)
+        if closed:
+            sc.log[f"{tag}.model_residual_hz"] = [round(cm.hz(float(f) - cm.turns(SLIP_CFO)))
+                                                  for f in (freqs[settle], freqs[-1])]
+        sc.log[f"{tag}.model_candidate_words"] = [
+            int(np.sum(cpr.slip[p, first:first + (cpr.re.shape[1] - first) // case.b.s * case.b.s]
+                       .reshape(-1, case.b.s).any(axis=1))) for p in range(2)]
+        sc.start(tag)
+        sc(f"w {A_STATS_CTRL:03x} 00000002")
+        if closed:
+            sc(f"playbg {total}")
+            sc(f"waitw {CFO_INPUT_DELAY + 40}")
+            sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_ACQ_RESTART:08x}")
+            sc(f"waitw {settle + CFO_INPUT_DELAY}")
+            sc(f"w {A_STATS_CTRL:03x} 00000002")
+            sc("waitdone")
+        else:
+            sc(f"play {total}")
+        sc("flush 800")
+        sc(f"slips {tag}_quadrants.txt {SLIP_BLOCK} {SLIP_ALLOWED}")
+        sc(f"w {A_STATS_CTRL:03x} 00000001")
+        sc("slipcmp")
+
+
+# -----------------------------------------------------------------------------
+# Lock time from reset, every loop adapting
+# -----------------------------------------------------------------------------
+TARGET_SYMBOLS = 2**17
+FINAL_WORDS = {64: 2500, 256: 1000}
+LOCK_TIME_GAIN = 4
+ROTATIONS = ((0.0, 0.0), (45.0, 45.0), (30.0, 60.0))
+EDGE_CFOS = (0.0, 1.98e9, -1.98e9)
+FE_CTRL_RUN = (8 << 8) | (8 << 12) | (6 << 16)
+TR_CTRL_RUN = 0x2 | (4 << 8) | (10 << 12)
+EQ_CTRL_RUN = (10 << 8) | (12 << 12) | (6 << 20)
+
+
+def scenario_locktime(sc, n=N):
+    """Acquisition from reset over rotations and offsets, lock inside 2^17 symbols."""
+    top.N = n
+    b = ib_model.Build(n=n)
+    target = -(-TARGET_SYMBOLS // b.s)
+    final = FINAL_WORDS[n]
+    coef = ib_model.cd_bank(b, 400.0)
+    period, _, _ = top.timing_preset(b, 0.3)
+    cfg = sm.ChainConfig(period=period, phase=0, diff=True, taps=sm.spike_taps(EQ_TAPS))
+    words = target + final + 16 * cm.SNR_WINDOW_WORDS
+    sc.log["target_words"] = target
+    for index, ((theta, phi), cfo) in enumerate((r, c) for r in ROTATIONS for c in EDGE_CFOS):
+        tag = f"acq{index}"
+        chan = top.make_channel(words, 400.0, 40 + index, 20.0, cfo, 100e3, theta, phi, 0.3, 0.0,
+                                27.0, 12.0, True)
+        top.write_adc(sc.out / f"{tag}_adc.hex", chan["adc"])
+        writes = top.register_writes(b, coef, cfg, True)[:-1]
+        writes += [(top.A_FE_CTRL, FE_CTRL_RUN), (top.A_TR_CTRL, TR_CTRL_RUN), (top.A_EQ_CTRL, EQ_CTRL_RUN),
+                   (A_CFO_CTRL, cfo_ctrl()), (A_CFO_FREQ, 0), (A_DM_CTRL, DM_DIFF),
+                   (A_LOCK_CFG, lock_cfg()), (top.A_CTRL, CTRL_COMMIT)]
+        with open(sc.out / f"{tag}_regs.txt", "w") as f:
+            for addr, data in writes:
+                f.write(f"{addr:03x} {data & 0xFFFFFFFF:08x}\n")
+        sc.log[f"{tag}.channel"] = dict(theta=theta, phi=phi, cfo_hz=cfo)
+        lock_mask = STATUS_LOCK_X | STATUS_LOCK_Y
+        sc.start(tag, acq_run=1)
+        sc(f"playbg {words}")
+        sc(f"poll {A_STATUS:03x} {lock_mask:08x} {lock_mask:08x} {target} {tag}_lock 0")
+        sc(f"waitw {target}")
+        sc("snrmark 2")
+        sc(f"waitw {target + final}")
+        sc(f"snrcmp 8 {cm.q88(0.5)}")
+        sc(f"w {A_STATS_CTRL:03x} 00000001")
+        for addr, name in ((A_ACQ_STATUS, "acq_status"), (A_CFO_EST_X, "cfo_est_x"),
+                           (A_CFO_EST_Y, "cfo_est_y"), (A_SNR_X, "snr_x"), (A_SNR_Y, "snr_y"),
+                           (A_SING_COUNT, "sing_count"), (A_SLIP_X, "slip_x"), (A_SLIP_Y, "slip_y")):
+            sc(f"show {addr:03x} {tag}_{name}")
+        sigma = sigma_turns_pairs(2 * (b.s // 2) * 2**cm.AVG_MIN, 16.0)
+        sc.freq_range(A_CFO_EST, cm.turns(cfo), 4 * sigma / math.sqrt(2 ** (LOCK_TIME_GAIN + 1)),
+                      f"{tag}_cfo_tracked")
+        sc("waitdone")
+
+
+SCENARIOS = dict(pull=scenario_pull, edge=scenario_edge, lock=scenario_lock, slips=scenario_slips,
+                 locktime=scenario_locktime, locktime256=lambda sc: scenario_locktime(sc, 256))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="carrier and lock test stimulus")
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("out")
+    args = parser.parse_args()
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    sc = Script(out)
+    SCENARIOS[args.scenario](sc)
+    sc.write()
+
+
+if __name__ == "__main__":
+    main()

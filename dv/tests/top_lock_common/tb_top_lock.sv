@@ -1,0 +1,510 @@
+// =============================================================================
+// tb_top_lock.sv : carrier loop, SNR estimate and lock through the ports
+// =============================================================================
+
+module tb_top_lock;
+
+  import ib_pkg::*;
+  import ib_regs_pkg::*;
+
+  localparam int ADC_BITS = NLANE * P * W_ADC;
+  localparam int LLR_BITS = NPOL * S * 4 * W_LLR;
+
+  localparam logic [11:0] A_STATUS_REG = 12'h014;
+  localparam logic [11:0] A_SNR_EST = 12'h260;
+  localparam logic [11:0] A_STATS_CTRL = 12'h240;
+  localparam logic [11:0] A_SLIP_X = 12'h24C;
+  localparam logic [11:0] A_SLIP_Y = 12'h250;
+  localparam int SNR_WINDOW_WORDS = 16;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b0;
+  logic                adc_valid;
+  logic [ADC_BITS-1:0] adc;
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic [      AW-1:0] paddr;
+  logic [        31:0] pwdata;
+  logic [         3:0] pstrb;
+  logic [         2:0] pprot;
+  logic [        31:0] prdata;
+  logic                pready;
+  logic                pslverr;
+  logic                llr_valid;
+  logic [LLR_BITS-1:0] llr_data;
+  logic                irq;
+
+  always #1.5625 clk = ~clk;
+
+  ib_rxeq_top u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_adc_valid (adc_valid),
+      .i_adc_xi    (adc[0*P*W_ADC+:P*W_ADC]),
+      .i_adc_xq    (adc[1*P*W_ADC+:P*W_ADC]),
+      .i_adc_yi    (adc[2*P*W_ADC+:P*W_ADC]),
+      .i_adc_yq    (adc[3*P*W_ADC+:P*W_ADC]),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_pstrb     (pstrb),
+      .i_pprot     (pprot),
+      .o_prdata    (prdata),
+      .o_pready    (pready),
+      .o_pslverr   (pslverr),
+      .o_llr_tvalid(llr_valid),
+      .o_llr_tdata (llr_data),
+      .o_irq       (irq)
+  );
+
+  ib_adc_src u_adc (
+      .i_clk  (clk),
+      .o_valid(adc_valid),
+      .o_adc  (adc)
+  );
+
+  ib_apb_bfm #(
+      .AW(AW)
+  ) u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
+      .i_prdata (prdata),
+      .i_pready (pready),
+      .i_pslverr(pslverr)
+  );
+
+  ib_llr_mon u_mon (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_tvalid(llr_valid),
+      .i_tdata (llr_data)
+  );
+
+  ib_watchdog #(
+      .IDLE_CYCLES (20000),
+      .TOTAL_CYCLES(20000000)
+  ) u_watchdog (
+      .i_clk     (clk),
+      .i_progress(adc_valid | llr_valid | psel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  // ---------------------------------------------------------------------------
+  string  builddir;
+  int     checks = 0;
+  int     errors = 0;
+  longint cycle = 0;
+  longint last_llr_cycle = 0;
+  int     play_base = 0;
+  int     slips[NPOL];
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_top_lock: %s", what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (llr_valid === 1'b1) last_llr_cycle <= cycle;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && $isunknown({llr_valid, irq, pready})) begin
+      errors++;
+      $error("tb_top_lock: unknown control output tvalid %b irq %b pready %b", llr_valid, irq,
+             pready);
+    end
+  end
+
+  function automatic string path(string name);
+    return {builddir, "/", name};
+  endfunction
+
+  function automatic int open_read(string name);
+    int fd = $fopen(path(name), "r");
+    if (fd == 0) $fatal(1, "tb_top_lock: cannot open %s", path(name));
+    return fd;
+  endfunction
+
+  function automatic int words_played();
+    return u_adc.words_sent - play_base;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  task automatic chip_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic load_registers(string name);
+    int          fd = open_read(name);
+    int          addr;
+    int unsigned data;
+    while ($fscanf(fd, "%h %h\n", addr, data) == 2) u_apb.write(AW'(addr), data);
+    $fclose(fd);
+  endtask
+
+  task automatic flush(int quiet);
+    longint start = cycle;
+    while (cycle - ((last_llr_cycle > start) ? last_llr_cycle : start) < quiet) @(posedge clk);
+  endtask
+
+  task automatic wait_words(int count);
+    while (words_played() < count) begin
+      if (!u_adc.busy) $fatal(1, "tb_top_lock: play ended at %0d words, %0d awaited",
+                              words_played(), count);
+      @(posedge clk);
+    end
+  endtask
+
+  // Field of a register within [lo, hi]
+  task automatic check_field(logic [11:0] addr, int shift, int width, bit is_signed, longint lo,
+                             longint hi, string name);
+    logic [31:0] data;
+    longint      value;
+    u_apb.read(AW'(addr), data);
+    value = longint'((data >> shift) & ((64'd1 << width) - 1));
+    if (is_signed && value[width-1]) value = value - (longint'(1) << width);
+    $display("tb_top_lock: %s = %0d at word %0d, allowed %0d to %0d", name, value, words_played(),
+             lo, hi);
+    check(value >= lo && value <= hi, $sformatf("%s = %0d outside %0d to %0d", name, value, lo,
+                                                 hi));
+  endtask
+
+  // Read until the masked value matches; limit in words from base
+  task automatic poll(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, int base,
+                      int limit, int earliest, string name);
+    logic [31:0] data;
+    int          seen;
+    forever begin
+      u_apb.read(AW'(addr), data);
+      if ((data & mask) == (expected & mask)) break;
+      if (words_played() - base > limit || !u_adc.busy) break;
+    end
+    seen = words_played() - base;
+    $display("tb_top_lock: %s after %0d words (0x%08h), allowed %0d to %0d", name, seen, data,
+             earliest, limit);
+    check((data & mask) == (expected & mask), $sformatf(
+          "%s not reached within %0d words: 0x%08h", name, limit, data));
+    check(seen >= earliest, $sformatf("%s after %0d words, earlier than %0d", name, seen, earliest));
+  endtask
+
+  // Mean of SNR_EST over windows, Q8.8 per polarization
+  task automatic read_snr(int count, output real mean[NPOL]);
+    logic [31:0] data;
+    int          next;
+    mean[0] = 0.0;
+    mean[1] = 0.0;
+    next    = words_played();
+    for (int i = 0; i < count; i++) begin
+      next += SNR_WINDOW_WORDS;
+      wait_words(next);
+      u_apb.write(AW'(A_STATS_CTRL), 32'h1);
+      u_apb.read(AW'(A_SNR_EST), data);
+      mean[0] += real'($signed(data[15:0])) / count;
+      mean[1] += real'($signed(data[31:16])) / count;
+    end
+  endtask
+
+  task automatic snr_mean(int count, int lo_x, int hi_x, int lo_y, int hi_y);
+    real means[NPOL];
+    read_snr(count, means);
+    for (int p = 0; p < NPOL; p++) begin
+      real mean = means[p];
+      int  lo = p ? lo_y : lo_x;
+      int  hi = p ? hi_y : hi_x;
+      $display("tb_top_lock: SNR_EST pol %0d mean %0.2f dB over %0d reads, allowed %0.2f to %0.2f",
+               p, mean / 256.0, count, lo / 256.0, hi / 256.0);
+      check(mean >= lo && mean <= hi, $sformatf("SNR_EST pol %0d mean %0.2f dB outside %0.2f to %0.2f",
+                                                p, mean / 256.0, lo / 256.0, hi / 256.0));
+    end
+  endtask
+
+  // SNR_EST now against the value stored by snrmark, within tolerance in Q8.8
+  real snr_marked[NPOL];
+
+  task automatic snr_compare(int count, int tolerance);
+    real means[NPOL];
+    read_snr(count, means);
+    for (int p = 0; p < NPOL; p++) begin
+      real diff = snr_marked[p] - means[p];
+      $display("tb_top_lock: SNR_EST pol %0d %0.2f dB at the mark, %0.2f dB now", p,
+               snr_marked[p] / 256.0, means[p] / 256.0);
+      check(diff <= tolerance && -diff <= tolerance, $sformatf(
+            "pol %0d: SNR at the mark %0.2f dB, final %0.2f dB", p, snr_marked[p] / 256.0,
+            means[p] / 256.0));
+    end
+  endtask
+
+  // Lines "symbol xbits ybits", bit = 1 where the LLR must be negative
+  task automatic check_ber(string name, int allowed);
+    int    fd = open_read(name);
+    int    m;
+    string xb;
+    string yb;
+    int    bits = 0;
+    int    bad = 0;
+    while ($fscanf(
+        fd, "%d %s %s\n", m, xb, yb
+    ) == 3) begin
+      int w = m / S;
+      int s = m % S;
+      if (w >= u_mon.count) break;
+      for (int p = 0; p < NPOL; p++) begin
+        for (int b = 0; b < 4; b++) begin
+          logic signed [W_LLR-1:0] l = u_mon.llr(w, p, s, b);
+          bit expected = ((p == 0) ? xb[b] : yb[b]) == "1";
+          bits++;
+          if (l == 0 || (l < 0) != expected) begin
+            bad++;
+            if (bad <= 8) $display("  symbol %0d pol %0d bit %0d: LLR %0d, transmitted %0d", m, p, b, l,
+                                   expected);
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    check(bits > 0, "no bit to check");
+    check(bad <= allowed, $sformatf("%0d bit errors in %0d bits, %0d allowed", bad, bits, allowed));
+    $display("tb_top_lock: BER check %0d errors in %0d bits", bad, bits);
+  endtask
+
+  // Lines "symbol qx qy" of transmitted quadrants. The rotation of each block
+  // is the one that most decided quadrants agree with, and a change of it
+  // between blocks is a slip.
+  task automatic count_slips(string name, int block, int allowed);
+    int fd = open_read(name);
+    int m;
+    int q[NPOL];
+    int votes[NPOL][4];
+    int rotation[NPOL];
+    int in_block = 0;
+    int blocks = 0;
+    for (int p = 0; p < NPOL; p++) begin
+      slips[p] = 0;
+      rotation[p] = -1;
+      for (int r = 0; r < 4; r++) votes[p][r] = 0;
+    end
+    while ($fscanf(
+        fd, "%d %d %d\n", m, q[0], q[1]
+    ) == 3) begin
+      int w = m / S;
+      int s = m % S;
+      if (w >= u_mon.count) break;
+      for (int p = 0; p < NPOL; p++) begin
+        bit i_pos = u_mon.llr(w, p, s, 0) < 0;
+        bit q_pos = u_mon.llr(w, p, s, 2) < 0;
+        int decided = i_pos ? (q_pos ? 0 : 3) : (q_pos ? 1 : 2);
+        votes[p][(decided - q[p] + 4) % 4]++;
+      end
+      if (++in_block == block) begin
+        for (int p = 0; p < NPOL; p++) begin
+          int best = 0;
+          for (int r = 1; r < 4; r++) if (votes[p][r] > votes[p][best]) best = r;
+          if (rotation[p] >= 0 && best != rotation[p]) slips[p]++;
+          rotation[p] = best;
+          for (int r = 0; r < 4; r++) votes[p][r] = 0;
+        end
+        in_block = 0;
+        blocks++;
+      end
+    end
+    $fclose(fd);
+    check(blocks > 0, "no block to count slips on");
+    $display("tb_top_lock: %0d slips X, %0d slips Y in %0d blocks of %0d symbols", slips[0], slips[1],
+             blocks, block);
+    for (int p = 0; p < NPOL; p++)
+      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p], allowed));
+  endtask
+
+  // Every slip counted against the transmitted symbols is also a candidate
+  task automatic compare_slips();
+    logic [31:0] data[NPOL];
+    u_apb.read(AW'(A_SLIP_X), data[0]);
+    u_apb.read(AW'(A_SLIP_Y), data[1]);
+    for (int p = 0; p < NPOL; p++) begin
+      $display("tb_top_lock: pol %0d SLIP register %0d, counted %0d", p, data[p], slips[p]);
+      check(data[p] >= slips[p], $sformatf("pol %0d: %0d slips counted, SLIP register %0d", p,
+                                           slips[p], data[p]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Script
+  // ---------------------------------------------------------------------------
+  // The generator writes script.txt, one command a line:
+  //
+  //   rst CYCLES                       chip reset
+  //   load FILE                        ADC words for the following plays
+  //   prog FILE                        register writes, "ADDR DATA" per line
+  //   w ADDR DATA                      write, no error expected
+  //   r ADDR DATA MASK                 read and compare under the mask
+  //   play COUNT | playbg COUNT        send words, in the background for playbg
+  //   waitdone                         wait for a background play to end
+  //   wait CYCLES                      idle clocks
+  //   waitw WORDS                      wait until WORDS words of the play were sent
+  //   flush CYCLES                     wait until no LLR word came for CYCLES clocks
+  //   clear                            forget captured LLR words
+  //   field ADDR SHIFT WIDTH SIGNED LO HI NAME
+  //                                    field within [LO, HI]
+  //   poll ADDR DATA MASK LIMIT NAME EARLIEST
+  //                                    read until equal, within LIMIT words of the
+  //                                    play and not before EARLIEST
+  //   pollrel ADDR DATA MASK LIMIT NAME
+  //                                    the same, counted from now
+  //   snrmean COUNT LOX HIX LOY HIY    mean SNR_EST over COUNT windows, Q8.8
+  //   snrmark COUNT                    keep the mean SNR_EST over COUNT windows
+  //   snrcmp COUNT TOL                 mean SNR_EST within TOL (Q8.8) of the mark
+  //   ber FILE ALLOWED                 hard decisions against transmitted bits
+  //   slips FILE BLOCK ALLOWED         count slips against transmitted quadrants
+  //   slipcmp                          SLIP_X and SLIP_Y at least the counted slips
+  //   show ADDR NAME                   print a register, no check
+  initial begin
+    int          fd;
+    string       command;
+    string       name;
+    int          a;
+    int          b;
+    int          c;
+    int          d;
+    int          e;
+    longint      lo;
+    longint      hi;
+
+    if (!$value$plusargs("builddir=%s", builddir)) $fatal(1, "tb_top_lock: +builddir missing");
+    u_adc.idle(1);
+    fd = open_read("script.txt");
+
+    while ($fscanf(
+        fd, "%s", command
+    ) == 1) begin
+      case (command)
+        "rst": begin
+          void'($fscanf(fd, "%d\n", a));
+          chip_reset(a);
+        end
+        "load": begin
+          void'($fscanf(fd, "%s\n", name));
+          u_adc.load(path(name));
+        end
+        "prog": begin
+          void'($fscanf(fd, "%s\n", name));
+          load_registers(name);
+        end
+        "w": begin
+          void'($fscanf(fd, "%h %h\n", a, b));
+          u_apb.write(AW'(a), b);
+        end
+        "r": begin
+          void'($fscanf(fd, "%h %h %h\n", a, b, c));
+          u_apb.read_check(AW'(a), b, "", c);
+        end
+        "play": begin
+          void'($fscanf(fd, "%d\n", a));
+          play_base = u_adc.words_sent;
+          u_adc.play(a);
+        end
+        "playbg": begin
+          void'($fscanf(fd, "%d\n", a));
+          play_base = u_adc.words_sent;
+          fork
+            u_adc.play(a);
+          join_none
+          @(posedge clk);
+        end
+        "waitdone": begin
+          while (u_adc.busy) @(posedge clk);
+        end
+        "wait": begin
+          void'($fscanf(fd, "%d\n", a));
+          repeat (a) @(posedge clk);
+        end
+        "waitw": begin
+          void'($fscanf(fd, "%d\n", a));
+          wait_words(a);
+        end
+        "flush": begin
+          void'($fscanf(fd, "%d\n", a));
+          flush(a);
+        end
+        "clear": begin
+          u_mon.clear();
+        end
+        "field": begin
+          void'($fscanf(fd, "%h %d %d %d %d %d %s\n", a, b, c, d, lo, hi, name));
+          check_field(12'(a), b, c, d[0], lo, hi, name);
+        end
+        "poll": begin
+          void'($fscanf(fd, "%h %h %h %d %s %d\n", a, b, c, d, name, e));
+          poll(12'(a), b, c, 0, d, e, name);
+        end
+        "pollrel": begin
+          void'($fscanf(fd, "%h %h %h %d %s\n", a, b, c, d, name));
+          poll(12'(a), b, c, words_played(), d, 0, name);
+        end
+        "snrmean": begin
+          int lo_x, hi_x, lo_y, hi_y;
+          void'($fscanf(fd, "%d %d %d %d %d\n", a, lo_x, hi_x, lo_y, hi_y));
+          snr_mean(a, lo_x, hi_x, lo_y, hi_y);
+        end
+        "snrmark": begin
+          void'($fscanf(fd, "%d\n", a));
+          read_snr(a, snr_marked);
+        end
+        "snrcmp": begin
+          void'($fscanf(fd, "%d %d\n", a, b));
+          snr_compare(a, b);
+        end
+        "ber": begin
+          void'($fscanf(fd, "%s %d\n", name, a));
+          check_ber(name, a);
+        end
+        "slips": begin
+          void'($fscanf(fd, "%s %d %d\n", name, a, b));
+          count_slips(name, a, b);
+        end
+        "slipcmp": begin
+          compare_slips();
+        end
+        "show": begin
+          logic [31:0] data;
+          void'($fscanf(fd, "%h %s\n", a, name));
+          u_apb.read(AW'(a), data);
+          $display("tb_top_lock: %s = 0x%08h (%0d) at word %0d", name, data, $signed(data),
+                   words_played());
+        end
+        default: $fatal(1, "tb_top_lock: unknown command %s", command);
+      endcase
+    end
+    $fclose(fd);
+
+    checks += u_apb.checks;
+    errors += u_apb.errors + u_mon.unknown_words;
+    if (checks > 0 && errors == 0) $display("TEST PASSED (%0d checks)", checks);
+    else $error("TEST FAILED: %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+endmodule
