@@ -11,6 +11,9 @@ common/ib_const_pkg.sv
 regs/ib_regs_stats.sv
 regs/ib_regs_taps.sv
 regs/ib_regs_bank.sv
+regs/ib_regs_shadow.sv
+regs/ib_regs_lock.sv
+regs/ib_regs_acq.sv
 regs/ib_regs.sv
 
 // Front end
@@ -39,6 +42,8 @@ cdest/ib_cdest_table_pkg.sv
 cdest/ib_cdest_store.sv
 cdest/ib_cdest_phasor.sv
 cdest/ib_cdest_bfly.sv
+cdest/ib_cdest_scan_lane.sv
+cdest/ib_cdest_scan.sv
 cdest/ib_cdest.sv
 
 // Overlap-save path
@@ -52,10 +57,22 @@ cdc/ib_cdc.sv
 
 // Equalizer, frequency offset, demapper
 eq/ib_eq_lane.sv
+eq/ib_eq_grad_lane.sv
+eq/ib_eq_sing.sv
+eq/ib_eq_adapt.sv
 eq/ib_eq.sv
 cfo/ib_cfo_table_pkg.sv
+cfo/ib_cfo_pkg.sv
+cfo/ib_sum_tree.sv
+cfo/ib_cfo_est_lane.sv
+cfo/ib_cfo_cordic.sv
+cfo/ib_cfo_est.sv
+cfo/ib_cfo_loop.sv
 cfo/ib_cfo_lane.sv
 cfo/ib_cfo.sv
+demap/ib_demap_table_pkg.sv
+demap/ib_demap_snr_lane.sv
+demap/ib_demap_snr.sv
 demap/ib_demap_lane.sv
 demap/ib_demap.sv
 
@@ -81,6 +98,8 @@ tr/ib_tr_lane.sv
 tr/ib_tr_nco.sv
 tr/ib_tr_gearbox.sv
 tr/ib_tr_ted.sv
+tr/ib_tr_angle.sv
+tr/ib_tr_loop.sv
 tr/ib_tr.sv
 
 // Top level

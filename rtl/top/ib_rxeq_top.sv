@@ -48,6 +48,9 @@ module ib_rxeq_top
   logic     [LOG2N-1:0]         rd_index;
   logic     [2*WF-1:0]          rd_data;
   logic                         gen_start;
+  logic                         scan_start;
+  logic                         swap_pending;
+  logic signed  [15:0]          scan_disp;
   eq_taps_t                     taps_load;
   eq_taps_t                     taps_live;
   logic                         bank_seen;
@@ -59,6 +62,8 @@ module ib_rxeq_top
   eq_sts_t                      eq_sts;
   cfo_sts_t                     cfo_sts;
   cpr_sts_t                     cpr_sts;
+  snr_sts_t                     snr_sts;
+  acq_ctl_t                     acq_ctl;
 
   // ---------------------------------------------------------------------------
   // Streams
@@ -124,12 +129,16 @@ module ib_rxeq_top
       .o_cfg             (cfg),
       .o_epoch           (epoch),
       .o_cd_cfg          (cd_cfg),
+      .o_acq_ctl         (acq_ctl),
       .o_bank            (bank),
       .o_host_wr         (host_wr),
       .o_rd_pol          (rd_pol),
       .o_rd_index        (rd_index),
       .i_rd_data         (rd_data),
+      .o_swap_pending    (swap_pending),
       .o_gen_start       (gen_start),
+      .o_scan_start      (scan_start),
+      .i_scan_disp       (scan_disp),
       .o_taps            (taps_load),
       .i_taps            (taps_live),
       .i_epoch_seen      (dm_side.epoch),
@@ -143,6 +152,7 @@ module ib_rxeq_top
       .i_eq_sts          (eq_sts),
       .i_cfo_sts         (cfo_sts),
       .i_cpr_sts         (cpr_sts),
+      .i_snr_sts         (snr_sts),
       .o_irq             (o_irq)
   );
 
@@ -170,13 +180,19 @@ module ib_rxeq_top
   // The generator writes register-side storage, so it runs on the chip reset
   // and can load a bank while the datapath is held in reset.
   ib_cdest u_cdest (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cfg  (cd_cfg),
-      .i_start(gen_start),
-      .i_bank (bank),
-      .o_wr   (gen_wr),
-      .o_sts  (cd_sts)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cd_cfg),
+      .i_start       (gen_start),
+      .i_bank        (bank),
+      .o_wr          (gen_wr),
+      .o_sts         (cd_sts),
+      .i_dp_rst_n    (dp_rst_n),
+      .i_scan_start  (scan_start),
+      .i_swap_pending(swap_pending),
+      .i_spec_valid  (spec_valid),
+      .i_spec        (spec),
+      .o_scan_disp   (scan_disp)
   );
 
   ib_cdc u_cdc (
@@ -226,6 +242,7 @@ module ib_rxeq_top
       .i_spec      (wspec),
       .i_cfg       (cfg.tr),
       .i_epoch     (epoch),
+      .i_acq       (acq_ctl),
       .o_valid     (tr_valid),
       .o_data      (tr_data),
       .o_side      (tr_side),
@@ -247,6 +264,7 @@ module ib_rxeq_top
       .i_cfg  (cfg.eq),
       .i_epoch(epoch),
       .i_taps (taps_load),
+      .i_acq  (acq_ctl),
       .o_valid(eq_valid),
       .o_data (eq_data),
       .o_side (eq_side),
@@ -261,18 +279,21 @@ module ib_rxeq_top
   // Frequency offset
   // ---------------------------------------------------------------------------
   ib_cfo u_cfo (
-      .i_clk  (i_clk),
-      .i_rst_n(dp_rst_n),
-      .i_valid(eq_valid),
-      .i_data (eq_data),
-      .i_side (eq_side),
-      .i_cfg  (cfg.cfo),
-      .i_epoch(epoch),
-      .o_valid(cfo_valid),
-      .o_data (cfo_data),
-      .o_side (cfo_side),
-      .o_sat  (sat[SAT_CFO]),
-      .o_sts  (cfo_sts)
+      .i_clk     (i_clk),
+      .i_rst_n   (dp_rst_n),
+      .i_valid   (eq_valid),
+      .i_data    (eq_data),
+      .i_side    (eq_side),
+      .i_cfg     (cfg.cfo),
+      .i_epoch   (epoch),
+      .i_cma_met (eq_sts.cma_met),
+      .i_singular(eq_sts.singular),
+      .i_acq     (acq_ctl),
+      .o_valid   (cfo_valid),
+      .o_data    (cfo_data),
+      .o_side    (cfo_side),
+      .o_sat     (sat[SAT_CFO]),
+      .o_sts     (cfo_sts)
   );
 
   assign sat_valid[SAT_CFO] = cfo_valid;
@@ -311,7 +332,8 @@ module ib_rxeq_top
       .o_valid(dm_valid),
       .o_data (dm_data),
       .o_side (dm_side),
-      .o_sat  (sat[SAT_DEMAP])
+      .o_sat  (sat[SAT_DEMAP]),
+      .o_snr  (snr_sts)
   );
 
   assign sat_valid[SAT_DEMAP] = dm_valid;
