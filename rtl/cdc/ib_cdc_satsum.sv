@@ -51,10 +51,21 @@ module ib_cdc_satsum
   assign o_count = node[0];
 
   // ---------------------------------------------------------------------------
-  // Elaboration check
+  // Assertions
   // ---------------------------------------------------------------------------
   if (NFLAG >= (1 << W_SATWORD)) begin : g_width_check
     $error("flag count does not fit the saturation word");
   end
+
+`ifndef SYNTHESIS
+  // The tree has no clock, so its check is a deferred immediate assertion
+  always_comb begin
+    if (!$isunknown(i_flag)) begin
+      a_count :
+      assert final (o_count == satword_t'($countones(i_flag)) && o_count <= satword_t'(NFLAG))
+      else $error("clip count %0d for %0d raised flags", o_count, $countones(i_flag));
+    end
+  end
+`endif
 
 endmodule

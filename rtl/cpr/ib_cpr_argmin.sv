@@ -91,6 +91,30 @@ module ib_cpr_argmin #(
   if (NIN < 2 || STAGES != (LEVELS + PER_STAGE - 1) / PER_STAGE) begin : g_stage_check
     $error("argmin stage count does not match its levels");
   end
+
+  // First index of the smallest value
+  function automatic logic [W_IDX-1:0] first_min(logic [NIN-1:0][WIDTH-1:0] value);
+    logic [W_IDX-1:0] best;
+    best = '0;
+    for (int i = 1; i < NIN; i++) begin
+      if (value[i] < value[best]) best = W_IDX'(i);
+    end
+    return best;
+  endfunction
+
+  // The loads are a chain, so the word leaving the last stage entered STAGES
+  // clocks before
+  for (genvar s = 1; s < STAGES; s++) begin : g_chain
+    a_chain :
+    assert property (@(posedge i_clk) i_load[s] |-> $past(i_load[s-1]));
+  end
+
+  a_index :
+  assert property (@(posedge i_clk) i_load[STAGES-1] && !$isunknown(
+      $past(i_value, STAGES - 1)
+  ) |=> int'(o_index) < NIN && o_index == first_min(
+      $past(i_value, STAGES)
+  ));
 `endif
 
 endmodule

@@ -67,6 +67,34 @@ module ib_cpr_scan #(
   if (NELEM < 2 || STAGES != (LEVELS + PER_STAGE - 1) / PER_STAGE) begin : g_stage_check
     $error("scan stage count does not match its levels");
   end
+
+  typedef logic [NELEM-1:0][WIDTH-1:0] vector_t;
+
+  // Running sum modulo 2^WIDTH, element by element
+  function automatic vector_t running_sum(vector_t value);
+    vector_t          prefix;
+    logic [WIDTH-1:0] sum;
+    sum = '0;
+    for (int e = 0; e < NELEM; e++) begin
+      sum       = sum + value[e];
+      prefix[e] = sum;
+    end
+    return prefix;
+  endfunction
+
+  // The loads are a chain, so the word leaving the last stage entered STAGES
+  // clocks before
+  for (genvar s = 1; s < STAGES; s++) begin : g_chain
+    a_chain :
+    assert property (@(posedge i_clk) i_load[s] |-> $past(i_load[s-1]));
+  end
+
+  a_prefix :
+  assert property (@(posedge i_clk) i_load[STAGES-1] && !$isunknown(
+      $past(i_value, STAGES - 1)
+  ) |=> o_prefix == running_sum(
+      $past(i_value, STAGES)
+  ));
 `endif
 
 endmodule

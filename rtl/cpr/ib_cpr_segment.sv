@@ -104,6 +104,30 @@ module ib_cpr_segment
   if (W_SUM < W_GROUP + $clog2(NGROUP)) begin : g_width_check
     $error("coarse sum width too small");
   end
+
+  typedef logic [63:0] total_t;
+
+  // Window sum of each coarse phase at full width
+  function automatic bit totals_ok(met_t [BPS_WINDOW-1:0][BPS_COARSE-1:0] metric,
+                                   sum_t [BPS_COARSE-1:0] total);
+    for (int k = 0; k < BPS_COARSE; k++) begin
+      total_t sum;
+      sum = '0;
+      for (int w = 0; w < BPS_WINDOW; w++) begin
+        sum += total_t'(metric[w][k]);
+      end
+      if (total_t'(total[k]) != sum) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Each total is the exact window sum of the word two clocks before
+  a_total :
+  assert property (@(posedge i_clk) i_load[LOAD_GROUP] && !$isunknown(
+      i_metric
+  ) ##1 i_load[LOAD_TOTAL] |=> totals_ok(
+      $past(i_metric, 2), total_r
+  ));
 `endif
 
 endmodule

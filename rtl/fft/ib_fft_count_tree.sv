@@ -57,4 +57,26 @@ module ib_fft_count_tree #(
     $error("ib_fft_count_tree: NUM must be at least 2 and the sum fit WOUT");
   end
 
+`ifndef SYNTHESIS
+  localparam int W_REF = WOUT + 1;
+
+  typedef logic [W_REF-1:0] ref_t;
+
+  function automatic ref_t total(logic [NUM-1:0][WIN-1:0] count);
+    ref_t sum;
+    sum = '0;
+    for (int i = 0; i < NUM; i++) begin
+      sum += ref_t'(count[i]);
+    end
+    return sum;
+  endfunction
+
+  // Carry plus every lane count of the word, one clock after the second
+  // enable, and never past the output width
+  a_sum :
+  assert property (@(posedge i_clk) i_enable[0] ##1 i_enable[1] |=> $isunknown(
+      {$past(i_count, 2), $past(i_carry)}
+  ) || (ref_t'(o_sum) == ref_t'($past(i_carry)) + total($past(i_count, 2))));
+`endif
+
 endmodule

@@ -69,4 +69,25 @@ module ib_fft_r4_stage
     $error("ib_fft_r4_stage: WT outside the twiddle tables");
   end
 
+`ifndef SYNTHESIS
+  function automatic bit counts_in_range(logic [N2/4-1:0][W_LANE_COUNT-1:0] count);
+    for (int l = 0; l < N2 / 4; l++) begin
+      if (count[l] > W_LANE_COUNT'(LANE_CLIPS_R4)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A lane counts at most its own components
+  a_count :
+  assert property (@(posedge i_clk) i_enable[LAT_R4-1] |=> $isunknown(
+      o_count
+  ) || counts_in_range(
+      o_count
+  ));
+
+  // The output word moves only with the last stage enable
+  a_hold :
+  assert property (@(posedge i_clk) !i_enable[LAT_R4-1] |=> $stable(o_data) && $stable(o_count));
+`endif
+
 endmodule

@@ -47,4 +47,27 @@ module ib_fft_requant #(
     $error("ib_fft_requant: SHIFT must be at least 1 and the rounded width above WOUT");
   end
 
+`ifndef SYNTHESIS
+  localparam int WREF = WIN + 2;
+
+  localparam logic signed [WREF-1:0] REF_HALF = BIASED ? '0 : WREF'(1) <<< (SHIFT - 1);
+  localparam logic signed [WREF-1:0] REF_MAX = (WREF'(1) <<< (WOUT - 1)) - WREF'(1);
+  localparam logic signed [WREF-1:0] REF_MIN = -(WREF'(1) <<< (WOUT - 1));
+
+  logic signed [WREF-1:0] exact;
+  logic signed [WREF-1:0] limited;
+
+  // Rounded at full width, then clamped, so a wrap shows as a mismatch. The
+  // module has no clock, so the check is a deferred immediate assertion.
+  always_comb begin
+    exact   = (WREF'(i_data) + REF_HALF) >>> SHIFT;
+    limited = (exact > REF_MAX) ? REF_MAX : ((exact < REF_MIN) ? REF_MIN : exact);
+    if (!$isunknown(i_data)) begin
+      a_saturate :
+      assert final (WREF'(o_data) == limited && o_clip == (exact != limited))
+      else $error("requantized %0d to %0d, expected %0d", i_data, o_data, limited);
+    end
+  end
+`endif
+
 endmodule

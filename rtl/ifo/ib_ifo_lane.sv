@@ -72,4 +72,51 @@ module ib_ifo_lane
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  localparam int W_REF = ((WD > WE) ? WD : WE) + 2;
+  localparam int REF_SHIFT = (WD > WE) ? WD - WE : 0;
+  localparam int REF_WIDEN = (WE > WD) ? WE - WD : 0;
+
+  localparam logic signed [W_REF-1:0] REF_HALF = (REF_SHIFT > 0) ? W_REF'(1) <<< (REF_SHIFT - 1) : '0;
+  localparam logic signed [W_REF-1:0] REF_MAX = W_REF'(E_MAX);
+  localparam logic signed [W_REF-1:0] REF_MIN = -W_REF'(E_MAX) - W_REF'(1);
+
+  typedef logic signed [W_REF-1:0] ref_t;
+
+  // Rounded at full width before the clamp
+  function automatic ref_t exact(logic signed [WD-1:0] value);
+    return ((ref_t'(value) <<< REF_WIDEN) + REF_HALF) >>> REF_SHIFT;
+  endfunction
+
+  function automatic ref_t limit(ref_t value);
+    return (value > REF_MAX) ? REF_MAX : ((value < REF_MIN) ? REF_MIN : value);
+  endfunction
+
+  // Saturated one clock after the load, never wrapped
+  a_requant :
+  assert property (@(posedge i_clk) i_load && !$isunknown(
+      i_data
+  ) |=> ref_t'(o_data.re) == limit(
+      exact($past(i_data.re))
+  ) && ref_t'(o_data.im) == limit(
+      exact($past(i_data.im))
+  ));
+
+  a_clip :
+  assert property (@(posedge i_clk) i_load && !$isunknown(
+      i_data
+  ) |=> o_clip[0] == (limit(
+      exact($past(i_data.re))
+  ) != exact(
+      $past(i_data.re)
+  )) && o_clip[1] == (limit(
+      exact($past(i_data.im))
+  ) != exact(
+      $past(i_data.im)
+  )));
+`endif
+
 endmodule
