@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test elab mutants synth cd-accuracy we-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -69,31 +69,59 @@ lint-full: $(LINT_FULL)
 TB_DIR          ?= $(BUILD)/tests
 TEST_TIMEOUT    ?= 1200
 VERILATOR_JOBS  ?= 2
+# Top-level models in Verilator build each lane module once, as a hierarchical block
+TOP_VERILATOR_FLAGS := --hierarchical $(ROOT)/dv/tests/top_common/hier.vlt
+
 TEST_FRAGMENTS  := $(sort $(wildcard dv/tests/*/test.mk))
 TESTS           := $(patsubst dv/tests/%/test.mk,%,$(TEST_FRAGMENTS))
 include $(TEST_FRAGMENTS)
+
+# Tests too long for continuous integration, run by make long
+LONG_TESTS      ?= top_lock_slips
 
 VERILATOR_TEST := verilator --binary -j $(VERILATOR_JOBS) --assert --x-initial unique --x-assign unique \
                   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --Mdir obj -o sim
 
 # Defaults of each fragment
 define TEST_DEFAULTS
-$(1)_TOP     ?= tb_$(1)
-$(1)_SEEDS   ?= 1
-$(1)_SIMS    ?= verilator
-$(1)_TIMEOUT ?= $(TEST_TIMEOUT)
+$(1)_TOP             ?= tb_$(1)
+$(1)_SEEDS           ?= 1
+$(1)_VERILATOR_SEEDS ?= $$($(1)_SEEDS)
+$(1)_SIMS            ?= verilator
+$(1)_TIMEOUT         ?= $(TEST_TIMEOUT)
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_DEFAULTS,$(t))))
 
 # $(1) test, $(2) build folder
-test_srcs = $(foreach d,$($(1)_DEFINES),-D$(d)) -I$(ROOT)/dv/tb -F $(abspath $(RTL_F)) $(abspath $($(1)_FILES))
+test_srcs = $(foreach d,$($(1)_DEFINES),-D$(d)) -I$(ROOT)/dv/tb $(foreach d,$($(1)_INCDIRS),-I$(ROOT)/$(d)) -F $(abspath $(RTL_F)) $(abspath $($(1)_FILES))
 test_args = +builddir=$(abspath $(2)) +seed=@SEED@ $($(1)_ARGS)
 test_env  = GEN='$(if $($(1)_GEN),$($(1)_GEN) $(abspath $(2)))' SEEDS='$($(1)_SEEDS)' TIMEOUT=$($(1)_TIMEOUT)
+verilator_build = $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) --top-module $($(1)_TOP) $(call test_srcs,$(1))
+
+# Tests that name the same NAME_VERILATOR_BUILD share one Verilator model,
+# built once from the sources and options of the first of them
+SHARED_BUILDS := $(sort $(foreach t,$(TESTS),$($(t)_VERILATOR_BUILD)))
+shared_owner   = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$($(t)_VERILATOR_BUILD)),$(t))))
+shared_dir     = $(abspath $(TB_DIR)/shared/$(1))
+
+define SHARED_RULES
+$(TB_DIR)/shared/$(1)/build.result: FORCE
+	@rm -rf $(TB_DIR)/shared/$(1)/obj
+	@mkdir -p $(TB_DIR)/shared/$(1)
+	@TIMEOUT=$(TEST_TIMEOUT) $(CHECK) cmd $$@ build:$(1) $(TB_DIR)/shared/$(1)/build.log -- \
+	  cd $(call shared_dir,$(1)) '&&' $(call verilator_build,$(call shared_owner,$(1)))
+endef
+$(foreach b,$(SHARED_BUILDS),$(eval $(call SHARED_RULES,$(b))))
+
+# $(1) test: own build, or a link to the shared model once its build passed
+verilator_step = $(if $($(1)_VERILATOR_BUILD),cat $(call shared_dir,$($(1)_VERILATOR_BUILD))/build.result \
+                 && grep -q " PASS" $(call shared_dir,$($(1)_VERILATOR_BUILD))/build.result \
+                 && ln -s $(call shared_dir,$($(1)_VERILATOR_BUILD))/obj obj,$(call verilator_build,$(1)))
 
 define TEST_RULES
-$(TB_DIR)/$(1)/verilator.result: FORCE
-	@$(call test_env,$(1),$(TB_DIR)/$(1)/verilator) \
-	 BUILD='$(VERILATOR_TEST) --top-module $($(1)_TOP) $(call test_srcs,$(1))' \
+$(TB_DIR)/$(1)/verilator.result: $(if $($(1)_VERILATOR_BUILD),$(TB_DIR)/shared/$($(1)_VERILATOR_BUILD)/build.result) FORCE
+	@$(call test_env,$(1),$(TB_DIR)/$(1)/verilator) SEEDS='$($(1)_VERILATOR_SEEDS)' \
+	 BUILD='$(call verilator_step,$(1))' \
 	 RUN='obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ $(call test_args,$(1),$(TB_DIR)/$(1)/verilator)' \
 	 $(CHECK) test $(1) verilator $(abspath $(TB_DIR)/$(1)/verilator) $$@
 
@@ -103,7 +131,11 @@ $(TB_DIR)/$(1)/sim.result: FORCE
 	 $(CHECK) test $(1) sim $(abspath $(TB_DIR)/$(1)/sim) $$@
 
 $(1)_RESULTS := $(foreach s,$($(1)_SIMS),$(TB_DIR)/$(1)/$(s).result)
+ifeq ($(filter $(1),$(LONG_TESTS)),)
 TEST_RESULTS += $$($(1)_RESULTS)
+else
+LONG_RESULTS += $$($(1)_RESULTS)
+endif
 
 .PHONY: test-$(1)
 test-$(1): $$($(1)_RESULTS)
@@ -114,6 +146,13 @@ $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 test: $(TEST_RESULTS)
 	@$(if $(TESTS),,echo "no test registered under dv/tests"; exit 1)
 	@$(CHECK) report $^
+
+long: $(LONG_RESULTS)
+	@$(if $(LONG_RESULTS),,echo "no long test registered"; exit 1)
+	@$(CHECK) report $^
+
+# Cycle slips over 2^20 symbols at the SNR of BER 1e-3
+slips: test-top_lock_slips
 
 # -----------------------------------------------------------------------------
 # Elaboration by synthesis lint
@@ -181,8 +220,25 @@ ci: $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
 # -----------------------------------------------------------------------------
 # Full-size synthesis and timing, outside CI
 # -----------------------------------------------------------------------------
+# The whole top does not fit in memory at N = 448, so every unit is built on
+# its own, with its lane modules kept and built once.
+SYNTH_UNITS        ?= ib_regs ib_fe ib_cdest ib_cdc ib_tr ib_eq ib_cfo ib_cpr ib_demap
+SYNTH_KEEP_ib_cdc  := ib_fft_r4_lane,ib_cmul_lane,ib_ifo_lane
+SYNTH_KEEP_ib_tr   := ib_tr_lane
+SYNTH_KEEP_ib_eq   := ib_eq_lane
+SYNTH_KEEP_ib_cfo  := ib_cfo_lane
+SYNTH_KEEP_ib_cpr  := ib_cpr_pol,ib_cpr_metric
+SYNTH_KEEP_ib_demap := ib_demap_lane
+
 synth:
-	$(call SYNTH_RUN,$(TOP),IB_N=$(SYNTH_N),$(BUILD)/synth)
+	@for unit in $(SYNTH_UNITS); do $(MAKE) --no-print-directory synth-$$unit || exit 1; done
+
+synth-%:
+	$(call SYNTH_RUN,$*,IB_N=$(SYNTH_N) $(if $(SYNTH_KEEP_$*),keep=$(SYNTH_KEEP_$*)),$(BUILD)/synth/$*)
+
+# Float chain convergence over rotations, DGD and clock offset
+loop-study:
+	$(PYTHON) dv/model/ib_loop_model.py --study $(BUILD)/loop_study
 
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth
@@ -199,3 +255,7 @@ cd-accuracy:
 # CDC output penalty against the output width WE
 we-study:
 	$(PYTHON) dv/model/we_study.py
+
+# Symbol path penalty against each width
+sym-study:
+	$(PYTHON) dv/model/sym_study.py

@@ -8,6 +8,3 @@
 
 // Shared packages hold constants for every unit and build, so any one build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*/common/*_pkg.sv"
-
-// Units are linted side by side while the top level is not yet in the file list
-lint_off -rule MULTITOP

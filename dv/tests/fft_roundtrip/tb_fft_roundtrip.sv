@@ -4,68 +4,17 @@
 
 module tb_fft_roundtrip;
 
-  localparam real CLK_PERIOD_NS = 3.125;
+  // ---------------------------------------------------------------------------
+  // Case list
+  // ---------------------------------------------------------------------------
   localparam int CASES = 3;
-
-  logic             clk = 1'b0;
-  logic             rst_n;
-  logic [CASES-1:0] done;
-  int               checks     [CASES];
-  int               errors     [CASES];
-
-  always #(CLK_PERIOD_NS / 2) clk = ~clk;
-
-  ib_watchdog #(
-    .IDLE_CYCLES (0),
-    .TOTAL_CYCLES(5000)
-  ) u_watchdog (
-    .i_clk     (clk),
-    .i_progress(1'b0)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Configurations
-  // ---------------------------------------------------------------------------
   localparam int CASE_N[CASES] = '{64, 64, 256};
   localparam int CASE_WD[CASES] = '{9, 14, 11};
   localparam int CASE_WT[CASES] = '{6, 12, 9};
+  localparam bit CASE_INVERSE[CASES] = '{1'b0, 1'b0, 1'b0};
+  localparam int CASE_RESET[CASES] = '{-1, -1, -1};
+  localparam bit ROUNDTRIP = 1'b1;
 
-  for (genvar c = 0; c < CASES; c++) begin : g_case
-    ib_fft_case #(
-      .CASE     (c),
-      .N        (CASE_N[c]),
-      .WD       (CASE_WD[c]),
-      .WT       (CASE_WT[c]),
-      .ROUNDTRIP(1'b1)
-    ) u_case (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .o_done  (done[c]),
-      .o_checks(checks[c]),
-      .o_errors(errors[c])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Sequence
-  // ---------------------------------------------------------------------------
-  initial begin
-    int total_checks;
-    int total_errors;
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    wait (&done);
-    total_checks = 0;
-    total_errors = 0;
-    for (int c = 0; c < CASES; c++) begin
-      total_checks += checks[c];
-      total_errors += errors[c];
-    end
-    $display("%0d checks, %0d errors", total_checks, total_errors);
-    if (total_errors == 0 && total_checks > 0) $display("TEST PASSED");
-    else $error("TEST FAILED");
-    $finish;
-  end
+  `include "tb_fft_body.svh"
 
 endmodule

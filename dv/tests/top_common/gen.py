@@ -18,6 +18,7 @@ import channel  # noqa: E402
 import ib_model  # noqa: E402
 import ib_sym_model as sm  # noqa: E402
 
+# Build size and equalizer taps, set from the command line
 N = 64
 EQ_TAPS = 15
 BAUD = channel.BAUD
@@ -63,8 +64,24 @@ EQ_CTRL_LOADED = 0x3 | (10 << 8) | (12 << 12) | (6 << 20)
 CFO_CTRL_PRESET = 0x3 | (4 << 8) | (4 << 12)
 DM_SCALE = 0x1800
 LLR_LATENCY_MAX = 320
+CDC_LATENCY_MAX = 96
 WARMUP_WORDS = 4
 FLOAT_MARGIN_DB = 1.0
+
+# Channel dispersion in ps/nm, two thirds of each build's limit or less
+DISPERSION = {64: 400.0, 256: 2000.0, 448: 3500.0}
+
+# ADC back-off in dB. At N = 448 the front-end gain that the chain tests freeze
+# clips the forward FFT at 12 dB, so that build runs 2 dB lower.
+BACKOFF = {64: 12.0, 256: 12.0, 448: 14.0}
+
+# Words per case, fewer at the larger builds to keep the run short
+WORDS = {64: 1.0, 256: 0.35, 448: 0.2}
+
+
+def scaled(words):
+    """Word count of a case written for N = 64, at least enough for the warm-up."""
+    return max(int(round(words * WORDS[N])), 4 * WARMUP_WORDS)
 
 
 def u16(v):
@@ -234,11 +251,16 @@ class Scenario:
             print(f"{key}: {value}")
 
 
-def chain_case(sc, tag, words, disp=400.0, seed=1, snr=25.0, cfo=0.0, linewidth=0.0, theta=35.0,
+def chain_case(sc, tag, words, disp=None, seed=1, snr=25.0, cfo=0.0, linewidth=0.0, theta=35.0,
                phi=25.0, phase=0.3, ppm=0.0, carrier_deg=27.0, diff=False, period_override=None,
-               cfo_preset=None, backoff=12.0, adc=None):
+               cfo_preset=None, backoff=None, adc=None):
     """One programmed stimulus with its expected files, prefixed by tag."""
     b = sc.build
+    if disp is None:
+        disp = DISPERSION[N]
+    if backoff is None:
+        backoff = BACKOFF[N]
+    assert abs(disp) <= b.cd_limit, (disp, b.cd_limit)
     coef = ib_model.cd_bank(b, disp)
     period, tr_phase, offset = timing_preset(b, phase, ppm)
     cfg = sm.ChainConfig(period=period, phase=tr_phase, scale=DM_SCALE, diff=diff)
@@ -251,7 +273,7 @@ def chain_case(sc, tag, words, disp=400.0, seed=1, snr=25.0, cfo=0.0, linewidth=
     cfg.cfo_freq = 0 if cfo_preset is None else cfo_preset
     if period_override is not None:
         cfg.period = period_override
-    fixed = sm.run_fixed(b, chan["adc"], coef, cfg)
+    fixed = sm.run_fixed(b, chan["adc"], coef, cfg, eq_taps=EQ_TAPS)
     case = dict(coef=coef, cfg=cfg, chan=chan, fixed=fixed, offset=offset)
     write_adc(sc.out / f"{tag}_adc.hex", chan["adc"])
     with open(sc.out / f"{tag}_regs.txt", "w") as f:
@@ -300,7 +322,7 @@ def quality_files(sc, tag, case, diff=False):
 
     # Float chain with the same settings, on the unrotated reference
     reference = chan["points"][(np.arange(j) - sm.eq_delay(EQ_TAPS) + case["offset"]) % chan["count"]].T
-    z = sm.run_float(b, fixed["fe_re"], fixed["fe_im"], case["coef"], case["cfg"], j, reference)
+    z = sm.run_float(b, fixed["fe_re"], fixed["fe_im"], case["coef"], case["cfg"], j, reference, EQ_TAPS)
     z = z * (1j ** np.array(rot))[:, None]
     float_llr = sm.float_llr(z, DM_SCALE)
     float_q, _ = sm.demap(np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64), DM_SCALE)
@@ -330,6 +352,24 @@ def latency_file(sc, tag, case):
             f.write(f"{w} {source[w * s + s - 1]}\n")
 
 
+def cdc_file(sc, tag, case):
+    """CDC output words of the model, packed as the port of the dispersion compensator."""
+    cdc = case["fixed"]["cdc"]
+    b = sc.build
+    we = ib_model.WE
+    mask = (1 << we) - 1
+    digits = 2 * b.p * 2 * we // 4
+    with open(sc.out / f"{tag}_cdc.hex", "w") as f:
+        for w in range(cdc["out_re"].shape[0]):
+            word = 0
+            for pol in range(2):
+                for k in range(b.p):
+                    pair = ((int(cdc["out_im"][w, pol, k]) & mask) << we) | (int(cdc["out_re"][w, pol, k]) & mask)
+                    word |= pair << (2 * we * (pol * b.p + k))
+            f.write(f"{word:0{digits}x}\n")
+    sc.log[f"{tag}.cdc_words"] = int(cdc["out_re"].shape[0])
+
+
 def start_case(sc, tag, gap=(0, 0, 0), program=True):
     """Program from reset, enable with a status read in the first cycle after."""
     mask = STATUS_BANK | STATUS_DP_ACTIVE
@@ -356,6 +396,7 @@ def finish_case(sc, tag, case, words, snr_floor=None, latency=False):
         sc.line(f"snr {tag}_snr.txt {snr_floor:.2f}")
     if latency:
         sc.line(f"lat {tag}_lat.txt {LLR_LATENCY_MAX}")
+        sc.line(f"cdc {tag}_cdc.hex {CDC_LATENCY_MAX}")
 
 
 def disable(sc):
@@ -366,10 +407,11 @@ def disable(sc):
 # Scenarios
 # -----------------------------------------------------------------------------
 def scenario_chain(sc):
-    words = 120
+    words = scaled(120)
     case = chain_case(sc, "chain", words)
     floor = quality_files(sc, "chain", case)
     latency_file(sc, "chain", case)
+    cdc_file(sc, "chain", case)
     gaps = [(0, 0, 0), (1, 22, 23), (2, 7, 900000), (3, 5, 3), (2, 11, 600000)]
     sc.line("rst 8")
     for i, gap in enumerate(gaps):
@@ -382,12 +424,13 @@ def scenario_chain(sc):
 
 
 def scenario_rate(sc):
-    words = 120
+    words = scaled(120)
     exact = chain_case(sc, "exact", words, ppm=0.0)
     period_exact = exact["cfg"].period
     sc.log["exact.period"] = hex(period_exact)
     floor = quality_files(sc, "exact", exact)
     latency_file(sc, "exact", exact)
+    cdc_file(sc, "exact", exact)
     slow = chain_case(sc, "slow", words, ppm=-400.0)
     sc.log["slow.period"] = hex(slow["cfg"].period)
     quality_files(sc, "slow", slow)
@@ -448,7 +491,7 @@ def scenario_cfo(sc):
 
 
 def scenario_fullscale(sc):
-    words = 60
+    words = scaled(60)
     b = sc.build
     rng = np.random.default_rng(11)
     adc = np.where(rng.integers(0, 2, size=(words, 4, b.p)) > 0, 31, -32).astype(np.int64)
@@ -469,7 +512,7 @@ def scenario_fullscale(sc):
 
 
 def scenario_reset(sc):
-    words = 80
+    words = scaled(80)
     case = chain_case(sc, "rs", words)
     quality_files(sc, "rs", case)
     sc.line("rst 8")
@@ -549,10 +592,15 @@ SCENARIOS = dict(timing=scenario_timing, chain=scenario_chain, rate=scenario_rat
 
 
 def main():
+    global N, EQ_TAPS
     parser = argparse.ArgumentParser(description="top-level test stimulus")
     parser.add_argument("scenario", choices=sorted(SCENARIOS))
     parser.add_argument("out")
+    parser.add_argument("--n", type=int, default=N, choices=sorted(DISPERSION))
+    parser.add_argument("--taps", type=int, default=EQ_TAPS, choices=(7, 15, 21))
     args = parser.parse_args()
+    N = args.n
+    EQ_TAPS = args.taps
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     sc = Scenario(out, args.scenario)

@@ -9,6 +9,7 @@ module tb_top;
 
   localparam int ADC_BITS = NLANE * P * W_ADC;
   localparam int LLR_BITS = NPOL * S * 4 * W_LLR;
+  localparam int CDC_BITS = NPOL * P * 2 * WE;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -104,6 +105,9 @@ module tb_top;
   longint adc_cycles         [$];
   longint last_llr_cycle = 0;
 
+  logic   [CDC_BITS-1:0] cdc_words  [$];
+  longint                cdc_cycles [$];
+
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -116,6 +120,15 @@ module tb_top;
     cycle <= cycle + 1;
     if (rst_n && adc_valid === 1'b1) adc_cycles.push_back(cycle);
     if (llr_valid === 1'b1) last_llr_cycle <= cycle;
+  end
+
+  // The CDC output has no port, so it is taken at the output of the
+  // dispersion compensator inside the top level
+  always @(posedge clk) begin
+    if (rst_n && u_dut.cdc_valid === 1'b1) begin
+      cdc_words.push_back(u_dut.cdc_data);
+      cdc_cycles.push_back(cycle);
+    end
   end
 
   // Every output is quiet while the chip reset is held
@@ -326,6 +339,41 @@ module tb_top;
     check(hi <= maximum, $sformatf("latency %0d clocks above %0d", hi, maximum));
   endtask
 
+  // CDC words against the model, word for word, and their latency from the ADC
+  // word of the same index
+  task automatic check_cdc(string name, int maximum);
+    int                  fd = open_read(name);
+    logic [CDC_BITS-1:0] word;
+    int                  index = 0;
+    int                  bad = 0;
+    longint              lo = 64'h7fff_ffff;
+    longint              hi = -1;
+    while ($fscanf(
+        fd, "%h\n", word
+    ) == 1) begin
+      if (index < cdc_words.size()) begin
+        if (cdc_words[index] !== word) begin
+          bad++;
+          if (bad <= 2) $display("  CDC word %0d differs from the model", index);
+        end
+        if (index < adc_cycles.size()) begin
+          longint latency = cdc_cycles[index] - adc_cycles[index];
+          lo = (latency < lo) ? latency : lo;
+          hi = (latency > hi) ? latency : hi;
+        end
+      end
+      index++;
+    end
+    $fclose(fd);
+    check(cdc_words.size() == index, $sformatf(
+          "%0d CDC words captured, the model gives %0d", cdc_words.size(), index));
+    check(bad == 0, $sformatf("%0d of %0d CDC words differ from the model", bad, index));
+    check(hi >= 0, "no CDC word for the latency");
+    $display("tb_top: ADC word to CDC output latency %0d to %0d clocks, limit %0d", lo, hi, maximum);
+    check(lo == hi, $sformatf("CDC latency not fixed, %0d to %0d clocks", lo, hi));
+    check(hi <= maximum, $sformatf("CDC latency %0d clocks above %0d", hi, maximum));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Script
   // ---------------------------------------------------------------------------
@@ -351,6 +399,7 @@ module tb_top;
   //   ber FILE                 hard decisions against transmitted bits
   //   snr FILE MIN             sign-bit LLR SNR against noiseless values
   //   lat FILE MAX             ADC word to LLR word latency, fixed and bounded
+  //   cdc FILE MAX             CDC words equal FILE, latency fixed and bounded
   initial begin
     int    fd;
     string command;
@@ -418,6 +467,8 @@ module tb_top;
         "clear": begin
           u_mon.clear();
           adc_cycles.delete();
+          cdc_words.delete();
+          cdc_cycles.delete();
         end
         "dump": begin
           void'($fscanf(fd, "%s\n", name));
@@ -441,6 +492,10 @@ module tb_top;
         "lat": begin
           void'($fscanf(fd, "%s %d\n", name, a));
           check_latency(name, a);
+        end
+        "cdc": begin
+          void'($fscanf(fd, "%s %d\n", name, a));
+          check_cdc(name, a);
         end
         default: $fatal(1, "tb_top: unknown command %s", command);
       endcase

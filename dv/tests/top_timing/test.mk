@@ -7,7 +7,11 @@ top_timing_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.
 top_timing_TOP     := tb_top
 top_timing_DEFINES := IB_N=64
 top_timing_GEN      = $(PYTHON) dv/tests/top_common/gen.py timing
-top_timing_SIMS    := sim
+top_timing_SIMS    := sim verilator
 top_timing_DUT     := ib_rxeq_top
-# The whole chain runs in the simulator only, because its Verilator build
-# takes well over the time limit of a test
+
+# One Verilator model serves every top-level test at N = 64, and one seed is
+# run in it
+top_timing_VERILATOR_BUILD := top_n64
+top_timing_VERILATOR_FLAGS := $(TOP_VERILATOR_FLAGS)
+top_timing_VERILATOR_SEEDS := 1

@@ -1,0 +1,17 @@
+// =============================================================================
+// tb_cdc_wd10.sv : host banks, bit-exact and convolution
+// =============================================================================
+
+module tb_cdc_wd10;
+
+  `include "ib_cdc_harness.svh"
+
+  initial begin
+    start();
+    run_script("script.txt");
+    drain();
+    check_conv();
+    finish();
+  end
+
+endmodule
