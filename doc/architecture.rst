@@ -76,9 +76,10 @@ spread is 0.03766 samples per ps/nm, and the dispersion limit keeps the spread
 within 90 % of N - P. A programmed or scanned value past the limit is clamped
 to it and flagged.
 
-The other widths are package constants, listed in the following table. The
-word-length study that is to confirm them with the models has not been run
-yet.
+The other widths are package constants, listed in the following table.
+Section 11 gives the word-length study behind the widths of the symbol path.
+Where the study chose a narrower width, the value below is still the one
+built.
 
 ==========  =====  ===============================================
 Constant    Value  Use
@@ -194,7 +195,7 @@ raised-cosine edges) truncates it, and a forward transform gives the bins,
 rounded to WF bits. Both transforms run on one small butterfly engine
 between two shift-register stores, so no RAM is addressed. The bins are
 written into the inactive bank at G_COEF per clock, and the generator then
-requests a swap. A generation takes 337 clocks at N = 448. The generator is
+requests a swap. A generation takes 223 clocks at N = 448. The generator is
 register-side logic and runs only while CD_CTRL.SRC selects it, in
 acquisition too, so host coefficients always take precedence.
 
@@ -308,8 +309,8 @@ bit. Each unit loads the pending settings when the first block of the new
 epoch reaches it, so settings move with the data. The register block also
 holds the acquisition sequencer, the SNR, lock, slip and singularity
 statistics, the saturation counters, the coefficient and tap windows and the
-interrupt. The SNR reciprocal that sets the LLR scale comes from a
-multi-cycle iterative divider there.
+interrupt. The SNR estimate and the LLR scale are formed in ``ib_demap``
+from a normalized reciprocal table, and the register block reads them.
 
 5 Acquisition
 ==============
@@ -324,28 +325,31 @@ status and, with CTRL.AUTO_REACQ set, restarts acquisition.
 The target of 2^17 symbols per polarization is 669 words at N = 448, 1,170
 at N = 256 and 4,681 at N = 64, so the default build is the hard case. The
 words are allotted to the steps at N = 448 as shown in the following table.
-The steps are taken as serial, which is the worst case. The allocation is a
-budget and has not been measured yet, and the scan is not designed yet.
+The steps are taken as serial, which is the worst case. The words of each
+step are the unit's specified or measured figure where there is one, and a
+budget otherwise.
 
-===========================================  =======  ==========
-Step                                         Words    Cumulative
-===========================================  =======  ==========
-Front-end preset and settling                16       16
-Dispersion scan                              64       80
-Bank generation and swap                     340      420
-Timing pull-in                               64       484
-Equalizer to the CMA threshold               160      644
-CFO averaging and gain-1 load                32       676
-Radius-directed settling and phase search    64       740
-Lock windows                                 32       772
-===========================================  =======  ==========
+===========================================  =======  ==========  ==================================
+Step                                         Words    Cumulative  Source
+===========================================  =======  ==========  ==================================
+Front-end preset and settling                16       16          ACQ_CTRL.SETTLE reset value
+Dispersion scan, 16 candidates               64       80          51 clocks (``make test-cdest_scan_n448``)
+Bank generation and swap                     240      320         223 clocks (``make test-cdest_n448``)
+Timing pull-in                               64       384         budget, slowest loop mode 46 words
+Equalizer to the CMA threshold               160      544         budget
+CFO averaging and gain-1 load                64       608         two intervals of 32 words
+Radius-directed settling and phase search    64       672         budget
+Lock windows                                 32       704         budget
+===========================================  =======  ==========  ==================================
 
-The generation step is the 337 clocks of a generation at 95.7 % duty plus
-the travel of the first block with the new tag to the multiply. With the
-scan the sum exceeds the target by 103 words, and with the dispersion
-programmed but generated after enable by 39 words. Both cases are open. When
-the bank is generated while the datapath is still held in reset, which the
-generator allows, the acquisition needs 368 words.
+With the scan the sum exceeds the target by 35 words, and it is met only
+when the bank is generated before the datapath leaves reset and kept
+(ACQ_CTRL.KEEP_BANK), as the interface specification states in its
+lock-time budget. Two steps are known to need more than their budget: the
+CFO load leaves about 155 MHz rms of error at N = 448, which takes about 128
+further words of tracking, and the equalizer does not separate a 45-degree
+launch inside 669 words at N = 448. The lock time has been measured at
+N = 64 and 256 only.
 
 6 Latency budget
 =================
@@ -458,3 +462,67 @@ ownership and progress are to follow and are not run yet. A release also
 passes layout with no DRC violation and no negative setup or hold slack at
 the slow and fast corners, an equivalence check of each routed netlist
 against its RTL, and a top-level test of the synthesized netlist.
+
+11 Word length of the symbol path
+==================================
+
+The widths behind the CDC output are chosen by their penalty against the
+floating-point chain, measured on the bit-exact model with ``make
+sym-study``. The model runs at N = 64 with the loops preset: the timing NCO
+at the channel's sampling phase, equalizer taps trained by least squares on
+a noiseless record, the CFO NCO at the channel's offset, and the phase search
+running. The channel has 400 ps/nm of dispersion, a polarization rotation of
+35 degrees with 25 degrees of phase, a linewidth of 100 kHz and a static
+carrier phase of 27 degrees. Its SNR is 16.88 dB, where the float chain gives
+a BER of 1e-3 (9.97e-4 measured), and six draws give 125,664 symbols per
+polarization.
+
+Each width is swept with every other width at its package value. A narrower
+symbol keeps the 8.5 dB of headroom above the outer level and drops low bits,
+and a narrower tap keeps the range of +/-2. The penalty of a width ahead of
+the demapper is the loss of symbol SNR at the demapper input against the
+float chain. The penalty of the LLR path is the loss of bitwise GMI, with the
+LLRs read at their nominal step of half a natural-log unit, converted to dB
+by the slope of the float chain's GMI against SNR (0.0033 per dB).
+
+The chain target is 0.6 dB after convergence, and the CDC has its own target
+of 0.3 dB. Of the remaining 0.3 dB the word length of the symbol path is
+allowed 0.02 dB per width, so that the eight widths together stay within
+about 0.15 dB and the rest is left to the phase search and the adaptive
+loops. The width chosen is the smallest whose penalty exceeds that of the
+widest value swept by at most 0.02 dB. The penalties are given in the
+following table, in dB against the float chain.
+
+======================  ==========  =======  ======  ===========  ===========  ===============
+Width                   Measure     Package  Chosen  Chosen less  Chosen       Widest swept
+                                                     one bit
+======================  ==========  =======  ======  ===========  ===========  ===============
+WE, equalizer input     symbol SNR  10       10      0.054        0.048        0.045 (12 bits)
+W_TAP, filter operand   symbol SNR  16       10      0.081        0.059        0.048 (16 bits)
+W_SYM, symbol           symbol SNR  12       10      0.054        0.050        0.048 (12 bits)
+CPR test phasor         symbol SNR  9        8       0.078        0.057        0.048 (10 bits)
+CPR clipped distance    symbol SNR  5        4       0.079        0.057        0.046 (6 bits)
+CPR derotation phasor   symbol SNR  14       8       0.077        0.060        0.048 (14 bits)
+W_LLR                   GMI         6        6       0.339        0.326        0.323 (8 bits)
+LLR scale fraction      GMI         12       2       not swept    0.318        0.326 (12 bits)
+======================  ==========  =======  ======  ===========  ===========  ===============
+
+Three choices are held above what this path alone allows. The symbol path
+admits WE = 9, but the CDC output penalty at N = 448 sets 10 (ib_ifo: overlap-save
+discard and output, section 5). It admits W_SYM = 9, but the phase search
+needs a grid unit of at least 64, which is 10 bits with the same headroom.
+W_LLR is the width of the LLR port, although 5 bits would meet the budget.
+
+The taps are held in this study, so W_TAP is the width of the multiplier
+operand only. A stored tap needs further low bits for the LMS update, set by
+the smallest step size of the equalizer. The scale fraction was measured at
+the operating point only, where the scale is near 9, and its error at the
+lock threshold of 12 dB is not covered.
+
+With every width at its package value the symbol SNR penalty is 0.048 dB and
+the GMI penalty 0.33 dB. With the chosen widths together they are 0.073 dB
+and 0.36 dB. The GMI penalty stays near 0.32 dB even at the widest values,
+because the float chain takes the carrier phase from the transmitted symbols
+where the design uses the blind phase search, so it belongs to the phase
+search and not to word length. Where a chosen width is below its package
+value, the package value is the one built today.

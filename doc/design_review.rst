@@ -13,7 +13,9 @@ review of the changed design added DR-14 to DR-17.
 
 The findings are listed in the following table. The last column names the
 test (a folder under ``dv/tests``) or the run that covers the finding, or says
-that it has not been built yet.
+that the finding is still open. A test listed in
+``dv/tests/known_failing.txt`` fails today and covers nothing until it
+passes.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +38,9 @@ that it has not been built yet.
        convolution check all use this convention.
      - ``cdc_impulse`` (N = 64, impulses on the first and last sample at
        the dispersion limit, against ``oaconvolve``), the ``cdc_host`` tests
-       at N = 64 and 256. No CDC test runs at N = 448 yet.
+       at N = 64 and 256. At N = 448 the compensator is compared with the
+       double-precision filter (``cdc_snr_n448``) and the bit-exact model
+       (``top_chain_n448``). The impulse case at N = 256 and 448 is open.
    * - DR-02
      - high
      - At 8/7 samples per symbol a 4-tap cubic interpolator is 11 dB from
@@ -46,8 +50,8 @@ that it has not been built yet.
      - The interpolator is specified by its error, at least 30 dB below the
        signal at every mu over the occupied band. Its length and order
        follow from that.
-     - ``tr_unit`` (error at every mu code, worst 32.3 dB below the
-       signal).
+     - ``make test-tr_unit`` (error at every mu code, worst 32.3 dB below
+       the signal).
    * - DR-03
      - high
      - With no gaps and a transmit clock 20 ppm fast a word yields 196.004
@@ -59,7 +63,10 @@ that it has not been built yet.
        and sets sticky status.
      - ``tr_unit`` and ``top_rate`` (full duty at exactly 8/7 and above it
        with DROP_COUNT at zero, and an overflow run below the limit with the
-       drop count and GB_OVERFLOW).
+       drop count and GB_OVERFLOW), ``top_adapt_sco`` (+/-100 ppm with the
+       timing loop closed and DROP_COUNT at zero), ``regs_lock`` (loss of
+       lock in both polarizations at an overflow, register side). Loss of
+       lock at an overflow through the ports is open.
    * - DR-04
      - high
      - A DP_RESET 20 clocks after a commit clears the travelling epoch, but
@@ -73,11 +80,14 @@ that it has not been built yet.
        side on release. Windows into logic in reset answer PSLVERR. Enable
        zeroes every history.
      - ``regs_control`` (commit and swap in flight at DP_RESET and disable,
-       chip reset with an access across its release), ``top_reset`` (each
-       reset alone in mid-traffic with an access in the first cycle after
-       release), ``cdc_reset_dp``, ``cdc_reset_chip``, ``fe_unit``,
-       ``fft_reset``. A reset with a lock in progress waits for the lock
-       logic.
+       chip reset with an access across its release), ``regs_lock``
+       (sequencer, lock and scan at each reset in mid-acquisition),
+       ``top_reset``, ``top_reset_n256`` and ``top_reset_n448`` (each reset
+       alone in mid-traffic with an access in the first cycle after
+       release), ``top_adapt_reset`` (each reset in mid-adaptation, taps back
+       to the centre spike), ``cdc_reset_dp``, ``cdc_reset_chip``,
+       ``fe_unit``, ``fft_reset``, ``cfo_loop`` and ``demap_snr``. A lock in
+       progress at a reset is covered on the register side only.
    * - DR-05
      - high
      - At N = 448 the DFT-7 adds a gain of 7 per round trip while only one
@@ -89,8 +99,10 @@ that it has not been built yet.
        runs at N = 448.
      - ``fft_n64``, ``fft_n256``, ``fft_n448`` and ``fft_roundtrip`` for the
        FFT alone, ``cdc_snr_n64``, ``cdc_snr_n256``, ``cdc_snr_n448`` (CDC
-       SNR and saturation counts with the reset gain target) and the
-       ``cdc_host`` tests at N = 64 and 256.
+       SNR and saturation counts with the reset gain target), the
+       ``cdc_host`` tests at N = 64 and 256, and ``top_chain_n448`` and
+       ``top_fullscale_n448`` (the chain and its saturation counters at
+       N = 448).
    * - DR-06
      - high
      - The lock target of 2^17 symbols is 669 words at N = 448 but 4,681 at
@@ -104,8 +116,10 @@ that it has not been built yet.
        takes 337 clocks at N = 448, which puts the allocation over the
        target when the bank is generated during acquisition (Architecture,
        section 5). That case is open.
-     - Not built yet (lock-time run at N = 448 over a grid of rotations and
-       CFOs).
+     - Open. No lock-time run exists at N = 448. ``top_lock_time`` (N = 64)
+       and ``top_lock_time_n256`` fail, because the 45-degree and
+       30/60-degree launches do not lock. The generator now takes 223 clocks
+       per bank at N = 448 instead of 337 (``make test-cdest_n448``).
    * - DR-07
      - high
      - Layout of the N = 64 build unit by unit still puts 2 to 3 million
@@ -115,7 +129,8 @@ that it has not been built yet.
        The full size is synthesized hierarchically. Layout runs per unit, or
        per lane module and shared module past about 150,000 cells, from one
        configuration and one constraint file.
-     - Not built yet (``make synth`` and ``make pnr``).
+     - Open. Full-size synthesis and layout (``make synth`` and
+       ``make pnr``) have not been run.
    * - DR-08
      - medium
      - A dispersion scan that loads a bank per candidate costs a load, about
@@ -125,8 +140,13 @@ that it has not been built yet.
        a linear phase ramp across the products X(k) X*(k + N/8), so each
        candidate is a correlation with its own ramp. Several candidates are
        scored from the same blocks and only the winner is loaded.
-     - Not built yet (scan result at both range ends and in the middle, and
-       the lock-time run with the scan on).
+     - The scan is built. ``cdest_scan_n64``, ``cdest_scan_n256`` and
+       ``cdest_scan_n448`` (winner and tone against the scan model),
+       ``make test-cdc_scan_n64`` (five links at both limits, zero and
+       between grid points, every winner within one step of 100 ps/nm),
+       ``make test-cdc_scan_n256`` (step 500 ps/nm) and
+       ``make test-cdc_scan_n448`` (step 883 ps/nm). The lock-time run with
+       the scan on is open.
    * - DR-09
      - medium
      - An 80 km span (about 50 taps) at N = 64, whose linear span is 33
@@ -134,8 +154,11 @@ that it has not been built yet.
      - Each build has a dispersion limit. A value past it is clamped and
        flagged in status. Test channels stay inside the limit of their
        build.
-     - ``cdest_n64``, ``cdest_n256`` and ``cdc_gen_bank`` (clamp and value
-       used), ``regs_stats`` (the clamp interrupt).
+     - ``cdest_n64``, ``cdest_n256``, ``cdest_n448`` and ``cdc_gen_bank``
+       (clamp and value used), ``cdest_scan_n64``, ``cdest_scan_n256`` and
+       ``cdest_scan_n448`` (scan candidates clamped and each clamp pulse
+       counted), ``regs_stats`` (the clamp interrupt). A clamp through the
+       ports is open.
    * - DR-10
      - medium
      - At N = 64 (S = 28) a 32-symbol window centred on lane 0 reaches four
@@ -163,7 +186,10 @@ that it has not been built yet.
        that phase and drift with the clock offset.
      - The gradient lanes are every 7th, and the starting lane advances by
        one each word.
-     - Not built yet (the LMS update is not built yet).
+     - ``eq_adapt_exact`` (the gradient start lane advancing each word,
+       clock for clock against the clock-exact model), ``top_adapt_sco``
+       (convergence within 0.6 dB of the floating-point chain at
+       +/-100 ppm). A run with mu held near 0.5 is open.
    * - DR-13
      - medium
      - With CD_CTRL.SRC = 0 (host) and automatic reacquisition the generator
@@ -175,9 +201,12 @@ that it has not been built yet.
        with CD_CTRL.SRC = 1. Host window writes, SRC changes and host swaps
        are refused while the generator is busy or a swap is pending. A swap
        completes at once while the datapath is disabled or in reset.
-     - ``regs_control`` (each refusal), ``cdest_n64``, ``cdest_n256``,
-       ``cdc_gen_bank`` (swap at once in reset). An SRC change during a scan
-       waits for the scan.
+     - ``regs_control`` (each refusal), ``regs_lock`` (SCAN_GO refused
+       during acquisition and while a scan runs), ``cdest_n64``,
+       ``cdest_n256``, ``cdest_n448``, ``cdc_gen_bank`` (swap at once in
+       reset), ``cdc_scan_n64``, ``cdc_scan_n256`` and ``cdc_scan_n448`` (no
+       generation with the host as owner). An SRC change during a scan of
+       the real unit is open.
    * - DR-14
      - high
      - The dispersion scan correlates products of the weighted spectrum,
@@ -188,7 +217,9 @@ that it has not been built yet.
      - The scan forms its products from the forward FFT output, ahead of the
        coefficient multiply. The timing detector stays on the weighted
        spectrum (Interface specification, section 3.3).
-     - Not built yet (scan with a dispersion already in the active bank).
+     - ``cdc_scan_n64``, ``cdc_scan_n256`` and ``cdc_scan_n448`` (each link
+       scanned with and without another dispersion in the active bank, same
+       winner and tone, winner within one step of the link).
    * - DR-15
      - high
      - Nothing before the LLR output resolves the 90-degree ambiguity of the
@@ -200,7 +231,8 @@ that it has not been built yet.
        1.4 and 1.5.
      - ``demap_unit`` (rotations by 90, 180 and 270 degrees, a slip inside
        a word, POL_SWAP), ``top_cfo_seam`` (differential decoding through the
-       chain with a quadrant step at a word seam, no bit error).
+       chain with a quadrant step at a word seam, no bit error). The case at
+       0 degrees and a forced slip through the chain are open.
    * - DR-16
      - high
      - The gain-1 CFO load takes the first estimate after acquisition starts,
@@ -211,8 +243,12 @@ that it has not been built yet.
        at gain 1, when the equalizer error first meets its CMA threshold,
        and again after every singularity reinitialization (Interface
        specification, section 3.4).
-     - Not built yet (45-degree launch with CFO at the range edge, and a load
-       after a forced reinitialization).
+     - ``make test-cfo_launch45`` (+/-2 GHz with a 45-degree launch, the
+       load after the CMA threshold within 40 MHz), ``cfo_loop`` (a load
+       after a singularity reinitialization). A restart from the sequencer
+       now holds the NCO at its preset until the threshold is met. Through
+       the chain the finding is open, because ``top_lock_time`` and
+       ``top_cfo_loop_edge`` fail.
    * - DR-17
      - high
      - Generated coefficients have unit magnitude in every bin, which is not
@@ -224,6 +260,7 @@ that it has not been built yet.
        to WF bits. At WF = 6 the energy outside taps 0 to N/2 stays below
        -37 dB up to the dispersion limit of every tested size, against
        -18 dB with a unit phasor in every bin.
-     - ``cdest_n64`` and ``cdest_n256`` (bank against the generator model),
-       ``cdc_impulse`` (impulses at the limit against ``oaconvolve``),
-       ``make cd-accuracy`` (wrap and penalty at N = 64, 256 and 448).
+     - ``cdest_n64``, ``cdest_n256`` and ``cdest_n448`` (bank against the
+       generator model), ``cdc_impulse`` (impulses at the limit against
+       ``oaconvolve``), ``make cd-accuracy`` (wrap and penalty at N = 64,
+       256 and 448).

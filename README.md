@@ -27,59 +27,100 @@ with tvalid only. The specification is in `doc/` (start at
 
 ## Features
 
-Every unit is present at the top level and the chain runs end to end from
-the ADC pins to the LLR port at N = 64. What works today:
+Every unit is present at the top level, and the chain runs end to end from
+the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
 
 - APB4 register file with staging, commit and epoch, sticky status and
-  interrupt, saturating statistics with snapshot, coefficient and tap
-  windows, and the reset rules of the interface specification.
+  interrupt, coefficient and tap windows, the reset rules of the interface
+  specification, and statistics (SNR, SNR estimate, CFO per polarization,
+  lock, slips, singularities, drops, losses and saturation per stage) that
+  one snapshot takes at one instant.
+- Acquisition sequencer with lock and loss of lock per polarization,
+  LOSS_COUNT, automatic reacquisition and a restart by register.
 - Front end: per-lane skew of 0 to 15 samples, DC removal, IQ
-  orthogonalization and AGC, preset from the first word's statistics.
+  orthogonalization and AGC, preset from block statistics with gear
+  shifting.
 - Overlap-save CDC on a prime-factor FFT (N = 64, 256 and 448, DFT-7 and
   radix-4 stages), two coefficient banks per polarization with a hitless
-  swap, and a coefficient generator that builds a windowed causal filter of
-  at most N/2 + 1 taps from a programmed dispersion, clamped to the build's
-  limit.
-- Timing: Farrow interpolator (16 taps, cubic), preset NCO, symbol gearbox
-  with counted overflow, and the Godard timing tone.
-- 2x2 butterfly equalizer with loaded taps (7 to 21), CFO derotation from a
-  preset frequency, two-stage blind phase search with an unwrap that runs
-  across word seams, and a max-log demapper with quadrant-differential
-  decoding and a polarization swap.
+  swap, and a coefficient generator (optionally windowed) that builds a
+  causal filter of at most N/2 + 1 taps from a programmed or scanned
+  dispersion, clamped to the build's limit.
+- Dispersion scan: 16 candidates per group scored from the forward spectrum
+  ahead of the coefficient multiply, the winner loaded into the generator
+  (or only reported while the host owns the banks).
+- Timing recovery: Godard detector with a PI loop on the timing NCO, Farrow
+  interpolator (16 taps, cubic) and symbol gearbox with counted overflow.
+- 2x2 butterfly equalizer (7 to 21 taps): CMA, then radius-directed LMS,
+  delayed and decimated with a rotating gradient lane, with leakage,
+  singularity detection and recovery, and an atomic tap snapshot.
+- Fourth-power CFO estimator per polarization with a feed-forward load at
+  gain 1 and first-order tracking of one shared NCO.
+- Two-stage blind phase search with an unwrap that runs across word seams,
+  SNR estimate per polarization, and a max-log demapper with SNR-scaled
+  LLRs, quadrant-differential decoding and a polarization swap.
 
 ## Results
 
 The measured results are given in the following table. Every figure names
-the make target that measured it.
+the make target that measured it. The top-level tests run at N = 64 unless
+the target says otherwise.
 
-| Target                                      | Limit                | Measured                                   | Make target                        |
-|---------------------------------------------|----------------------|--------------------------------------------|------------------------------------|
-| CDC output SNR against double precision, N = 64 | within 0.3 dB    | 0.018 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n64`            |
-| CDC output SNR against double precision, N = 256 | within 0.3 dB   | 0.013 dB (X), 0.010 dB (Y)                 | `make test-cdc_snr_n256`           |
-| CDC output SNR against double precision, N = 448 | within 0.3 dB   | 0.017 dB (X), 0.017 dB (Y)                 | `make test-cdc_snr_n448`           |
-| Latency, ADC word to CDC output             | 96 clocks            | 36 (N = 64), 42 (N = 256), fixed           | `make test-cdc_latency_n64`, `make test-cdc_latency_n256` |
-| Latency, ADC word to LLR output, N = 64     | 320 clocks           | 94, fixed                                  | `make test-top_chain`              |
-| Chain sign-bit LLR SNR, loops preset, N = 64 | not a target        | 21.16 dB against 21.52 dB for the float chain | `make test-top_chain`           |
-| Full-chain SNR after convergence            | within 0.6 dB        | not measured (adaptive loops not built)    |                                    |
-| Lock time from reset                        | 2^17 symbols per pol. | not measured                              |                                    |
-| Cycle slips at BER 1e-3                     | 1 in 2^20 symbols    | not measured                               |                                    |
-| Interpolation error at every mu             | 30 dB below signal   | 32.3 dB below, worst at mu = 1/2           | `make test-tr_unit`                |
-| Generated bank wrap outside N/2 + 1 taps    | not a target         | below -37 dB at WF = 6 up to each limit    | `make cd-accuracy`                 |
-| Clock at the slow corner                    | 320 MHz              | not measured on the whole design           |                                    |
+| Target | Limit | Measured | Make target |
+|---|---|---|---|
+| CDC output SNR against double precision | within 0.3 dB | 0.018 / 0.010 dB (N = 64), 0.013 / 0.010 dB (256), 0.017 / 0.017 dB (448) | `make test-cdc_snr_n64`, `-n256`, `-n448` |
+| Latency, ADC word to CDC output | 96 clocks | 36 (N = 64), 42 (256), 44 (448), fixed | `make test-top_chain`, `make test-top_chain_n256`, `make test-top_chain_n448` |
+| Latency, ADC word to LLR output | 320 clocks | 94 (N = 64), 100 (256), 102 (448), fixed | same |
+| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 0.08 to 0.2 dB below (18.5 to 18.9 dB against 18.7 to 19.0 dB), front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
+| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain | 14.9 dB against 18.7 dB: not met | `make test-top_adapt_converge` |
+| Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 18.0 to 19.0 dB against bounds of 16.5 to 18.3 dB | `make test-eq_adapt_rotation` |
+| Timing loop at +/-100 ppm with jitter | no gearbox drop | settled in 128 and 512 words, mean period within 1 ppm, no drop | `make test-tr_loop` |
+| Lock time from reset | 2^17 symbols per polarization | 233 words with the equalizer taps preset (N = 64); not met from reset at 45 degrees at N = 64 and 256; N = 448 not measured | `make test-top_lock_ctrl`, `make test-top_lock_time`, `-n256` |
+| Cycle slips at the SNR of BER 1e-3 (16.88 dB) | 1 in 2^20 symbols | 0 in 1.05 million symbols per polarization (N = 64, taps preset) | `make slips` |
+| CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 87 MHz (N = 64) and 144 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
+| SNR estimate against the demapper-input SNR | within 0.5 dB | +0.27 dB at 14 dB, within 0.06 dB from 17 to 23 dB | `make test-demap_snr`, `-n448` |
+| Dispersion scan | within one step | every link within one step at N = 64, 256 and 448 | `make test-cdc_scan_n64`, `-n256`, `-n448` |
+| Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
+| Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
+| Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
+| Symbol-path word length | penalty per width | table in the architecture, section 11 | `make sym-study` |
+
+Synthesis at the slow corner and 320 MHz was run unit by unit at N = 448,
+with the lane modules built once (`make synth`), on the design before its
+adaptive loops, scan and gear shifting were added. Its figures are given in
+the following table. The estimate includes the sizing and buffering that
+synthesis expects of the layout. The netlist timing is before sizing, with
+high-fanout nets unbuffered.
+
+| Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
+|---|---|---|---|---|
+| ib_regs | 23,780 | 3,064 | +37 ps | -72 ps |
+| ib_fe | 1,018,583 | 133,408 | +2 ps | -655 ps |
+| ib_cdest | 292,597 | 38,447 | +16 ps | -501 ps |
+| ib_cdc (commutator, four FFTs, multiply, output) | 6,631,444 | 895,276 | -48 ps | not timed across kept modules |
+| ib_tr | 8,820,029 | 1,198,177 | -22 ps | -889 ps |
+| ib_eq | 17,518,087 | 2,280,369 | -14 ps | -3,328 ps |
+| ib_cfo | 935,376 | 112,532 | +20 ps | -775 ps |
+| ib_cpr | 19,762,740 | 2,543,222 | -67 ps | -3,148 ps |
+| ib_demap | 1,096,731 | 133,561 | +45 ps | -881 ps |
+| Sum | 56,099,367 | 7,338,056 | | |
 
 ## Use
 
-| Command            | What it does                                                    |
-|--------------------|-----------------------------------------------------------------|
-| `make lint`        | Verilator `-Wall` on N = 64 and 256, slang on 64, 256 and 448   |
-| `make lint-full`   | `make lint` and Verilator `-Wall` on N = 448 (over an hour)     |
-| `make test`        | every test under `dv/tests/`; `make test-NAME` runs one         |
-| `make elab`        | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make mutants`     | one-line RTL faults of every unit against their tests           |
-| `make ci`          | lint, test, elab and mutants, as continuous integration runs    |
-| `make synth`       | full-size synthesis and timing at the slow corner               |
-| `make cd-accuracy` | wrap and penalty of the generated coefficient banks             |
-| `make we-study`    | CDC output penalty against the output width WE                  |
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped builds |
+| `make lint-full` | `make lint` and Verilator `-Wall` on every build |
+| `make test` | every test under `dv/tests/` but the long ones; `make test-NAME` runs one |
+| `make long` | the tests too long for continuous integration |
+| `make slips` | cycle slips over 2^20 symbols per polarization |
+| `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
+| `make mutants` | one-line RTL faults of every unit against their tests |
+| `make ci` | lint, test, elab and mutants, as continuous integration runs |
+| `make synth` | synthesis and timing at the slow corner, unit by unit at N = 448 |
+| `make cd-accuracy` | wrap and penalty of the generated coefficient banks |
+| `make we-study` | CDC output penalty against the output width WE |
+| `make sym-study` | symbol path penalty against each width behind the CDC output |
+| `make loop-study` | float chain convergence over rotations, DGD and clock offset |
 
 Tests are registered as described in `dv/tests/README.rst`. The tools, the
 step each one runs and their versions are listed in `tools/README.rst`.
@@ -87,55 +128,54 @@ Python 3 with NumPy and SciPy is needed for the models and the stimulus.
 
 ## Known issues
 
-Features not built yet:
-
-- The adaptive loops: timing PI loop, CMA and radius-directed LMS with
-  leakage, singularity detection, CFO estimator and its loop with the load
-  rule of the design review (DR-16), the SNR estimate and the SNR-driven LLR
-  scale, the acquisition sequencer, lock detection and automatic
-  reacquisition. Their registers exist and the loop state is preset and
-  frozen by register.
-- The dispersion scan (DR-08, DR-14). Its rule is in the interface
-  specification.
-- Coverage, formal proofs, `make pnr`, equivalence of routed netlists and
-  the gate-level test are not run. `make synth` has not been run on the
-  full design.
-
-- A CFO statistic per polarization. The register map has one shared
-  CFO_EST, while the requirements ask for CFO statistics per polarization.
-
 Targets not met or not measured:
 
-- Lock time, cycle slips and the full-chain SNR target wait for the adaptive
-  loops. The generator takes 337 clocks per bank at N = 448, which puts the
-  acquisition word budget of the architecture (section 5) over the
-  2^17-symbol target unless the bank is generated while the datapath is
-  held in reset.
-- At N = 448 only the FFT and the CDC SNR test run. The 448-point chain,
-  the latency at N = 448 and the other CDC cases run at N = 64 and 256 only.
-- The widths behind the CDC output (equalizer taps and output, phase search,
-  LLR path) are set but not yet chosen by a measured penalty against the
-  float chain. The CDC output width is (`make we-study`).
-- Timing at the slow corner is estimated by synthesis of single units only.
-  Multiplier stages show negative slack in the netlist timing report before
-  sizing (front-end gain product, equalizer lane, demapper scale).
+- The chain with every loop at its reset settings stays 3.8 dB short of the
+  float chain (`top_adapt_converge`). At the reset gain target of 3/16 of
+  full scale the equalizer converges more slowly than the float chain does
+  at gain 1.0. A target of 1/4 passes that test but puts the CDC penalty at
+  N = 448 at 0.38 dB, over its 0.3 dB limit.
+- Lock inside 2^17 symbols is not met at N = 64 and 256 for the 45-degree
+  and 30/60-degree launches (`top_lock_time`, `top_lock_time_n256`), and
+  not measured at N = 448. The fourth-power CFO load leaves about 155 MHz
+  rms of error at N = 448 against about 83 MHz that the phase search
+  follows, and a 45-degree launch at N = 448 does not separate inside 669
+  words (6.7 and 2.2 dB at word 500). A fine frequency term from the phase
+  search is the planned fix. The lock-time budget fits 669 words only with
+  the bank generated before release (interface specification, lock-time
+  budget).
+- The CFO loop tests through the ports fail: CFO_EST_X/Y read 0 until the
+  first restart, and the gain-1 load lands later than the frequency loop
+  specification states (`top_cfo_loop_pull`, `top_cfo_loop_edge`). In the
+  chain the estimate reads about 290 MHz low at +1.98 GHz.
+- The slip count ran with the equalizer taps preset, at N = 64 only.
+- Timing at the slow corner: the synthesis estimate misses 3.125 ns by 14 to
+  67 ps on ib_eq, ib_tr, ib_cdc and ib_cpr at N = 448, and the netlists show
+  negative slack before sizing on every multiplier stage. Synthesis has not
+  been rerun since the adaptive loops, the scan and the gear shifting were
+  added, and the whole top has not been synthesized at N = 448 in one run
+  (over 23 GB).
+- W_TAP (filter operand), W_SYM, the phase search phasors and distance and
+  the LLR scale fraction are built wider than the word-length study chose
+  (architecture, section 11).
+
+Features not built yet:
+
+- A fine frequency term from the phase search in the CFO loop.
+- Coverage, formal proofs, `make pnr`, equivalence of routed netlists and
+  the gate-level test are not run.
 
 Verification gaps:
 
-- The top-level tests, the 256-point and 448-point CDC tests and several
-  64-point CDC tests run in the simulator only, because their Verilator
-  builds take from 8 to 25 minutes. Coverage, which needs Verilator, will
-  need those builds.
-- Mutants M004 (an extra read cycle per generator stage) and M030 (a
-  saturation count tree that also computes unused nodes) survive, and
-  neither a test nor a proof decides them yet. They are listed with their
-  reasons in `dv/mutants/known_survivors.txt`. Mutants M005 and M010 are
-  waived as equal to the design, with their reasons in
+- The timing loop has no test at N = 256 or 448, and the adaptive chain runs
+  at the top level at N = 64 only. The 448-point and 256-point chains run
+  with the loops preset.
+- The scan runs in acquisition with a fixed bin window; at N = 64 a winner
+  can be the second-nearest grid point, and the reset CD_SCAN_CFG covers
+  1,600 ps/nm only.
+- The SNR estimate reads high at low SNR (+0.8 dB at the 12 dB lock
+  threshold).
+- Mutants M004 and M030 survive, listed with their reasons in
+  `dv/mutants/known_survivors.txt`. M005 and M010 are waived in
   `dv/mutants/waivers.tsv`. M003, M007, M013 and M019 are proved equal by
   EQY.
-- Verilator lint takes about 30 minutes on the 256-point build and over an
-  hour and 7 GB on the 448-point build, because the timing recovery's
-  per-lane sample selection unrolls into a large crossbar. Continuous
-  integration therefore lints the 448-point build with slang only, and the
-  Verilator lint of that build runs in `make lint-full`, which has not
-  finished yet on this design.
