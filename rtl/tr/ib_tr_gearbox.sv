@@ -59,7 +59,7 @@ module ib_tr_gearbox
         assign slot[j] = i_sym[j];
       end else if (k == 0) begin : g_zero
         assign slot[j] = '0;
-      end else if (j >= (1 << (k - 1))) begin : g_move
+      end else if (j >= (1 << (k == 0 ? 0 : k - 1))) begin : g_move
         assign slot[j] = shift[k-1] ? g_level[k-1].slot[j-(1<<(k-1))] : g_level[k-1].slot[j];
       end else begin : g_fill
         assign slot[j] = shift[k-1] ? '0 : g_level[k-1].slot[j];
