@@ -4,122 +4,23 @@
 
 module tb_top;
 
-  import ib_pkg::*;
-  import ib_regs_pkg::*;
+  localparam string TB_NAME         = "tb_top";
+  localparam int    WATCHDOG_CYCLES = 2000000;
+  localparam bit    RESET_CHECKS    = 1'b1;
 
-  localparam int ADC_BITS = NLANE * P * W_ADC;
-  localparam int LLR_BITS = NPOL * S * 4 * W_LLR;
+  `include "ib_top_harness.svh"
+
   localparam int CDC_BITS = NPOL * P * 2 * WE;
 
   // ---------------------------------------------------------------------------
-  // Clock, reset and DUT
+  // ADC and CDC word times
   // ---------------------------------------------------------------------------
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
-  logic                adc_valid;
-  logic [ADC_BITS-1:0] adc;
-  logic                psel;
-  logic                penable;
-  logic                pwrite;
-  logic [      AW-1:0] paddr;
-  logic [        31:0] pwdata;
-  logic [         3:0] pstrb;
-  logic [         2:0] pprot;
-  logic [        31:0] prdata;
-  logic                pready;
-  logic                pslverr;
-  logic                llr_valid;
-  logic [LLR_BITS-1:0] llr_data;
-  logic                irq;
-
-  always #1.5625 clk = ~clk;
-
-  ib_rxeq_top u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_adc_valid (adc_valid),
-      .i_adc_xi    (adc[0*P*W_ADC+:P*W_ADC]),
-      .i_adc_xq    (adc[1*P*W_ADC+:P*W_ADC]),
-      .i_adc_yi    (adc[2*P*W_ADC+:P*W_ADC]),
-      .i_adc_yq    (adc[3*P*W_ADC+:P*W_ADC]),
-      .i_psel      (psel),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .i_pstrb     (pstrb),
-      .i_pprot     (pprot),
-      .o_prdata    (prdata),
-      .o_pready    (pready),
-      .o_pslverr   (pslverr),
-      .o_llr_tvalid(llr_valid),
-      .o_llr_tdata (llr_data),
-      .o_irq       (irq)
-  );
-
-  ib_adc_src u_adc (
-      .i_clk  (clk),
-      .o_valid(adc_valid),
-      .o_adc  (adc)
-  );
-
-  ib_apb_bfm #(
-      .AW(AW)
-  ) u_apb (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_psel   (psel),
-      .o_penable(penable),
-      .o_pwrite (pwrite),
-      .o_paddr  (paddr),
-      .o_pwdata (pwdata),
-      .o_pstrb  (pstrb),
-      .o_pprot  (pprot),
-      .i_prdata (prdata),
-      .i_pready (pready),
-      .i_pslverr(pslverr)
-  );
-
-  ib_llr_mon u_mon (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_tvalid(llr_valid),
-      .i_tdata (llr_data)
-  );
-
-  ib_watchdog #(
-      .IDLE_CYCLES (20000),
-      .TOTAL_CYCLES(2000000)
-  ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(adc_valid | llr_valid | psel)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Bookkeeping
-  // ---------------------------------------------------------------------------
-  string  builddir;
-  int     checks = 0;
-  int     errors = 0;
-  longint cycle = 0;
-  longint adc_cycles         [$];
-  longint last_llr_cycle = 0;
-
+  longint                adc_cycles [$];
   logic   [CDC_BITS-1:0] cdc_words  [$];
   longint                cdc_cycles [$];
 
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_top: %s", what);
-    end
-  endfunction
-
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (rst_n && adc_valid === 1'b1) adc_cycles.push_back(cycle);
-    if (llr_valid === 1'b1) last_llr_cycle <= cycle;
   end
 
   // The CDC output has no port, so it is taken at the output of the
@@ -131,80 +32,9 @@ module tb_top;
     end
   end
 
-  // Every output is quiet while the chip reset is held
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      checks++;
-      if (llr_valid !== 1'b0 || irq !== 1'b0) begin
-        errors++;
-        $error("tb_top: tvalid %b irq %b during the chip reset", llr_valid, irq);
-      end
-    end else if ($isunknown({llr_valid, irq, pready})) begin
-      errors++;
-      $error("tb_top: unknown control output tvalid %b irq %b pready %b", llr_valid, irq, pready);
-    end
-  end
-
-  function automatic string path(string name);
-    return {builddir, "/", name};
-  endfunction
-
-  function automatic int open_read(string name);
-    int fd = $fopen(path(name), "r");
-    if (fd == 0) $fatal(1, "tb_top: cannot open %s", path(name));
-    return fd;
-  endfunction
-
-  function automatic logic signed [W_LLR-1:0] llr_of(int index, int p, int s, int b);
-    return u_mon.llr(index, p, s, b);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
-  task automatic chip_reset(int cycles);
-    logic [31:0] rdata;
-    bit          slverr;
-    int          held;
-    @(posedge clk);
-    rst_n <= 1'b0;
-    fork
-      begin
-        repeat (cycles) @(posedge clk);
-        rst_n <= 1'b1;
-      end
-      begin
-        @(posedge clk);
-        u_apb.transfer_across_reset(1'b0, A_ID, '0, rdata, slverr, held);
-        check(!slverr && rdata == 32'h4942_5251, $sformatf(
-              "ID read held across the chip reset: 0x%08h error %0d", rdata, slverr));
-      end
-    join
-  endtask
-
-  task automatic load_registers(string name);
-    int          fd = open_read(name);
-    int          addr;
-    int unsigned data;
-    while ($fscanf(fd, "%h %h\n", addr, data) == 2) u_apb.write(AW'(addr), data);
-    $fclose(fd);
-  endtask
-
-  task automatic set_gaps(int mode, int a, int b);
-    case (mode)
-      0: u_adc.set_gaps_none();
-      1: u_adc.set_gaps_periodic(a, b);
-      2: u_adc.set_gaps_random(a, b);
-      3: u_adc.set_gaps_burst(a, b);
-      default: $fatal(1, "tb_top: gap mode %0d", mode);
-    endcase
-  endtask
-
-  task automatic flush(int quiet);
-    longint start = cycle;
-    while (cycle - ((last_llr_cycle > start) ? last_llr_cycle : start) < quiet) @(posedge clk);
-  endtask
-
   // Captured words against the model, word for word
   task automatic compare_llr(string name, int count);
     int                  fd = open_read(name);

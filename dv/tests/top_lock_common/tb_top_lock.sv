@@ -4,11 +4,11 @@
 
 module tb_top_lock;
 
-  import ib_pkg::*;
-  import ib_regs_pkg::*;
+  localparam string TB_NAME         = "tb_top_lock";
+  localparam int    WATCHDOG_CYCLES = 20000000;
+  localparam bit    RESET_CHECKS    = 1'b0;
 
-  localparam int ADC_BITS = NLANE * P * W_ADC;
-  localparam int LLR_BITS = NPOL * S * 4 * W_LLR;
+  `include "ib_top_harness.svh"
 
   localparam logic [11:0] A_STATUS_REG = 12'h014;
   localparam logic [11:0] A_SNR_EST = 12'h260;
@@ -18,130 +18,10 @@ module tb_top_lock;
   localparam int SNR_WINDOW_WORDS = 16;
 
   // ---------------------------------------------------------------------------
-  // Clock, reset and DUT
+  // Play position and slips
   // ---------------------------------------------------------------------------
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
-  logic                adc_valid;
-  logic [ADC_BITS-1:0] adc;
-  logic                psel;
-  logic                penable;
-  logic                pwrite;
-  logic [      AW-1:0] paddr;
-  logic [        31:0] pwdata;
-  logic [         3:0] pstrb;
-  logic [         2:0] pprot;
-  logic [        31:0] prdata;
-  logic                pready;
-  logic                pslverr;
-  logic                llr_valid;
-  logic [LLR_BITS-1:0] llr_data;
-  logic                irq;
-
-  always #1.5625 clk = ~clk;
-
-  ib_rxeq_top u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_adc_valid (adc_valid),
-      .i_adc_xi    (adc[0*P*W_ADC+:P*W_ADC]),
-      .i_adc_xq    (adc[1*P*W_ADC+:P*W_ADC]),
-      .i_adc_yi    (adc[2*P*W_ADC+:P*W_ADC]),
-      .i_adc_yq    (adc[3*P*W_ADC+:P*W_ADC]),
-      .i_psel      (psel),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .i_pstrb     (pstrb),
-      .i_pprot     (pprot),
-      .o_prdata    (prdata),
-      .o_pready    (pready),
-      .o_pslverr   (pslverr),
-      .o_llr_tvalid(llr_valid),
-      .o_llr_tdata (llr_data),
-      .o_irq       (irq)
-  );
-
-  ib_adc_src u_adc (
-      .i_clk  (clk),
-      .o_valid(adc_valid),
-      .o_adc  (adc)
-  );
-
-  ib_apb_bfm #(
-      .AW(AW)
-  ) u_apb (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_psel   (psel),
-      .o_penable(penable),
-      .o_pwrite (pwrite),
-      .o_paddr  (paddr),
-      .o_pwdata (pwdata),
-      .o_pstrb  (pstrb),
-      .o_pprot  (pprot),
-      .i_prdata (prdata),
-      .i_pready (pready),
-      .i_pslverr(pslverr)
-  );
-
-  ib_llr_mon u_mon (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_tvalid(llr_valid),
-      .i_tdata (llr_data)
-  );
-
-  ib_watchdog #(
-      .IDLE_CYCLES (20000),
-      .TOTAL_CYCLES(20000000)
-  ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(adc_valid | llr_valid | psel)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Bookkeeping
-  // ---------------------------------------------------------------------------
-  string  builddir;
-  int     checks = 0;
-  int     errors = 0;
-  longint cycle = 0;
-  longint last_llr_cycle = 0;
-  int     play_base = 0;
-  int     slips[NPOL];
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_top_lock: %s", what);
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (llr_valid === 1'b1) last_llr_cycle <= cycle;
-  end
-
-  always @(negedge clk) begin
-    if (rst_n && $isunknown({llr_valid, irq, pready})) begin
-      errors++;
-      $error("tb_top_lock: unknown control output tvalid %b irq %b pready %b", llr_valid, irq,
-             pready);
-    end
-  end
-
-  function automatic string path(string name);
-    return {builddir, "/", name};
-  endfunction
-
-  function automatic int open_read(string name);
-    int fd = $fopen(path(name), "r");
-    if (fd == 0) $fatal(1, "tb_top_lock: cannot open %s", path(name));
-    return fd;
-  endfunction
+  int play_base = 0;
+  int slips[NPOL];
 
   function automatic int words_played();
     return u_adc.words_sent - play_base;
@@ -150,27 +30,6 @@ module tb_top_lock;
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
-  task automatic chip_reset(int cycles);
-    @(posedge clk);
-    rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-  endtask
-
-  task automatic load_registers(string name);
-    int          fd = open_read(name);
-    int          addr;
-    int unsigned data;
-    while ($fscanf(fd, "%h %h\n", addr, data) == 2) u_apb.write(AW'(addr), data);
-    $fclose(fd);
-  endtask
-
-  task automatic flush(int quiet);
-    longint start = cycle;
-    while (cycle - ((last_llr_cycle > start) ? last_llr_cycle : start) < quiet) @(posedge clk);
-  endtask
-
   task automatic wait_words(int count);
     while (words_played() < count) begin
       if (!u_adc.busy) $fatal(1, "tb_top_lock: play ended at %0d words, %0d awaited",
