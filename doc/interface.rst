@@ -370,8 +370,10 @@ SETTLE, SCAN, GEN, BANK                no             one clock on entry to SETT
 TRACK, LOCKED                          yes            no
 =====================================  =============  =====================================
 
-With ACQ_CTRL.RUN clear the sequencer stays in IDLE, the loops simply run
-from enable, and a restart returns them to their presets only. Clearing RUN
+With ACQ_CTRL.RUN clear the sequencer stays in IDLE and the loops simply
+run from enable. A start in IDLE (the release, CTRL.ACQ_RESTART or a loss
+with CTRL.AUTO_REACQ) returns the loops to their presets and, as in the
+other states, clears lock in both polarizations without counting a loss. Clearing RUN
 during acquisition moves the sequencer to IDLE in the next clock. Setting RUN
 while the datapath runs takes effect at the next start.
 

@@ -70,7 +70,7 @@ the target says otherwise.
 | CDC output SNR against double precision | within 0.3 dB | 0.018 / 0.010 dB (N = 64), 0.013 / 0.010 dB (256), 0.017 / 0.017 dB (448) | `make test-cdc_snr_n64`, `-n256`, `-n448` |
 | Latency, ADC word to CDC output | 96 clocks | 36 (N = 64), 42 (256), 44 (448), fixed | `make test-top_chain`, `make test-top_chain_n256`, `make test-top_chain_n448` |
 | Latency, ADC word to LLR output | 320 clocks | 94 (N = 64), 100 (256), 102 (448), fixed | same |
-| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 0.08 to 0.2 dB below (18.5 to 18.9 dB against 18.7 to 19.0 dB), front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
+| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 0.08 to 0.2 dB below (18.5 to 18.9 dB against 18.7 to 19.0 dB), converged in 768 to 928 words against 768 to 928 for the float chain, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
 | Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain | 14.9 dB against 18.7 dB: not met | `make test-top_adapt_converge` |
 | Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 18.0 to 19.0 dB against bounds of 16.5 to 18.3 dB | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled in 128 and 512 words, mean period within 1 ppm, no drop | `make test-tr_loop` |
@@ -85,24 +85,24 @@ the target says otherwise.
 | Symbol-path word length | penalty per width | table in the architecture, section 11 | `make sym-study` |
 
 Synthesis at the slow corner and 320 MHz was run unit by unit at N = 448,
-with the lane modules built once (`make synth`), on the design before its
-adaptive loops, scan and gear shifting were added. Its figures are given in
+with the lane modules built once (`make synth`). Its figures are given in
 the following table. The estimate includes the sizing and buffering that
 synthesis expects of the layout. The netlist timing is before sizing, with
-high-fanout nets unbuffered.
+high-fanout nets unbuffered. ib_tr and ib_eq were synthesized before their
+loops were added, because the runs of the present ib_eq needed more memory
+than the machine had free, and their rows are that earlier design.
 
 | Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
 |---|---|---|---|---|
-| ib_regs | 23,780 | 3,064 | +37 ps | -72 ps |
-| ib_fe | 1,018,583 | 133,408 | +2 ps | -655 ps |
-| ib_cdest | 292,597 | 38,447 | +16 ps | -501 ps |
+| ib_regs | 25,790 | 3,324 | +33 ps | -118 ps |
+| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps |
+| ib_cdest | 774,005 | 100,511 | +1 ps | -655 ps |
 | ib_cdc (commutator, four FFTs, multiply, output) | 6,631,444 | 895,276 | -48 ps | not timed across kept modules |
-| ib_tr | 8,820,029 | 1,198,177 | -22 ps | -889 ps |
-| ib_eq | 17,518,087 | 2,280,369 | -14 ps | -3,328 ps |
-| ib_cfo | 935,376 | 112,532 | +20 ps | -775 ps |
+| ib_tr, before its loop | 8,820,029 | 1,198,177 | -22 ps | -889 ps |
+| ib_eq, before its adaptation | 17,518,087 | 2,280,369 | -14 ps | -3,328 ps |
+| ib_cfo | 1,544,723 | 191,916 | -81 ps | -801 ps |
 | ib_cpr | 19,762,740 | 2,543,222 | -67 ps | -3,148 ps |
-| ib_demap | 1,096,731 | 133,561 | +45 ps | -881 ps |
-| Sum | 56,099,367 | 7,338,056 | | |
+| ib_demap | 1,339,861 | 153,741 | +399 ps | -370 ps |
 
 ## Use
 
@@ -150,11 +150,11 @@ Targets not met or not measured:
   chain the estimate reads about 290 MHz low at +1.98 GHz.
 - The slip count ran with the equalizer taps preset, at N = 64 only.
 - Timing at the slow corner: the synthesis estimate misses 3.125 ns by 14 to
-  67 ps on ib_eq, ib_tr, ib_cdc and ib_cpr at N = 448, and the netlists show
-  negative slack before sizing on every multiplier stage. Synthesis has not
-  been rerun since the adaptive loops, the scan and the gear shifting were
-  added, and the whole top has not been synthesized at N = 448 in one run
-  (over 23 GB).
+  81 ps on ib_eq, ib_tr, ib_cdc, ib_cfo and ib_cpr at N = 448, and the
+  netlists show negative slack before sizing on every multiplier stage. The
+  adaptive ib_eq and ib_tr have not been synthesized at N = 448, and the
+  whole top has not been synthesized at N = 448 in one run (it needs more
+  than 23 GB).
 - W_TAP (filter operand), W_SYM, the phase search phasors and distance and
   the LLR scale fraction are built wider than the word-length study chose
   (architecture, section 11).
@@ -166,6 +166,12 @@ Features not built yet:
   the gate-level test are not run.
 
 Verification gaps:
+
+- The Verilator lint of the 448-point build takes about 13 minutes and 7 GB,
+  so it runs in `make lint-full` and not in continuous integration, which
+  lints that build with slang. Continuous integration takes over an hour
+  against the ten minutes it aims at, mostly in the separate Verilator
+  builds of the unit tests.
 
 - The timing loop has no test at N = 256 or 448, and the adaptive chain runs
   at the top level at N = 64 only. The 448-point and 256-point chains run
