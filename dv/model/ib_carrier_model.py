@@ -87,10 +87,14 @@ class FrequencyLoop:
         self.target = None         # (interval of application, value)
 
     def restart(self, nco=False):
-        """i_cma_met, i_singular or, with nco, the sequencer restart."""
-        self.mode = self.LOAD
+        """i_cma_met or i_singular, or with nco the sequencer restart."""
+        # The sequencer restart holds and only the next equalizer pulse arms
+        # the gain-1 load (ib_cfo datasheet, section 4.1)
         if nco:
+            self.mode = self.HOLD
             self.freq = self.preset_freq if self.preset else 0.0
+        else:
+            self.mode = self.LOAD
         self.start_interval()
 
     def word(self, y, freeze=False, run=True):

@@ -71,6 +71,20 @@ STATE_LOCKED = 6
 # less the phase search, derotation and demapper).
 CFO_INPUT_DELAY = 53
 TRAIN_WORDS = 400
+
+# Equalizer start to its cma_met pulse: the age count reaches 64 at the 64th
+# kept word after a start, and the pulse is registered 10 clocks after that
+# word enters the equalizer, whose latency is 6 clocks (Equalizer datasheet,
+# sections 5.9 and 6.1). The trained, frozen taps at 24 dB keep the error
+# power below EQ_SWITCH.ERR, so the pulse comes at that first chance.
+EQ_AGE = 64
+EQ_SWITCH_CLOCKS = 10
+EQ_LATENCY = 6
+
+# The restart reaches the loops four clocks after the write starts: two APB
+# phases, the sequencer start in the next clock and the restart one clock
+# after that (Interface specification, section 3.4).
+RESTART_CLOCKS = 4
 SNR_DELAY = 94 - 5 + 12
 WORD_SLACK = 16
 
@@ -130,12 +144,43 @@ class Case:
                 return w
         return self.words
 
-    def run_loop(self, avg, gain, preset=False, freq=0.0, restart=None, freeze=False):
-        """Frequency loop over every word; restart is the CFO word of a restart."""
+    def cfo_arrival(self, w):
+        """ADC words played when CFO input word w arrives."""
+        s = self.b.s
+        return int(self.fixed["source"][w * s + s - 1]) + CFO_INPUT_DELAY
+
+    def cma_word(self, start=None):
+        """CFO input word that the equalizer's cma_met acts on.
+
+        start is the ADC word count at the clock of a sequencer restart, or
+        None for the release from reset. Words that enter the equalizer from
+        the start clock on are kept.
+        """
+        kept = 0
+        pulse = None
+        for w in range(self.words):
+            enter = self.cfo_arrival(w) - EQ_LATENCY
+            if start is None or enter >= start:
+                kept += 1
+                if kept == EQ_AGE:
+                    pulse = enter + EQ_SWITCH_CLOCKS
+                    break
+        if pulse is None:
+            return self.words
+        return self.cfo_word_at(pulse)
+
+    def run_loop(self, avg, gain, preset=False, freq=0.0, restart=None, cma=(), freeze=False):
+        """Frequency loop over every word.
+
+        restart is the CFO word of a sequencer restart and cma the CFO words of
+        equalizer cma_met pulses.
+        """
         loop = cm.FrequencyLoop(avg, gain, preset, freq)
         freqs = []
         estimates = []
         for w in range(self.words):
+            if w in cma:
+                loop.restart()
             if restart is not None and w == restart:
                 loop.restart(nco=True)
             before = len(loop.history)
@@ -285,61 +330,77 @@ def pull_case(sc, tag, cfo, seed, linewidth=100e3):
     """Restart in IDLE, estimates of interval 0, the gain-1 load and tracking."""
     avg = PULL_AVG
     length = 2**avg
-    est_read = length + CFO_INPUT_DELAY + 40
-    restart_words = est_read + 20
-    words = restart_words + 5 * length
+    words = length + CFO_INPUT_DELAY + 200 + 5 * length
     case = Case(sc.out, tag, words + 8, seed=seed, snr=PULL_SNR, cfo=cfo, linewidth=linewidth)
     case.regs([(A_CFO_CTRL, cfo_ctrl(gain=PULL_GAIN, avg=avg)), (A_CFO_FREQ, 0),
                (A_DM_CTRL, DM_DIFF), (A_LOCK_CFG, lock_cfg())], f"{tag}_regs.txt")
     truth = cm.turns(cfo)
     sigma = sigma_turns(case, avg, PULL_SNR)
 
-    # Restart alignment is known to a few words, so the model runs each
-    restart = case.cfo_word_at(restart_words)
-    runs = {r: case.run_loop(avg, PULL_GAIN, restart=r) for r in range(restart - 2, restart + 3)}
-    freqs, estimates = runs[restart]
+    # The cma_met pulse after reset restarts the estimator and arms the load,
+    # so interval 0 starts there and not at the first word (section 4.1)
+    first_cma = case.cma_word()
+    est_read = case.cfo_arrival(first_cma + length - 1) + 40
+    restart_words = est_read + 20
 
-    # Interval 0 from reset, reported before the restart
-    _, hold_est = case.run_loop(avg, PULL_GAIN)
-    first = hold_est[0]
+    # A sequencer restart holds until the next cma_met. Both alignments are
+    # known to a few words, so the model runs each.
+    restart = case.cfo_word_at(restart_words + RESTART_CLOCKS)
+    cma = case.cma_word(restart_words + RESTART_CLOCKS)
+    runs = {d: case.run_loop(avg, PULL_GAIN, restart=restart + d, cma=(first_cma + d, cma + d))
+            for d in range(-2, 3)}
+    freqs, _ = runs[0]
+    _, estimates = case.run_loop(avg, PULL_GAIN, cma=(first_cma,))
+    est0 = estimates[0][2]
     sc.log[f"{tag}.cfo_hz"] = cfo
+    sc.log[f"{tag}.first_cma_cfo_word"] = first_cma
     sc.log[f"{tag}.restart_cfo_word"] = restart
-    sc.log[f"{tag}.est0_hz"] = [round(cm.hz(v)) for v in first[2]]
+    sc.log[f"{tag}.cma_cfo_word"] = cma
+    sc.log[f"{tag}.est0_hz"] = [round(cm.hz(v)) for v in est0]
     sc.log[f"{tag}.sigma_hz"] = round(cm.hz(sigma))
 
     # Words at which each reading is taken, in ADC words from the first
-    load_read = restart + 2 * length + CFO_INPUT_DELAY + 40
-    end_read = restart + 4 * length + CFO_INPUT_DELAY + 40
+    kept_read = cma + length + CFO_INPUT_DELAY - 20
+    load_read = cma + 2 * length + CFO_INPUT_DELAY + 40
+    end_read = cma + 4 * length + CFO_INPUT_DELAY + 40
     assert end_read < words
 
-    def spread(word, pick):
-        values = [pick(runs[r][0][word - CFO_INPUT_DELAY]) for r in runs]
+    def spread(word):
+        values = [runs[d][0][word - CFO_INPUT_DELAY] for d in runs]
         return min(values), max(values)
 
-    load_lo, load_hi = spread(load_read, lambda v: v)
-    end_lo, end_hi = spread(end_read, lambda v: v)
+    load_lo, load_hi = spread(load_read)
+    end_lo, end_hi = spread(end_read)
     sc.log[f"{tag}.load_hz"] = [round(cm.hz(load_lo)), round(cm.hz(load_hi))]
     sc.log[f"{tag}.end_hz"] = [round(cm.hz(end_lo)), round(cm.hz(end_hi))]
 
     # Demodulation after the loop has settled
     cpr, snr, llr = case.downstream(freqs)
-    settle = (restart + 3 * length) * case.b.s
+    settle = (cma + 3 * length) * case.b.s
     errors = case.bits_file(llr, settle, f"{tag}_bits.txt")
     residual = abs(freqs[-1] - truth)
     sc.log[f"{tag}.model_residual_hz"] = round(cm.hz(residual))
     sc.log[f"{tag}.model_bit_errors"] = errors
     if errors or residual > CPR_RANGE:
-        raise SystemExit(f"{tag}: the model itself does not settle, so the case is no check")
+        raise SystemExit(f"{tag}: the model itself does not settle ({errors} bit errors, residual"
+                         f" {cm.hz(residual) / 1e6:.1f} MHz), so the case is no check")
 
     sc.start(tag)
     sc(f"playbg {words}")
     sc(f"waitw {est_read}")
     sc(f"field {A_CFO_EST:03x} 0 32 1 0 0 {tag}_nco_held")
     for p, addr in enumerate((A_CFO_EST_X, A_CFO_EST_Y)):
-        sc.freq_range(addr, first[2][p], MODEL_TOLERANCE, f"{tag}_est{p}_model")
+        sc.freq_range(addr, est0[p], MODEL_TOLERANCE, f"{tag}_est{p}_model")
         sc.freq_range(addr, truth, 4 * math.sqrt(2) * sigma, f"{tag}_est{p}_channel")
     sc(f"waitw {restart_words}")
     sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_ACQ_RESTART:08x}")
+
+    # The intervals cut short by the restart and by cma_met give no estimate
+    # (section 3.3), so the estimates of interval 0 stay until the next one
+    sc(f"waitw {kept_read}")
+    sc(f"field {A_CFO_EST:03x} 0 32 1 0 0 {tag}_nco_held_restart")
+    for p, addr in enumerate((A_CFO_EST_X, A_CFO_EST_Y)):
+        sc.freq_range(addr, est0[p], MODEL_TOLERANCE, f"{tag}_est{p}_kept")
     sc(f"waitw {load_read}")
     sc.freq_range(A_CFO_EST, 0.5 * (load_lo + load_hi), 0.5 * (load_hi - load_lo) + MODEL_TOLERANCE,
                   f"{tag}_load_model")
@@ -366,10 +427,11 @@ def scenario_edge(sc):
             trial = Script(sc.out)
             case = pull_case(trial, tag, cfo, seed, linewidth=EDGE_LINEWIDTH)
             restart = trial.log[f"{tag}.restart_cfo_word"]
-            freqs, _ = case.run_loop(PULL_AVG, PULL_GAIN, restart=restart)
+            cma = (trial.log[f"{tag}.first_cma_cfo_word"], trial.log[f"{tag}.cma_cfo_word"])
+            freqs, _ = case.run_loop(PULL_AVG, PULL_GAIN, restart=restart, cma=cma)
             cpr, _, _ = case.downstream(freqs)
             s = case.b.s
-            settle = (restart + 3 * 2**PULL_AVG) * s
+            settle = (cma[1] + 3 * 2**PULL_AVG) * s
             steps = [int(c) for p, c in zip(*np.nonzero(cpr.step)) if c >= settle and c % s == 0]
             if steps:
                 chosen = (seed, steps, trial)
