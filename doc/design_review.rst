@@ -247,8 +247,9 @@ passes.
        load after the CMA threshold within 40 MHz), ``cfo_loop`` (a load
        after a singularity reinitialization). A restart from the sequencer
        now holds the NCO at its preset until the threshold is met. Through
-       the chain the finding is open, because ``top_lock_time`` and
-       ``top_cfo_loop_edge`` fail.
+       the chain ``top_cfo_loop_pull`` and ``top_cfo_loop_edge`` cover the
+       load after the CMA threshold without rotation, and the 45-degree
+       case stays open because ``top_lock_time`` fails.
    * - DR-17
      - high
      - Generated coefficients have unit magnitude in every bin, which is not

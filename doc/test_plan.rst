@@ -152,10 +152,9 @@ table.
        the model and no bit error), ``cpr_n64`` (unwrap continuity at a seam
        on the design output), ``cfo_unit`` (NCO at both range edges across
        words and gaps), ``cfo_pullin`` (estimator load and tracking at
-       +/-2 GHz). With the frequency loop closed through the chain it is not
-       covered, because ``top_cfo_loop_edge`` fails (CFO_EST_X and CFO_EST_Y
-       read 0 until the first restart, and the gain-1 load after a restart
-       lands later than specified).
+       +/-2 GHz), ``top_cfo_loop_edge`` (frequency loop closed through the
+       chain at +/-1.98 GHz with 200 kHz linewidth, quadrant steps at word
+       seams, no bit error in 928,256 bits per case).
 
 3 Targets
 =========
@@ -379,10 +378,8 @@ table.
      - On the CFO unit, ``make test-cfo_launch45`` (+/-2 GHz with a
        45-degree launch, the load after the CMA threshold within 40 MHz) and
        ``cfo_loop`` (a load after a singularity reinitialization). Through
-       the chain it is not covered, because ``top_lock_time`` fails (the
-       45-degree launches do not lock) and ``top_cfo_loop_edge`` fails
-       (CFO_EST_X and CFO_EST_Y read 0 until the first restart, and the
-       gain-1 load after a restart lands later than specified).
+       the chain the 45-degree launch is not covered, because ``top_lock_time``
+       fails (the 45-degree launches do not lock).
    * - DR-17
      - bank against the generator model, whose wrap bound is given in the
        generator specification
@@ -604,8 +601,9 @@ for it.
        tracking at both range edges
      - ``cfo_pullin``, ``cfo_pullin_n448`` and ``cfo_launch45`` (load after
        the threshold, tracking at +/-2 GHz), ``cfo_loop`` (load after
-       reinitialization). ``top_cfo_loop_pull`` and ``top_cfo_loop_edge``
-       fail, so no bin is reached through the chain.
+       reinitialization), ``top_cfo_loop_pull`` and ``top_cfo_loop_edge``
+       (load after the CMA threshold and tracking through the chain at 0,
+       +/-1 and +/-1.98 GHz).
    * - Phase search
      - slip in each direction, quadrant step at a word seam
      - ``cpr_n64`` (slip flags of every word against the model, and a

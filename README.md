@@ -144,10 +144,7 @@ Targets not met or not measured:
   search is the planned fix. The lock-time budget fits 669 words only with
   the bank generated before release (interface specification, lock-time
   budget).
-- The CFO loop tests through the ports fail: CFO_EST_X/Y read 0 until the
-  first restart, and the gain-1 load lands later than the frequency loop
-  specification states (`top_cfo_loop_pull`, `top_cfo_loop_edge`). In the
-  chain the estimate reads about 290 MHz low at +1.98 GHz.
+- In the chain the CFO estimate reads about 290 MHz low at +1.98 GHz.
 - The slip count ran with the equalizer taps preset, at N = 64 only.
 - Timing at the slow corner: the synthesis estimate misses 3.125 ns by 14 to
   81 ps on ib_eq, ib_tr, ib_cdc, ib_cfo and ib_cpr at N = 448, and the
