@@ -166,9 +166,9 @@ Verification gaps:
 
 - The Verilator lint of the 448-point build takes about 13 minutes and 7 GB,
   so it runs in `make lint-full` and not in continuous integration, which
-  lints that build with slang. Continuous integration takes over an hour
-  against the ten minutes it aims at, mostly in the separate Verilator
-  builds of the unit tests.
+  lints that build with slang. Continuous integration took 22 minutes on
+  eight cores against the ten minutes it aims at, mostly in the separate
+  Verilator builds of the unit tests.
 
 - The timing loop has no test at N = 256 or 448, and the adaptive chain runs
   at the top level at N = 64 only. The 448-point and 256-point chains run
