@@ -204,3 +204,47 @@ task automatic flush(int quiet);
   longint start = cycle;
   while (cycle - ((last_llr_cycle > start) ? last_llr_cycle : start) < quiet) @(posedge clk);
 endtask
+
+// Script commands that every top-level testbench reads alike: rst, load,
+// prog, w, r, gap, waitdone and wait. Returns 0 for any other command.
+task automatic run_common(int fd, string command, output bit handled);
+  string name;
+  int    a;
+  int    b;
+  int    c;
+  handled = 1'b1;
+  case (command)
+    "rst": begin
+      void'($fscanf(fd, "%d\n", a));
+      chip_reset(a);
+    end
+    "load": begin
+      void'($fscanf(fd, "%s\n", name));
+      u_adc.load(path(name));
+    end
+    "prog": begin
+      void'($fscanf(fd, "%s\n", name));
+      load_registers(name);
+    end
+    "w": begin
+      void'($fscanf(fd, "%h %h\n", a, b));
+      u_apb.write(AW'(a), b);
+    end
+    "r": begin
+      void'($fscanf(fd, "%h %h %h\n", a, b, c));
+      u_apb.read_check(AW'(a), b, "", c);
+    end
+    "gap": begin
+      void'($fscanf(fd, "%d %d %d\n", a, b, c));
+      set_gaps(a, b, c);
+    end
+    "waitdone": begin
+      while (u_adc.busy) @(posedge clk);
+    end
+    "wait": begin
+      void'($fscanf(fd, "%d\n", a));
+      repeat (a) @(posedge clk);
+    end
+    default: handled = 1'b0;
+  endcase
+endtask

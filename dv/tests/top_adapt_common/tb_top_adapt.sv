@@ -271,6 +271,7 @@ module tb_top_adapt;
   initial begin
     int    fd;
     string command;
+    bit    handled;
     string name;
     int    a;
     int    b;
@@ -283,29 +284,9 @@ module tb_top_adapt;
 
     while ($fscanf(fd, "%s", command) == 1) begin
       case (command)
-        "rst": begin
-          void'($fscanf(fd, "%d\n", a));
-          chip_reset(a);
-        end
-        "load": begin
-          void'($fscanf(fd, "%s\n", name));
-          u_adc.load(path(name));
-        end
-        "prog": begin
-          void'($fscanf(fd, "%s\n", name));
-          load_registers(name);
-        end
-        "w": begin
-          void'($fscanf(fd, "%h %h\n", a, b));
-          u_apb.write(AW'(a), b);
-        end
         "werr": begin
           void'($fscanf(fd, "%h %h\n", a, b));
           u_apb.write_error(AW'(a), b, 4'hF, "into logic in reset");
-        end
-        "r": begin
-          void'($fscanf(fd, "%h %h %h\n", a, b, c));
-          u_apb.read_check(AW'(a), b, "", c);
         end
         "show": begin
           logic [31:0] data;
@@ -313,23 +294,12 @@ module tb_top_adapt;
           u_apb.read(AW'(a), data);
           $display("tb_top_adapt: register 0x%03h = 0x%08h", a, data);
         end
-        "gap": begin
-          void'($fscanf(fd, "%d %d %d\n", a, b, c));
-          set_gaps(a, b, c);
-        end
         "playbg": begin
           void'($fscanf(fd, "%d\n", a));
           fork
             u_adc.play(a);
           join_none
           @(posedge clk);
-        end
-        "waitdone": begin
-          while (u_adc.busy) @(posedge clk);
-        end
-        "wait": begin
-          void'($fscanf(fd, "%d\n", a));
-          repeat (a) @(posedge clk);
         end
         "waitllr": begin
           void'($fscanf(fd, "%d\n", a));
@@ -369,7 +339,10 @@ module tb_top_adapt;
           void'($fscanf(fd, "%d %s %d\n", a, name, b));
           check_leak(a, name, b);
         end
-        default: $fatal(1, "tb_top_adapt: unknown command %s", command);
+        default: begin
+          run_common(fd, command, handled);
+          if (!handled) $fatal(1, "tb_top_adapt: unknown command %s", command);
+        end
       endcase
     end
     $fclose(fd);

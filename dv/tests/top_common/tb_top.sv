@@ -233,6 +233,7 @@ module tb_top;
   initial begin
     int    fd;
     string command;
+    bit    handled;
     string name;
     int    a;
     int    b;
@@ -248,30 +249,6 @@ module tb_top;
         fd, "%s", command
     ) == 1) begin
       case (command)
-        "rst": begin
-          void'($fscanf(fd, "%d\n", a));
-          chip_reset(a);
-        end
-        "load": begin
-          void'($fscanf(fd, "%s\n", name));
-          u_adc.load(path(name));
-        end
-        "prog": begin
-          void'($fscanf(fd, "%s\n", name));
-          load_registers(name);
-        end
-        "w": begin
-          void'($fscanf(fd, "%h %h\n", a, b));
-          u_apb.write(AW'(a), b);
-        end
-        "r": begin
-          void'($fscanf(fd, "%h %h %h\n", a, b, c));
-          u_apb.read_check(AW'(a), b, "", c);
-        end
-        "gap": begin
-          void'($fscanf(fd, "%d %d %d\n", a, b, c));
-          set_gaps(a, b, c);
-        end
         "play": begin
           void'($fscanf(fd, "%d\n", a));
           u_adc.play(a);
@@ -282,13 +259,6 @@ module tb_top;
             u_adc.play(a);
           join_none
           @(posedge clk);
-        end
-        "waitdone": begin
-          while (u_adc.busy) @(posedge clk);
-        end
-        "wait": begin
-          void'($fscanf(fd, "%d\n", a));
-          repeat (a) @(posedge clk);
         end
         "flush": begin
           void'($fscanf(fd, "%d\n", a));
@@ -327,7 +297,10 @@ module tb_top;
           void'($fscanf(fd, "%s %d\n", name, a));
           check_cdc(name, a);
         end
-        default: $fatal(1, "tb_top: unknown command %s", command);
+        default: begin
+          run_common(fd, command, handled);
+          if (!handled) $fatal(1, "tb_top: unknown command %s", command);
+        end
       endcase
     end
     $fclose(fd);

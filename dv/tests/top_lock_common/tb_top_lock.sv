@@ -243,6 +243,7 @@ module tb_top_lock;
   initial begin
     int          fd;
     string       command;
+    bit          handled;
     string       name;
     int          a;
     int          b;
@@ -260,26 +261,6 @@ module tb_top_lock;
         fd, "%s", command
     ) == 1) begin
       case (command)
-        "rst": begin
-          void'($fscanf(fd, "%d\n", a));
-          chip_reset(a);
-        end
-        "load": begin
-          void'($fscanf(fd, "%s\n", name));
-          u_adc.load(path(name));
-        end
-        "prog": begin
-          void'($fscanf(fd, "%s\n", name));
-          load_registers(name);
-        end
-        "w": begin
-          void'($fscanf(fd, "%h %h\n", a, b));
-          u_apb.write(AW'(a), b);
-        end
-        "r": begin
-          void'($fscanf(fd, "%h %h %h\n", a, b, c));
-          u_apb.read_check(AW'(a), b, "", c);
-        end
         "play": begin
           void'($fscanf(fd, "%d\n", a));
           play_base = u_adc.words_sent;
@@ -292,13 +273,6 @@ module tb_top_lock;
             u_adc.play(a);
           join_none
           @(posedge clk);
-        end
-        "waitdone": begin
-          while (u_adc.busy) @(posedge clk);
-        end
-        "wait": begin
-          void'($fscanf(fd, "%d\n", a));
-          repeat (a) @(posedge clk);
         end
         "waitw": begin
           void'($fscanf(fd, "%d\n", a));
@@ -354,7 +328,10 @@ module tb_top_lock;
           $display("tb_top_lock: %s = 0x%08h (%0d) at word %0d", name, data, $signed(data),
                    words_played());
         end
-        default: $fatal(1, "tb_top_lock: unknown command %s", command);
+        default: begin
+          run_common(fd, command, handled);
+          if (!handled) $fatal(1, "tb_top_lock: unknown command %s", command);
+        end
       endcase
     end
     $fclose(fd);
