@@ -67,6 +67,7 @@ read_sdc $sdc
 synthesize
 
 write_netlist $out/$top.v
+report_estimate -path_count 4
 report_design_area
 stat
 report_cell_usage
