@@ -373,16 +373,19 @@ TRACK, LOCKED                          yes            no
 With ACQ_CTRL.RUN clear the sequencer stays in IDLE and the loops simply
 run from enable. A start in IDLE (the release, CTRL.ACQ_RESTART or a loss
 with CTRL.AUTO_REACQ) returns the loops to their presets and, as in the
-other states, clears lock in both polarizations without counting a loss. Clearing RUN
-during acquisition moves the sequencer to IDLE in the next clock. Setting RUN
-while the datapath runs takes effect at the next start.
+other states, clears lock in both polarizations without counting a loss. A
+write of 1 to CTRL.ACQ_RESTART with RUN clear therefore clears STATUS.LOCK_X
+and STATUS.LOCK_Y, and lock is detected again from the next window. Clearing
+RUN during acquisition moves the sequencer to IDLE in the next clock.
+Setting RUN while the datapath runs takes effect at the next start.
 
 The CFO estimator needs separated polarizations, because with a 45-degree
 launch the fourth-power sums of the two mixed outputs can cancel. Its
 averaging therefore restarts when the equalizer error power first falls below
 its CMA threshold (the error field of EQ_SWITCH), and the first complete
-estimate after that is loaded into the NCO at gain 1. The same happens after
-every singularity reinitialization. Until the first load the NCO holds
+estimate after that on which the two polarizations agree (ib_cfo: carrier
+frequency offset removal, section 4.5) is loaded into the NCO at gain 1.
+The same happens after every singularity reinitialization. Until the first load the NCO holds
 CFO_FREQ if CFO_CTRL.PRESET is set, else zero. After the load a first-order
 loop with the gain of CFO_CTRL tracks. CFO_EST reports the NCO frequency,
 shared by both polarizations, and CFO_EST_X and CFO_EST_Y the last estimate
@@ -390,14 +393,32 @@ of each polarization.
 
 Lock is detected per polarization from the SNR estimate, which the demapper
 delivers once per window. A window counts as above when its estimate is at
-least LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. An
-unlocked polarization is locked in the clock after its WINDOWS-th
-consecutive window above. A locked polarization loses lock in the clock
-after its WINDOWS-th consecutive window below. A WINDOWS of 0 acts as 1. A
-gearbox overflow ends the run of windows of both polarizations, and both
-lose lock if they were locked. Detection runs in TRACK and LOCKED, and in
-IDLE while the datapath runs. In the other states and while the datapath is
-in reset the runs are held at zero and lock stays clear.
+least LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. A
+WINDOWS of 0 acts as 1.
+
+A lock means that the estimate has stopped rising as well as crossed the
+threshold, because the estimate still climbs while the equalizer and phase
+loops converge. The run of consecutive windows above of an unlocked
+polarization is cut into blocks of H = floor(WINDOWS / 2) windows, counted
+from the first window of the run. At the end of each block the sum of its
+estimates is compared with the sum of the block before it in the same run.
+The block is settled when its sum exceeds the sum of the block before by
+less than H times LOCK_CFG.RISE, that is, when the mean estimate has risen
+by less than RISE from one block to the next. The polarization is locked in
+the clock after the end of a settled block, once the run holds at least
+WINDOWS windows. A block that is not settled moves the next chance H
+windows on, and a window below ends the run and discards its blocks. With
+RISE at 0, or WINDOWS at 0 or 1, there is no settle check, and an unlocked
+polarization is locked in the clock after its WINDOWS-th consecutive window
+above. With an odd WINDOWS the first chance is the first block end at or
+after the WINDOWS-th window.
+
+A locked polarization loses lock in the clock after its WINDOWS-th
+consecutive window below, with no settle check. A gearbox overflow ends the
+run of windows of both polarizations, and both lose lock if they were
+locked. Detection runs in TRACK and LOCKED, and in IDLE while the datapath
+runs. In the other states and while the datapath is in reset the runs are
+held at zero and lock stays clear.
 
 A lock sets STATUS.LOCK_X or STATUS.LOCK_Y and the matching IRQ_STATUS.LOCK
 bit. A loss clears the STATUS bit, sets the matching IRQ_STATUS.LOCK_LOSS
@@ -430,9 +451,24 @@ Timing pull-in                              64     budget, timing recovery
 Equalizer to the CMA threshold              160    budget, equalizer
 CFO averaging and gain-1 load               32     budget, frequency offset
 Radius-directed settling and phase search   64     budget, equalizer and phase search
-Lock windows (LOCK_CFG.WINDOWS = 8)         32     budget, SNR window of the demapper
-Total                                       493    target 669
+Lock windows (LOCK_CFG.WINDOWS = 8)         128    eight windows of 16 words, reset value
+One repeated settle check                   64     one block of four windows
+Total                                       653    target 669
 ==========================================  =====  ===============================
+
+The lock windows start only once the estimate is above the threshold, and
+every block that fails the settle check adds four windows. The budget
+allows one such block. Once the estimate has stopped rising, the noise of
+the difference of two block means is about 0.055 dB rms at N = 448, from the
+window noise of the demapper (4.3 / sqrt(K) dB), so a check with RISE at its
+reset value fails with a probability below 0.001.
+
+At N = 64 the nine launches of ``make test-top_lock_time`` (rotations of 0,
+45 and 30/60 degrees at 0 and +/-1.98 GHz) lock in 1,721 to 3,801 words
+against a target of 4,682, with LOCK_CFG at its reset value. The estimate
+of the window that completes the lock is 0.2 dB below the mean of the last
+64 windows on average and at worst 0.68 dB below, the spread being the
+noise of a single window.
 
 The total holds when the bank is generated while the datapath is still held
 in reset and ACQ_CTRL.KEEP_BANK is set, or when the host loads the bank. A

@@ -197,7 +197,7 @@ Bit    Field         Set by
 The front-end registers are shadowed. Field formats are given in ib_fe: ADC
 front end, section 2.1, and the loop states in section 2.2 of the same
 document. By default the loops run and preset from the first word's
-statistics, and the gain target puts the output RMS at a quarter of full
+statistics, and the gain target puts the output RMS at 3/16 of full
 scale.
 
 =============  ======  ==========  ====  ==========  =========================================
@@ -313,7 +313,7 @@ EQ_CTRL        11:8    MU_CMA      RW    9           CMA step 2^-MU_CMA
 EQ_CTRL        15:12   MU_RDE      RW    11          RDE step 2^-MU_RDE
 EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
 EQ_CTRL        23:20   SING_K      RW    4           singularity check every 2^SING_K words
-EQ_SWITCH      15:0    WORDS       RW    768         CMA words before the switch to RDE
+EQ_SWITCH      15:0    WORDS       RW    2048        CMA words before the switch to RDE
 EQ_SWITCH      31:16   ERR         RW    0x0100      CMA error power threshold (1.0)
 EQ_RADIUS      15:0    CMA_R2      RW    0x0D33      CMA radius squared (13.2)
 EQ_RDE_R01     15:0    R0          RW    0x0200      inner radius squared (2)
@@ -335,7 +335,11 @@ EQ_STATUS      1:0     MODE        RO    0           current error mode
 The reset step sizes, switch count and singularity settings let a launch at
 45 degrees with 45 degrees of phase between the polarizations separate them
 in CMA before the switch. With the earlier values of 10, 12 and 256 words
-the switch came first and the equalizer stayed near 0 to 3 dB.
+the switch came first and the equalizer stayed near 0 to 3 dB. WORDS is the
+fallback of the switch, which normally comes from the error power once the
+outputs are separated and at full power. It is long enough for the
+45-degree launches of ``make test-top_lock_time``, at step sizes of 10 and
+12, to separate in CMA.
 
 The tap window resets to the equalizer's own initial taps, 1.0 (0x4000) in
 the real part of tap (EQ_TAPS - 1) / 2 of xx and yy and zero elsewhere.
@@ -355,6 +359,7 @@ CFO_CTRL       0       FREEZE      RW    0           hold the frequency loop
 CFO_CTRL       1       PRESET      RW    0           load CFO_FREQ into the NCO
 CFO_CTRL       11:8    GAIN        RW    4           loop gain shift
 CFO_CTRL       15:12   AVG         RW    4           estimator average over 2^AVG words
+CFO_CTRL       19:16   FINE        RW    6           phase-search term gain shift, 0 off
 CFO_FREQ       31:0    FREQ        RW    0           turns per symbol, signed Q0.32
 CFO_EST        31:0    FREQ        RO    0           NCO frequency, signed Q0.32
 CFO_EST_X      31:0    FREQ        RO    0           last estimate of X, signed Q0.32
@@ -373,6 +378,8 @@ DM_SCALE_RD    31:16   Y           RO    live        LLR scale in use for Y, Q4.
 CFO_EST, CFO_EST_X, CFO_EST_Y and DM_SCALE_RD read live. CFO_EST_X and
 CFO_EST_Y hold the last complete estimate of the frequency estimator for each
 polarization and read 0 until the first one after the datapath leaves reset.
+The gain-1 load waits until these two agree within a limit that CFO_CTRL.AVG
+sets (ib_cfo: carrier frequency offset removal, section 4.5).
 DM_SCALE_RD holds the scale that the demapper applies to each polarization,
 DM_SCALE while DM_CTRL.SCALE_OVR is set and the SNR-driven scale otherwise.
 
@@ -392,8 +399,14 @@ ACQ_STATUS     3:0     STATE       RO    0           sequencer state (table belo
 ACQ_STATUS     8       LOCK_X      RO    0           X locked, as STATUS.LOCK_X
 ACQ_STATUS     9       LOCK_Y      RO    0           Y locked, as STATUS.LOCK_Y
 LOCK_CFG       15:0    THRESHOLD   RW    0x0C00      SNR threshold in dB, signed Q8.8 (12 dB)
-LOCK_CFG       23:16   WINDOWS     RW    8           consecutive windows, 0 acts as 1
+LOCK_CFG       23:16   WINDOWS     RW    see below   consecutive windows, 0 acts as 1
+LOCK_CFG       31:24   RISE        RW    51          largest mean rise between blocks for a
+                                                     lock, dB in units of 1/256, 0 no check
 =============  ======  ==========  ====  ==========  =========================================
+
+The reset value of LOCK_CFG.WINDOWS is 2 ceil(672 / S), so that the windows
+of a lock span at least 21,500 symbols per polarization in every build (48,
+12 and 8 windows at N = 64, 256 and 448). The reset RISE of 51 is 0.199 dB.
 
 Bit 1 of ACQ_CTRL is reserved. The dispersion scan in acquisition is
 selected by CD_CTRL.SCAN. ACQ_STATUS reads live. The values of

@@ -321,7 +321,7 @@
 #define IB_EQ_CTRL_SING_K_MASK          0x00F00000u /* RW */
 
 #define IB_EQ_SWITCH                    0x104u
-#define IB_EQ_SWITCH_RESET              0x01000300u
+#define IB_EQ_SWITCH_RESET              0x01000800u
 #define IB_EQ_SWITCH_WORDS_SHIFT        0
 #define IB_EQ_SWITCH_WORDS_MASK         0x0000FFFFu /* RW */
 #define IB_EQ_SWITCH_ERR_SHIFT          16
@@ -392,7 +392,7 @@
  * Frequency offset, carrier phase and demapper, shadowed
  * -------------------------------------------------------------------------- */
 #define IB_CFO_CTRL                     0x140u
-#define IB_CFO_CTRL_RESET               0x00004400u
+#define IB_CFO_CTRL_RESET               0x00064400u
 #define IB_CFO_CTRL_FREEZE_SHIFT        0
 #define IB_CFO_CTRL_FREEZE_MASK         0x00000001u /* RW */
 #define IB_CFO_CTRL_PRESET_SHIFT        1
@@ -401,6 +401,8 @@
 #define IB_CFO_CTRL_GAIN_MASK           0x00000F00u /* RW */
 #define IB_CFO_CTRL_AVG_SHIFT           12
 #define IB_CFO_CTRL_AVG_MASK            0x0000F000u /* RW */
+#define IB_CFO_CTRL_FINE_SHIFT          16
+#define IB_CFO_CTRL_FINE_MASK           0x000F0000u /* RW */
 
 #define IB_CFO_FREQ                     0x144u
 #define IB_CFO_FREQ_RESET               0x00000000u
@@ -472,11 +474,14 @@
 #define IB_ACQ_STATE_LOCKED             6
 
 #define IB_LOCK_CFG                     0x208u
-#define IB_LOCK_CFG_RESET               0x00080C00u
+#define IB_LOCK_CFG_RESET(n)            ((51u << 24) | ((2u * ((672u + 7u * (unsigned)(n) / 16u - 1u) / \
+                                         (7u * (unsigned)(n) / 16u))) << 16) | 0x0C00u)
 #define IB_LOCK_CFG_THRESHOLD_SHIFT     0
 #define IB_LOCK_CFG_THRESHOLD_MASK      0x0000FFFFu /* RW */
 #define IB_LOCK_CFG_WINDOWS_SHIFT       16
 #define IB_LOCK_CFG_WINDOWS_MASK        0x00FF0000u /* RW */
+#define IB_LOCK_CFG_RISE_SHIFT          24
+#define IB_LOCK_CFG_RISE_MASK           0xFF000000u /* RW */
 
 /* -----------------------------------------------------------------------------
  * Statistics

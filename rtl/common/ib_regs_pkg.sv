@@ -172,6 +172,17 @@ package ib_regs_pkg;
   // LOCK_CFG
   localparam int LOCK_CFG_THRESHOLD = 0;    // 16 bits
   localparam int LOCK_CFG_WINDOWS   = 16;   // 8 bits
+  localparam int LOCK_CFG_RISE      = 24;   // 8 bits
+
+  // The reset WINDOWS spans about the same number of symbols in every build
+  localparam int LOCK_THRESHOLD_RESET = 'h0C00;                    // 12 dB
+  localparam int LOCK_WINDOWS_RESET   = 2 * ((672 + S - 1) / S);   // 48, 12 and 8 at N = 64, 256, 448
+  localparam int LOCK_RISE_RESET      = 51;                        // 0.199 dB
+
+  localparam logic [31:0] LOCK_CFG_MASK  = 32'hFFFF_FFFF;
+  localparam logic [31:0] LOCK_CFG_RESET = {
+    8'(LOCK_RISE_RESET), 8'(LOCK_WINDOWS_RESET), 16'(LOCK_THRESHOLD_RESET)
+  };
 
   // STATS_CTRL
   localparam int STATS_SNAP  = 0;       // write 1, reads 0
@@ -191,6 +202,9 @@ package ib_regs_pkg;
   localparam int SN_LOCK    = 10;
   localparam int SN_SAT     = 11;           // NSAT words
   localparam int NSNAP      = SN_SAT + NSAT;
+
+  // EQ_SWITCH
+  localparam logic [31:0] EQ_SWITCH_RESET = 32'h0100_0800;  // 2048 words, error 1.0
 
   // EQ_SNAP_CTRL
   localparam int EQ_SNAP_TAKE = 0;      // write 1, reads 0
@@ -257,6 +271,7 @@ package ib_regs_pkg;
     logic        preset;
     logic [3:0]  gain;
     logic [3:0]  avg;
+    logic [3:0]  fine;               // phase-search term shift, 0 off
     logic [31:0] freq;               // turns per symbol, signed Q0.32
   } cfo_cfg_t;
 
@@ -284,6 +299,7 @@ package ib_regs_pkg;
   typedef struct packed {
     logic signed [15:0] threshold;   // dB, Q8.8
     logic [7:0]         windows;     // SNR windows above or below the threshold
+    logic [7:0]         rise;        // largest mean rise between blocks, dB, Q0.8
   } lock_cfg_t;
 
   // ACQ_STATUS.STATE

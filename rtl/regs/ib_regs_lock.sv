@@ -20,33 +20,69 @@ module ib_regs_lock
 );
 
   localparam int W_RUN = 8;
+  localparam int W_HALF = W_RUN - 1;
+  localparam int W_BLOCK = 16 + W_HALF;
+  localparam int W_RISE = 8;
+  localparam int W_LIMIT = W_HALF + W_RISE;
 
-  logic             lock_r;
-  logic [W_RUN-1:0] run_r;
+  typedef logic signed [W_BLOCK-1:0] block_sum_t;
+  typedef logic signed [W_BLOCK:0] block_diff_t;
+
+  logic                    lock_r;
+  logic       [ W_RUN-1:0] run_r;
+  logic       [W_HALF-1:0] block_count_r;
+  block_sum_t              block_sum_r;
+  block_sum_t              previous_sum_r;
+  logic                    previous_valid_r;
 
   // ---------------------------------------------------------------------------
   // Window count
   // ---------------------------------------------------------------------------
   // A window of 0 acts as 1, so that lock still needs one estimate
-  logic [W_RUN-1:0] target;
-  logic             above;
-  logic             counts;
-  logic             run_end;
-  logic             window;
+  logic       [ W_RUN-1:0] target;
+  logic                    above;
+  logic                    counts;
+  logic                    run_full;
+  logic                    window;
 
-  assign target  = (i_cfg.windows == '0) ? W_RUN'(1) : i_cfg.windows;
-  assign above   = $signed(i_snr) >= i_cfg.threshold;
-  assign window  = i_detect && i_valid && !i_overflow;
-  assign counts  = window && (above != lock_r);
-  assign run_end = counts && ((run_r + 1'b1) >= target);
+  assign target   = (i_cfg.windows == '0) ? W_RUN'(1) : i_cfg.windows;
+  assign above    = $signed(i_snr) >= i_cfg.threshold;
+  assign window   = i_detect && i_valid && !i_overflow;
+  assign counts   = window && (above != lock_r);
+  assign run_full = counts && (({1'b0, run_r} + 1'b1) >= {1'b0, target});
+
+  // ---------------------------------------------------------------------------
+  // Settle check
+  // ---------------------------------------------------------------------------
+  // The run above the threshold is cut into blocks of half the windows. A
+  // gain is taken only at the end of a block whose sum of estimates exceeds
+  // that of the block before by less than half times RISE.
+  logic        [ W_HALF-1:0] half;
+  logic        [W_LIMIT-1:0] limit;
+  logic                      settle_on;
+  logic                      block_step;
+  logic                      block_end;
+  block_sum_t                block_sum_nxt;
+  block_diff_t               block_rise;
+  logic                      settled;
+
+  assign half = W_HALF'(target >> 1);
+  assign limit = half * i_cfg.rise;
+  assign settle_on = (i_cfg.rise != '0) && (half != '0);
+  assign block_step = counts && !lock_r && settle_on;
+  assign block_end = ({1'b0, block_count_r} + 1'b1) >= {1'b0, half};
+  assign block_sum_nxt = block_sum_r + block_sum_t'($signed(i_snr));
+  assign block_rise = block_diff_t'(block_sum_nxt) - block_diff_t'(previous_sum_r);
+  assign settled       = !settle_on
+                      || (block_end && previous_valid_r && (block_rise < block_diff_t'({1'b0, limit})));
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
   // A start in the same clock wins over a gain, but a loss in that clock is
   // still reported, because it may be the loss that caused the start.
-  assign o_gain  = run_end && !lock_r && !i_start && !i_clear;
-  assign o_loss  = lock_r && !i_clear && (run_end || (i_detect && i_overflow));
+  assign o_gain = run_full && !lock_r && settled && !i_start && !i_clear;
+  assign o_loss = lock_r && !i_clear && (run_full || (i_detect && i_overflow));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start || !i_detect) begin
@@ -56,11 +92,37 @@ module ib_regs_lock
       if (o_gain) lock_r <= 1'b1;
       if (o_loss) lock_r <= 1'b0;
 
-      if (i_overflow || run_end) begin
+      if (i_overflow || (run_full && (lock_r || settled))) begin
         run_r <= '0;
-      end else if (window) begin
-        run_r <= counts ? run_r + 1'b1 : '0;
+      end else if (window && !counts) begin
+        run_r <= '0;
+      end else if (counts && !run_full) begin
+        run_r <= run_r + 1'b1;
       end
+    end
+  end
+
+  // A run that is full but not settled holds its count, so that every later
+  // block end may take the gain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_start || !i_detect) begin
+      block_count_r    <= '0;
+      block_sum_r      <= '0;
+      previous_sum_r   <= '0;
+      previous_valid_r <= 1'b0;
+    end else if (i_overflow || o_gain || lock_r || !settle_on || (window && !counts)) begin
+      block_count_r    <= '0;
+      block_sum_r      <= '0;
+      previous_sum_r   <= '0;
+      previous_valid_r <= 1'b0;
+    end else if (block_step && block_end) begin
+      block_count_r    <= '0;
+      block_sum_r      <= '0;
+      previous_sum_r   <= block_sum_nxt;
+      previous_valid_r <= 1'b1;
+    end else if (block_step) begin
+      block_count_r <= block_count_r + 1'b1;
+      block_sum_r   <= block_sum_nxt;
     end
   end
 
@@ -89,5 +151,18 @@ module ib_regs_lock
 
   a_clear_holds :
   assert property (i_clear |=> !lock_r && run_r == '0);
+
+  a_gain_full_run :
+  assert property (o_gain |-> ({1'b0, run_r} + 1'b1) >= {1'b0, target});
+
+  a_gain_settled :
+  assert property (o_gain && settle_on |-> block_end && previous_valid_r
+                   && block_rise < block_diff_t'({1'b0, limit}));
+
+  a_blocks_idle_locked :
+  assert property (lock_r |-> !previous_valid_r && block_count_r == '0 && block_sum_r == '0);
+
+  a_block_count_range :
+  assert property (block_count_r != '1);
 
 endmodule

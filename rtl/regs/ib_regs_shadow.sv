@@ -88,7 +88,7 @@ module ib_regs_shadow
     32'h0000_0007,  // DM_CTRL
     32'hFFFF_FF01,  // CPR_CTRL
     32'hFFFF_FFFF,  // CFO_FREQ
-    32'h0000_FF03,  // CFO_CTRL
+    32'h000F_FF03,  // CFO_CTRL
     32'h0000_FFFF,  // EQ_SING
     32'h0000_FFFF,  // EQ_RDE_R2
     32'hFFFF_FFFF,  // EQ_RDE_R01
@@ -119,12 +119,12 @@ module ib_regs_shadow
     32'h0000_0000,  // DM_CTRL
     32'h0000_1000,  // CPR_CTRL: slip threshold 16
     32'h0000_0000,  // CFO_FREQ
-    32'h0000_4400,  // CFO_CTRL: gain 4, average 4
+    32'h0006_4400,  // CFO_CTRL: gain 4, average 4, fine 6
     32'h0000_2000,  // EQ_SING: 0.25 in Q1.15
     32'h0000_1200,  // EQ_RDE_R2: 18
     32'h0A00_0200,  // EQ_RDE_R01: 2 and 10
     32'h0000_0D33,  // EQ_RADIUS: 13.2, the CMA radius of 16-QAM
-    32'h0100_0300,  // EQ_SWITCH: 768 words, error 1.0
+    EQ_SWITCH_RESET,  // EQ_SWITCH
     32'h0040_B900,  // EQ_CTRL: mu 9 and 11, check every 2^4 words
     32'h0000_0000,  // TR_PHASE
     32'h1249_2492,  // TR_PERIOD: 8/7 in Q4.28
@@ -157,7 +157,7 @@ module ib_regs_shadow
   };
 
   localparam logic [NPLAIN-1:0][31:0] PLAIN_MASK = {
-    32'h00FF_FFFF,  // LOCK_CFG
+    LOCK_CFG_MASK,  // LOCK_CFG
     32'h0000_FF05,  // ACQ_CTRL
     32'h0000_FFFF,  // CD_SCAN_BASE
     32'hFFFF_FFFF,  // CD_SCAN_CFG
@@ -166,7 +166,7 @@ module ib_regs_shadow
   };
 
   localparam logic [NPLAIN-1:0][31:0] PLAIN_RESET = {
-    32'h0008_0C00,  // LOCK_CFG: 12 dB over 8 windows
+    LOCK_CFG_RESET,  // LOCK_CFG
     32'h0000_1000,  // ACQ_CTRL: settle 16 words
     32'h0000_0000,  // CD_SCAN_BASE
     32'h0410_0064,  // CD_SCAN_CFG: step 100 ps/nm, 16 candidates, 4 blocks
@@ -236,6 +236,7 @@ module ib_regs_shadow
     cfg.cfo.preset              = word[SH_CFO_CTRL][1];
     cfg.cfo.gain                = word[SH_CFO_CTRL][11:8];
     cfg.cfo.avg                 = word[SH_CFO_CTRL][15:12];
+    cfg.cfo.fine                = word[SH_CFO_CTRL][19:16];
     cfg.cfo.freq                = word[SH_CFO_FREQ];
 
     // Carrier phase
@@ -310,6 +311,7 @@ module ib_regs_shadow
   assign o_acq_ctrl.settle = plain_r[PL_ACQ_CTRL][ACQ_CTRL_SETTLE+:8];
   assign o_lock_cfg.threshold = plain_r[PL_LOCK_CFG][LOCK_CFG_THRESHOLD+:16];
   assign o_lock_cfg.windows = plain_r[PL_LOCK_CFG][LOCK_CFG_WINDOWS+:8];
+  assign o_lock_cfg.rise = plain_r[PL_LOCK_CFG][LOCK_CFG_RISE+:8];
 
   // ---------------------------------------------------------------------------
   // Assertions

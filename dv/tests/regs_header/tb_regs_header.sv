@@ -142,6 +142,7 @@ module tb_regs_header;
     pkg_field["STATS_LOCK.LOCK_Y"]      = ACQ_STS_LOCK_Y;
     pkg_field["LOCK_CFG.THRESHOLD"]     = LOCK_CFG_THRESHOLD;
     pkg_field["LOCK_CFG.WINDOWS"]       = LOCK_CFG_WINDOWS;
+    pkg_field["LOCK_CFG.RISE"]          = LOCK_CFG_RISE;
     pkg_field["STATS_CTRL.SNAP"]        = STATS_SNAP;
     pkg_field["STATS_CTRL.CLEAR"]       = STATS_CLEAR;
     pkg_field["EQ_SNAP_CTRL.TAKE"]      = EQ_SNAP_TAKE;

@@ -133,6 +133,7 @@ module tb_regs_lock;
   int                 m_settle;
   logic signed [15:0] m_threshold;
   int                 m_windows;
+  int                 m_rise;
   bit                 m_src;
   bit                 m_scan_sel;
   m_state_e           m_state;
@@ -140,6 +141,10 @@ module tb_regs_lock;
   bit                 m_scan_issued;
   bit                 m_lock                                             [NPOL];
   int                 m_count                                            [NPOL];
+  int                 m_block_count                                      [NPOL];
+  int                 m_block_sum                                        [NPOL];
+  int                 m_previous_sum                                     [NPOL];
+  bit                 m_previous_valid                                   [NPOL];
   logic        [31:0] m_loss_count;
   logic        [ 3:0] m_irq;  // LOCK_LOSS_X, LOCK_LOSS_Y, LOCK_X, LOCK_Y
   logic        [15:0] m_snr                                              [NPOL];
@@ -168,7 +173,8 @@ module tb_regs_lock;
     m_keep        = 0;
     m_settle      = 16;
     m_threshold   = 16'sh0C00;
-    m_windows     = 8;
+    m_windows     = 2 * ((672 + S - 1) / S);
+    m_rise        = 51;
     m_src         = 0;
     m_scan_sel    = 0;
     m_state       = M_IDLE;
@@ -189,6 +195,7 @@ module tb_regs_lock;
       m_count[p] = 0;
       m_snr[p]   = '0;
       m_cfo[p]   = '0;
+      clear_blocks(p);
     end
     foreach (m_snap[key]) m_snap[key] = '0;
     m_snap["SNR_EST"]     = '0;
@@ -196,6 +203,13 @@ module tb_regs_lock;
     m_snap["STATS_CFO_Y"] = '0;
     m_snap["STATS_LOCK"]  = '0;
     m_snap["LOSS_COUNT"]  = '0;
+  endfunction
+
+  function automatic void clear_blocks(int p);
+    m_block_count[p]    = 0;
+    m_block_sum[p]      = 0;
+    m_previous_sum[p]   = 0;
+    m_previous_valid[p] = 0;
   endfunction
 
   function automatic logic [31:0] m_lock_word();
@@ -236,6 +250,9 @@ module tb_regs_lock;
     bit                any_loss;
     bit                above;
     int                target;
+    int                half;
+    bit                settle_on;
+    bit                settled;
     m_state_e          next;
     bit                seq_scan;
     bit                seq_gen;
@@ -266,6 +283,8 @@ module tb_regs_lock;
       // Lock detection on this clock's estimate
       detect      = m_dp && (m_state == M_IDLE || m_state == M_TRACK || m_state == M_LOCKED);
       target      = (m_windows == 0) ? 1 : m_windows;
+      half        = target / 2;
+      settle_on   = m_rise != 0 && half != 0;
       any_loss    = 0;
       for (int p = 0; p < NPOL; p++) begin
         gain[p] = 0;
@@ -273,17 +292,35 @@ module tb_regs_lock;
         if (detect && tr_sts.drop) begin
           loss[p]    = m_lock[p];
           m_count[p] = 0;
+          clear_blocks(p);
         end else if (detect && snr_sts.valid) begin
           above = $signed(snr_sts.snr_db[p]) >= m_threshold;
           if (above != m_lock[p]) begin
+            // Blocks of half the windows, each against the one before
+            settled = !settle_on;
+            if (!m_lock[p] && settle_on) begin
+              m_block_sum[p] += int'($signed(snr_sts.snr_db[p]));
+              m_block_count[p]++;
+              if (m_block_count[p] >= half) begin
+                settled = m_previous_valid[p] && (m_block_sum[p] - m_previous_sum[p] < half * m_rise);
+                m_previous_sum[p]   = m_block_sum[p];
+                m_previous_valid[p] = 1;
+                m_block_sum[p]      = 0;
+                m_block_count[p]    = 0;
+              end
+            end
             m_count[p]++;
-            if (m_count[p] >= target) begin
+            if (m_count[p] >= target && (m_lock[p] || settled)) begin
               gain[p]    = !m_lock[p];
               loss[p]    = m_lock[p];
               m_count[p] = 0;
+              clear_blocks(p);
+            end else if (m_count[p] >= target) begin
+              m_count[p]--;
             end
           end else begin
             m_count[p] = 0;
+            clear_blocks(p);
           end
         end
         if (!dp_next) loss[p] = 0;
@@ -368,8 +405,10 @@ module tb_regs_lock;
         if (!dp_next || start) begin
           m_lock[p]  = 0;
           m_count[p] = 0;
+          clear_blocks(p);
         end else if (!detect) begin
           m_count[p] = 0;
+          clear_blocks(p);
         end else begin
           m_lock[p] = (m_lock[p] || gain[p]) && !loss[p];
         end
@@ -422,6 +461,7 @@ module tb_regs_lock;
         if (pstrb[0]) m_threshold[7:0] = pwdata[7:0];
         if (pstrb[1]) m_threshold[15:8] = pwdata[15:8];
         if (pstrb[2]) m_windows = int'(pwdata[23:16]);
+        if (pstrb[3]) m_rise = int'(pwdata[31:24]);
       end
       if (w_cd_ctrl && pstrb[0]) begin
         m_src      = pwdata[CD_CTRL_SRC];
@@ -618,6 +658,62 @@ module tb_regs_lock;
     read_all("locked after restart");
   endtask
 
+  // Lock waits until the estimate stops rising. The checks on the model
+  // state hold the rule itself, and every read compares the unit with it.
+  task automatic settle_rule();
+    int level;
+    u_apb.write(A_LOCK_CFG, 32'h2008_0A00);  // 10 dB over 8 windows, rise 0.125 dB
+    level = 16'h0B00;
+    set_snr(level, level);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before the ramp");
+    for (int k = 0; k < 24; k++) begin
+      windows_pass(1);
+      level += 64;  // 0.25 dB a step
+      set_snr(level, level);
+      expect_value($sformatf("no lock while rising, step %0d", k), m_lock[0] || m_lock[1], 0);
+    end
+    read_all("rising");
+    windows_pass(14);
+    expect_value("lock once settled", m_lock[0] && m_lock[1], 1);
+    read_all("settled");
+    snap_and_read();
+
+    // A slow rise locks, one block on, and a rise on X alone holds X back
+    set_snr(level, level);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before the slow rise");
+    for (int k = 0; k < 16; k++) begin
+      windows_pass(1);
+      level += (k % 4 == 0) ? 16 : 0;
+      set_snr(level + 64 * k, level);
+    end
+    expect_value("Y locked, X rising", {m_lock[1], m_lock[0]}, 2'b10);
+    read_all("X rising");
+    windows_pass(14);
+    read_all("X settled");
+
+    // Odd WINDOWS and a RISE that turns the check off
+    u_apb.write(A_LOCK_CFG, 32'h4005_0A00);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track with odd WINDOWS");
+    windows_pass(7);
+    expect_value("odd WINDOWS locks at the next block end", m_lock[0] && m_lock[1], 1);
+    read_all("odd windows");
+    u_apb.write(A_LOCK_CFG, 32'h0003_0A00);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track with the check off");
+    for (int k = 0; k < 6; k++) begin
+      windows_pass(1);
+      level += 256;
+      set_snr(level, level);
+    end
+    expect_value("lock while rising with RISE at 0", m_lock[0] && m_lock[1], 1);
+    read_all("rise off");
+    u_apb.write(A_LOCK_CFG, 32'h0004_0A00);
+    set_snr(16'h0F00, 16'h0F00);
+  endtask
+
   // Generation and scan steps with the generator as owner
   task automatic bank_steps();
     u_apb.write(A_CD_CTRL, 32'(1 << CD_CTRL_SRC));
@@ -727,7 +823,9 @@ module tb_regs_lock;
     read_all("run clear");
     windows_pass(2);
     read_all("run clear locked");
+    expect_value("locked with RUN clear", m_lock[0] && m_lock[1], 1);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    expect_value("ACQ_RESTART with RUN clear clears lock", m_lock[0] || m_lock[1], 0);
     read_all("run clear restart");
     windows_pass(2);
     set_snr(16'hF000, 16'h0F00);
@@ -772,6 +870,7 @@ module tb_regs_lock;
     lock_and_loss();
     auto_reacquire();
     host_restart();
+    settle_rule();
     bank_steps();
     resets_mid_acquisition();
     run_clear();
