@@ -7,6 +7,9 @@ common/ib_pkg.sv
 common/ib_regs_pkg.sv
 common/ib_const_pkg.sv
 
+// Shared pipeline modules
+common/ib_stage_tag.sv
+
 // Registers
 regs/ib_regs_stats.sv
 regs/ib_regs_taps.sv

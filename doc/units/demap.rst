@@ -16,8 +16,9 @@ The LLR scale of each polarization comes from its own SNR estimate unless
 DM_CTRL.SCALE_OVR selects the register scale. The estimate is formed at the
 input of the unit from the power of the decision error and the power of the
 decisions over a window of words. Its reciprocal sets the scale, and its
-logarithm is reported in dB. Neither needs a divider, because both are read
-from tables indexed by the normalized window sums.
+logarithm is reported in dB after a correction of the bias that wrong
+decisions cause at low SNR. None of these needs a divider, because all are
+read from tables indexed by the normalized window sums or by the logarithm.
 
 The unit is an array of 2S identical lanes, one per polarization and symbol
 position. Lane s takes the plain sign-bit LLRs of lane s - 1 for the
@@ -169,24 +170,65 @@ dB, signed Q8.8, is
 .. code-block:: text
 
    D      = lg(Psum) - lg(Esum)
-   snr_db = saturate(round_shift(12330 D, 16), 16)
+   j      = min(max(floor((D - 10880) / 64), 0), 255)
+   snr_db = saturate(round_shift(12330 D, 16) - CR(j), 16)
 
-where 12330 is 10 log10(2) in Q.12. A window with Esum = 0 gives
-snr_db = 32767. Both polarizations are written together, and ``o_snr.valid``
-pulses for one clock, 12 clocks after the last word of the window entered.
+where 12330 is 10 log10(2) in Q.12 and CR is the bias table of section 4.4.
+A window with Esum = 0 gives snr_db = 32767. Both polarizations are written
+together, and ``o_snr.valid`` pulses for one clock, 12 clocks after the last
+word of the window entered.
 
-4.4 Accuracy
-------------
+4.4 Bias correction and accuracy
+--------------------------------
 
 The reference is the SNR of the symbols at the input of the unit, the power
 of the transmitted points over the power of the difference from them, and
 not the SNR of the optical channel, which the chain lowers further. For
-16-QAM with additive white Gaussian noise at the nominal power the
-decision-directed estimate is biased upward at low SNR, because a wrong
-decision shortens the error. The bias is about 0.05 dB at 16 dB, 0.25 dB at
-14 dB and 0.8 dB at 12 dB. The random part has a standard deviation of
-about 4.3 / sqrt(K) dB per window. The tests compare the mean of at least 8
-windows with the reference and allow 0.5 dB from 14 to 24 dB.
+16-QAM with additive white Gaussian noise the uncorrected decision-directed
+value 10 log10(Psum / Esum) is biased upward at low SNR, because a wrong
+decision shortens the error and moves the decided power. Its expectation
+t -> u(t) is given in the following table for a few channel SNRs t.
+
+==========  ============  =========
+Channel t   Value u(t)    Bias
+==========  ============  =========
+10 dB       11.56 dB      +1.56 dB
+12 dB       12.76 dB      +0.76 dB
+14 dB       14.26 dB      +0.26 dB
+16 dB       16.05 dB      +0.05 dB
+18 dB       18.00 dB      +0.004 dB
+==========  ============  =========
+
+u(t) is computed per dimension from the four levels -3, -1, 1 and 3 with
+Gaussian noise of variance 10 / (2 t), the decision thresholds at -2, 0 and
+2, and the expectations of (v - d)^2 and d^2. It rises monotonically, so
+it can be inverted. The bias table holds the correction at the middle of
+each step of D:
+
+.. code-block:: text
+
+   m(j)  = 10 log10(2) (10880 + 64 j + 32) / 4096      dB
+   CR(j) = floor(256 (m(j) - u^-1(m(j))) + 0.5)        Q8.8 dB, j = 0 .. 255
+
+The table spans uncorrected values from 8.0 to 20.0 dB in steps of 0.047 dB.
+CR(0) is 1099 (4.29 dB), and the entries reach 0 at 18.5 dB. A value below
+8.0 dB takes CR(0) and a value above the table takes CR(255) = 0. The table
+is written by ``ib_demap_table_gen.py``, which integrates u(t) numerically
+and inverts it by bisection.
+
+The correction leaves a systematic error of at most 0.04 dB from 8 to 24 dB
+(the step of the table times the slope of the correction). The random part
+has a standard deviation of about 4.3 / sqrt(K) dB per window above 16 dB,
+and the correction enlarges it at lower SNR by the slope of u^-1, about 1.9
+at 10 dB. The tests compare the mean of at least 8 windows of both
+polarizations with the reference and allow 0.5 dB from 10 to 24 dB.
+
+The table assumes Gaussian noise at the input of the unit. In the chain the
+phase search ahead of the unit is itself decision-directed and removes part
+of the noise from the decided error, so at low SNR the corrected estimate
+still reads high. Through the chain it is within 0.5 dB of the
+demapper-input SNR from 12.8 to 23.8 dB and reads 1.3 dB high at 10.6 dB
+(``make test-top_lock_snr``).
 
 5 LLR scale
 ===========
@@ -325,8 +367,8 @@ Clock      Stage
 8          table index
 9          table lookup
 10         logarithm difference D, product K RC(i)
-11         product 12330 D, rounding offset of the scale product
-12         shift, saturation, ``o_snr`` written
+11         product 12330 D, bias lookup CR(j), rounding offset of the scale product
+12         shift, bias subtraction, saturation, ``o_snr`` written
 =========  ==================================================================
 
 10 Verification
@@ -335,10 +377,10 @@ Clock      Stage
 The unit tests are listed in the following table. ``demap_snr`` compares
 every LLR, clip count, window estimate and scale in use with the integer
 model of sections 3 to 5, and checks the mean estimate of each SNR step with
-the reference of section 4.4. Its steps are 14, 17, 20 and 23 dB for 10
-windows each, a commit that selects DM_SCALE in mid-window and another that
-returns to the SNR scale, gaps, and two datapath resets of one clock, one
-with a window estimate in flight and one in mid-window.
+the reference of section 4.4. Its steps are 10, 12, 14, 17, 20 and 23 dB
+for 8 windows each, a commit that selects DM_SCALE in mid-window and another
+that returns to the SNR scale, gaps, and two datapath resets of one clock,
+one with a window estimate in flight and one in mid-window.
 
 =============================  ======  ===================================================
 Make target                    N       Cases
@@ -355,10 +397,12 @@ The measured mean estimates over both polarizations are given below.
 ==========  ========================  ==============================
 Reference   N = 64 (``demap_snr``)    N = 448 (``demap_snr_n448``)
 ==========  ========================  ==============================
-14.0 dB     14.27 dB                  14.27 dB
-17.0 dB     16.95 dB                  17.02 dB
-20.0 dB     19.94 dB                  20.00 dB
-23.0 dB     23.04 dB                  23.01 dB
+10.0 dB     10.13 dB                  9.98 dB
+12.0 dB     11.88 dB                  12.00 dB
+14.0 dB     13.95 dB                  14.06 dB
+17.0 dB     16.94 dB                  16.96 dB
+20.0 dB     20.03 dB                  20.00 dB
+23.0 dB     22.99 dB                  22.97 dB
 ==========  ========================  ==============================
 
 11 Assertions
@@ -370,4 +414,6 @@ word, the differential history changes only with a word and is zero after
 reset, the scale in use changes only with a valid word, and no unknown value
 leaves with a valid word. Each lane checks the range of its step metrics.
 The SNR estimator checks that its accumulators change only with a valid word
-and never wrap, and that a scale is ready at every application word.
+and never wrap, that a scale is ready at every application word, and that
+the bias correction is at most CR(0) and zero above the table. The stage
+tags of the estimator are checked in their own module.

@@ -52,6 +52,11 @@ module ib_demap_snr
   typedef logic signed [W_DIFF-1:0]    diff_t;
   typedef logic signed [W_DB_PROD-1:0] db_prod_t;
   typedef logic        [W_RECIP_X-1:0] recip_x_t;
+  typedef logic        [DM_CORR_W-1:0] corr_t;
+  typedef logic        [DM_CORR_BITS-1:0] corr_index_t;
+
+  localparam int    CORR_SPAN = 1 << (DM_CORR_BITS + DM_CORR_STEP);
+  localparam diff_t CORR_BASE = diff_t'(DM_CORR_BASE);
 
   // ---------------------------------------------------------------------------
   // Windows
@@ -81,28 +86,22 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // Stage valids and tags
   // ---------------------------------------------------------------------------
-  logic [DEPTH-1:0] load_r;
-  logic [DEPTH-1:0] first_r;
-  logic [DEPTH-1:0] last_r;
-  logic [DEPTH:0]   load;
-  logic [DEPTH:0]   first_tag;
-  logic [DEPTH:0]   last_tag;
+  logic [DEPTH:0] load;
+  logic [DEPTH:0] first_tag;
+  logic [DEPTH:0] last_tag;
 
-  assign load      = {load_r, i_valid};
-  assign first_tag = {first_r, first};
-  assign last_tag  = {last_r, last};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_r  <= '0;
-      first_r <= '0;
-      last_r  <= '0;
-    end else begin
-      load_r  <= load[DEPTH-1:0];
-      first_r <= first_tag[DEPTH-1:0] & load[DEPTH-1:0];
-      last_r  <= last_tag[DEPTH-1:0] & load[DEPTH-1:0];
-    end
-  end
+  ib_stage_tag #(
+    .DEPTH (DEPTH)
+  ) u_stage_tag (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_load  (i_valid),
+    .i_first (first),
+    .i_last  (last),
+    .o_load  (load),
+    .o_first (first_tag),
+    .o_last  (last_tag)
+  );
 
   // ---------------------------------------------------------------------------
   // Symbol lanes and word sums
@@ -321,10 +320,23 @@ module ib_demap_snr
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: dB product and rounding offsets
+  // Stage 5: dB product, bias lookup and rounding offsets
   // ---------------------------------------------------------------------------
+  function automatic corr_index_t corr_index(diff_t value);
+    diff_t offset;
+    offset = value - CORR_BASE;
+    if (offset < 0) begin
+      return '0;
+    end else if (offset >= diff_t'(CORR_SPAN)) begin
+      return '1;
+    end else begin
+      return offset[DM_CORR_STEP+:DM_CORR_BITS];
+    end
+  endfunction
+
   logic                                round_valid_r;
   db_prod_t [NPOL-1:0]                 db_prod_r;
+  corr_t    [NPOL-1:0]                 corr_r;
   recip_x_t [NPOL-1:0]                 recip_round_r;
   logic     [NPOL-1:0]                 round_zero_r;
   logic     [NPOL-1:0]                 round_full_r;
@@ -342,6 +354,7 @@ module ib_demap_snr
     if (ratio_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
         db_prod_r[p]     <= db_prod_t'(diff_r[p]) * db_prod_t'(DB_PER_BIT) + (db_prod_t'(1) <<< (DB_SHIFT - 1));
+        corr_r[p]        <= DM_CORR_W'(DM_CORR[corr_index(diff_r[p])]);
         recip_round_r[p] <= recip_x_r[p] + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
         round_zero_r[p]  <= zero_r[p];
         round_full_r[p]  <= scale_full_r[p];
@@ -351,7 +364,7 @@ module ib_demap_snr
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: shift and saturate
+  // Stage 6: shift, bias correction and saturation
   // ---------------------------------------------------------------------------
   logic                    result_valid_r;
   logic [NPOL-1:0][15:0]   snr_db_r;
@@ -361,7 +374,7 @@ module ib_demap_snr
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      db_shifted[p]    = db_prod_r[p] >>> DB_SHIFT;
+      db_shifted[p]    = (db_prod_r[p] >>> DB_SHIFT) - db_prod_t'(corr_r[p]);
       scale_shifted[p] = recip_round_r[p] >> round_shift_r[p];
     end
   end
@@ -432,6 +445,13 @@ module ib_demap_snr
 
     a_word_positive: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load[ACC] |-> (word_err[p] >= 0) && (word_sig[p] > 0));
+
+    // The bias falls with the estimate and is zero above the table
+    a_corr_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      round_valid_r |-> corr_r[p] <= corr_t'(DM_CORR[0]));
+
+    a_corr_top: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ratio_valid_r && (diff_r[p] >= CORR_BASE + diff_t'(CORR_SPAN)) |=> corr_r[p] == '0);
   end
 
   // The estimate of the previous window is ready at every update word

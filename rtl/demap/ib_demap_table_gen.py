@@ -1,22 +1,40 @@
 #!/usr/bin/env python3
 # =============================================================================
-# ib_demap_table_gen.py : writes the SNR logarithm and reciprocal tables
+# ib_demap_table_gen.py : writes the SNR logarithm, reciprocal and bias tables
 # =============================================================================
 """Write ib_demap_table_pkg.sv beside this script, or to the path given.
 
-Both tables are indexed by the eight bits that follow the leading one of a
-window sum, and are evaluated at the middle of each step. Entry i of the
-logarithm table is 2^12 log2(1 + (i + 0.5) / 256), and entry i of the
-reciprocal table is 2^24 / (256 + i + 0.5), both rounded half up.
+The logarithm and reciprocal tables are indexed by the eight bits that follow
+the leading one of a window sum, and are evaluated at the middle of each
+step. Entry i of the logarithm table is 2^12 log2(1 + (i + 0.5) / 256), and
+entry i of the reciprocal table is 2^24 / (256 + i + 0.5), both rounded half
+up.
+
+The bias table corrects the decision-directed estimate of 16-QAM. Entry j
+holds, in Q8.8 dB, the estimate m at the middle of step j (log2 ratio
+CORR_BASE + 64 j + 32 in Q.12) less the channel SNR whose decision-directed
+value is m. The decision-directed value of a channel SNR is found by
+numerical integration of the error and decision powers of one dimension
+(levels -3, -1, 1 and 3, Gaussian noise), and is inverted by bisection.
 """
 
 import math
 import sys
 from pathlib import Path
 
+import numpy as np
+
 INDEX_BITS = 8
 LOG_W = 12
 RECIP_W = 16
+
+CORR_BITS = 8
+CORR_STEP = 6                 # log2 of the step, in Q.12 log2 units
+CORR_BASE = 10880             # 8.0 dB
+CORR_W = 12
+
+LEVELS = np.array([-3.0, -1.0, 1.0, 3.0])
+SIGNAL_POWER = 10.0
 
 
 def tables():
@@ -34,6 +52,57 @@ def tables():
     return logs, recips
 
 
+def decision_directed_db(snr_db):
+    """Decision-directed estimate of one channel SNR, by the midpoint rule.
+
+    The cells tile the received value with the decision thresholds on their
+    edges, so the decision is constant inside each cell.
+    """
+    sigma = math.sqrt(SIGNAL_POWER / 10 ** (snr_db / 10) / 2)
+    reach = 2 * math.ceil((3 + 12 * sigma) / 2)
+    cells = 4000 * reach
+    v = -reach + (np.arange(cells) + 0.5) * (2 * reach / cells)
+    d = np.where(v >= 2, 3.0, np.where(v >= 0, 1.0, np.where(v >= -2, -1.0, -3.0)))
+    error = 0.0
+    power = 0.0
+    for level in LEVELS:
+        weight = np.exp(-0.5 * ((v - level) / sigma) ** 2)
+        weight /= weight.sum()
+        error += np.sum(weight * (v - d) ** 2) / len(LEVELS)
+        power += np.sum(weight * d * d) / len(LEVELS)
+    return 10 * math.log10(power / error)
+
+
+def channel_db(estimate_db):
+    """Channel SNR whose decision-directed estimate is estimate_db, by bisection."""
+    low, high = -5.0, 40.0
+    for _ in range(48):
+        middle = 0.5 * (low + high)
+        if decision_directed_db(middle) < estimate_db:
+            low = middle
+        else:
+            high = middle
+    return 0.5 * (low + high)
+
+
+def bias_table():
+    db_per_unit = 10 * math.log10(2) / 4096
+    entries = []
+    for j in range(1 << CORR_BITS):
+        middle = db_per_unit * (CORR_BASE + (j << CORR_STEP) + (1 << (CORR_STEP - 1)))
+        exact = 256 * (middle - channel_db(middle))
+        if abs(exact - math.floor(exact) - 0.5) < 1e-3:
+            raise SystemExit(f"bias entry {j} sits near a rounding tie")
+        entries.append(math.floor(exact + 0.5))
+    if min(entries) < 0 or max(entries) >= 1 << CORR_W:
+        raise SystemExit("bias entry does not fit its width")
+    if any(b > a for a, b in zip(entries, entries[1:])):
+        raise SystemExit("the bias does not fall with the estimate")
+    if entries[-1] != 0:
+        raise SystemExit("the bias table does not reach zero at its top")
+    return entries
+
+
 def rows(values, width, per_row):
     lines = []
     for start in range(0, len(values), per_row):
@@ -43,7 +112,7 @@ def rows(values, width, per_row):
     return lines
 
 
-def render(logs, recips):
+def render(logs, recips, corrs):
     rule = "// " + "=" * 77
     lines = [
         rule,
@@ -55,19 +124,25 @@ def render(logs, recips):
         f"  localparam int DM_INDEX_BITS = {INDEX_BITS};",
         f"  localparam int DM_LOG_W      = {LOG_W};",
         f"  localparam int DM_RECIP_W    = {RECIP_W};",
+        f"  localparam int DM_CORR_BITS  = {CORR_BITS};",
+        f"  localparam int DM_CORR_STEP  = {CORR_STEP};",
+        f"  localparam int DM_CORR_BASE  = {CORR_BASE};",
+        f"  localparam int DM_CORR_W     = {CORR_W};",
         "",
         f"  localparam int DM_LOG[{len(logs)}] = '{{",
     ]
     lines += rows(logs, 4, 8)
     lines += ["  };", "", f"  localparam int DM_RECIP[{len(recips)}] = '{{"]
     lines += rows(recips, 5, 8)
+    lines += ["  };", "", f"  localparam int DM_CORR[{len(corrs)}] = '{{"]
+    lines += rows(corrs, 4, 8)
     lines += ["  };", "", "endpackage", ""]
     return "\n".join(lines)
 
 
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).with_name("ib_demap_table_pkg.sv")
-    out.write_text(render(*tables()))
+    out.write_text(render(*tables(), bias_table()))
 
 
 if __name__ == "__main__":

@@ -2,7 +2,10 @@
 # snr_model.py : SNR estimate, LLR scale and plain LLR model
 # =============================================================================
 """Integer model of the demapper SNR estimate, its LLR scale and the plain
-LLRs, written from the demapper specification (sections 3 and 5)."""
+LLRs, written from the demapper specification (sections 3 to 5).
+
+The bias table is computed here in closed form from the Gaussian partial
+moments, apart from the quadrature of the table generator."""
 
 import math
 
@@ -15,6 +18,66 @@ W_LLR = 6
 
 LG = [math.floor(4096 * math.log2(1 + (i + 0.5) / 256) + 0.5) for i in range(256)]
 RC = [math.floor(2.0 ** 24 / (256 + i + 0.5) + 0.5) for i in range(256)]
+
+# Bias table of the decision-directed estimate
+CORR_BASE = 10880
+CORR_STEP = 64
+CORR_SIZE = 256
+PAM4 = (-3, -1, 1, 3)
+REGIONS = ((-math.inf, -2, -3), (-2, 0, -1), (0, 2, 1), (2, math.inf, 3))
+
+
+def _phi(z):
+    return 0.0 if math.isinf(z) else math.exp(-0.5 * z * z) / math.sqrt(2 * math.pi)
+
+
+def _cdf(z):
+    return 0.5 * math.erfc(-z / math.sqrt(2))
+
+
+def _zphi(z):
+    return 0.0 if math.isinf(z) else z * _phi(z)
+
+
+def dd_estimate_db(snr_db):
+    """Decision-directed estimate of 16-QAM with Gaussian noise, in dB.
+
+    Per dimension and level a, over each decision region [lo, hi) with
+    decision d, E[(a + n - d)^2] and E[d^2] follow from the moments of the
+    standard normal between (lo - a) / sigma and (hi - a) / sigma.
+    """
+    sigma = math.sqrt(10 / 10 ** (snr_db / 10) / 2)
+    error = 0.0
+    power = 0.0
+    for a in PAM4:
+        for lo, hi, d in REGIONS:
+            za, zb = (lo - a) / sigma, (hi - a) / sigma
+            m0 = _cdf(zb) - _cdf(za)
+            m1 = _phi(za) - _phi(zb)
+            m2 = m0 + _zphi(za) - _zphi(zb)
+            c = a - d
+            error += (sigma * sigma * m2 + 2 * c * sigma * m1 + c * c * m0) / 4
+            power += d * d * m0 / 4
+    return 10 * math.log10(power / error)
+
+
+def _channel_db(estimate):
+    lo, hi = -5.0, 40.0
+    for _ in range(60):
+        mid = 0.5 * (lo + hi)
+        if dd_estimate_db(mid) < estimate:
+            lo = mid
+        else:
+            hi = mid
+    return 0.5 * (lo + hi)
+
+
+def _corr_entry(j):
+    m = 10 * math.log10(2) * (CORR_BASE + CORR_STEP * j + CORR_STEP // 2) / 4096
+    return math.floor(256 * (m - _channel_db(m)) + 0.5)
+
+
+CR = [_corr_entry(j) for j in range(CORR_SIZE)]
 
 
 def decisions(v):
@@ -50,7 +113,8 @@ def snr_db(psum, esum):
     if esum == 0:
         return 32767
     d = log2_q12(psum) - log2_q12(esum)
-    return max(-32768, min(32767, round_shift(12330 * d, 16)))
+    j = min(max((d - CORR_BASE) // CORR_STEP, 0), CORR_SIZE - 1)
+    return max(-32768, min(32767, round_shift(12330 * d, 16) - CR[j]))
 
 
 def scale(esum, k):

@@ -31,7 +31,9 @@ LEVELS = np.array([-768, -256, 256, 768])
 TOLERANCE_DB = 0.5
 # Clocks from the last word of a window to its estimate at the output
 SNR_LATENCY = 12
-WINDOWS_PER_STEP = 10
+WINDOWS_PER_STEP = 8
+STEPS_DB = (10.0, 12.0, 14.0, 17.0, 20.0, 23.0)
+GAPPED_STEP_DB = 17.0
 
 
 def build(n, seed):
@@ -69,10 +71,10 @@ def build(n, seed):
 
     add(4, rst_n=0)
     steps = []
-    for index, snr in enumerate([14.0, 17.0, 20.0, 23.0]):
+    for snr in STEPS_DB:
         state["snr"] = snr
         steps.append((len(words) // snr_model.WINDOW, WINDOWS_PER_STEP, snr))
-        add(WINDOWS_PER_STEP * snr_model.WINDOW, duty=0.8 if index == 1 else 1.0)
+        add(WINDOWS_PER_STEP * snr_model.WINDOW, duty=0.8 if snr == GAPPED_STEP_DB else 1.0)
     # Register scale by a commit in mid-window, then back to the SNR scale
     state["snr"] = 18.0
     add(5)
