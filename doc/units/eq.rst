@@ -218,8 +218,9 @@ Clock          Step
 t_k + 1        gradient lanes selected, their samples registered
 t_k + 4        output symbols of the word (lane result)
 t_k + 5        squared magnitudes, products y conj(u)
-t_k + 6        error factors d, mode of the word fixed
-t_k + 7        gradient terms d q, squared RDE factors
+t_k + 6        error factors d, input power of each lane, mode and gear of the
+               word fixed
+t_k + 7        gradient terms d q, squared RDE factors, input power sum
 t_k + 8        first adder stage of the gradient, word powers
 t_k + 9        gradient sums, power averages
 t_k + 10       tap update, switch decision, ``cma_met``
@@ -287,18 +288,24 @@ gradient
 
    q     = y_o conj(u_i(2n + c - t))                      exact, per lane
    G     = sum over the gradient lanes of d_o q + 2^(M - 1) exact
-   delta = floor(G / 2^M)                                  M = MU + SHIFT_LMS
+   delta = floor(G / 2^M)                                  M = MU + SHIFT_LMS - GEAR
 
-where MU is EQ_CTRL.MU_CMA in CMA mode and EQ_CTRL.MU_RDE in RDE mode, and
-SHIFT_LMS = 12 + ceil(log2(G_LMS)), which is 14, 16 and 17 at N = 64, 256 and
-448. The product q is formed with the symbol and sample as integers, its
-real part y_re u_re + y_im u_im and its imaginary part y_im u_re - y_re u_im,
-and d multiplies both parts. The rounding constant 2^(M - 1) is added once
-per sum, so delta is round_shift(sum, M). In level units a lane moves a tap
-by 2^-(MU + 6) e conj(u) at N = 64, and SHIFT_LMS scales this by
-4 / 2^ceil(log2(G_LMS)) at the larger sizes, so that one word moves the taps
-by about the same amount at every N. Real and imaginary parts of the tap
-held at clock t_k + 10 are updated separately as
+where MU is EQ_CTRL.MU_CMA in CMA mode and EQ_CTRL.MU_RDE in RDE mode,
+SHIFT_LMS = 13 + ceil(ceil(log2(G_LMS)) / 2), which is 14, 15 and 16 at
+N = 64, 256 and 448, and GEAR is the step gear of the word (section 5.11),
+which is 0 at the unit's input scale. The product q is formed with the
+symbol and sample as integers, its real part y_re u_re + y_im u_im and its
+imaginary part y_im u_re - y_re u_im, and d multiplies both parts. The
+rounding constant 2^(M - 1) is added once per sum, so delta is
+round_shift(sum, M). In level units a lane moves a tap by
+2^-(MU + 6 - GEAR) e conj(u) at N = 64, and by 2^(14 - SHIFT_LMS) times
+that at the larger sizes. A word therefore moves the taps by about
+sqrt(G_LMS / 4) times as much as at N = 64 (2 at N = 256 and 1.75 at
+N = 448). The gradient noise of one word stays about the same at every N,
+and acquisition takes fewer words at the larger sizes. The step does not
+grow in proportion to G_LMS because the update delay of 10 words bounds it.
+Real and imaginary parts of the tap held at clock t_k + 10 are updated
+separately as
 
 .. code-block:: text
 
@@ -399,9 +406,14 @@ polarization p (0 X, 1 Y) as registered at clock t_k + 9.
 
 Note that the error power separates a mixed output from a separated one
 only weakly, because the radii of a mixed output fall between the three
-rings. The reset value of EQ_SWITCH.ERR (1.0) is met only by a separated
-output at a high SNR, so at a lower SNR the switch comes from
-EQ_SWITCH.WORDS unless ERR is raised.
+rings. An output well below the 16-QAM mean power is a further trap: its
+radii all lie near the two inner rings, so its error power can fall below
+the reset threshold while the polarizations are still mixed, as it does with
+the spike taps at the reset gain target of the front end. The switch on the
+error power therefore also needs a signal power floor (section 5.9). The
+reset value of EQ_SWITCH.ERR (1.0) is met only by a separated output at a
+high SNR, so at a lower SNR the switch comes from EQ_SWITCH.WORDS unless ERR
+is raised.
 
 5.9 Mode switch
 ---------------
@@ -415,12 +427,16 @@ the state:
 * the CMA word count (16 bits, saturating) counts kept words that update the
   taps while the state is CMA.
 
-The error condition holds when the age count is 64 and the error power of
-both polarizations, held at clock t_k + 10, is below EQ_SWITCH.ERR. The
-switch condition holds in state CMA when the error condition holds or the
-CMA word count has reached EQ_SWITCH.WORDS, so a WORDS of 0 switches on the
-first kept word. When it holds the state becomes RDE, and ``o_sts.cma_met``
-is registered high at clock t_k + 10 for one cycle. It therefore pulses once
+The error condition holds when the age count is 64, the error power of both
+polarizations is below EQ_SWITCH.ERR and the signal power of both
+polarizations is at least the floor F = R1 - floor(R1 / 4), with R1 the
+unsigned value of EQ_RDE_R01.R1. The powers are those held at clock
+t_k + 10. At the reset radii F is 0x0780 (7.5), three quarters of the mean
+power of 16-QAM. The switch condition holds in state CMA when the error
+condition holds or the CMA word count has reached EQ_SWITCH.WORDS, so a
+WORDS of 0 switches on the first kept word. When it holds the state becomes
+RDE, and ``o_sts.cma_met`` is registered high at clock t_k + 10 for one
+cycle. It therefore pulses once
 after each start, whatever EQ_CTRL.MODE forces, and the CFO estimator uses
 it to restart its averaging.
 
@@ -440,6 +456,56 @@ taps change only by the reset, a restart or a tap load with a new epoch. The
 gradient, powers, counters and switch state keep running, so the error power
 can be read with frozen or loaded taps. The CMA word count does not advance
 because no word updates the taps.
+
+5.11 Step gear
+--------------
+
+The LMS step is proportional to the input power, and the front end sets that
+power by its gain target. The unit's scale of 64 per level unit puts a 16-QAM
+input at 10 squared level units, while the reset gain target of the front end
+gives about 4 at the equalizer input, which would slow both CMA and RDE by a
+factor of 2.5. The unit therefore measures its input power and raises the
+step by a power of two, the step gear, while the power is low.
+
+For word k the input power is formed from the on-time samples u_i(2n) of the
+four gradient lanes g = 0 to 3 (the samples that the centre tap multiplies),
+both input polarizations i, in integer units:
+
+.. code-block:: text
+
+   x_in = floor((sum over g and i of re(u_i)^2 + im(u_i)^2) / 2^7)
+
+which is the mean squared magnitude of these eight samples in Q8.8 squared
+level units (at most 32768). Every valid word adds to the average at clock
+t_k + 9, whether it is discarded or not:
+
+.. code-block:: text
+
+   A_in = A_in + x_in                       first 16 valid words after the datapath reset
+   A_in = A_in + x_in - floor(A_in / 16)    later words, 20 bits
+   P_in = floor(A_in / 16)
+
+The datapath reset sets A_in and the word count to zero. A restart, a lock
+loss, a new epoch and a singularity recovery leave them alone, because the
+input power belongs to the channel and not to the taps. The gear of word k is
+fixed at clock t_k + 6 from the average held in that clock, as given in the
+following table, and travels with the word to its update.
+
+====================================================  =====
+Average held at clock t_k + 6                         GEAR
+====================================================  =====
+fewer than 16 words averaged                          0
+P_in >= 0x0600 (6.0)                                  0
+0x0300 (3.0) <= P_in < 0x0600                         1
+P_in < 0x0300                                         2
+====================================================  =====
+
+A gear G multiplies the step of the word by 2^G in both modes. With gear 1
+the product of the step and the input power is that of an input of 6 to 12
+squared level units at gear 0. The unit's scale (10) and the front end at a
+gain of 1.0 with 12 dB of ADC backoff (about 7.5) take gear 0, so their
+updates follow MU alone. The reset gain target of the front end takes
+gear 1.
 
 6 Timing
 ========
@@ -475,6 +541,9 @@ adder levels. The gradient sum has G_LMS + 1 leaves (with the rounding
 constant) per real part, at most 29, which two stages of groups of eight
 add. The tap update stage holds the two shifters, one three-input addition
 and the saturation, and it is the only stage that reads the taps it writes.
+The input power takes one multiplier stage for the squares of the on-time
+samples, one addition per lane, a sum of four lanes and the average, each
+in a stage of its own.
 The singularity check registers the tap products, adds them in three
 stages, forms the squares and scaled energies in one multiplier stage, the
 sum of squares in one adder stage and the product of the energies in one
@@ -505,4 +574,7 @@ and no unknown value leaves with a valid word. The adaptation module checks
 that the taps change only with a kept valid word, a recovery, a restart or a
 load, that the leakage never raises the magnitude of a tap, that a tap which
 leaves the range is clipped to its limit, and that the taps are stable while
-frozen or held. The tap span and the latency are checked at elaboration.
+frozen or held. It also checks that the step gear stays 0 until the first
+input average is complete, that the input average stays in range, and that
+a switch on the error power comes with both signal powers at the floor. The
+tap span and the latency are checked at elaboration.

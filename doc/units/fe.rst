@@ -98,7 +98,10 @@ A gain of 1.0 maps the ADC full scale to the output full scale, that is, one
 ADC LSB to 2^(WD-6) output LSB. The reset target 0x3000 puts the output RMS
 at 3/16 of full scale. It leaves the forward FFT of the 448-point build, whose
 DFT-7 stage raises the RMS by sqrt(7)/2, without clipping on a dispersed
-16-QAM signal. With dc_init and iq_init zero, agc_init = 0x1000 and
+16-QAM signal. At this target the equalizer input is about 4 squared level
+units, below the equalizer's own scale of 10, and the equalizer raises its
+LMS step by its step gear to suit (ib_eq: 2x2 butterfly equalizer,
+section 5.11). With dc_init and iq_init zero, agc_init = 0x1000 and
 all three loops frozen, the output is exactly the skewed input times
 2^(WD-6).
 

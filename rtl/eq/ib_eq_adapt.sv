@@ -29,6 +29,7 @@ module ib_eq_adapt
   input  logic signed [W_ERR+W_SYM+WE:0] i_term      [NGRAD][NPOL][NPOL][TAPS][2],
   input  logic [2*W_SYM-1:0]            i_power     [4][NPOL],
   input  logic signed [W_ERR-1:0]       i_rde_error [4][NPOL],
+  input  logic [2*WE:0]                 i_in_power  [4],
   output logic [2:0]                    o_start,
   output logic                          o_rde,
   output logic signed [2*W_SYM+1:0]     o_offset    [4],
@@ -52,7 +53,7 @@ module ib_eq_adapt
   localparam int NGROUP    = (NLEAF + GROUP - 1) / GROUP;
   localparam int W_GRAD    = W_TERM + $clog2(NLEAF) + 1;
   localparam int W_FULL    = W_GRAD + 2;
-  localparam int SHIFT_LMS = 12 + $clog2(NGRAD);
+  localparam int SHIFT_LMS = 13 + ($clog2(NGRAD) + 1) / 2;  // 14, 15, 16 at N = 64, 256, 448
   localparam int W_ACC     = 20;                        // power accumulators
   localparam int AVG_SHIFT = 4;
   localparam int AGE_FULL  = 64;
@@ -60,6 +61,12 @@ module ib_eq_adapt
   localparam int W_WORD    = 15;                        // word count of the check
   localparam int SING_LAT  = 8;
   localparam int UPD_LAT   = 10;
+  localparam int FILL      = 16;                        // words of the first input average
+  localparam int W_FILL    = $clog2(FILL + 1);
+
+  // Input power bounds of the step gears, Q8.8 squared level units
+  localparam logic [15:0] GEAR_HIGH = 16'd1536;        // 6.0
+  localparam logic [15:0] GEAR_LOW  = 16'd768;         // 3.0
 
   localparam logic [W_TAP-1:0] TAP_ONE = W_TAP'(1) << (W_TAP - 2);
   localparam logic signed [W_FULL-1:0] TAP_MAX = W_FULL'((1 << (W_TAP - 1)) - 1);
@@ -117,6 +124,7 @@ module ib_eq_adapt
   logic signed [2*W_SYM+1:0] offset_r [4];
   logic [2*W_SYM-1:0]        split_low_r;
   logic [2*W_SYM-1:0]        split_high_r;
+  logic [15:0]               power_floor_r;
 
   always_ff @(posedge i_clk) begin
     offset_r[0]  <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.cma_r2, 8'h00});
@@ -125,6 +133,7 @@ module ib_eq_adapt
     end
     split_low_r  <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[0]) + (17)'(cfg_r.rde_r2[1]), 7'h00});
     split_high_r <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[1]) + (17)'(cfg_r.rde_r2[2]), 7'h00});
+    power_floor_r <= cfg_r.rde_r2[1] - (cfg_r.rde_r2[1] >> 2);
   end
 
   assign o_offset     = offset_r;
@@ -189,9 +198,11 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Error mode
   // ---------------------------------------------------------------------------
-  switch_e state_r;
-  logic    rde_now;
-  logic    rde_word_r [6:9];
+  switch_e    state_r;
+  logic       rde_now;
+  logic       rde_word_r  [6:9];
+  logic [1:0] gear_now;
+  logic [1:0] gear_word_r [6:9];
 
   always_comb begin
     case (cfg_r.mode)
@@ -208,6 +219,19 @@ module ib_eq_adapt
     if (i_stage[8]) rde_word_r[9] <= rde_word_r[8];
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int j = 6; j <= 9; j++) begin
+        gear_word_r[j] <= '0;
+      end
+    end else begin
+      if (i_stage[5]) gear_word_r[6] <= gear_now;
+      if (i_stage[6]) gear_word_r[7] <= gear_word_r[6];
+      if (i_stage[7]) gear_word_r[8] <= gear_word_r[7];
+      if (i_stage[8]) gear_word_r[9] <= gear_word_r[8];
+    end
+  end
+
   assign o_rde = rde_now;
 
   // ---------------------------------------------------------------------------
@@ -222,8 +246,10 @@ module ib_eq_adapt
   grad_t      grad_nxt  [NFILTER][TAPS][2];
   grad_t      grad_r    [NFILTER][TAPS][2];
 
-  assign shift_group  = 6'(rde_word_r[7] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1);
-  assign shift_update = 6'(rde_word_r[9] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS);
+  assign shift_group  = 6'(rde_word_r[7] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1)
+                      - 6'(gear_word_r[7]);
+  assign shift_update = 6'(rde_word_r[9] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS)
+                      - 6'(gear_word_r[9]);
   assign half         = W_GRAD'(1) <<< shift_group;
 
   always_comb begin
@@ -435,6 +461,56 @@ module ib_eq_adapt
   end
 
   // ---------------------------------------------------------------------------
+  // Input power and step gear
+  // ---------------------------------------------------------------------------
+  // The average sums the first FILL words and then runs the same 1/16
+  // recursion as the other powers, so it needs no start value. It follows the
+  // channel rather than the taps, which is why starts and discards leave it
+  // alone.
+  logic [2*WE+2:0]   input_sum_r;
+  logic [15:0]       input_x_r;
+  logic [W_ACC-1:0]  input_acc_r;
+  logic [W_FILL-1:0] fill_r;
+  logic [15:0]       input_pow;
+  logic              input_full;
+
+  always_ff @(posedge i_clk) begin
+    if (i_stage[6]) begin
+      input_sum_r <= (2 * WE + 3)'(i_in_power[0]) + (2 * WE + 3)'(i_in_power[1])
+                   + (2 * WE + 3)'(i_in_power[2]) + (2 * WE + 3)'(i_in_power[3]);
+    end
+    if (i_stage[7]) begin
+      input_x_r <= 16'(input_sum_r >> 7);
+    end
+  end
+
+  assign input_full = (fill_r == W_FILL'(FILL));
+  assign input_pow  = 16'(input_acc_r >> AVG_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_acc_r <= '0;
+      fill_r      <= '0;
+    end else if (i_stage[8]) begin
+      input_acc_r <= input_acc_r + W_ACC'(input_x_r)
+                   - (input_full ? W_ACC'(input_acc_r >> AVG_SHIFT) : W_ACC'(0));
+      if (!input_full) begin
+        fill_r <= fill_r + W_FILL'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (!input_full || input_pow >= GEAR_HIGH) begin
+      gear_now = 2'd0;
+    end else if (input_pow >= GEAR_LOW) begin
+      gear_now = 2'd1;
+    end else begin
+      gear_now = 2'd2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Power averages and switch state
   // ---------------------------------------------------------------------------
   // An accumulator of 2^4 times the average needs no saturation, because
@@ -484,8 +560,12 @@ module ib_eq_adapt
     if (state_r == SWITCH_CMA && update_fire && cma_words_r != 16'hFFFF) begin
       cma_words_nxt = cma_words_r + 16'd1;
     end
+    // An output well below the 16-QAM mean power has every radius near the
+    // inner rings, so its error power is low even while it is still mixed.
+    // The signal power must therefore reach 3/4 of the middle radius R1.
     error_low  = (age_nxt == W_AGE'(AGE_FULL)) && (error_pow[0] < cfg_r.switch_err)
-              && (error_pow[1] < cfg_r.switch_err);
+              && (error_pow[1] < cfg_r.switch_err) && (signal_pow[0] >= power_floor_r)
+              && (signal_pow[1] >= power_floor_r);
     switch_now = (state_r == SWITCH_CMA) && (error_low || cma_words_nxt >= cfg_r.switch_words);
   end
 
@@ -584,6 +664,27 @@ module ib_eq_adapt
 
   a_known_taps: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(taps_flat));
+
+  // Input average: the fill count stops at FILL, and the accumulator stays
+  // within 16 words of the largest word power
+  a_fill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_r <= W_FILL'(FILL));
+
+  a_input_acc: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    input_acc_r <= (W_ACC'(FILL) << 15));
+
+  // The step gear is zero until the first average is complete and never
+  // lowers the shift below SHIFT_LMS - 2
+  a_gear_fill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !input_full |-> gear_now == 2'd0);
+
+  a_gear_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gear_now <= 2'd2 && gear_word_r[9] <= 2'd2);
+
+  // A switch on the error power needs both outputs at the power floor
+  a_switch_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kept && switch_now && (cma_words_nxt < cfg_r.switch_words)
+    |-> (signal_pow[0] >= power_floor_r) && (signal_pow[1] >= power_floor_r));
 `endif
 
 endmodule

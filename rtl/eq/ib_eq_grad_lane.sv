@@ -34,7 +34,8 @@ module ib_eq_grad_lane
 
   output logic signed [W_ERR+W_SYM+WE:0]      o_term    [NPOL][NPOL][TAPS][2],
   output logic [2*W_SYM-1:0]                  o_power   [NPOL],
-  output logic signed [W_ERR-1:0]             o_rde_error [NPOL]
+  output logic signed [W_ERR-1:0]             o_rde_error [NPOL],
+  output logic [2*WE:0]                       o_in_power
 );
 
   // ---------------------------------------------------------------------------
@@ -48,6 +49,7 @@ module ib_eq_grad_lane
   localparam int W_RND  = W_DIFF - 8;
   localparam int W_TERM = W_ERR + W_Q;
   localparam int NCAND  = 4;                       // CMA and three RDE radii
+  localparam int W_USQ  = 2 * WE;                  // squared magnitude of a sample
 
   localparam logic signed [W_ERR-1:0] ERR_MAX = {1'b0, {(W_ERR - 1) {1'b1}}};
   localparam logic signed [W_ERR-1:0] ERR_MIN = {1'b1, {(W_ERR - 1) {1'b0}}};
@@ -131,6 +133,29 @@ module ib_eq_grad_lane
       yu_r     <= yu_nxt;
     end
   end
+
+  // On-time input sample of the lane, both polarizations
+  logic [W_USQ-1:0] in_square_nxt [NPOL];
+  logic [W_USQ-1:0] in_square_r   [NPOL];
+  logic [2*WE:0]    in_power_r;
+
+  always_comb begin
+    for (int i = 0; i < NPOL; i++) begin
+      in_square_nxt[i] = W_USQ'(sample_r[3][i][CENTRE].re) * W_USQ'(sample_r[3][i][CENTRE].re)
+                       + W_USQ'(sample_r[3][i][CENTRE].im) * W_USQ'(sample_r[3][i][CENTRE].im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_product) begin
+      in_square_r <= in_square_nxt;
+    end
+    if (i_load_error) begin
+      in_power_r <= (2 * WE + 1)'(in_square_r[0]) + (2 * WE + 1)'(in_square_r[1]);
+    end
+  end
+
+  assign o_in_power = in_power_r;
 
   // ---------------------------------------------------------------------------
   // Error factor and y conj(u)
@@ -221,6 +246,12 @@ module ib_eq_grad_lane
 
   a_power_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load_error |-> !$isunknown({power[0], power[1]}));
+
+  // A sample of at most 2^(WE-1) per part keeps its squared magnitude in range
+  a_in_power_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load_error |-> !$isunknown(in_square_r[0] + in_square_r[1])
+                     && (in_square_r[0] <= W_USQ'(1 << (2 * WE - 1)))
+                     && (in_square_r[1] <= W_USQ'(1 << (2 * WE - 1))));
 
   // An error factor at either limit comes from a candidate beyond it
   for (genvar o = 0; o < NPOL; o++) begin : g_check
