@@ -6,8 +6,8 @@
 The model follows the equalizer datasheet: filtering and rounding (section
 3), the tap write priority (4.2), gradient lanes, error factors, error mode,
 tap update with rounding, leakage and saturation, discarded words,
-singularity check and recovery, error and signal power, mode switch and
-freezing (5.1 to 5.10), and the status fields (7).
+singularity check and recovery, error and signal power, mode switch,
+freezing and the step gear (5.1 to 5.11), and the status fields (7).
 
 Every call of step() is one rising edge. Its inputs are the values held at
 that edge, and its result is what the outputs show in the following clock,
@@ -29,6 +29,8 @@ RECOVER_AT = 8
 POWER_AT = 9
 MODE_AT = 6
 AGE_MAX = 64
+IN_WORDS = 16
+GEAR_LOW = (0x0600, 0x0300)
 CMA, RDE = 1, 2
 
 
@@ -89,6 +91,7 @@ class Word:
     singular: bool = False
     discarded: bool = False
     mode: int = CMA
+    gear: int = 0
     d: np.ndarray = None           # (NPOL, G)
     d_rde: np.ndarray = None
     p: np.ndarray = None
@@ -103,7 +106,7 @@ class EqAdapt:
         self.taps_n = eq_taps
         self.c = (eq_taps - 1) // 2
         self.dly = (eq_taps - 1) // 4
-        self.shift_lms = 12 + math.ceil(math.log2(self.g))
+        self.shift_lms = 13 + math.ceil(math.ceil(math.log2(self.g)) / 2)
         self.clock = 0
         self.reset_state(EqInputs(rst_n=0))
 
@@ -136,6 +139,8 @@ class EqAdapt:
         self.age = 0
         self.cma_words = 0
         self.acc = np.zeros((2, NPOL), dtype=np.int64)      # sig, err
+        self.acc_in = 0
+        self.in_words = 0
         self.singular_pulse = 0
         self.cma_met_pulse = 0
         self.outputs = {}
@@ -150,6 +155,17 @@ class EqAdapt:
 
     def powers(self):
         return self.acc // 16
+
+    def gear(self):
+        """Step gear from the input power average held now."""
+        if self.in_words < IN_WORDS:
+            return 0
+        p_in = self.acc_in >> 4
+        return 0 if p_in >= GEAR_LOW[0] else 1 if p_in >= GEAR_LOW[1] else 2
+
+    def sig_floor(self):
+        r1 = int(self.cfg.rde_r2[1])
+        return r1 - (r1 >> 2)
 
     def status_mode(self):
         if self.cfg.mode in (1, 2):
@@ -207,7 +223,7 @@ class EqAdapt:
     def delta(self, word):
         """Rounded gradient of a word, (4, T) complex integers."""
         mu = self.cfg.mu_cma if word.mode == CMA else self.cfg.mu_rde
-        m = mu + self.shift_lms
+        m = mu + self.shift_lms - word.gear
         yl = word.y[:, word.lanes]                                       # (out, G)
         yr = np.real(yl).astype(np.int64)
         yi = np.imag(yl).astype(np.int64)
@@ -272,6 +288,7 @@ class EqAdapt:
         w10 = self.words.get(t - UPDATE_AT)
         held_pow = self.powers()
         held_state = self.state
+        held_gear = self.gear()
 
         # Error mode and factors, fixed at t_k + 6
         if w6 is not None:
@@ -281,6 +298,7 @@ class EqAdapt:
                 w6.mode = RDE
             else:
                 w6.mode = held_state
+            w6.gear = held_gear
             w6.d, w6.d_rde, w6.p = self.error_factors(w6.y[:, w6.lanes], w6.mode)
 
         # Recovery due at t_k + 8
@@ -322,13 +340,23 @@ class EqAdapt:
             self.acc[0] = self.acc[0] + x_sig - (self.acc[0] >> 4)
             self.acc[1] = self.acc[1] + x_err - (self.acc[1] >> 4)
 
+        # Input power at t_k + 9 from every valid word, discarded or not
+        if w9 is not None:
+            on_time = w9.uq[:, :4, self.c]
+            x_in = int(np.sum(np.real(on_time).astype(np.int64) ** 2 + np.imag(on_time).astype(np.int64) ** 2)) >> 7
+            if self.in_words < IN_WORDS:
+                self.acc_in += x_in
+                self.in_words += 1
+            else:
+                self.acc_in += x_in - (self.acc_in >> 4)
+
         # Counters and switch at t_k + 10
         if w10 is not None and not w10.discarded and not start and not restart and not new_epoch \
                 and not recovery:
             self.age = min(self.age + 1, AGE_MAX)
             if update and self.state == CMA:
                 self.cma_words = min(self.cma_words + 1, 0xFFFF)
-            met = self.age == AGE_MAX and all(held_pow[1] < cfg.switch_err)
+            met = self.age == AGE_MAX and all(held_pow[1] < cfg.switch_err) and all(held_pow[0] >= self.sig_floor())
             if self.state == CMA and (met or self.cma_words >= cfg.switch_words):
                 self.state = RDE
                 self.cma_met_pulse = 1

@@ -135,6 +135,10 @@ class LoopConfig:
     sing_k: int = 6
     sing_thr: float = 0.5
     lms_delay: int = 10
+    # Step gear from the input power, and the signal power that the switch
+    # on the error power needs (R1 - R1 / 4)
+    step_gear: bool = True
+    sig_floor: float = 7.5
 
     @property
     def p(self):
@@ -150,9 +154,11 @@ class LoopConfig:
 
     @property
     def step_unit(self):
-        """Tap step per lane in level units at MU = 0: 2^-6 at N = 64, scaled
-        by 4 / 2^ceil(log2(G_LMS)) at the larger sizes."""
-        return 2.0 ** -6 * 4 / 2 ** math.ceil(math.log2(self.lanes))
+        """Tap step per lane in level units at MU = 0: 2^-6 at N = 64 and
+        2^(14 - SHIFT_LMS) times that at the larger sizes, with
+        SHIFT_LMS = 13 + ceil(ceil(log2(G_LMS)) / 2)."""
+        shift_lms = 13 + math.ceil(math.ceil(math.log2(self.lanes)) / 2)
+        return 2.0 ** (-6 + 14 - shift_lms)
 
 
 # -----------------------------------------------------------------------------
@@ -304,7 +310,10 @@ def equalizer(u, cfg, taps=None, words=None):
     moves the taps that filter word k + lms_delay on. The step is
     2^-MU step_unit per lane, leakage takes 2^-LEAK of every tap with each
     update while LEAK is not zero, and the error power follows the unit's
-    average of dR^2 / 4 over four lanes with a 1/16 recursion.
+    average of dR^2 / 4 over four lanes with a 1/16 recursion, one per
+    polarization. The switch on the error power also needs the signal power
+    of both outputs at sig_floor, and the step is raised by the gear of the
+    input power, the mean of the first 16 words and then a 1/16 recursion.
     """
     s, t_count = cfg.s, cfg.eq_taps
     c = (t_count - 1) // 2
@@ -317,12 +326,14 @@ def equalizer(u, cfg, taps=None, words=None):
     lanes = cfg.lanes
     state = 1
     queue = []
-    err_pow = 0.0
+    err_pow = np.zeros(NPOL)
+    sig_pow = np.zeros(NPOL)
+    in_pow = 0.0
     age = 0
     cma_words = 0
     y_all = np.zeros((NPOL, words * s), complex)
     trace = dict(mode=np.zeros(words, int), err_pow=np.zeros(words), energy=np.zeros(words),
-                 corr=np.zeros(words), singular=[], cma_met=-1)
+                 corr=np.zeros(words), gear=np.zeros(words, int), singular=[], cma_met=-1)
     tap_index = np.arange(t_count)
     for k in range(words):
         # Update by the gradient of word k - lms_delay, before word k is filtered
@@ -336,7 +347,7 @@ def equalizer(u, cfg, taps=None, words=None):
             age = min(age + 1, 64)
             if updates and state == 1:
                 cma_words += 1
-            met = age == 64 and err_pow < cfg.switch_err
+            met = age == 64 and err_pow.max() < cfg.switch_err and sig_pow.min() >= cfg.sig_floor
             if state == 1 and (met or cma_words >= cfg.switch_words):
                 state = 2
                 trace["cma_met"] = k
@@ -366,16 +377,26 @@ def equalizer(u, cfg, taps=None, words=None):
             err = (np.abs(yl) ** 2 - cfg.cma_r2)
         else:
             err = radius_error(yl, cfg.rde_r2)
-        x_err = float(np.mean(radius_error(yl[:, :4], cfg.rde_r2) ** 2, axis=-1).max()) / 4
+        # one average per polarization, and the switch needs both below ERR
+        x_err = np.mean(radius_error(yl[:, :4], cfg.rde_r2) ** 2, axis=-1) / 4
         err_pow = err_pow + (x_err - err_pow) / 16
-        trace["err_pow"][k] = err_pow
+        sig_pow = sig_pow + (np.mean(np.abs(yl[:, :4]) ** 2, axis=-1) - sig_pow) / 16
+        trace["err_pow"][k] = err_pow.max()
+
+        # Step gear from the input power of the earlier words, 0 for the first 16
+        gear = 0
+        if cfg.step_gear and k >= 16:
+            gear = 0 if in_pow >= 6.0 else 1 if in_pow >= 3.0 else 2
+        trace["gear"][k] = gear
+        x_in = np.mean(np.abs(up[:, 2 * n[lane[:4]] + pad]) ** 2)
+        in_pow = in_pow + (x_in - in_pow) / min(k + 1, 16)
         trace["mode"][k] = mode
         e = yl * err                                                   # (2, G)
         grad = np.zeros_like(w)
         for o in range(NPOL):
             grad[2 * o] = e[o] @ np.conj(ux[lane])
             grad[2 * o + 1] = e[o] @ np.conj(uy[lane])
-        mu = 2.0 ** -(cfg.mu_cma if mode == 1 else cfg.mu_rde) * cfg.step_unit
+        mu = 2.0 ** (gear - (cfg.mu_cma if mode == 1 else cfg.mu_rde)) * cfg.step_unit
         queue.append(mu * grad)
     trace["taps"] = w
     return y_all, trace
@@ -445,12 +466,13 @@ def convergence(trace_db, window_words, margin_db=0.5, tail=0.25):
 # -----------------------------------------------------------------------------
 # Chain
 # -----------------------------------------------------------------------------
-def run(x, cfg, window_words=32, start_phase=0.0, timing=True, input_power=ES_16QAM):
+def run(x, cfg, window_words=32, start_phase=0.0, timing=True, input_power=ES_16QAM, taps=None):
     """Timing loop, equalizer and phase search on streams x (NPOL, samples).
 
     input_power is the mean squared magnitude of the equalizer input in
     squared level units (64 per level on the unit's input scale), which sets
-    the effective step of the equalizer.
+    the effective step of the equalizer. taps (4, EQ_TAPS) complex, 1.0 per
+    Q2.14 unit, replace the centre spike as the starting taps.
     """
     x = x * np.sqrt(input_power / np.mean(np.abs(x) ** 2))
     if timing:
@@ -461,7 +483,7 @@ def run(x, cfg, window_words=32, start_phase=0.0, timing=True, input_power=ES_16
     instants = instants[instants + SPS / 2 < x.shape[1] - SINC_HALF]
     pos = np.stack([instants, instants + SPS / 2], axis=-1).reshape(-1)
     u = sinc_interpolate(x, pos)
-    y, eq = equalizer(u, cfg)
+    y, eq = equalizer(u, cfg, taps=taps)
     z = np.stack([blind_phase(normalize_gain(y[p])) for p in range(NPOL)])
     snr_trace = windowed_snr(z, cfg.s, window_words)
     final, words = convergence(snr_trace, window_words)

@@ -145,6 +145,22 @@ module tb_top_adapt;
     check(moved > 0, "taps did not move between two snapshots while adapting");
   endtask
 
+  task automatic check_same();
+    int moved = 0;
+    for (int i = 0; i < SNAP_LEN; i++) if (snap_re[i] !== prev_re[i] || snap_im[i] !== prev_im[i]) moved++;
+    check(moved == 0, $sformatf("%0d entries moved between two snapshots while frozen", moved));
+  endtask
+
+  // Sum of the squared taps of all four filters, 1.0 per unit tap
+  task automatic check_energy(real maximum);
+    real energy = 0.0;
+    for (int i = 0; i < SNAP_LEN; i++) begin
+      energy += (real'(snap_re[i]) ** 2 + real'(snap_im[i]) ** 2) / (16384.0 * 16384.0);
+    end
+    $display("tb_top_adapt: snapshot tap energy %0.4f, at most %0.4f", energy, maximum);
+    check(energy <= maximum, $sformatf("tap energy %0.4f above %0.4f", energy, maximum));
+  endtask
+
   task automatic check_rows(real maximum);
     real cr = 0.0;
     real ci = 0.0;
@@ -223,6 +239,14 @@ module tb_top_adapt;
   // ---------------------------------------------------------------------------
   // Other commands
   // ---------------------------------------------------------------------------
+  task automatic check_range(logic [AW-1:0] addr, longint minimum, longint maximum);
+    logic [31:0] data;
+    u_apb.read(addr, data);
+    $display("tb_top_adapt: register 0x%03h = %0d, expected %0d to %0d", addr, data, minimum, maximum);
+    check(longint'(data) >= minimum && longint'(data) <= maximum,
+          $sformatf("register 0x%03h = %0d outside %0d to %0d", addr, data, minimum, maximum));
+  endtask
+
   // TR_PERIOD_RD carries the proportional term of each word, so the mean of
   // reads spread over many words is compared
   task automatic check_period(longint expected, int ppm);
@@ -264,6 +288,9 @@ module tb_top_adapt;
   //   period EXPECTED PPM      mean TR_PERIOD_RD within PPM of EXPECTED
   //   snap                     snapshot, read twice
   //   snapne                   snapshot differs from the previous one
+  //   snapeq                   snapshot equals the previous one
+  //   snapenergy MAX           tap energy of the snapshot at most MAX
+  //   rrange ADDR MIN MAX      register value, unsigned, within MIN to MAX
   //   snapspike                snapshot is the centre spike
   //   snaprows MAX             row correlation of the snapshot at most MAX
   //   snapleak SHIFT FILE MODE snapshot is the window after j leak steps
@@ -326,6 +353,17 @@ module tb_top_adapt;
         end
         "snap": take_snapshot();
         "snapne": check_moved();
+        "snapeq": check_same();
+        "snapenergy": begin
+          void'($fscanf(fd, "%f\n", value));
+          check_energy(value);
+        end
+        "rrange": begin
+          longint low;
+          longint high;
+          void'($fscanf(fd, "%h %d %d\n", a, low, high));
+          check_range(AW'(a), low, high);
+        end
         "snapspike": check_spike();
         "snaprows": begin
           void'($fscanf(fd, "%f\n", value));

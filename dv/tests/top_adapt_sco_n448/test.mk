@@ -1,0 +1,14 @@
+# =============================================================================
+# test.mk : clock offset, jitter and DGD with the loops, N = 448
+# =============================================================================
+
+top_adapt_sco_n448_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
+                          dv/tests/top_adapt_common/tb_top_adapt.sv
+top_adapt_sco_n448_TOP     := tb_top_adapt
+top_adapt_sco_n448_DEFINES := IB_N=448
+top_adapt_sco_n448_GEN      = $(PYTHON) dv/tests/top_adapt_common/gen.py sco_dgd --n 448
+top_adapt_sco_n448_SIMS    := sim
+top_adapt_sco_n448_DUT     := ib_rxeq_top
+top_adapt_sco_n448_TIMEOUT := 3600
+# The whole chain runs in the simulator only, because its Verilator build
+# takes well over the time limit of a test
