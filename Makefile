@@ -21,9 +21,10 @@ TOP          ?= ib_rxeq_top
 RTL_F        ?= rtl/ib_rxeq.f
 WAIVERS      := rtl/lint_waivers.vlt
 BUILDS       ?= 64 256 448
-# Verilator on the 448-point build takes over an hour and 7 GB, so continuous
-# integration runs it through lint-full only. slang covers every build.
-CI_VERILATOR_BUILDS ?= 64 256
+# Builds that continuous integration lints in Verilator as one run, and builds
+# it lints in blocks (see Lint). lint-full lints every build as one run.
+CI_VERILATOR_BUILDS ?= 64
+LINT_BLOCK_BUILDS   ?= 256 448
 ELAB_BUILDS  ?= 64 256 448
 ELAB_TOP     ?= $(TOP)
 SYNTH_N      ?= 448
@@ -38,12 +39,13 @@ LINT_TOP     := $(filter $(TOP),$(RTL_MODULES))
 # Waivers for slang stand in the Verilator waiver file as "// slang -Wno-NAME : reason"
 SLANG_WAIVERS := $(shell sed -n 's|^// slang \(-W[^ ]*\).*|\1|p' $(WAIVERS))
 
-LINT_RESULTS := $(foreach n,$(CI_VERILATOR_BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt) \
+LINT_RESULTS := $(foreach n,$(LINT_BLOCK_BUILDS),$(BUILD)/results/lint/verilator_blocks_n$(n).txt) \
+                $(foreach n,$(CI_VERILATOR_BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt) \
                 $(foreach n,$(BUILDS),$(BUILD)/results/lint/slang_n$(n).txt)
-LINT_FULL    := $(foreach n,$(BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt $(BUILD)/results/lint/slang_n$(n).txt)
+LINT_FULL    := $(LINT_RESULTS) $(foreach n,$(BUILDS),$(BUILD)/results/lint/verilator_n$(n).txt $(BUILD)/results/lint/slang_n$(n).txt)
 
-# Verilator takes tens of minutes on the larger builds, whose timing recovery
-# and coefficient paths unroll into wide loops.
+# One Verilator run over a larger build takes tens of minutes and several GB,
+# as it optimizes and orders every lane instance of the build in one model.
 LINT_TIMEOUT ?= 5400
 
 $(BUILD)/results/lint/verilator_n%.txt: FORCE
@@ -55,6 +57,96 @@ $(BUILD)/results/lint/slang_n%.txt: FORCE
 	@TIMEOUT=$(LINT_TIMEOUT) $(CHECK) cmd $@ lint:slang:n$* $(BUILD)/lint/slang_n$*.log -- \
 	  slang -Werror $(SLANG_WAIVERS) -DIB_N=$* \
 	  $(if $(LINT_TOP),--top $(LINT_TOP)) $(if $(RTL_MODULES),,--lint-only) -F $(RTL_F)
+
+# -----------------------------------------------------------------------------
+# Verilator lint in blocks
+# -----------------------------------------------------------------------------
+# Every module without parameters is a block. Each block is linted in a run of
+# its own, with every other block replaced by its port list, so a lane body is
+# elaborated once instead of once per instance. The parameterized modules are
+# linted inside the block that instances them, with their real parameters.
+# Port connections are checked in the run of the parent, against the same port
+# list. A combinational loop through a block boundary is not seen here, and
+# elab refuses it on the whole build.
+#
+# Whether a package item is used is a property of the whole build, so an
+# UNUSED warning on a package file counts only when every run reports it.
+# Any other warning of any run counts. A block that its parent reaches by a
+# hierarchical name keeps its body in the run of that parent.
+BLOCK_AWK       = /^module[ \t]/ { m = $$2; sub(/[^A-Za-z0-9_].*/, "", m); \
+                    if ($$0 ~ /\#[ \t]*\(/) m = ""; else if ($$0 ~ /\(/) { print m, FILENAME; m = "" }; next } \
+                  m != "" && /\#[ \t]*\(/ { m = ""; next } \
+                  m != "" && /^[ \t]*\(/ { print m, FILENAME; m = "" }
+# Port list of a block. Its inputs are read in a final block, so the logic
+# that drives them stays live as it is under the real block, and the parent
+# shows no dead-logic warning (UNUSEDLOOP) that the whole build would not.
+STUB_AWK        = /^module[ \t]/ { m = 1 } \
+                  m { print; line = $$0; sub(/\/\/.*/, "", line) } \
+                  m && line ~ /^[ \t]*input[ \t]/ { sub(/[ \t]*,?[ \t]*$$/, "", line); \
+                    while (sub(/[ \t]*\[[^]]*\]$$/, "", line)) {} \
+                    n = split(line, word, /[ \t]+/); input[++inputs] = word[n] } \
+                  m && /^\);/ { print "  final begin"; \
+                    for (i = 1; i <= inputs; i++) print "    $$write(\"%p\", " input[i] ");"; \
+                    print "  end"; print "endmodule"; exit }
+
+# Modules of the instances that a file names in a hierarchical reference
+HIER_REF_AWK    = { sub(/\/\/.*/, "") } \
+                  /^[ \t]*[a-z_][a-z0-9_]*[ \t]+u_[a-z0-9_]+[ \t]*\(/ { type[$$2] = $$1 } \
+                  { while (match($$0, /u_[a-z0-9_]+\./)) { ref[substr($$0, RSTART, RLENGTH - 1)] = 1; \
+                    $$0 = substr($$0, RSTART + RLENGTH) } } \
+                  END { for (i in ref) if (i in type) print type[i] }
+LINT_BLOCKS    := $(shell awk '$(BLOCK_AWK)' $(RTL_SRCS) 2>/dev/null | cut -d' ' -f1)
+LINT_BLOCK_DIR := $(BUILD)/lint/blocks
+
+# $(1) folder, $(2) block: port lists of the other blocks and the file list of
+# the run. Every run writes its own, so that no run waits for another job.
+block_lists = rm -rf $(1) && mkdir -p $(1)/stubs && \
+  awk '$(BLOCK_AWK)' $(abspath $(RTL_SRCS)) > $(1)/blocks.txt && \
+  while read -r name file; do \
+    { echo '// verilator lint_off UNDRIVEN'; awk '$(STUB_AWK)' $$file; } > $(1)/stubs/$$name.sv; \
+  done < $(1)/blocks.txt && \
+  keep=$$(awk '$(HIER_REF_AWK)' $$(awk '$$1 == "$(2)" { print $$2 }' $(1)/blocks.txt)) && \
+  printf '%s\n' $(abspath $(RTL_SRCS)) | \
+  awk -v self=$(2) -v keep=" $$keep " -v stubs=$(abspath $(1))/stubs \
+    'NR == FNR { block[$$2] = $$1; next } \
+     ($$0 in block) && block[$$0] != self && !index(keep, " " block[$$0] " ") \
+       { print stubs "/" block[$$0] ".sv"; next } \
+     { print }' $(1)/blocks.txt - > $(1)/files.f
+
+# $(1) build, $(2) block
+define LINT_BLOCK_RULES
+$(LINT_BLOCK_DIR)/n$(1)/$(2).txt: FORCE
+	@$$(call block_lists,$(LINT_BLOCK_DIR)/n$(1)/$(2),$(2))
+	@TIMEOUT=$(LINT_TIMEOUT) $(CHECK) cmd $$@ lint:verilator:n$(1):$(2) $(LINT_BLOCK_DIR)/n$(1)/$(2).log -- \
+	  verilator --lint-only -Wall -Wno-fatal $(WAIVERS) -DIB_N=$(1) \
+	  --top-module $(2) -F $(LINT_BLOCK_DIR)/n$(1)/$(2)/files.f
+endef
+$(foreach n,$(sort $(LINT_BLOCK_BUILDS) $(BUILDS)),$(foreach b,$(LINT_BLOCKS),$(eval $(call LINT_BLOCK_RULES,$(n),$(b)))))
+
+# $(1) build: warnings of every run, merged as above
+define LINT_MERGE_RULES
+$(BUILD)/results/lint/verilator_blocks_n$(1).txt: $(foreach b,$(LINT_BLOCKS),$(LINT_BLOCK_DIR)/n$(1)/$(b).txt)
+	@mkdir -p $$(dir $$@) $(BUILD)/lint
+	@awk -v runs=$(words $(LINT_BLOCKS)) ' \
+	   FILENAME != last { run++; last = FILENAME } \
+	   /^%Warning-UNUSED[A-Z]*: [^ ]*_pkg\.sv:/ { if (!seen[run, $$$$0]++) package[$$$$0]++; next } \
+	   /^%(Warning|Error)/ { if (!other[$$$$0]++) print } \
+	   END { for (w in package) if (package[w] == runs) print w }' \
+	   $(foreach b,$(LINT_BLOCKS),$(LINT_BLOCK_DIR)/n$(1)/$(b).log) \
+	   > $(BUILD)/lint/verilator_blocks_n$(1).log
+	@failed=$$$$(grep -L ' PASS' $$^ | wc -l); \
+	 found=$$$$(grep -c . $(BUILD)/lint/verilator_blocks_n$(1).log); \
+	 if [ -z '$(LINT_BLOCKS)' ]; then \
+	   echo "lint:verilator:n$(1):blocks FAIL no block found in $(RTL_F)" > $$@; \
+	 elif [ "$$$$failed" -ne 0 ]; then \
+	   echo "lint:verilator:n$(1):blocks FAIL $$$$failed of $(words $(LINT_BLOCKS)) runs failed, see $(LINT_BLOCK_DIR)/n$(1)" > $$@; \
+	 elif [ "$$$$found" -ne 0 ]; then \
+	   echo "lint:verilator:n$(1):blocks FAIL $$$$found warnings, see $(BUILD)/lint/verilator_blocks_n$(1).log" > $$@; \
+	 else \
+	   echo "lint:verilator:n$(1):blocks PASS" > $$@; \
+	 fi
+endef
+$(foreach n,$(sort $(LINT_BLOCK_BUILDS) $(BUILDS)),$(eval $(call LINT_MERGE_RULES,$(n))))
 
 lint: $(LINT_RESULTS)
 	@$(CHECK) report $^
@@ -77,10 +169,14 @@ TESTS           := $(patsubst dv/tests/%/test.mk,%,$(TEST_FRAGMENTS))
 include $(TEST_FRAGMENTS)
 
 # Tests too long for continuous integration, run by make long
-LONG_TESTS      ?= top_lock_slips
+LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_time_n448 top_adapt_sco_n256 top_adapt_sco_n448
 
+# The models are compiled without C++ optimization. A test runs for seconds
+# and its build for minutes, and most of the build is the optimizer on the
+# generated evaluation functions.
+VERILATOR_CXX  ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VERILATOR_TEST := verilator --binary -j $(VERILATOR_JOBS) --assert --x-initial unique --x-assign unique \
-                  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --Mdir obj -o sim
+                  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_CXX) --Mdir obj -o sim
 
 # Defaults of each fragment
 define TEST_DEFAULTS
@@ -97,6 +193,16 @@ test_srcs = $(foreach d,$($(1)_DEFINES),-D$(d)) -I$(ROOT)/dv/tb $(foreach d,$($(
 test_args = +builddir=$(abspath $(2)) +seed=@SEED@ $($(1)_ARGS)
 test_env  = GEN='$(if $($(1)_GEN),$($(1)_GEN) $(abspath $(2)))' SEEDS='$($(1)_SEEDS)' TIMEOUT=$($(1)_TIMEOUT)
 verilator_build = $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) --top-module $($(1)_TOP) $(call test_srcs,$(1))
+
+# Verilator tests with the same top, defines, sources and options share one
+# model, named after the top and a digest of the rest, unless a fragment names
+# its own NAME_VERILATOR_BUILD
+model_key       = $($(1)_TOP)-$(shell printf '%s' '$($(1)_TOP) $($(1)_DEFINES) $($(1)_INCDIRS) $($(1)_FILES) $($(1)_VERILATOR_FLAGS)' | md5sum | cut -c1-8)
+VERILATOR_TESTS := $(foreach t,$(TESTS),$(if $(filter verilator,$($(t)_SIMS)),$(t)))
+$(foreach t,$(VERILATOR_TESTS),$(eval $(t)_MODEL_KEY := $(call model_key,$(t))))
+MODEL_KEYS      := $(foreach t,$(VERILATOR_TESTS),$($(t)_MODEL_KEY))
+$(foreach t,$(VERILATOR_TESTS),$(if $($(t)_VERILATOR_BUILD),,$(if $(word 2,$(filter $($(t)_MODEL_KEY),$(MODEL_KEYS))),\
+  $(eval $(t)_VERILATOR_BUILD := $($(t)_MODEL_KEY)))))
 
 # Tests that name the same NAME_VERILATOR_BUILD share one Verilator model,
 # built once from the sources and options of the first of them
@@ -152,7 +258,7 @@ long: $(LONG_RESULTS)
 	@$(CHECK) report $^
 
 # Cycle slips over 2^20 symbols at the SNR of BER 1e-3
-slips: test-top_lock_slips
+slips: test-top_lock_slips test-top_lock_slips_acq
 
 # -----------------------------------------------------------------------------
 # Elaboration by synthesis lint
@@ -213,9 +319,22 @@ mutants: $(MUTANT_RESULTS)
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-ci: $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
+# Jobs start in the order of the prerequisites, so the longest go first: the
+# lint runs of the largest blocks, the Verilator models of the units in
+# CI_FIRST_DUTS, the other Verilator models, then everything else.
+CI_FIRST_BLOCKS ?= ib_cdc ib_cpr_pol ib_eq ib_cpr ib_tr ib_fe ib_cdest
+CI_FIRST_DUTS   ?= ib_rxeq_top ib_cdc ib_cpr ib_eq ib_tr ib_cdest
+CI_RESULTS      := $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
+CI_VERILATOR    := $(filter-out $(LONG_TESTS),$(VERILATOR_TESTS))
+ci_model         = $(if $($(1)_VERILATOR_BUILD),$(TB_DIR)/shared/$($(1)_VERILATOR_BUILD)/build.result) $(TB_DIR)/$(1)/verilator.result
+CI_ORDER        := $(foreach n,$(LINT_BLOCK_BUILDS),$(foreach b,$(filter $(LINT_BLOCKS),$(CI_FIRST_BLOCKS)),$(LINT_BLOCK_DIR)/n$(n)/$(b).txt)) \
+                   $(foreach d,$(CI_FIRST_DUTS),$(foreach t,$(CI_VERILATOR),$(if $(filter $(d),$($(t)_DUT)),$(call ci_model,$(t))))) \
+                   $(foreach t,$(CI_VERILATOR),$(if $(filter $(CI_FIRST_DUTS),$($(t)_DUT)),,$(call ci_model,$(t)))) \
+                   $(CI_RESULTS)
+
+ci: $(CI_ORDER)
 	@$(if $(TESTS),,echo "no test registered under dv/tests"; exit 1)
-	@$(CHECK) report $^
+	@$(CHECK) report $(CI_RESULTS)
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis and timing, outside CI
