@@ -89,8 +89,12 @@ SNR_DELAY = 94 - 5 + 12
 WORD_SLACK = 16
 
 
-def cfo_ctrl(preset=False, freeze=False, gain=4, avg=4):
-    return int(freeze) | (int(preset) << 1) | (gain << 8) | (avg << 12)
+# Reset value of CFO_CTRL.FINE, the gain shift of the phase-search term
+CFO_FINE_RESET = 6
+
+
+def cfo_ctrl(preset=False, freeze=False, gain=4, avg=4, fine=0):
+    return int(freeze) | (int(preset) << 1) | (gain << 8) | (avg << 12) | (fine << 16)
 
 
 def lock_cfg(threshold_db=12.0, windows=8):
@@ -628,7 +632,7 @@ def scenario_slips(sc, words=37500):
 # Lock time from reset, every loop adapting
 # -----------------------------------------------------------------------------
 TARGET_SYMBOLS = 2**17
-FINAL_WORDS = {64: 2500, 256: 1000}
+FINAL_WORDS = {64: 2500, 256: 1000, 448: 600}
 LOCK_TIME_GAIN = 4
 ROTATIONS = ((0.0, 0.0), (45.0, 45.0), (30.0, 60.0))
 EDGE_CFOS = (0.0, 1.98e9, -1.98e9)
@@ -655,8 +659,9 @@ def scenario_locktime(sc, n=N):
         top.write_adc(sc.out / f"{tag}_adc.hex", chan["adc"])
         writes = top.register_writes(b, coef, cfg, True)[:-1]
         writes += [(top.A_FE_CTRL, FE_CTRL_RUN), (top.A_TR_CTRL, TR_CTRL_RUN), (top.A_EQ_CTRL, EQ_CTRL_RUN),
-                   (A_CFO_CTRL, cfo_ctrl()), (A_CFO_FREQ, 0), (A_DM_CTRL, DM_DIFF),
-                   (A_LOCK_CFG, lock_cfg()), (top.A_CTRL, CTRL_COMMIT)]
+                   (A_CFO_CTRL, cfo_ctrl(fine=CFO_FINE_RESET)), (A_CFO_FREQ, 0), (A_DM_CTRL, DM_DIFF),
+                   (top.A_CTRL, CTRL_COMMIT)]
+        # LOCK_CFG keeps its reset value, settle check included
         with open(sc.out / f"{tag}_regs.txt", "w") as f:
             for addr, data in writes:
                 f.write(f"{addr:03x} {data & 0xFFFFFFFF:08x}\n")
@@ -681,7 +686,8 @@ def scenario_locktime(sc, n=N):
 
 
 SCENARIOS = dict(pull=scenario_pull, edge=scenario_edge, lock=scenario_lock, slips=scenario_slips,
-                 locktime=scenario_locktime, locktime256=lambda sc: scenario_locktime(sc, 256))
+                 locktime=scenario_locktime, locktime256=lambda sc: scenario_locktime(sc, 256),
+                 locktime448=lambda sc: scenario_locktime(sc, 448))
 
 
 def main():

@@ -21,6 +21,7 @@ module tb_top_lock;
   // Play position and slips
   // ---------------------------------------------------------------------------
   int play_base = 0;
+  int mark_base = 0;
   int slips[NPOL];
 
   function automatic int words_played();
@@ -68,6 +69,48 @@ module tb_top_lock;
     check((data & mask) == (expected & mask), $sformatf(
           "%s not reached within %0d words: 0x%08h", name, limit, data));
     check(seen >= earliest, $sformatf("%s after %0d words, earlier than %0d", name, seen, earliest));
+  endtask
+
+  // Read until the masked value differs from a given one; limit in words from now
+  task automatic poll_change(logic [11:0] addr, logic [31:0] initial_value, logic [31:0] mask,
+                             int limit, string name);
+    logic [31:0] data;
+    int          base = words_played();
+    forever begin
+      u_apb.read(AW'(addr), data);
+      if ((data & mask) != (initial_value & mask)) break;
+      if (words_played() - base > limit || !u_adc.busy) break;
+    end
+    $display("tb_top_lock: %s changed after %0d words (0x%08h), allowed %0d", name,
+             words_played() - base, data, limit);
+    check((data & mask) != (initial_value & mask), $sformatf(
+          "%s still 0x%08h after %0d words", name, data, limit));
+  endtask
+
+  // Chip reset with a read started while it is held, which must complete in
+  // the first cycle after the release
+  task automatic reset_with_access(int cycles, logic [11:0] addr, logic [31:0] expected,
+                                   logic [31:0] mask);
+    logic [31:0] data;
+    bit          slverr;
+    int          held;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    fork
+      begin
+        repeat (cycles) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      begin
+        @(posedge clk);
+        u_apb.transfer_across_reset(1'b0, AW'(addr), '0, data, slverr, held);
+      end
+    join
+    $display("tb_top_lock: read 0x%03h across the chip reset = 0x%08h after %0d waits", addr, data,
+             held);
+    check(!slverr && ((data & mask) == (expected & mask)), $sformatf(
+          "read 0x%03h across the chip reset: 0x%08h error %0d, expected 0x%08h under 0x%08h", addr,
+          data, slverr, expected, mask));
   endtask
 
   // Mean of SNR_EST over windows, Q8.8 per polarization
@@ -198,6 +241,86 @@ module tb_top_lock;
       check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p], allowed));
   endtask
 
+  // Quadrant decided from the LLR signs of output symbol m
+  function automatic int decided_quadrant(int m, int p);
+    bit i_pos = u_mon.llr(m / S, p, m % S, 0) < 0;
+    bit q_pos = u_mon.llr(m / S, p, m % S, 2) < 0;
+    return i_pos ? (q_pos ? 0 : 3) : (q_pos ? 1 : 2);
+  endfunction
+
+  // Votes of the best rotation in one block of output symbols, with output
+  // polarization p taken from transmitted polarization source, shift symbols on
+  function automatic int block_votes(int first, int block, int p, int source, int shift,
+                                     ref int sent[NPOL][$], output int rotation);
+    int votes[4] = '{0, 0, 0, 0};
+    for (int m = first; m < first + block; m++)
+      votes[(decided_quadrant(m, p) - sent[source][m + shift] + 4) % 4]++;
+    rotation = 0;
+    for (int r = 1; r < 4; r++) if (votes[r] > votes[rotation]) rotation = r;
+    return votes[rotation];
+  endfunction
+
+  // Slips after acquisition from reset, where the equalizer picks its own
+  // output order and centre tap. The source polarization and symbol shift of
+  // each output are those that agree best over the first blocks.
+  task automatic count_slips_aligned(string name, int block, int allowed, int max_shift);
+    int fd = open_read(name);
+    int m;
+    int q[NPOL];
+    int first = -1;
+    int sent[NPOL][$];
+    int usable;
+    int blocks;
+    while ($fscanf(
+        fd, "%d %d %d\n", m, q[0], q[1]
+    ) == 3) begin
+      if (first < 0) first = m;
+      if (m / S >= u_mon.count) break;
+      for (int p = 0; p < NPOL; p++) sent[p].push_back(q[p]);
+    end
+    $fclose(fd);
+    usable = sent[0].size() - 2 * max_shift;
+    blocks = usable / block;
+    check(blocks > 16, $sformatf("%0d blocks to count slips on", blocks));
+    if (blocks <= 16) return;
+    for (int p = 0; p < NPOL; p++) begin
+      int best_votes = -1;
+      int best_source = 0;
+      int best_shift = 0;
+      int rotation;
+      int previous;
+      for (int source = 0; source < NPOL; source++) begin
+        for (int shift = -max_shift; shift <= max_shift; shift++) begin
+          int total = 0;
+          for (int k = 0; k < 16; k++)
+            total += block_votes(first + max_shift + k * block, block, p, source, shift - first,
+                                 sent, rotation);
+          if (total > best_votes) begin
+            best_votes  = total;
+            best_source = source;
+            best_shift  = shift;
+          end
+        end
+      end
+      slips[p] = 0;
+      previous = -1;
+      for (int k = 0; k < blocks; k++) begin
+        void'(block_votes(first + max_shift + k * block, block, p, best_source, best_shift - first,
+                          sent, rotation));
+        if (previous >= 0 && rotation != previous) slips[p]++;
+        previous = rotation;
+      end
+      $display("tb_top_lock: pol %0d from sent pol %0d shifted %0d, %0d of %0d agree at first",
+               p, best_source, best_shift, best_votes, 16 * block);
+      $display("tb_top_lock: pol %0d %0d slips in %0d blocks of %0d symbols", p, slips[p], blocks,
+               block);
+      check(best_votes > 16 * block / 2, $sformatf(
+            "pol %0d: no alignment agrees with the transmitted symbols", p));
+      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p],
+                                           allowed));
+    end
+  endtask
+
   // Every slip counted against the transmitted symbols is also a candidate
   task automatic compare_slips();
     logic [31:0] data[NPOL];
@@ -240,6 +363,15 @@ module tb_top_lock;
   //   slips FILE BLOCK ALLOWED         count slips against transmitted quadrants
   //   slipcmp                          SLIP_X and SLIP_Y at least the counted slips
   //   show ADDR NAME                   print a register, no check
+  //   slipsalign FILE BLOCK ALLOWED SHIFT
+  //                                    slips after the best polarization and shift
+  //   mark                             keep the play position
+  //   pollm ADDR DATA MASK LIMIT NAME EARLIEST
+  //                                    poll, counted from the mark
+  //   pollchg ADDR DATA MASK LIMIT NAME
+  //                                    read until the masked value differs from DATA
+  //   irq LEVEL                        o_irq at LEVEL
+  //   rstacc CYCLES ADDR DATA MASK     chip reset with a read held across its release
   initial begin
     int          fd;
     string       command;
@@ -318,8 +450,35 @@ module tb_top_lock;
           void'($fscanf(fd, "%s %d %d\n", name, a, b));
           count_slips(name, a, b);
         end
+        "slipsalign": begin
+          void'($fscanf(fd, "%s %d %d %d\n", name, a, b, c));
+          count_slips_aligned(name, a, b, c);
+        end
+        "mark": begin
+          mark_base = words_played();
+        end
+        "pollm": begin
+          void'($fscanf(fd, "%h %h %h %d %s %d\n", a, b, c, d, name, e));
+          poll(12'(a), b, c, mark_base, d, e, name);
+        end
         "slipcmp": begin
           compare_slips();
+        end
+        "pollchg": begin
+          void'($fscanf(fd, "%h %h %h %d %s\n", a, b, c, d, name));
+          poll_change(12'(a), b, c, d, name);
+        end
+        "irq": begin
+          void'($fscanf(fd, "%d\n", a));
+          // o_irq is registered behind IRQ_STATUS and IRQ_ENABLE
+          repeat (2) @(posedge clk);
+          @(negedge clk);
+          $display("tb_top_lock: o_irq %b at word %0d, expected %0d", irq, words_played(), a);
+          check(irq === a[0], $sformatf("o_irq %b, expected %0d", irq, a));
+        end
+        "rstacc": begin
+          void'($fscanf(fd, "%d %h %h %h\n", a, b, c, d));
+          reset_with_access(a, 12'(b), c, d);
         end
         "show": begin
           logic [31:0] data;

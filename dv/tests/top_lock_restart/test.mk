@@ -1,0 +1,14 @@
+# =============================================================================
+# test.mk : restart and each reset in mid-acquisition
+# =============================================================================
+
+top_lock_restart_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
+                            dv/tests/top_lock_common/tb_top_lock.sv
+top_lock_restart_TOP     := tb_top_lock
+top_lock_restart_DEFINES := IB_N=64
+top_lock_restart_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_acq.py restart
+top_lock_restart_SIMS    := sim
+top_lock_restart_DUT     := ib_rxeq_top
+top_lock_restart_TIMEOUT := 1800
+# The whole chain runs in the simulator only, because its Verilator build
+# takes well over the time limit of a test
