@@ -580,7 +580,9 @@ register in stage 1. The per-lane multiples 16 i T and 16 i T + 8 T are
 formed from the pending period in three stages outside the data path. The
 multiples 16 i d and 16 i d + 8 d of the loop offset are formed in the last
 two loop stages and added in stage 1, so the instants are the sum of three
-terms. Stages 1 to 8 and the loop stages move only with a valid word. The
+terms. The basepoints leave stage 1 decoded, one line per window slice,
+because each line drives the tap multiplexers of all four channels of a
+lane. Stages 1 to 8 and the loop stages move only with a valid word. The
 tone angle, the gearbox and the output stages run on every clock.
 
 8 Reset

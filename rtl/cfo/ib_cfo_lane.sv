@@ -32,7 +32,6 @@ module ib_cfo_lane
   localparam int SHIFT    = CFO_SINE_W - 1;
   localparam int W_SHIFT  = W_SUM - SHIFT;
 
-  localparam logic [W_PHASE-1:0]      INDEX_HALF = W_PHASE'(1) << (W_PHASE - W_INDEX - 1);
   localparam logic signed [W_SUM-1:0] HALF       = W_SUM'(1) <<< (SHIFT - 1);
   localparam logic signed [W_SYM-1:0] SYM_MAX    = {1'b0, {(W_SYM - 1) {1'b1}}};
   localparam logic signed [W_SYM-1:0] SYM_MIN    = {1'b1, {(W_SYM - 1) {1'b0}}};
@@ -43,18 +42,25 @@ module ib_cfo_lane
   // ---------------------------------------------------------------------------
   // Table index, phase rounded to the table grid
   // ---------------------------------------------------------------------------
-  logic [W_INDEX-1:0] index_nxt;
-  logic [W_INDEX-1:0] index_r;
+  // The phase arrives late from the lane multiple of the frequency, so it is
+  // registered as it stands, with the bit below the grid, and the rounding
+  // carry is added in the table stage.
+  logic [W_INDEX:0]   grid_r;
+  logic [W_INDEX-1:0] index;
   csym_t [NPOL-1:0]   index_data_r;
-
-  assign index_nxt = W_INDEX'((i_phase + INDEX_HALF) >> (W_PHASE - W_INDEX));
 
   always_ff @(posedge i_clk) begin
     if (i_load_index) begin
-      index_r      <= index_nxt;
+      grid_r       <= i_phase[W_PHASE-1-:W_INDEX+1];
       index_data_r <= i_data;
     end
   end
+
+  assign index = grid_r[W_INDEX:1] + W_INDEX'(grid_r[0]);
+
+  // Phase bits below the rounding bit
+  logic unused_phase;
+  assign unused_phase = ^i_phase[W_PHASE-W_INDEX-2:0];
 
   // ---------------------------------------------------------------------------
   // Quarter-wave table
@@ -70,8 +76,8 @@ module ib_cfo_lane
   phasor_t                sin_r;
   csym_t [NPOL-1:0]       phasor_data_r;
 
-  assign quadrant       = index_r[W_INDEX-1-:2];
-  assign address        = {1'b0, index_r[CFO_SINE_ADDR-1:0]};
+  assign quadrant       = index[W_INDEX-1-:2];
+  assign address        = {1'b0, index[CFO_SINE_ADDR-1:0]};
   assign address_mirror = (CFO_SINE_ADDR + 1)'(QUARTER) - address;
   assign sine_low       = W_PHASOR'(CFO_SINE_QW[address]);
   assign sine_high      = W_PHASOR'(CFO_SINE_QW[address_mirror]);
@@ -160,7 +166,7 @@ module ib_cfo_lane
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  if (W_INDEX > W_PHASE || SHIFT < 1) begin : g_table_check
+  if (W_INDEX >= W_PHASE || SHIFT < 1) begin : g_table_check
     $error("sine table does not fit the phase word");
   end
 

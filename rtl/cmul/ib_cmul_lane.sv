@@ -120,11 +120,18 @@ module ib_cmul_lane
   // Clip flags leave before the result register, for the count beside it
   assign o_clip = {over_im | under_im, over_re | under_re};
 
+  // The result register holds the complement. The flip-flops have an
+  // inverted output only, so the port is then driven with no inverter, which
+  // the inverse-FFT lanes' input budget assumes.
+  cd_t data_n_r;
+
   always_ff @(posedge i_clk) begin
     if (i_load_result) begin
-      o_data <= result;
+      data_n_r <= ~result;
     end
   end
+
+  assign o_data = ~data_n_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -174,12 +174,21 @@ module ib_eq_lane
     end
   end
 
+  // The result registers hold the complement. The flip-flops have an
+  // inverted output only, so the ports are then driven with no inverter,
+  // which leaves the gradient lanes the time that their budget assumes.
+  csym_t [NPOL-1:0]      data_n_r;
+  logic  [NPOL-1:0][1:0] clip_n_r;
+
   always_ff @(posedge i_clk) begin
     if (i_load_result) begin
-      o_data <= result;
-      o_clip <= clip;
+      data_n_r <= ~result;
+      clip_n_r <= ~clip;
     end
   end
+
+  assign o_data = ~data_n_r;
+  assign o_clip = ~clip_n_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -125,8 +125,8 @@ module ib_tr
   // ---------------------------------------------------------------------------
   // NCO
   // ---------------------------------------------------------------------------
-  logic        [   LANES-1:0][  W_SEL-1:0] sel;
-  logic        [   LANES-1:0][  W_SEL-1:0] sel_half;
+  logic        [   LANES-1:0][  RANGE-1:0] sel;
+  logic        [   LANES-1:0][  RANGE-1:0] sel_half;
   logic        [   LANES-1:0][MU_BITS-1:0] mu;
   logic        [   LANES-1:0][MU_BITS-1:0] mu_half;
   logic        [W_PERIOD-1:0]              period;

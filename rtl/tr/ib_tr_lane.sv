@@ -11,8 +11,8 @@ module ib_tr_lane
 
     // Stage 1 window and positions
     input ce_t  [   NPOL-1:0][WINDOW-1:0] i_window,
-    input logic [  W_SEL-1:0]             i_sel,
-    input logic [  W_SEL-1:0]             i_sel_half,
+    input logic [  RANGE-1:0]             i_sel,
+    input logic [  RANGE-1:0]             i_sel_half,
     input logic [MU_BITS-1:0]             i_mu,
     input logic [MU_BITS-1:0]             i_mu_half,
 
@@ -30,7 +30,7 @@ module ib_tr_lane
 
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     for (genvar h = 0; h < 2; h++) begin : g_interp
-      logic        [  W_SEL-1:0]         sel;
+      logic        [  RANGE-1:0]         sel;
       logic        [MU_BITS-1:0]         mu;
       logic signed [   TAPS-1:0][WE-1:0] taps_re;
       logic signed [   TAPS-1:0][WE-1:0] taps_im;
@@ -43,11 +43,9 @@ module ib_tr_lane
         taps_re = '0;
         taps_im = '0;
         for (int r = 0; r < RANGE; r++) begin
-          if (sel == W_SEL'(r)) begin
-            for (int t = 0; t < TAPS; t++) begin
-              taps_re[t] = i_window[p][r+t].re;
-              taps_im[t] = i_window[p][r+t].im;
-            end
+          for (int t = 0; t < TAPS; t++) begin
+            taps_re[t] |= i_window[p][r+t].re & {WE{sel[r]}};
+            taps_im[t] |= i_window[p][r+t].im & {WE{sel[r]}};
           end
         end
       end
@@ -91,6 +89,10 @@ module ib_tr_lane
   ) && !$isunknown(
       g_pol[0].g_interp[0].taps_re
   ));
+
+  // Each interpolant takes exactly one window slice
+  a_sel_onehot :
+  assert property (@(posedge i_clk) i_load[0] |-> $onehot(i_sel) && $onehot(i_sel_half));
 `endif
 
 endmodule

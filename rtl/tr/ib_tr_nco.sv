@@ -28,8 +28,8 @@ module ib_tr_nco
 
     // Stage 1, loaded with the word
     output logic [  W_LANE-1:0]              o_count,
-    output logic [   LANES-1:0][  W_SEL-1:0] o_sel,
-    output logic [   LANES-1:0][  W_SEL-1:0] o_sel_half,
+    output logic [   LANES-1:0][  RANGE-1:0] o_sel,
+    output logic [   LANES-1:0][  RANGE-1:0] o_sel_half,
     output logic [   LANES-1:0][MU_BITS-1:0] o_mu,
     output logic [   LANES-1:0][MU_BITS-1:0] o_mu_half,
     output logic [W_PERIOD-1:0]              o_period
@@ -236,14 +236,20 @@ module ib_tr_nco
   // ---------------------------------------------------------------------------
   // Stage 1 lane outputs
   // ---------------------------------------------------------------------------
-  // Lanes without a symbol select basepoint 0, to keep their taps in range
+  // Lanes without a symbol select basepoint 0, to keep their taps in range.
+  // The basepoint leaves decoded, because each select line of a lane drives
+  // every tap multiplexer of its four channels.
   logic [LANES-1:0][W_SEL-1:0] sel;
   logic [LANES-1:0][W_SEL-1:0] sel_half;
+  logic [LANES-1:0][RANGE-1:0] sel_hot;
+  logic [LANES-1:0][RANGE-1:0] sel_half_hot;
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      sel[i]      = early[i] ? W_SEL'((instant[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
-      sel_half[i] = early[i] ? W_SEL'((instant_half[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
+      sel[i]          = early[i] ? W_SEL'((instant[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
+      sel_half[i]     = early[i] ? W_SEL'((instant_half[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
+      sel_hot[i]      = RANGE'(1) << sel[i];
+      sel_half_hot[i] = RANGE'(1) << sel_half[i];
     end
   end
 
@@ -255,16 +261,29 @@ module ib_tr_nco
     end
   end
 
+  // The lane registers hold the complement. The flip-flops have an inverted
+  // output only, so each lane port is then driven with no inverter between
+  // register and port, which the lanes' input budget assumes.
+  logic [LANES-1:0][  RANGE-1:0] sel_n_r;
+  logic [LANES-1:0][  RANGE-1:0] sel_half_n_r;
+  logic [LANES-1:0][MU_BITS-1:0] mu_n_r;
+  logic [LANES-1:0][MU_BITS-1:0] mu_half_n_r;
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n && i_valid) begin
       for (int i = 0; i < LANES; i++) begin
-        o_sel[i]      <= sel[i];
-        o_sel_half[i] <= sel_half[i];
-        o_mu[i]       <= instant[i][W_FRAC-1-:MU_BITS];
-        o_mu_half[i]  <= instant_half[i][W_FRAC-1-:MU_BITS];
+        sel_n_r[i]      <= ~sel_hot[i];
+        sel_half_n_r[i] <= ~sel_half_hot[i];
+        mu_n_r[i]       <= ~instant[i][W_FRAC-1-:MU_BITS];
+        mu_half_n_r[i]  <= ~instant_half[i][W_FRAC-1-:MU_BITS];
       end
     end
   end
+
+  assign o_sel      = ~sel_n_r;
+  assign o_sel_half = ~sel_half_n_r;
+  assign o_mu       = ~mu_n_r;
+  assign o_mu_half  = ~mu_half_n_r;
 
   // Period shown: the base period plus the offset in use
   always_ff @(posedge i_clk) begin
