@@ -64,6 +64,7 @@ eq/ib_eq_grad_lane.sv
 eq/ib_eq_sing.sv
 eq/ib_eq_adapt.sv
 eq/ib_eq.sv
+cpr/ib_cpr_pkg.sv
 cfo/ib_cfo_table_pkg.sv
 cfo/ib_cfo_pkg.sv
 cfo/ib_sum_tree.sv
@@ -72,6 +73,7 @@ cfo/ib_cfo_cordic.sv
 cfo/ib_cfo_est.sv
 cfo/ib_cfo_loop.sv
 cfo/ib_cfo_lane.sv
+cfo/ib_cfo_fine.sv
 cfo/ib_cfo.sv
 demap/ib_demap_table_pkg.sv
 demap/ib_demap_snr_lane.sv
@@ -80,7 +82,6 @@ demap/ib_demap_lane.sv
 demap/ib_demap.sv
 
 // Carrier phase
-cpr/ib_cpr_pkg.sv
 cpr/ib_cpr_table_pkg.sv
 cpr/ib_cpr_metric.sv
 cpr/ib_cpr_argmin.sv

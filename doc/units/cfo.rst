@@ -15,21 +15,25 @@ polarization the estimator sums the fourth power of the differential product
 y(k) y*(k-1) over pairs of adjacent lanes and over an interval of words, and
 a CORDIC takes the angle of the sum. The angle of the sum over both
 polarizations, divided by four, is the frequency estimate. The first estimate
-after a restart is loaded into the NCO at gain 1, and a first-order loop
-tracks after that.
+after a restart on which the two polarizations agree is loaded into the NCO
+at gain 1, and a first-order loop tracks after that. Once the loop tracks,
+the phase search reports the unwrapped phase at the end of each of its
+segments, and the phase advance over each word adds a fine step to the
+frequency.
 
 The derotation is an array of S identical lanes, one per symbol position,
 each derotating both polarizations of its symbol. The estimator is an array of
 S/2 lanes, one per pair of symbols, whose word sums feed a shared part that
-holds the accumulators, three CORDICs, the loop and the NCO. The estimator
-works on the input of the unit, before the derotation, so it measures the
-whole offset whatever the NCO holds.
+holds the accumulators, three CORDICs, the loop, the phase-search term and
+the NCO. The estimator works on the input of the unit, before the
+derotation, so it measures the whole offset whatever the NCO holds.
 
 1.1 Ports
 ---------
 
 The ports are listed below. ``cfo_cfg_t``, ``acq_ctl_t`` and ``cfo_sts_t``
-are defined in the register package.
+are defined in the register package, ``cpr_phase_t`` in the phase-search
+package.
 
 ===========  ===  ============================  ================================================
 Port         Dir  Type                          Meaning
@@ -44,6 +48,7 @@ i_epoch      in   logic                         pending epoch, taken while in re
 i_cma_met    in   logic                         pulse, equalizer first met its CMA threshold
 i_singular   in   logic                         pulse, singularity reinitialization
 i_acq        in   acq_ctl_t                     acquisition control (restart pulse, run)
+i_phase      in   cpr_phase_t                   segment-end phases of the phase search (4.4)
 o_valid      out  logic                         output word valid
 o_data       out  csym_t [NPOL-1:0][S-1:0]      derotated symbols
 o_side       out  side_t                        sideband of the word
@@ -70,7 +75,9 @@ est[p]          32      estimate of polarization p, turns per symbol, signed Q0.
 Phase and frequency are W_PHASE-bit (32-bit) words in turns. The phase is
 unsigned Q0.32 and wraps modulo one turn. The frequency is signed Q0.32 in
 turns per symbol, so the offset range of +/-2 GHz at 60 GBd (0.0333 turns
-per symbol) is well inside it. All NCO arithmetic is modulo 2^32.
+per symbol) is well inside it. The phase is modulo 2^32. The frequency sums
+of the tracking step and the phase-search step saturate at +/-2^29 (1/8 turn
+per symbol, the range of the estimator), and loads are taken as they are.
 
 2.2 Phase of each symbol
 ------------------------
@@ -103,11 +110,17 @@ Every clock while ``i_rst_n`` is low                ``i_cfg.freq`` if ``i_cfg.pr
 First valid word after an ``i_acq.restart`` pulse   CFO_FREQ if PRESET is 1, else zero
 Valid word whose epoch differs from the active      CFO_FREQ if PRESET is 1, else kept
 epoch
-Application word of the loop (section 4.2)          the loop target
+Application word of the loop (section 4.2)          E(k) at a load, F plus the step in track
+Other valid word with a phase-search step waiting   F plus the step (section 4.4)
 Any other clock                                     kept
 ==================================================  ==========================================
 
 ``o_sts.freq`` is the current frequency.
+
+Note that with PRESET set every commit reloads CFO_FREQ, also while the loop
+tracks, even when the commit changes only another unit's settings. The host
+should therefore clear PRESET once the loop tracks. The commit that clears
+it does not load.
 
 3 Estimator
 ===========
@@ -229,7 +242,7 @@ Datapath reset                                     hold       NCO as in section 
 ``i_cma_met`` pulse                                load       estimator restart
 ``i_singular`` pulse                               load       estimator restart
 ``i_acq.restart`` pulse                            hold       estimator restart, NCO back to its preset
-Gain-1 load made (section 4.2)                     track
+Gain-1 load made (sections 4.2 and 4.5)            track
 =================================================  =========  ==========================================
 
 Until the first load the NCO therefore holds CFO_FREQ if CFO_CTRL.PRESET is
@@ -256,13 +269,17 @@ the NCO.
 Condition at the update word                         Target
 ===================================================  ================================================
 CFO_CTRL.FREEZE set, or ``i_acq.run`` low            none, the mode is kept
-mode load                                            E(k), and the mode becomes track
-mode track                                           F + ((E(k) - F) >>> GAIN)
+mode load, guard passed (section 4.5)                E(k), and the mode becomes track
+mode load, guard refused                             none, the mode is kept
+mode track                                           the step (E(k) - F) >>> GAIN
 mode hold                                            none
 ===================================================  ================================================
 
-The difference is formed in 33 bits and shifted arithmetically (floor), and
-the target lies between F and E(k), so nothing wraps. GAIN is CFO_CTRL.GAIN
+The difference is formed in 33 bits, shifted arithmetically (floor) and
+saturated to 32 bits. The application word adds the step to the frequency
+that the NCO holds then, so phase-search steps taken in between are kept.
+F is the frequency of the clock before the update word, which misses a
+phase-search step taken by the word just before it. GAIN is CFO_CTRL.GAIN
 (0 to 15), and GAIN = 0 makes the tracking step a load. A frequency held by
 FREEZE or by ``i_acq.run`` keeps the pending load for the next update word.
 A valid word that loads CFO_FREQ (section 2.3) also restarts the estimator
@@ -273,8 +290,10 @@ reaches the NCO. The mode is kept.
 ------------------------
 
 A restart at the start of interval 0 puts the first estimate into the NCO at
-the first word of interval 2, 2L words after the restart. At N = 448 with
-AVG of 5 or less this is 64 words (12544 symbols per polarization).
+the first word of interval 2, 2L words after the restart, when the guard of
+section 4.5 passes it. At N = 448 with AVG of 5 or less this is 64 words
+(12544 symbols per polarization). Each refusal of the guard delays the load
+by L words.
 
 The tracking loop is a first-order low-pass of the estimates with a time
 constant of about 2^GAIN intervals, and has no steady-state error for a
@@ -293,8 +312,153 @@ in about 60 % of acquisitions. With GAIN = 2 the error falls to about
 0.5 sigma (76 MHz) 4 intervals after the load, 192 words after the restart
 in all, and to 0.38 sigma (59 MHz) in steady state. A 4-sigma margin in every
 acquisition needs sigma below 21 MHz, which the fourth-power estimator cannot
-reach inside the lock-time target, so a slip-free acquisition in every case
-needs a second, finer frequency source.
+reach inside the lock-time target. The phase-search term of section 4.4
+takes the error from the load down to the noise of the phase search.
+
+4.4 Phase-search term
+---------------------
+
+The phase search reports, for every word and polarization, the unwrapped
+phase of the last centre of each of its NSEG segments (Carrier phase
+recovery, section 3.4), in units of 1/2048 turn. The unit keeps the last
+phase of the previous report and forms, for each segment, the difference to
+the phase before it, wrapped to -1024 to 1023. The sum of the NSEG
+differences is the phase advance of the word, over exactly S symbols. With
+the advances aX and aY of both polarizations the step is
+
+.. code-block:: text
+
+   step = ((aX + aY) * round(2^21 / S)) >>> (FINE + 1)
+
+in Q0.32 turns per symbol, so that FINE = 0 would remove the whole measured
+error at once. The shift by one more bit averages the two polarizations.
+Steps are summed, with saturation at +/-2^29, into a pending step, which the
+next valid word adds to the frequency unless that word loads the NCO
+otherwise or applies a tracking step, in which case the pending step waits
+for the following word.
+
+The segment differences are taken, not the word difference, because a word
+at N = 448 spans 392 symbols and a residual of 76 MHz already turns it by
+half a turn. A segment of 28 symbols turns by half a turn at 1.07 GHz, far
+beyond the range of the phase search. A cycle slip of the phase search is a
+quarter-turn step of its unwrapped phase and adds 512 units to one
+difference. At FINE = 6 this moves the frequency by 4.2 MHz at N = 64 and by
+0.6 MHz at N = 448, which decays with the loop and stays well inside the range
+that the phase search tracks.
+
+The term runs only while the loop is in track, CFO_CTRL.FREEZE is clear,
+``i_acq.run`` is high and FINE is not 0. Otherwise the reports are dropped and
+the pending step is cleared. A valid word that loads the NCO (the first word
+after a sequencer restart, a word that loads CFO_FREQ, and the application
+word of a gain-1 load) clears the pending step. The reports of every word
+derotated before it, of the word itself and of the next word are then
+dropped, because their phases or their windows span the old frequency. The
+unit counts the words between its input and the report to know how many
+these are.
+
+The step of word w first reaches the NCO D words later. At full duty D is 37
+(7 clocks of derotation, 26 clocks to the report in the phase search and 4
+clocks here), and gaps in the input only shorten it. With g = 2^-FINE the
+frequency error e follows e(w + 1) = e(w) - g e(w - D), and the loop is stable
+for FINE of 5 and above. The largest pole radius, the phase margin and the
+gain margin are given in the following table for D = 38, which includes the
+centring delay of the phase search at N = 64 (``fine_loop`` of the carrier
+model).
+
+======  ===========  ==============  ============  ==========================
+FINE    Pole radius  Phase margin    Gain margin   1/e time
+======  ===========  ==============  ============  ==========================
+4       1.008        unstable        -3.7 dB       none
+5       0.995        21 degrees      2.3 dB        204 words
+6       0.983        56 degrees      8.3 dB        58 words
+7       0.987        73 degrees      14.4 dB       78 words
+8       0.995        81 degrees      20.4 dB       214 words
+======  ===========  ==============  ============  ==========================
+
+The reset value FINE = 6 gives the fastest settling, with a phase margin of
+56 degrees and a gain margin of 8.3 dB. At D = 8, the delay at about a
+quarter of full duty, the same setting has 82 degrees and 21.4 dB. A
+frequency ramp of r per word leaves a lag of r 2^FINE, and a constant offset
+leaves none.
+
+The phase search measures the residual with a gain close to one up to about
+160 MHz at 15 to 20 dB, and with a falling gain but the right sign up to
+about 300 MHz (phase-search model on 16-QAM with AWGN, N = 64 and 448). A
+residual beyond that gives reports of little or no mean, and only the
+tracking of the estimator brings it back into range.
+
+The tracking steps of the estimator disturb this term. Each moves the
+frequency by about sigma 2^-GAIN, with sigma the standard deviation of one
+estimate (section 3.4), and the term removes it with the time constant of
+the table above. With intervals of L words the residual they leave is about
+
+.. code-block:: text
+
+   sigma 2^-GAIN / sqrt(1 - r^(2L))
+
+with r the pole radius, which is 1.22 sigma 2^-GAIN at FINE = 6 and L = 32.
+At GAIN = 4 and AVG = 5 this is 12 MHz at N = 448 and 16 dB, and 26 MHz at
+N = 64 and 20 dB. A larger GAIN lowers it in proportion but slows the
+recovery of a load that falls outside the range of the phase search, which
+at N = 64 and AVG = 5 happens in about a third of the loads. At N = 64 an AVG
+of 8 (sigma of 118 MHz at 20 dB) keeps 99 % of the loads inside that range.
+
+4.5 Load guard
+--------------
+
+With a 45-degree launch the equalizer can meet its CMA threshold while one
+output is still mixed. The estimate of that output is then wrong and pulls
+the combined estimate E with it. The gain-1 load is therefore taken only
+when the estimates of the two polarizations agree.
+
+At an update word in mode load the gap g between est(0) and est(1) is taken
+modulo 1/4 turn per symbol, the ambiguity of a fourth-power estimate, so g
+is the 30-bit two's complement of est(0) - est(1). With A the AVG of the
+interval that ends at the update word (5 at least) and P = S/2 pairs per
+word, the limit in Q0.32 turns per symbol is
+
+.. code-block:: text
+
+   G(A) = floor(K / isqrt(P 2^(A + 20))),   K = floor(2^42 * 53 / 60)
+
+where isqrt is the integer square root (floor). G is 53 GHz / sqrt(P 2^A),
+three standard deviations of est(0) - est(1) at 16 dB (section 3.4 with the
+pairs of one polarization). The limits of each build are given in the
+following table.
+
+=====  ==========  ==========  ==========  ==========
+N      AVG 5       AVG 6       AVG 8       AVG 9
+=====  ==========  ==========  ==========  ==========
+64     2504 MHz    1771 MHz    885 MHz     626 MHz
+256    1252 MHz    885 MHz     443 MHz     313 MHz
+448    946 MHz     669 MHz     335 MHz     237 MHz
+=====  ==========  ==========  ==========  ==========
+
+The load is taken when \|g\| <= G(A). Otherwise the update word sets no
+target, the mode stays load, the NCO keeps its frequency and the refusal is
+counted. The next update word tries again with the next estimate. After
+GUARD_WAIT = 8 refusals the next update word loads E(k) whatever the gap, so
+a signal on one polarization only, whose other estimate never agrees, still
+loads, 8L words later. Every restart of section 4.1 and every word that
+loads CFO_FREQ clears the count. An update word held by FREEZE or by
+``i_acq.run`` neither loads nor counts.
+
+Estimates of separated polarizations fall outside the limit with a
+probability of 4.8 % at 12 dB, 0.27 % at 16 dB and 0.02 % at 20 dB, each
+such refusal costing L words. At N = 448 and AVG 5 a refusal costs 32
+words of the lock-time budget and the full wait 256 words. At N = 64 an AVG
+of 5 gives a limit of 2.5 GHz, so a mixed output is caught reliably only
+with longer intervals (885 MHz at AVG 8). A gap that stays inside the limit
+by chance while an output is mixed still loads, and the singularity
+reinitialization that follows loads again. Through the chain at N = 64 with
+a 45-degree launch, 45 degrees between the polarizations and AVG 8, the
+first loads were 1.79 GHz at +1.98 GHz and -2.20 GHz at -1.98 GHz, within
+4 standard deviations of E (``make test-top_lock_launch45``).
+
+The gap and its comparison with G are registered in the two clocks after
+the estimates are written, beside the difference E - F, so they are ready
+at the update word. G is a constant table of 16 entries, indexed by the AVG
+of the running interval.
 
 5 Derotation
 ============
@@ -355,6 +519,19 @@ counted in ``o_sat``.
 6 Settings
 ==========
 
+The settings are the fields of ``cfo_cfg_t`` listed below.
+
+=========  =====  ==============================================================
+Field      Bits   Meaning
+=========  =====  ==============================================================
+freeze     1      hold the loop and the phase-search term
+preset     1      load ``freq`` into the NCO (section 2.3)
+gain       4      tracking step shift GAIN (section 4.2)
+avg        4      interval length 2^AVG words, 5 at least (section 3.2)
+fine       4      phase-search term shift FINE (section 4.4), 0 turns it off
+freq       32     preset frequency, turns per symbol, signed Q0.32
+=========  =====  ==============================================================
+
 The unit keeps an active copy of its settings and an active epoch. While
 ``i_rst_n`` is low it copies the pending settings and takes ``i_epoch`` on
 every clock. A valid word whose epoch differs from the active epoch loads the
@@ -371,8 +548,8 @@ is the sideband of the same word. The pipeline stages are listed below.
 Clock  Stage
 =====  ==================================================================
 1      input register, start phase and frequency of the word
-2      symbol phase theta + k w, rounded to the table index
-3      table lookup and quadrant signs
+2      symbol phase theta + k w
+3      rounding to the table index, table lookup and quadrant signs
 4      real products, 12-bit by 13-bit
 5      sums, shift, saturation
 6      result hold
@@ -402,6 +579,13 @@ Clock      Stage
 30         estimate register, ``o_sts.est_valid``
 =========  ==================================================================
 
+The phase-search term takes the report in its input register, forms the
+segment differences in the next clock, their sum in the one after, the
+product with round(2^21 / S) in the fourth and the shifted sum into the
+pending step in the fifth. The NCO phase advances one clock after its word
+from the registered frequency, which keeps the frequency adder apart from
+the product S w.
+
 The loop is closed through registers. The difference E - F is registered on
 every clock, the target is registered at the update word, and the NCO loads
 it at the application word. An interval is at least 32 words and a word
@@ -427,31 +611,66 @@ Make target                    N       Cases
                                        resets in mid-traffic, AVG below 5
 ``make test-cfo_launch45``     64      +/-2 GHz with a 45-degree launch until the
                                        CMA threshold (DR-16)
+``make test-cfo_guard``        64      load guard: 4 GHz between the polarizations
+                                       for four intervals, then agreement; one
+                                       polarization silent, fallback after 8
+                                       refusals; a sequencer restart while the
+                                       load waits, 20 dB
+``make test-cfo_fine``         64      loop closed through the phase search: pull-in
+                                       from the gain-1 load, a step of 60 MHz, a ramp
+                                       of 60 MHz over 1200 words, and a commit of
+                                       CFO_FREQ 10 words into a step of -80 MHz, 20 dB
+``make test-cfo_fine_n256``    256     the same at N = 256 with AVG 5
+``make test-cfo_fine_n448``    448     the same at N = 448 with AVG 5
 =============================  ======  ===================================================
 
-The measured frequency errors at N = 448 are given below. The load is the
-first word of interval 2 after the restart, 64 words after it, and the
-tracked value is taken 24 intervals later (``make test-cfo_pullin_n448``).
+The first six tests tie ``i_phase`` to zero and leave FINE at 0. The
+phase-search tests run the unit with the phase search behind it, whose
+reports close the loop, at full duty. The frequency of every checked word is
+compared with the carrier model, which closes the same loop with an ideal
+phase measurement, the delay D = 37 and the estimator on the channel words.
+The tolerance is 4 standard deviations of the tracked error that the noise of
+the phase search leaves (6 MHz per word at 20 dB), with a floor of 3 MHz.
+The settings are GAIN 8 and FINE 6, from 1 GHz, with AVG 9 at N = 64. The
+check 60 words after the commit covers the dropping of the reports after a
+load. The measured errors at N = 64 are given below
+(``make test-cfo_fine``).
 
-==========  ================  ================  ===========================
-Offset      Error at load     Error tracked     Tolerance (load, tracked)
-==========  ================  ================  ===========================
-0 GHz       -73 MHz           -21 MHz           631 MHz, 176 MHz
-+1 GHz      41 MHz            42 MHz            631 MHz, 176 MHz
--1 GHz      -144 MHz          7 MHz             631 MHz, 176 MHz
-+2 GHz      77 MHz            23 MHz            631 MHz, 176 MHz
--2 GHz      132 MHz           58 MHz            631 MHz, 176 MHz
-==========  ================  ================  ===========================
+=============================================  ============  ============
+Word                                           Channel       Model
+=============================================  ============  ============
+400 after the gain-1 load                      +0.15 MHz     +0.22 MHz
+Before the step                                +0.19 MHz     +0.19 MHz
+150 after the step                             +6.81 MHz     +1.30 MHz
+400 after the step                             -0.25 MHz     -0.32 MHz
+600 into the ramp                              -4.99 MHz     -1.40 MHz
+End of the ramp                                -2.56 MHz     +0.64 MHz
+400 after the ramp                             +0.96 MHz     +0.96 MHz
+60 after the commit                            -0.08 MHz     -0.08 MHz
+=============================================  ============  ============
+
+The Channel column is the NCO frequency less the offset of the channel, and
+the Model column the NCO frequency less that of the model. The tolerance is
+3 MHz against the model at every row. The gain-1 load was 107 MHz off the
+channel in the model. At N = 256 the load was 164 MHz off, and every checked
+word was within 1.0 MHz of the model (``make test-cfo_fine_n256``).
 
 9 Assertions
 ============
 
 The module checks the following properties in simulation: the output valid
 is the input valid delayed by the latency, the sideband travels with its
-word, the NCO phase and frequency change only with a valid word, the phase
-advances by S times the frequency of the word, the phase is zero after
+word, the NCO frequency changes only with a valid word, the phase advances by S
+times the frequency of the word one clock after it, the phase is zero after
 reset, and no unknown value leaves with a valid word. The estimator checks
 that its accumulators change only with a valid word and never wrap, that an
-estimate is ready at every update word, and that the target lies between the
-frequency and the estimate. Each lane checks that its phasor stays within 1.0
+estimate is ready at every update word, and that a tracking step moves the
+frequency toward the estimate and never past it. The load guard checks that a
+refused update keeps mode load and sets no target, that the refusal count
+never passes GUARD_WAIT, and that every gain-1 load follows an agreement or
+the full wait. The phase-search term
+checks that no step waits while it is off or right after a load, that the
+pending step stays within the limit, that the NCO takes only a waiting step
+and that the count of words in flight stays within the loop latency. The
+NCO checks that a sum of its adder stays within the limit. Each lane checks that its phasor stays within 1.0
 in magnitude per component.

@@ -48,7 +48,12 @@ o_data     out  csym_t [NPOL-1:0][S-1:0]    derotated symbols, 0 earliest
 o_side     out  side_t                      sideband of the word
 o_sat      out  satword_t                   real components clipped in this word
 o_sts      out  cpr_sts_t                   slip candidate pulse per polarization
+o_phase    out  cpr_phase_t                 segment-end phases to the frequency loop (3.4)
 =========  ===  ==========================  ===================================================
+
+``cpr_phase_t`` is defined in the phase-search package. It holds a valid bit
+and, for each polarization and segment, an unwrapped phase of W_PHASE_CPR
+(11) bits.
 
 1.2 Symbol scale
 ----------------
@@ -116,8 +121,8 @@ with rs(v, k) = floor((v + 2^(k-1)) / 2^k), the package function
    St(a) = floor(128 sin(2 pi a / 2048) + 0.5), 9 bits signed.
 2. The rotated components are vr = rs(xr Ct + xi St, 7 + MS) and
    vi = rs(xi Ct - xr St, 7 + MS).
-3. For each component v, with u = |v|, the distance to the nearest level is
-   e = |u - L| when u < 2L and e = |u - 3L| otherwise.
+3. For each component v, with u = \|v\|, the distance to the nearest level is
+   e = \|u - L\| when u < 2L and e = \|u - 3L\| otherwise.
 4. The clipped distance is d = min(floor(e / 2), D_MAX), 5 bits.
 5. The metric is m = dr^2 + di^2, at most 1922, 11 bits.
 
@@ -190,11 +195,25 @@ of one word.
 -------------------
 
 A centre is a slip candidate when a quadrant step is taken with the
-difference near the pi/4 boundary, that is when 256 < |d(c)| <= 256 +
+difference near the pi/4 boundary, that is when 256 < \|d(c)\| <= 256 +
 slip_thr, where ``slip_thr`` is the 8-bit threshold of the active settings in
 phase units. A value of 0 turns the count off. ``o_sts.slip[p]`` is high with
 ``o_valid`` when any centre of the output word on polarization p is a slip
 candidate, and low in every other clock.
+
+3.4 Phase reports
+-----------------
+
+For every valid word the unit reports to the frequency loop the unwrapped
+estimate phi(c) of section 3.1 at the last centre of each segment, that is
+the centres wS - H + (i + 1) SEG - 1 of output word w for i = 0 to NSEG - 1,
+for both polarizations. ``o_phase.valid`` is high for one clock per word,
+26 clocks after the word entered, 3 clocks ahead of the word itself. The
+report follows the search also in bypass.
+
+Consecutive reports are SEG symbols apart, across word seams as well, so the
+frequency loop can difference them without knowing the word length. A cycle
+slip appears in them as a step of 512 units.
 
 4 Derotation
 ============
@@ -255,7 +274,7 @@ word after release is word 0 of section 2.1. No stage loads while
 -----------
 
 The latency is 29 clocks from ``i_valid`` to ``o_valid`` at every tested
-size, whatever the gap pattern (budget LAT_CPR, 40). ``o_valid`` is
+size (26 clocks to ``o_phase.valid``), whatever the gap pattern (budget LAT_CPR, 40). ``o_valid`` is
 ``i_valid`` delayed by 29 clocks and ``o_side`` travels with its word. State
 (histories, the unwrap carry, the active settings) changes only with a valid
 word.
@@ -284,7 +303,7 @@ Clock   Stage
 22      quadrant step and slip candidate
 23-24   quadrant prefix scan, four levels each
 25      carry add, carry register update, fixed phasor for bypass
-26      phasor select
+26      phasor select, segment-end phases
 27      derotation products
 28      sum, rounding and saturation
 29      output register, clip count
@@ -326,3 +345,25 @@ quickly. A step of more than 45 degrees is taken as the smaller step in the
 other direction, which is a cycle slip. It is reported as a slip candidate
 only when a quadrant step is taken near the boundary and the threshold
 allows it (section 3.3).
+
+8 Verification
+==============
+
+``make test-cpr_n64`` runs five cases at N = 64 (static phase, track, word
+seams, bypass, and a datapath reset in mid-traffic) with random gaps. Each
+compares every output symbol, clip count and slip pulse, and every phase
+report, with the bit-exact model of sections 2 to 5, and checks the estimate
+recovered from the output against the true phase with the bounds of
+section 7. The frequency loop closed through the phase reports is tested
+with the frequency unit (Carrier frequency offset removal, section 8).
+
+9 Assertions
+============
+
+The unit checks that the output valid is the input valid delayed by the
+latency and that the sideband travels with its word, that the settings change
+only with the first word of a new epoch, that a slip pulse comes only with a
+word, that one phase report comes per word 26 clocks after it, and that no
+unknown value leaves with a word or a phase report. Each polarization checks
+that its histories and segment-end phases move only with a word and start
+from zero, and that no unknown estimate reaches the derotation.

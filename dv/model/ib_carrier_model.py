@@ -19,9 +19,13 @@ import ib_sym_model as sm
 NPOL = 2
 BAUD = 60e9
 AVG_MIN = 5
+FREQ_LIMIT = 0.125          # NCO sums saturate here, turns per symbol
+FINE_BLANK = 2              # load word and the word after it
 SNR_WINDOW_WORDS = 16
 SCALE_ONE = 4096
 SCALE_MAX = 65535
+GUARD_HZ = 53e9             # load guard, over sqrt(pairs of one polarization)
+GUARD_WAIT = 8              # refused loads before the combined estimate loads
 
 
 def hz(turns):
@@ -53,6 +57,11 @@ def pair_sums(y):
     return np.sum(z**4, axis=-1)
 
 
+def guard_gap(ex, ey):
+    """Difference of two estimates modulo the estimator range of 1/4 turn."""
+    return (ex - ey + 0.125) % 0.25 - 0.125
+
+
 def estimate(total):
     """Quarter of the angle of a fourth-power sum, turns per symbol."""
     if total == 0:
@@ -61,15 +70,27 @@ def estimate(total):
 
 
 class FrequencyLoop:
-    """ib_cfo estimator, modes and NCO frequency, word by word."""
+    """ib_cfo estimator, modes and NCO frequency, word by word.
+
+    With fine set, the phase-search term of the unit specification adds
+    advance / S / 2^fine to the frequency for every phase report of a word
+    that the NCO derotated after its last load (and not the load word or the
+    word after it). The caller delivers the reports with the loop delay.
+
+    The gain-1 load is taken at an update word only when the estimates of the
+    two polarizations agree within GUARD_HZ / sqrt(pairs) modulo 1/4 turn, or
+    after GUARD_WAIT refusals. Otherwise the load stays armed.
+    """
 
     HOLD, LOAD, TRACK = "hold", "load", "track"
 
-    def __init__(self, avg=4, gain=4, preset=False, freq=0.0):
+    def __init__(self, avg=4, gain=4, preset=False, freq=0.0, fine=0, s=28):
         self.length = 2 ** max(avg, AVG_MIN)
         self.gain = gain
         self.preset = preset
         self.preset_freq = freq
+        self.fine = fine
+        self.s = s
         self.reset()
 
     def reset(self):
@@ -78,6 +99,10 @@ class FrequencyLoop:
         self.start_interval()
         self.est = [0.0, 0.0]
         self.history = []
+        self.words = 0
+        self.fine_from = 0
+        self.fine_pending = 0.0
+        self.fine_on = False
 
     def start_interval(self):
         self.interval = 0
@@ -85,6 +110,7 @@ class FrequencyLoop:
         self.acc = np.zeros(NPOL, dtype=complex)
         self.ready = None          # E(k) of the interval that ended last
         self.target = None         # (interval of application, value)
+        self.refused = 0
 
     def restart(self, nco=False):
         """i_cma_met or i_singular, or with nco the sequencer restart."""
@@ -93,16 +119,43 @@ class FrequencyLoop:
         if nco:
             self.mode = self.HOLD
             self.freq = self.preset_freq if self.preset else 0.0
+            self.fine_from = self.words + FINE_BLANK
         else:
             self.mode = self.LOAD
+        self.fine_pending = 0.0
         self.start_interval()
+
+    def preset_load(self, freq):
+        """Next word loads CFO_FREQ: the NCO takes it and the intervals restart."""
+        self.freq = freq
+        self.fine_from = self.words + FINE_BLANK
+        self.fine_pending = 0.0
+        self.start_interval()
+
+    def phase_report(self, word, advance):
+        """Phase advance of word (turns over its S symbols, mean of both polarizations)."""
+        if not self.fine_on:
+            self.fine_pending = 0.0
+        elif word >= self.fine_from:
+            step = advance / self.s / 2**self.fine
+            self.fine_pending = min(max(self.fine_pending + step, -FREQ_LIMIT), FREQ_LIMIT)
 
     def word(self, y, freeze=False, run=True):
         """One valid word of CFO input symbols; returns the frequency it used."""
         if self.position == 0 and self.target is not None and self.target[0] == self.interval:
-            self.freq = self.target[1]
+            if self.target[2]:
+                self.freq = min(max(self.freq + self.target[1], -FREQ_LIMIT), FREQ_LIMIT)
+            else:
+                self.freq = self.target[1]
+                self.fine_from = self.words + FINE_BLANK
+                self.fine_pending = 0.0
             self.target = None
+        elif self.fine_on and self.fine_pending != 0.0:
+            self.freq = min(max(self.freq + self.fine_pending, -FREQ_LIMIT), FREQ_LIMIT)
+            self.fine_pending = 0.0
         used = self.freq
+        self.words += 1
+        self.fine_on = self.fine > 0 and self.mode == self.TRACK and not freeze and run
 
         self.acc += pair_sums(y)
         self.position += 1
@@ -111,12 +164,16 @@ class FrequencyLoop:
 
         # Last word of an interval: it is the update word of the previous estimate
         if self.ready is not None and not freeze and run:
-            if self.mode == self.LOAD:
-                self.target = (self.interval + 1, self.ready)
+            limit = turns(GUARD_HZ) / math.sqrt(self.s // 2 * self.length)
+            agree = abs(guard_gap(self.est[0], self.est[1])) <= limit
+            if self.mode == self.LOAD and (agree or self.refused == GUARD_WAIT):
+                self.target = (self.interval + 1, self.ready, False)
                 self.mode = self.TRACK
+            elif self.mode == self.LOAD:
+                self.refused += 1
             elif self.mode == self.TRACK:
                 step = (self.ready - self.freq) / 2**self.gain
-                self.target = (self.interval + 1, self.freq + step)
+                self.target = (self.interval + 1, step, True)
         self.est = [estimate(self.acc[p]) for p in range(NPOL)]
         self.ready = estimate(self.acc.sum())
         self.history.append((self.interval, self.ready, list(self.est)))
@@ -124,6 +181,25 @@ class FrequencyLoop:
         self.interval += 1
         self.position = 0
         return used
+
+
+def fine_loop(shift, delay):
+    """Pole radius, phase margin (degrees) and gain margin (dB) of the
+    phase-search term alone, e(w + 1) = e(w) - 2^-shift e(w - delay)."""
+    g = 2.0**-shift
+    poly = np.zeros(delay + 2)
+    poly[0], poly[1] = 1.0, -1.0
+    poly[-1] += g
+    radius = float(np.max(np.abs(np.roots(poly))))
+    w = np.linspace(1e-6, math.pi, 200001)
+    z = np.exp(1j * w)
+    open_loop = g * z**(-delay) / (z - 1)
+    cross = int(np.argmin(np.abs(np.abs(open_loop) - 1)))
+    phase_margin = 180.0 + math.degrees(np.angle(open_loop[cross]))
+    phase = np.unwrap(np.angle(open_loop))
+    turn = int(np.argmin(np.abs(phase + math.pi)))
+    gain_margin = -20 * math.log10(abs(open_loop[turn]))
+    return radius, phase_margin, gain_margin
 
 
 def estimator_sigma_hz(pairs, snr_db):

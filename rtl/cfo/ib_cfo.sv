@@ -23,6 +23,9 @@ module ib_cfo
   input  logic                       i_singular,
   input  acq_ctl_t                   i_acq,
 
+  // Segment-end phases from the phase search
+  input  ib_cpr_pkg::cpr_phase_t     i_phase,
+
   output logic                       o_valid,
   output csym_t    [NPOL-1:0][S-1:0] o_data,
   output side_t                      o_side,
@@ -94,9 +97,12 @@ module ib_cfo
   logic   word_last;
   logic   acq_word;
   logic   apply;
+  logic   apply_step;
   phase_t target;
+  logic   track;
   logic   est_valid;
   phase_t est_combined;
+  logic [NPOL-1:0][31:0] est;
 
   ib_cfo_loop u_loop (
     .i_clk         (i_clk),
@@ -113,11 +119,14 @@ module ib_cfo
     .i_freq        (freq_r),
     .i_est_valid   (est_valid),
     .i_est         (est_combined),
+    .i_est_pol     (est),
     .o_first       (word_first),
     .o_last        (word_last),
     .o_acq_word    (acq_word),
     .o_apply       (apply),
-    .o_target      (target)
+    .o_apply_step  (apply_step),
+    .o_target      (target),
+    .o_track       (track)
   );
 
   // Lock state of the sequencer is not used here
@@ -125,21 +134,66 @@ module ib_cfo
   assign unused_acq = ^{i_acq.lock, i_acq.lock_loss};
 
   // ---------------------------------------------------------------------------
+  // Phase-search term
+  // ---------------------------------------------------------------------------
+  logic   fine_enable;
+  logic   fine_pending;
+  phase_t fine_step;
+  logic   preset_word;
+  logic   nco_load;
+  logic   fine_taken;
+
+  assign fine_enable = track && (word_cfg.fine != '0) && !word_cfg.freeze && i_acq.run;
+  assign preset_word = load && i_cfg.preset;
+  assign nco_load    = i_valid && (acq_word || preset_word || (apply && !apply_step));
+  assign fine_taken  = i_valid && !acq_word && !preset_word && !apply
+                    && fine_pending && fine_enable;
+
+  ib_cfo_fine u_fine (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_valid),
+    .i_phase    (i_phase),
+    .i_shift    (word_cfg.fine),
+    .i_enable   (fine_enable),
+    .i_nco_load (nco_load),
+    .i_taken    (fine_taken),
+    .o_pending  (fine_pending),
+    .o_step     (fine_step)
+  );
+
+  // ---------------------------------------------------------------------------
   // NCO
   // ---------------------------------------------------------------------------
   // The frequency of a word applies to its own lanes and to the advance that
-  // follows it.
-  phase_t freq_nxt;
-  phase_t phase_r;
-  phase_t base_r;
+  // follows it. Tracking and phase-search steps share one saturating adder.
+  localparam int W_FREQ_SUM = W_PHASE + 1;
+
+  typedef logic signed [W_FREQ_SUM-1:0] freq_sum_t;
+
+  localparam freq_sum_t LIMIT_HIGH = freq_sum_t'(FREQ_LIMIT);
+  localparam freq_sum_t LIMIT_LOW  = -freq_sum_t'(FREQ_LIMIT);
+
+  phase_t    freq_nxt;
+  phase_t    addend;
+  freq_sum_t freq_sum;
+  phase_t    freq_add;
+  phase_t    phase_r;
+
+  assign addend   = apply ? target : fine_step;
+  assign freq_sum = freq_sum_t'($signed(freq_r)) + freq_sum_t'($signed(addend));
+  assign freq_add = (freq_sum > LIMIT_HIGH) ? phase_t'(LIMIT_HIGH)
+                  : (freq_sum < LIMIT_LOW) ? phase_t'(LIMIT_LOW) : phase_t'(freq_sum);
 
   always_comb begin
     if (acq_word) begin
       freq_nxt = word_cfg.preset ? word_cfg.freq : '0;
-    end else if (load && i_cfg.preset) begin
+    end else if (preset_word) begin
       freq_nxt = i_cfg.freq;
-    end else if (apply) begin
+    end else if (apply && !apply_step) begin
       freq_nxt = target;
+    end else if (apply || (fine_pending && fine_enable)) begin
+      freq_nxt = freq_add;
     end else begin
       freq_nxt = freq_r;
     end
@@ -148,12 +202,18 @@ module ib_cfo
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       freq_r  <= i_cfg.preset ? i_cfg.freq : '0;
-      phase_r <= '0;
-      base_r  <= '0;
     end else if (i_valid) begin
       freq_r  <= freq_nxt;
-      base_r  <= phase_r;
-      phase_r <= phase_r + phase_t'(S) * freq_nxt;
+    end
+  end
+
+  // The phase advances one clock after the word, from the registered
+  // frequency, which keeps the adder out of the multiply by S
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else if (valid_r[0]) begin
+      phase_r <= phase_r + phase_t'(S) * freq_r;
     end
   end
 
@@ -175,8 +235,6 @@ module ib_cfo
   // ---------------------------------------------------------------------------
   // Estimator
   // ---------------------------------------------------------------------------
-  logic [NPOL-1:0][31:0] est;
-
   ib_cfo_est u_est (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -204,7 +262,7 @@ module ib_cfo
     csym_t [NPOL-1:0] lane_in;
     csym_t [NPOL-1:0] lane_out;
 
-    assign lane_phase = base_r + phase_t'(k) * freq_r;
+    assign lane_phase = phase_r + phase_t'(k) * freq_r;
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
       assign lane_in[p]   = in_data_r[p][k];
@@ -286,12 +344,20 @@ module ib_cfo
     o_valid |-> (o_side == $past(i_side, LATENCY)));
 
   // The NCO moves only with a valid word, by S times the word frequency
+  a_freq_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_valid) |-> $stable(freq_r));
+
   a_phase_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_valid) |-> $stable(phase_r) && $stable(freq_r));
+    $past(i_rst_n) && !$past(valid_r[0]) |-> $stable(phase_r));
 
   a_phase_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && $past(i_valid)
-    |-> (phase_r == $past(phase_r) + phase_t'(S) * freq_r) && (base_r == $past(phase_r)));
+    $past(i_rst_n) && $past(valid_r[0])
+    |-> (phase_r == $past(phase_r) + phase_t'(S) * $past(freq_r)));
+
+  // A sum of the adder stays inside the limit
+  a_freq_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $past(i_valid && !nco_load && (apply || fine_taken))
+    |-> ($signed(freq_r) <= FREQ_LIMIT) && ($signed(freq_r) >= -FREQ_LIMIT));
 
   a_phase_reset: assert property (@(posedge i_clk)
     !i_rst_n |=> (phase_r == '0));

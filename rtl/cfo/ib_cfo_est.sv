@@ -43,28 +43,22 @@ module ib_cfo_est
   // ---------------------------------------------------------------------------
   // Stage valids and tags
   // ---------------------------------------------------------------------------
-  logic [DEPTH-1:0] load_r;
-  logic [DEPTH-1:0] first_r;
-  logic [DEPTH-1:0] last_r;
-  logic [DEPTH:0]   load;
-  logic [DEPTH:0]   first;
-  logic [DEPTH:0]   last;
+  logic [DEPTH:0] load;
+  logic [DEPTH:0] first;
+  logic [DEPTH:0] last;
 
-  assign load  = {load_r, i_load};
-  assign first = {first_r, i_first};
-  assign last  = {last_r, i_last};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_r  <= '0;
-      first_r <= '0;
-      last_r  <= '0;
-    end else begin
-      load_r  <= load[DEPTH-1:0];
-      first_r <= first[DEPTH-1:0] & load[DEPTH-1:0];
-      last_r  <= last[DEPTH-1:0] & load[DEPTH-1:0];
-    end
-  end
+  ib_stage_tag #(
+    .DEPTH (DEPTH)
+  ) u_stage_tag (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_load  (i_load),
+    .i_first (i_first),
+    .i_last  (i_last),
+    .o_load  (load),
+    .o_first (first),
+    .o_last  (last)
+  );
 
   // ---------------------------------------------------------------------------
   // Pair lanes

@@ -26,13 +26,16 @@ module ib_cfo_loop
   input  logic signed [W_FREQ-1:0]   i_freq,
   input  logic                       i_est_valid,
   input  logic signed [W_FREQ-1:0]   i_est,
+  input  logic [NPOL-1:0][W_FREQ-1:0] i_est_pol,
 
   // Tags of the input word
   output logic                       o_first,
   output logic                       o_last,
   output logic                       o_acq_word,
   output logic                       o_apply,
-  output logic signed [W_FREQ-1:0]   o_target
+  output logic                       o_apply_step,
+  output logic signed [W_FREQ-1:0]   o_target,
+  output logic                       o_track
 );
 
   // ---------------------------------------------------------------------------
@@ -42,6 +45,9 @@ module ib_cfo_loop
 
   typedef logic signed [W_FREQ-1:0] freq_t;
   typedef logic signed [W_DIFF-1:0] diff_t;
+
+  localparam diff_t STEP_MAX = diff_t'({1'b0, {(W_FREQ - 1) {1'b1}}});
+  localparam diff_t STEP_MIN = -STEP_MAX - 1'b1;
 
   // ---------------------------------------------------------------------------
   // Restart requests
@@ -116,9 +122,10 @@ module ib_cfo_loop
   // Estimate and difference
   // ---------------------------------------------------------------------------
   // The difference is registered on every clock. The estimate reaches est_r
-  // at least one clock ahead of an update word, and the frequency is stable
-  // for longer, so diff_r holds E - F at the update word. This keeps the
-  // subtract and the add of the update in separate stages.
+  // at least one clock ahead of an update word, so diff_r holds E - F at the
+  // update word. A phase-search step taken by the word just before it is
+  // missing from F there, which is far below one estimate's error. This keeps
+  // the subtract and the add of the update in separate stages.
   freq_t est_r;
   logic  est_new_r;
   diff_t diff_r;
@@ -145,22 +152,68 @@ module ib_cfo_loop
   end
 
   // ---------------------------------------------------------------------------
+  // Guard on the gain-1 load
+  // ---------------------------------------------------------------------------
+  // The per-polarization estimates are registered by the estimator and held
+  // until the next one, so the gap and the comparison follow them in two
+  // stages and are ready with diff_r. The gap wraps modulo 1/4 turn per
+  // symbol on purpose: the fourth-power estimates are ambiguous by that much.
+  typedef logic signed [W_GAP-1:0] gap_t;
+
+  gap_t               gap_r;
+  gap_t               limit;
+  logic               agree_r;
+  logic [W_GUARD-1:0] refused_r;
+  logic               fallback;
+  logic               load_taken;
+  logic               load_refused;
+
+  assign limit = gap_t'({1'b0, GUARD_LIMIT[length_log2_r]});
+
+  always_ff @(posedge i_clk) begin
+    gap_r   <= gap_t'(i_est_pol[0]) - gap_t'(i_est_pol[1]);
+    agree_r <= (gap_r <= limit) && (gap_r >= -limit);
+  end
+
+  assign fallback     = (refused_r == W_GUARD'(GUARD_WAIT));
+  assign load_taken   = update && !held && (mode_r == LOOP_LOAD) && (agree_r || fallback);
+  assign load_refused = update && !held && (mode_r == LOOP_LOAD) && !agree_r && !fallback;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= '0;
+    end else if (i_valid) begin
+      if (restart_word) begin
+        refused_r <= '0;
+      end else if (load_refused) begin
+        refused_r <= refused_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Mode and target
   // ---------------------------------------------------------------------------
+  // A tracking target is kept as a step and added to the frequency that the
+  // NCO holds at the application word, so steps of the phase-search term
+  // taken in between are kept.
   loop_mode_e mode_r;
   freq_t      target_r;
   logic       target_valid_r;
+  logic       target_step_r;
   diff_t      step;
   freq_t      track;
 
   assign step  = diff_r >>> i_gain;
-  assign track = freq_t'(diff_t'(i_freq) + step);
+  assign track = (step > STEP_MAX) ? freq_t'(STEP_MAX)
+               : (step < STEP_MIN) ? freq_t'(STEP_MIN) : freq_t'(step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r         <= LOOP_HOLD;
       target_r       <= '0;
       target_valid_r <= 1'b0;
+      target_step_r  <= 1'b0;
     end else if (i_valid) begin
       if (restart_word) begin
         target_valid_r <= 1'b0;
@@ -169,21 +222,25 @@ module ib_cfo_loop
         end else if (acq_pending_r) begin
           mode_r <= LOOP_HOLD;
         end
-      end else if (update && !held && (mode_r == LOOP_LOAD)) begin
+      end else if (load_taken) begin
         mode_r         <= LOOP_TRACK;
         target_r       <= est_r;
         target_valid_r <= 1'b1;
+        target_step_r  <= 1'b0;
       end else if (update && !held && (mode_r == LOOP_TRACK)) begin
         target_r       <= track;
         target_valid_r <= 1'b1;
+        target_step_r  <= 1'b1;
       end else begin
         target_valid_r <= 1'b0;
       end
     end
   end
 
-  assign o_apply  = i_valid && target_valid_r && !restart_word;
-  assign o_target = target_r;
+  assign o_apply      = i_valid && target_valid_r && !restart_word;
+  assign o_apply_step = target_step_r;
+  assign o_target     = target_r;
+  assign o_track      = (mode_r == LOOP_TRACK);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -200,16 +257,28 @@ module ib_cfo_loop
 
   // The estimate of the previous interval is ready at every update word
   a_est_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update |-> est_new_r && $stable(est_r) && $stable(i_freq));
+    update |-> est_new_r && $stable(est_r));
 
-  // A tracking target lies between the frequency and the estimate
-  a_target_between: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // A tracking step moves the frequency toward the estimate, never past it
+  a_step_toward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     update && !held && (mode_r == LOOP_TRACK) && !restart_word |=>
-      ((target_r >= $past(i_freq)) && (target_r <= $past(est_r)))
-   || ((target_r <= $past(i_freq)) && (target_r >= $past(est_r))));
+      ((target_r >= 0) && (diff_t'(target_r) <= $past(diff_r)))
+   || ((target_r <= 0) && (diff_t'(target_r) >= $past(diff_r))));
 
   a_index_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     index_r <= last_index);
+
+  // A refused load keeps the mode and sets no target, and the count stops at the fallback
+  a_guard_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_refused && !restart_word |=> (mode_r == LOOP_LOAD) && !target_valid_r);
+
+  a_guard_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    refused_r <= W_GUARD'(GUARD_WAIT));
+
+  // Every gain-1 load is taken on agreement or after the full wait
+  a_guard_load: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !restart_word && (mode_r == LOOP_LOAD) ##1 (mode_r == LOOP_TRACK)
+    |-> $past(agree_r) || ($past(refused_r) == W_GUARD'(GUARD_WAIT)));
 `endif
 
 endmodule

@@ -27,6 +27,64 @@ package ib_cfo_pkg;
   localparam int W_FREQ      = W_PHASE;
 
   // ---------------------------------------------------------------------------
+  // Guard on the gain-1 load
+  // ---------------------------------------------------------------------------
+  // The estimates of the two polarizations are compared modulo the estimator
+  // range of 1/4 turn per symbol. The limit is 53 GHz / sqrt(pairs of one
+  // polarization), three standard deviations of their difference at 16 dB.
+  localparam int      W_GAP       = W_FREQ - 2;
+  localparam int      GUARD_WAIT  = 8;       // refused update words before the fallback
+  localparam int      W_GUARD     = 4;
+  localparam longint  GUARD_SCALE = 64'd3884941084808;   // floor(2^42 * 53 / 60)
+  localparam int      GUARD_FRAC  = 20;      // fraction bits of the square root
+
+  typedef logic [15:0][W_GAP-2:0] guard_table_t;
+
+  function automatic longint guard_isqrt(longint value);
+    longint rest;
+    longint root;
+    longint probe;
+    rest  = value;
+    root  = 0;
+    probe = 64'd1 <<< 62;
+    while (probe > rest) begin
+      probe = probe >>> 2;
+    end
+    while (probe != 0) begin
+      if (rest >= root + probe) begin
+        rest = rest - root - probe;
+        root = (root >>> 1) + probe;
+      end else begin
+        root = root >>> 1;
+      end
+      probe = probe >>> 2;
+    end
+    return root;
+  endfunction
+
+  function automatic guard_table_t guard_table();
+    guard_table_t table_out;
+    int           avg;
+    for (int a = 0; a < 16; a++) begin
+      avg = (a < AVG_MIN) ? AVG_MIN : a;
+      table_out[a] = (W_GAP - 1)'(GUARD_SCALE
+                   / guard_isqrt(longint'(CFO_PAIRS) <<< (avg + GUARD_FRAC)));
+    end
+    return table_out;
+  endfunction
+
+  localparam guard_table_t GUARD_LIMIT = guard_table();
+
+  // ---------------------------------------------------------------------------
+  // Phase-search term and NCO limit
+  // ---------------------------------------------------------------------------
+  localparam int W_FINE_SHIFT = 4;
+  localparam int W_FINE_SCALE = 18;   // round(2^21 / S) at S = 28
+  localparam int W_FLIGHT     = 7;    // words between the unit input and the phase report
+  localparam int BLANK_EXTRA  = 2;    // load word and the word sharing its window
+  localparam int FREQ_LIMIT   = 1 << 29;   // 1/8 turn per symbol, the estimator range
+
+  // ---------------------------------------------------------------------------
   // CORDIC
   // ---------------------------------------------------------------------------
   localparam int CORDIC_ITER  = 15;

@@ -22,7 +22,8 @@ module ib_cpr
   output csym_t [NPOL-1:0][S-1:0]   o_data,
   output side_t                     o_side,
   output satword_t                  o_sat,
-  output cpr_sts_t                  o_sts
+  output cpr_sts_t                  o_sts,
+  output cpr_phase_t                o_phase
 );
 
   // ---------------------------------------------------------------------------
@@ -165,6 +166,7 @@ module ib_cpr
   csym_t [NPOL-1:0][S-1:0]      result;
   logic  [NPOL-1:0][S-1:0][1:0] clip;
   logic  [NPOL-1:0]             slip;
+  phase_t [NPOL-1:0][NSEG-1:0]  seg_phase;
 
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     ib_cpr_pol u_pol (
@@ -177,7 +179,8 @@ module ib_cpr
       .i_bypass_phasor (bypass_phasor_r),
       .o_data          (result[p]),
       .o_clip          (clip[p]),
-      .o_slip          (slip[p])
+      .o_slip          (slip[p]),
+      .o_phase         (seg_phase[p])
     );
   end
 
@@ -222,6 +225,10 @@ module ib_cpr
     o_sts.slip = o_valid ? out_slip_r : '0;
   end
 
+  // The phases are registered in the select stage and read one clock later
+  assign o_phase.valid = load[ST_MUL];
+  assign o_phase.phase = seg_phase;
+
   logic unused_cfg;
   assign unused_cfg = ^{cfg_raw.bypass, cfg_raw.phase, cfg_carry.slip_thr, cfg_carry.phase,
                         cfg_before_carry.bypass, cfg_before_carry.slip_thr,
@@ -256,6 +263,13 @@ module ib_cpr
   // Slip pulses only come with a word
   a_slip_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_valid |-> o_sts.slip == '0);
+
+  // One phase report per word, ahead of the word itself
+  a_phase_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (&run_r) |-> (o_phase.valid == valid_seen_r[ST_MUL-1]));
+
+  a_phase_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_phase.valid |-> !$isunknown(o_phase.phase));
 
   // No unknown value leaves with a valid word
   a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)

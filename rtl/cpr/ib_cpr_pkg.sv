@@ -88,6 +88,12 @@ package ib_cpr_pkg;
   typedef logic [W_RAW-1:0]       raw_t;
   typedef logic [W_PHASE_CPR-1:0] phase_t;
 
+  // Unwrapped phase of the last centre of every segment, to the frequency loop
+  typedef struct packed {
+    logic                           valid;
+    phase_t [NPOL-1:0][NSEG-1:0]    phase;
+  } cpr_phase_t;
+
   // ---------------------------------------------------------------------------
   // Pipeline
   // ---------------------------------------------------------------------------

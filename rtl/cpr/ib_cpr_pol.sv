@@ -21,7 +21,8 @@ module ib_cpr_pol
 
   output csym_t [S-1:0]            o_data,
   output logic  [S-1:0][1:0]       o_clip,
-  output logic                     o_slip
+  output logic                     o_slip,
+  output phase_t [NSEG-1:0]        o_phase
 );
 
   // ---------------------------------------------------------------------------
@@ -37,13 +38,19 @@ module ib_cpr_pol
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
-  csym_t [S-1:0] in_r;
+  // The registers that drive metric lanes hold the complement. The flip-flops
+  // of the library have an inverted output only, so the lane ports are then
+  // driven without an inverter, which the lane timing has no room for.
+  csym_t [S-1:0] in_n_r;
+  csym_t [S-1:0] in_data;
 
   always_ff @(posedge i_clk) begin
     if (i_load[ST_IN]) begin
-      in_r <= i_data;
+      in_n_r <= ~i_data;
     end
   end
+
+  assign in_data = ~in_n_r;
 
   // ---------------------------------------------------------------------------
   // Coarse metrics of the new word
@@ -62,7 +69,7 @@ module ib_cpr_pol
     ) u_metric (
       .i_clk    (i_clk),
       .i_load   (i_load[ST_CPROD+:4]),
-      .i_data   (in_r[s]),
+      .i_data   (in_data[s]),
       .i_phasor (coarse_phasor),
       .o_metric (coarse_metric[s])
     );
@@ -116,12 +123,13 @@ module ib_cpr_pol
   // ---------------------------------------------------------------------------
   // Symbol delay to the fine search
   // ---------------------------------------------------------------------------
-  csym_t [SYM_DELAY-1:0][S-1:0] sym_pipe_r;
+  // Held as the complement throughout, as the input register
+  csym_t [SYM_DELAY-1:0][S-1:0] sym_pipe_n_r;
 
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < SYM_DELAY; d++) begin
       if (i_load[ST_IN+1+d]) begin
-        sym_pipe_r[d] <= (d == 0) ? in_r : sym_pipe_r[(d+SYM_DELAY-1)%SYM_DELAY];
+        sym_pipe_n_r[d] <= (d == 0) ? in_n_r : sym_pipe_n_r[(d+SYM_DELAY-1)%SYM_DELAY];
       end
     end
   end
@@ -130,27 +138,30 @@ module ib_cpr_pol
   // Fine symbol window and phasors
   // ---------------------------------------------------------------------------
   // The window holds the last TAIL symbols of earlier valid words and the
-  // current word. At N = 64 the tail reaches two words back.
-  csym_t [TAIL-1:0]                   sym_hist_r;
+  // current word. At N = 64 the tail reaches two words back. The history and
+  // the fine phasors hold the complement, as the input register, and the
+  // history starts from zero symbols, so its reset value is all ones.
+  csym_t [TAIL-1:0]                   sym_hist_n_r;
   csym_t [FBUF-1:0]                   sym_buf;
   coarse_t [NSEG-1:0]                 coarse_fine_r;
-  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor_r;
+  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor_n_r;
+  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor;
 
   always_comb begin
     for (int b = 0; b < TAIL; b++) begin
-      sym_buf[b] = sym_hist_r[b];
+      sym_buf[b] = ~sym_hist_n_r[b];
     end
     for (int s = 0; s < S; s++) begin
-      sym_buf[TAIL+s] = sym_pipe_r[SYM_DELAY-1][s];
+      sym_buf[TAIL+s] = ~sym_pipe_n_r[SYM_DELAY-1][s];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sym_hist_r <= '0;
+      sym_hist_n_r <= '1;
     end else if (i_load[ST_FWIN+1]) begin
       for (int b = 0; b < TAIL; b++) begin
-        sym_hist_r[b] <= sym_buf[S+b];
+        sym_hist_n_r[b] <= ~sym_buf[S+b];
       end
     end
   end
@@ -160,12 +171,16 @@ module ib_cpr_pol
       coarse_fine_r <= coarse;
       for (int i = 0; i < NSEG; i++) begin
         for (int j = 0; j < BPS_FINE; j++) begin
-          fine_phasor_r[i][j].cos <= W_TEST'(ib_cpr_table_pkg::TEST_FINE_COS[{coarse[i], fine_t'(j)}]);
-          fine_phasor_r[i][j].sin <= W_TEST'(ib_cpr_table_pkg::TEST_FINE_SIN[{coarse[i], fine_t'(j)}]);
+          fine_phasor_n_r[i][j].cos <=
+            ~W_TEST'(ib_cpr_table_pkg::TEST_FINE_COS[{coarse[i], fine_t'(j)}]);
+          fine_phasor_n_r[i][j].sin <=
+            ~W_TEST'(ib_cpr_table_pkg::TEST_FINE_SIN[{coarse[i], fine_t'(j)}]);
         end
       end
     end
   end
+
+  assign fine_phasor = ~fine_phasor_n_r;
 
   // ---------------------------------------------------------------------------
   // Fine metrics and window sums per segment
@@ -182,7 +197,7 @@ module ib_cpr_pol
         .i_clk    (i_clk),
         .i_load   (i_load[ST_FPROD+:4]),
         .i_data   (sym_buf[i*SEG+b]),
-        .i_phasor (fine_phasor_r[i]),
+        .i_phasor (fine_phasor[i]),
         .o_metric (fine_metric[b])
       );
     end
@@ -278,6 +293,25 @@ module ib_cpr_pol
     );
   end
 
+  // ---------------------------------------------------------------------------
+  // Segment-end phases to the frequency loop
+  // ---------------------------------------------------------------------------
+  // Phases are held modulo one turn, so the sum wraps by design
+  phase_t [NSEG-1:0] phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load[ST_SEL]) begin
+      for (int i = 0; i < NSEG; i++) begin
+        phase_r[i] <= phase_t'({quadrant[(i+1)*SEG-1], W_RAW'(0)})
+                    + phase_t'(COARSE_STEP) * phase_t'(index[(i+1)*SEG-1][W_INDEX-1-:W_COARSE])
+                    + phase_t'(FINE_STEP) * phase_t'(index[(i+1)*SEG-1][W_FINE-1:0])
+                    + phase_t'(FINE_OFFSET);
+      end
+    end
+  end
+
+  assign o_phase = phase_r;
+
   // Slip candidates travel beside the derotation
   logic [SLIP_DELAY-1:0] slip_pipe_r;
 
@@ -309,16 +343,20 @@ module ib_cpr_pol
 
   // Histories move only with a valid word and start from zero symbols
   a_sym_hist_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_load[ST_FWIN+1]) |-> $stable(sym_hist_r));
+    $past(i_rst_n) && !$past(i_load[ST_FWIN+1]) |-> $stable(sym_hist_n_r));
 
   a_coarse_hist_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && !$past(i_load[ST_CMET+1]) |-> $stable(coarse_hist_r));
 
   a_sym_hist_reset: assert property (@(posedge i_clk)
-    !i_rst_n ##1 i_rst_n |-> !(|sym_hist_r));
+    !i_rst_n ##1 i_rst_n |-> (&sym_hist_n_r));
 
   a_hist_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({sym_hist_r, coarse_hist_r}));
+    !$isunknown({sym_hist_n_r, coarse_hist_r}));
+
+  // Segment-end phases move only with a word
+  a_phase_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(i_load[ST_SEL]) |-> $stable(phase_r));
 
   // No unknown estimate reaches the derotation with a word
   a_estimate_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)

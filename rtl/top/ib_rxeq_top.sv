@@ -62,6 +62,7 @@ module ib_rxeq_top
   eq_sts_t                      eq_sts;
   cfo_sts_t                     cfo_sts;
   cpr_sts_t                     cpr_sts;
+  ib_cpr_pkg::cpr_phase_t       cpr_phase;
   snr_sts_t                     snr_sts;
   acq_ctl_t                     acq_ctl;
 
@@ -289,6 +290,7 @@ module ib_rxeq_top
       .i_cma_met (eq_sts.cma_met),
       .i_singular(eq_sts.singular),
       .i_acq     (acq_ctl),
+      .i_phase   (cpr_phase),
       .o_valid   (cfo_valid),
       .o_data    (cfo_data),
       .o_side    (cfo_side),
@@ -313,7 +315,8 @@ module ib_rxeq_top
       .o_data (cpr_data),
       .o_side (cpr_side),
       .o_sat  (sat[SAT_CPR]),
-      .o_sts  (cpr_sts)
+      .o_sts  (cpr_sts),
+      .o_phase(cpr_phase)
   );
 
   assign sat_valid[SAT_CPR] = cpr_valid;

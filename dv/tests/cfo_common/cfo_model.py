@@ -12,6 +12,9 @@ W_ACC = 42
 ITER = 15
 ATAN = [math.floor(2.0 ** 24 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5) for i in range(ITER)]
 MASK32 = (1 << 32) - 1
+GUARD_WAIT = 8
+GUARD_SCALE = (1 << 42) * 53 // 60
+GUARD_FRAC = 20
 
 
 def round_shift(x, n):
@@ -73,6 +76,17 @@ def cordic(ar, ai):
     return theta - (1 << 24) if theta >> 23 else theta
 
 
+def guard_limit(pairs, avg):
+    """Largest agreement of the two polarization estimates for a load, Q0.32."""
+    return GUARD_SCALE // math.isqrt(pairs << (max(avg, 5) + GUARD_FRAC))
+
+
+def guard_gap(ex, ey):
+    """Difference of two estimates modulo 1/4 turn per symbol, Q0.32."""
+    d = (ex - ey) & ((1 << 30) - 1)
+    return d - (1 << 30) if d >> 29 else d
+
+
 def estimate(ar, ai):
     """Estimate in turns per symbol, signed Q0.32, from an accumulated vector."""
     return cordic(ar, ai) << 6
@@ -104,10 +118,12 @@ class CfoModel:
     def _restart(self):
         self.index = 0
         self.length = 1 << 5
+        self.length_log2 = 5
         self.has_previous = False
         self.acc = [[0, 0], [0, 0]]
         self.last = None
         self.target = None
+        self.refused = 0
 
     def pulse(self, kinds):
         """Restart pulses of one clock, after its word: 'eq' and 'acq'.
@@ -144,6 +160,7 @@ class CfoModel:
         first = self.index == 0
         if first:
             self.length = 1 << max(cfg["avg"], 5)
+            self.length_log2 = max(cfg["avg"], 5)
         hi = (1 << (W_ACC - 1)) - 1
         for p in range(2):
             sr, si = word_sum(y[p])
@@ -159,8 +176,12 @@ class CfoModel:
                 if held or self.mode == self.HOLD:
                     pass
                 elif self.mode == self.LOAD:
-                    self.target = est & MASK32
-                    self.mode = self.TRACK
+                    limit = guard_limit(len(y[0]) // 2, self.length_log2)
+                    if abs(guard_gap(self.last[0], self.last[1])) <= limit or self.refused == GUARD_WAIT:
+                        self.target = est & MASK32
+                        self.mode = self.TRACK
+                    else:
+                        self.refused += 1
                 else:
                     self.target = (f + ((est - f) >> cfg["gain"])) & MASK32
             ex = estimate(*self.acc[0])

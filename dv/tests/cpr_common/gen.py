@@ -203,6 +203,7 @@ def expected(c, s_word):
     yi = [np.zeros(nwords * s_word, np.int64) for _ in x]
     satw = np.zeros(nwords, np.int64)
     slipw = np.zeros((len(x), nwords), np.int64)
+    phi = [np.zeros(nwords * s_word, np.int64) for _ in x]
     results = []
     for w0, w1, cfg, epoch in parts:
         sl = slice(w0 * s_word, w1 * s_word)
@@ -212,10 +213,11 @@ def expected(c, s_word):
         for p, r in enumerate(res):
             yr[p][sl] = r["yr"]
             yi[p][sl] = r["yi"]
+            phi[p][sl] = r["phi"]
         satw[w0:w1] = sat_part
         slipw[:, w0:w1] = slip_part
         results.append(res)
-    return yr, yi, satw, slipw, results[0]
+    return yr, yi, satw, slipw, phi, results[0]
 
 
 def write_case(name, n, out):
@@ -225,7 +227,7 @@ def write_case(name, n, out):
     x = c["x"]
     nsym = len(x[0][0])
     nwords = nsym // s_word
-    yr, yi, satw, slipw, res = expected(c, s_word)
+    yr, yi, satw, slipw, phi, res = expected(c, s_word)
 
     with open(os.path.join(out, "params.txt"), "w") as f:
         rc = c["reset_cfg"]
@@ -247,6 +249,14 @@ def write_case(name, n, out):
             for p in range(2):
                 for s in range(s_word):
                     vals += [int(yr[p][w * s_word + s]), int(yi[p][w * s_word + s])]
+            f.write(" ".join(str(v) for v in vals) + "\n")
+
+    # Unwrapped phase of the last centre of every segment, to the frequency loop
+    nseg = -(-s_word // m.WINDOW)
+    seg = s_word // nseg
+    with open(os.path.join(out, "phase.txt"), "w") as f:
+        for w in range(nwords):
+            vals = [int(phi[p][w * s_word + (i + 1) * seg - 1]) for p in range(2) for i in range(nseg)]
             f.write(" ".join(str(v) for v in vals) + "\n")
 
     with open(os.path.join(out, "truth.txt"), "w") as f:

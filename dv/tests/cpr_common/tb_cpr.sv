@@ -33,6 +33,7 @@ module tb_cpr;
   side_t                   out_side;
   satword_t                out_sat;
   cpr_sts_t                out_sts;
+  ib_cpr_pkg::cpr_phase_t  out_phase;
 
   always #1.5625 clk = ~clk;
 
@@ -48,7 +49,8 @@ module tb_cpr;
     .o_data  (out_data),
     .o_side  (out_side),
     .o_sat   (out_sat),
-    .o_sts   (out_sts)
+    .o_sts   (out_sts),
+    .o_phase (out_phase)
   );
 
   // ---------------------------------------------------------------------------
@@ -74,6 +76,7 @@ module tb_cpr;
   int  exp_slip    [MAX_WORDS][NPOL];
   int  exp_re      [MAX_WORDS][NPOL][S];
   int  exp_im      [MAX_WORDS][NPOL][S];
+  int  exp_phase   [MAX_WORDS][NPOL][ib_cpr_pkg::NSEG];
   int  truth_check [MAX_WORDS][NPOL][S];
   real truth_deg   [MAX_WORDS][NPOL][S];
   side_t sent_side [MAX_WORDS];
@@ -139,6 +142,15 @@ module tb_cpr;
     end
     $fclose(fd);
 
+    fd = open_file("phase.txt");
+    for (int w = 0; w < nwords; w++) begin
+      for (int p = 0; p < NPOL; p++) begin
+        for (int i = 0; i < ib_cpr_pkg::NSEG; i++) begin
+          read_int(fd, exp_phase[w][p][i]);
+        end
+      end
+    end
+    $fclose(fd);
     fd = open_file("truth.txt");
     for (int w = 0; w < nwords; w++) begin
       for (int p = 0; p < NPOL; p++) begin
@@ -227,6 +239,30 @@ module tb_cpr;
             w, p, s, wrap(off - offset_ref[p], 360.0)));
     end
   endtask
+
+  // Segment-end phases, reported ahead of their word
+  int phase_received = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (reset_at > 0 && phase_received > 0 && phase_received < reset_at) begin
+        phase_received = reset_at;
+      end
+    end else if (out_phase.valid) begin
+      if (phase_received >= nwords) begin
+        check(1'b0, "more phase reports than input words");
+      end else begin
+        for (int p = 0; p < NPOL; p++) begin
+          for (int i = 0; i < ib_cpr_pkg::NSEG; i++) begin
+            check(int'(out_phase.phase[p][i]) == exp_phase[phase_received][p][i], $sformatf(
+                  "word %0d pol %0d segment %0d: phase %0d, expected %0d", phase_received, p, i,
+                  out_phase.phase[p][i], exp_phase[phase_received][p][i]));
+          end
+        end
+        phase_received++;
+      end
+    end
+  end
 
   int lost = 0;
   int reset_cycles = 0;
@@ -372,6 +408,8 @@ module tb_cpr;
 
     repeat (LATENCY + 10) @(posedge clk);
     check(received == nwords, $sformatf("received %0d of %0d words", received, nwords));
+    check(phase_received == nwords, $sformatf("%0d phase reports for %0d words", phase_received,
+                                              nwords));
     if (reset_at > 0) begin
       $display("reset before word %0d, %0d words lost inside the unit", reset_at, lost);
     end
