@@ -2,22 +2,21 @@
 // tb_eq_adapt.sv : equalizer adaptation against the clock-exact model
 // =============================================================================
 
+`define IB_SYM_EQ
+
 module tb_eq_adapt;
 
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  // ---------------------------------------------------------------------------
-  // Sizes
-  // ---------------------------------------------------------------------------
-  localparam int MAX_CYC   = 9000;
-  localparam int MAX_TAB   = 16;
-  localparam int MAX_CHK   = 32;
-  localparam int W_DATA    = NPOL * S * 2 * 2 * WE;
-  localparam int W_OUT     = NPOL * S * 2 * W_SYM;
-  localparam int W_TABLE   = $bits(eq_taps_t);
-  localparam real TAP_ONE  = 16384.0;
-  localparam real SYM_ONE  = 256.0;
+  localparam string TB_NAME    = "tb_eq_adapt";
+  localparam int    MAX_CYCLES = 9000;
+  localparam bit    FEED_WORDS = 1'b0;
+  localparam int    MAX_CHK    = 32;
+  localparam real   TAP_ONE    = 16384.0;
+  localparam real   SYM_ONE    = 256.0;
+
+  `include "ib_sym_harness.svh"
 
   // ---------------------------------------------------------------------------
   // Schedule and expected values
@@ -47,82 +46,21 @@ module tb_eq_adapt;
     int unsigned sig_pow[NPOL];
   } sts_t;
 
-  ctrl_t             ctrl_mem  [MAX_CYC];
-  sts_t              sts_mem   [MAX_CYC];
-  logic [W_DATA-1:0] data_mem  [MAX_CYC];
-  logic [W_TABLE-1:0] taps_mem [MAX_CYC];
-  logic [W_OUT-1:0]  out_mem   [MAX_CYC];
-  logic [W_TABLE-1:0] win_mem  [MAX_TAB];
-  eq_cfg_t           cfg_mem   [MAX_TAB];
-  string             check_mem [MAX_CHK];
-  int                n_cycles;
-  int                n_cfg;
-  int                n_win;
-  int                n_check;
-
-  // ---------------------------------------------------------------------------
-  // Unit under test
-  // ---------------------------------------------------------------------------
-  logic                            clk = 1'b0;
-  logic                            rst_n = 1'b0;
-  logic                            valid = 1'b0;
-  ce_t      [NPOL-1:0][S-1:0][1:0] data;
-  side_t                           side;
-  eq_cfg_t                         cfg;
-  logic                            epoch;
-  eq_taps_t                        taps;
-  acq_ctl_t                        acq;
-  logic                            out_valid;
-  csym_t    [NPOL-1:0][S-1:0]      out_data;
-  side_t                           out_side;
-  satword_t                        out_sat;
-  eq_taps_t                        out_taps;
-  eq_sts_t                         out_sts;
-
-  always #1.5625 clk = ~clk;
-
-  ib_eq u_dut (
-    .i_clk   (clk),
-    .i_rst_n (rst_n),
-    .i_valid (valid),
-    .i_data  (data),
-    .i_side  (side),
-    .i_cfg   (cfg),
-    .i_epoch (epoch),
-    .i_taps  (taps),
-    .i_acq   (acq),
-    .o_valid (out_valid),
-    .o_data  (out_data),
-    .o_side  (out_side),
-    .o_sat   (out_sat),
-    .o_taps  (out_taps),
-    .o_sts   (out_sts)
-  );
-
-  ib_watchdog #(
-    .IDLE_CYCLES  (2000),
-    .TOTAL_CYCLES (MAX_CYC + 100)
-  ) u_watchdog (
-    .i_clk      (clk),
-    .i_progress (1'b1)
-  );
+  ctrl_t              step_mem  [MAX_CYCLES];
+  sts_t               sts_mem   [MAX_CYCLES];
+  logic [W_TABLE-1:0] taps_mem  [MAX_CYCLES];
+  logic [  W_OUT-1:0] out_mem   [MAX_CYCLES];
+  eq_cfg_t            cfg_mem   [ MAX_TABLE];
+  string              check_mem [   MAX_CHK];
+  int                 n_cfg;
+  int                 n_check;
 
   // ---------------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------------
-  int checks = 0;
-  int errors = 0;
   int tap_errors = 0;
   int out_errors = 0;
   int sts_errors = 0;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_eq_adapt: %s", what);
-    end
-  endtask
 
   // Only the first few differences of each kind are printed
   function automatic bit quiet(ref int count);
@@ -133,12 +71,12 @@ module tb_eq_adapt;
   // ---------------------------------------------------------------------------
   // Design outputs kept for the scenario checks
   // ---------------------------------------------------------------------------
-  eq_taps_t seen_taps   [MAX_CYC];
-  bit       seen_valid  [MAX_CYC];
-  bit       seen_sing   [MAX_CYC];
-  bit       seen_met    [MAX_CYC];
-  int       seen_mode   [MAX_CYC];
-  csym_t    [NPOL-1:0][S-1:0] seen_data [MAX_CYC];
+  eq_taps_t seen_taps   [MAX_CYCLES];
+  bit       seen_valid  [MAX_CYCLES];
+  bit       seen_sing   [MAX_CYCLES];
+  bit       seen_met    [MAX_CYCLES];
+  int       seen_mode   [MAX_CYCLES];
+  csym_t    [NPOL-1:0][S-1:0] seen_data [MAX_CYCLES];
 
   function automatic real tap_re(eq_taps_t w, int f, int t);
     return real'($signed(w[f][t][0])) / TAP_ONE;
@@ -230,7 +168,9 @@ module tb_eq_adapt;
   // Per-clock comparison with the model
   // ---------------------------------------------------------------------------
   task automatic compare(int k);
-    sts_t e = sts_mem[k];
+    sts_t     e = sts_mem[k];
+    eq_taps_t m = taps_mem[k];
+    bit       ok;
     seen_taps[k]  = out_taps;
     seen_valid[k] = out_valid;
     seen_data[k]  = out_data;
@@ -238,45 +178,42 @@ module tb_eq_adapt;
     seen_met[k]   = out_sts.cma_met;
     seen_mode[k]  = int'(out_sts.mode);
 
-    checks++;
-    if (out_taps !== eq_taps_t'(taps_mem[k])) begin
-      errors++;
-      if (!quiet(tap_errors)) begin
-        $error("tb_eq_adapt: clock %0d: live taps differ from the model", k);
-        for (int f = 0; f < 4; f++) begin
-          for (int t = 0; t < EQ_TAPS; t++) begin
-            eq_taps_t m = taps_mem[k];
-            if (out_taps[f][t] !== m[f][t])
-              $display("  filter %0d tap %0d: design %0d %0d, model %0d %0d", f, t,
-                       $signed(out_taps[f][t][0]), $signed(out_taps[f][t][1]),
-                       $signed(m[f][t][0]), $signed(m[f][t][1]));
-          end
+    ok = out_taps === m;
+    check(ok, $sformatf("clock %0d: live taps differ from the model", k));
+    if (!ok && !quiet(tap_errors)) begin
+      for (int f = 0; f < 4; f++) begin
+        for (int t = 0; t < EQ_TAPS; t++) begin
+          if (out_taps[f][t] !== m[f][t])
+            $display("  filter %0d tap %0d: design %0d %0d, model %0d %0d", f, t,
+                     $signed(out_taps[f][t][0]), $signed(out_taps[f][t][1]), $signed(m[f][t][0]),
+                     $signed(m[f][t][1]));
         end
       end
     end
 
-    checks++;
-    if (out_valid !== e.valid || (e.valid && (out_data !== out_mem[k] || out_sat !== satword_t'(e.sat)
-        || out_side.epoch !== e.epoch || out_side.bank !== e.bank))) begin
-      errors++;
-      if (!quiet(out_errors))
-        $error("tb_eq_adapt: clock %0d: output valid %b (model %0d), data %s, clip count %0d (model %0d)",
-               k, out_valid, e.valid, (out_data === out_mem[k]) ? "equal" : "differs", out_sat, e.sat);
+    ok = out_valid === e.valid;
+    if (e.valid) begin
+      ok &= out_data === out_mem[k] && out_sat === satword_t'(e.sat);
+      ok &= out_side.epoch === e.epoch && out_side.bank === e.bank;
     end
+    check(ok, $sformatf("clock %0d: output valid %b (model %0d), data %s, clip count %0d (model %0d)",
+                        k, out_valid, e.valid, (out_data === out_mem[k]) ? "equal" : "differs",
+                        out_sat, e.sat));
+    if (!ok) void'(quiet(out_errors));
 
-    checks++;
-    if (int'(out_sts.mode) != e.mode || out_sts.singular !== e.singular || out_sts.cma_met !== e.cma_met
-        || out_sts.err_pow[0] !== 16'(e.err_pow[0]) || out_sts.err_pow[1] !== 16'(e.err_pow[1])
-        || out_sts.sig_pow[0] !== 16'(e.sig_pow[0]) || out_sts.sig_pow[1] !== 16'(e.sig_pow[1])) begin
-      errors++;
-      if (!quiet(sts_errors))
-        $error("tb_eq_adapt: clock %0d: status mode %0d sing %b met %b err %0d %0d sig %0d %0d, model %0d %0d %0d err %0d %0d sig %0d %0d",
-               k, out_sts.mode, out_sts.singular,
-               out_sts.cma_met, out_sts.err_pow[0], out_sts.err_pow[1], out_sts.sig_pow[0],
-               out_sts.sig_pow[1], e.mode, e.singular, e.cma_met, e.err_pow[0], e.err_pow[1],
-               e.sig_pow[0], e.sig_pow[1]);
-    end
+    // Mode, singularity, CMA met, then error and signal power per polarization
+    ok = int'(out_sts.mode) == e.mode;
+    ok &= out_sts.singular === e.singular && out_sts.cma_met === e.cma_met;
+    ok &= out_sts.err_pow[0] === 16'(e.err_pow[0]) && out_sts.err_pow[1] === 16'(e.err_pow[1]);
+    ok &= out_sts.sig_pow[0] === 16'(e.sig_pow[0]) && out_sts.sig_pow[1] === 16'(e.sig_pow[1]);
+    check(ok, $sformatf("clock %0d: status %0d %b %b %0d %0d %0d %0d, model %0d %0d %0d %0d %0d %0d %0d",
+                        k, out_sts.mode, out_sts.singular, out_sts.cma_met, out_sts.err_pow[0],
+                        out_sts.err_pow[1], out_sts.sig_pow[0], out_sts.sig_pow[1], e.mode,
+                        e.singular, e.cma_met, e.err_pow[0], e.err_pow[1], e.sig_pow[0],
+                        e.sig_pow[1]));
+    if (!ok) void'(quiet(sts_errors));
   endtask
+
 
   // ---------------------------------------------------------------------------
   // Scenario checks on the design outputs
@@ -348,30 +285,20 @@ module tb_eq_adapt;
   // ---------------------------------------------------------------------------
   // Replay
   // ---------------------------------------------------------------------------
-  string dir;
-
-  function automatic int open_read(string name);
-    int fd = $fopen({dir, "/", name}, "r");
-    if (fd == 0) $fatal(1, "tb_eq_adapt: cannot open %s", name);
-    return fd;
-  endfunction
-
-  task automatic load_files();
+  task automatic read_script();
     int fd;
     int v[14];
     int ok;
-    fd = open_read("sizes.txt");
-    if ($fscanf(fd, "%d %d %d %d", n_cycles, n_cfg, n_win, n_check) != 4) $fatal(1, "sizes.txt unreadable");
-    $fclose(fd);
-    if (n_cycles > MAX_CYC || n_cfg > MAX_TAB || n_win > MAX_TAB || n_check > MAX_CHK)
-      $fatal(1, "tb_eq_adapt: schedule too long");
+    read_sizes("sizes.txt", {MAX_CYCLES, MAX_TABLE, MAX_TABLE, MAX_CHK});
+    n_cfg   = sizes[1];
+    n_check = sizes[3];
 
     fd = open_read("ctrl.txt");
     for (int k = 0; k < n_cycles; k++) begin
       ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7],
                    v[8], v[9]);
       if (ok != 10) $fatal(1, "ctrl.txt line %0d", k);
-      ctrl_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]};
+      step_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]};
     end
     $fclose(fd);
 
@@ -413,47 +340,33 @@ module tb_eq_adapt;
     end
     $fclose(fd);
 
-    $readmemh({dir, "/data.hex"}, data_mem);
-    $readmemh({dir, "/win.hex"}, win_mem);
-    $readmemh({dir, "/exp_taps.hex"}, taps_mem);
-    $readmemh({dir, "/exp_data.hex"}, out_mem);
+    $readmemh(path("data.hex"), data_mem);
+    $readmemh(path("win.hex"), table_mem);
+    $readmemh(path("exp_taps.hex"), taps_mem);
+    $readmemh(path("exp_data.hex"), out_mem);
   endtask
 
-  initial begin
-    if (!$value$plusargs("builddir=%s", dir)) dir = ".";
-    load_files();
-    acq = '0;
+  task automatic drive_unit(int cycle);
+    ctrl_t c = step_mem[cycle];
+    drive_control({c.epoch, c.side_bank, c.side_epoch, c.valid, c.rst_n});
+    cfg           = cfg_mem[c.cfg];
+    taps          = table_mem[c.win];
+    acq.restart   = c.restart;
+    acq.run       = c.run;
+    acq.lock      = '0;
+    acq.lock_loss = c.lock_loss;
+  endtask
 
-    for (int cycle = 0; cycle <= n_cycles; cycle++) begin
-      @(negedge clk);
-      if (cycle > 0) compare(cycle - 1);
-      if (cycle < n_cycles) begin
-        automatic ctrl_t c = ctrl_mem[cycle];
-        rst_n         = c.rst_n;
-        valid         = c.valid;
-        side.epoch    = c.side_epoch;
-        side.bank     = c.side_bank;
-        epoch         = c.epoch;
-        cfg           = cfg_mem[c.cfg];
-        taps          = win_mem[c.win];
-        acq.restart   = c.restart;
-        acq.run       = c.run;
-        acq.lock      = '0;
-        acq.lock_loss = c.lock_loss;
-        data          = data_mem[cycle];
-      end
-    end
+  task automatic check_cycle(int cycle);
+    if (cycle > 0) compare(cycle - 1);
+  endtask
 
+  task automatic check_totals();
     $display("tb_eq_adapt: %0d clocks, %0d tap, %0d output and %0d status mismatches", n_cycles, tap_errors,
              out_errors, sts_errors);
     for (int k = 0; k < n_check; k++) scenario_check(check_mem[k]);
+  endtask
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED (%0d checks)", checks);
-    end else begin
-      $error("TEST FAILED (%0d of %0d checks)", errors, checks);
-    end
-    $finish;
-  end
+  initial replay();
 
 endmodule

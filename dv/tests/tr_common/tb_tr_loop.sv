@@ -7,102 +7,32 @@ module tb_tr_loop;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  // ---------------------------------------------------------------------------
-  // Sizes
-  // ---------------------------------------------------------------------------
-  localparam int DATA_BITS = NPOL * P * 2 * WE;
-  localparam int SPEC_BITS = NPOL * N * 2 * WD;
-  localparam int SCHED_BITS = 16 + DATA_BITS + SPEC_BITS;
-  localparam int CFG_BITS = $bits(tr_cfg_t);
-  localparam int MAX_CYCLES = 4096;
-  localparam int MAX_CFGS = 16;
-  localparam int MAX_TX = 4096 * S + 4096;
-  localparam int WINDOW_WORDS = 128;
-  localparam int OFFSET_LOW = -48;
-  localparam int OFFSET_HIGH = 16;
-  localparam int SEARCH_WORDS = 8;
+  localparam string TB_NAME      = "tb_tr_loop";
+  localparam int    MAX_CYCLES   = 4096;
+  localparam int    MAX_TX       = 4096 * S + 4096;
+  localparam int    WINDOW_WORDS = 128;
+  localparam int    OFFSET_LOW   = -48;
+  localparam int    OFFSET_HIGH  = 16;
+  localparam int    SEARCH_WORDS = 8;
 
-  logic [SCHED_BITS-1:0] sched[MAX_CYCLES];
-  logic [CFG_BITS-1:0] cfg_table[MAX_CFGS];
+  `include "ib_tr_harness.svh"
 
   // ---------------------------------------------------------------------------
-  // Clock and unit under test
+  // Transmitted symbols
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  always #1 clk = ~clk;
+  int ntx;
+  int tx_first;
+  int tx_re    [NPOL][];
+  int tx_im    [NPOL][];
 
-  logic                            rst_n;
-  logic                            valid;
-  ce_t      [NPOL-1:0][P-1:0]      data;
-  side_t                           side;
-  logic                            spec_valid;
-  cd_t      [NPOL-1:0][N-1:0]      spec;
-  tr_cfg_t                         cfg;
-  logic                            epoch;
-  acq_ctl_t                        acq;
-  logic                            out_valid;
-  ce_t      [NPOL-1:0][S-1:0][1:0] out_data;
-  side_t                           out_side;
-  satword_t                        out_sat;
-  tr_sts_t                         sts;
-
-  ib_tr dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_valid     (valid),
-      .i_data      (data),
-      .i_side      (side),
-      .i_spec_valid(spec_valid),
-      .i_spec      (spec),
-      .i_cfg       (cfg),
-      .i_epoch     (epoch),
-      .i_acq       (acq),
-      .o_valid     (out_valid),
-      .o_data      (out_data),
-      .o_side      (out_side),
-      .o_sat       (out_sat),
-      .o_sts       (sts)
-  );
-
-  ib_watchdog #(
-      .IDLE_CYCLES (0),
-      .TOTAL_CYCLES(MAX_CYCLES + 100)
-  ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(out_valid)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Files
-  // ---------------------------------------------------------------------------
-  string builddir;
-  int    ncycles;
-  int    ncfgs;
-  int    nwords;
-  int    ntx;
-  int    tx_first;
-  int    tx_re      [NPOL][];
-  int    tx_im      [NPOL][];
-  int    errors = 0;
-  int    checks = 0;
-
-  task automatic load_files();
+  task automatic read_script();
     int fd;
-    int seed;
     int values[4];
-    if (!$value$plusargs("builddir=%s", builddir)) $fatal(1, "no +builddir");
-    if (!$value$plusargs("seed=%d", seed)) $fatal(1, "no +seed");
-    builddir = $sformatf("%s/seed%0d", builddir, seed);
-    fd = $fopen({builddir, "/counts.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open counts.txt");
-    if ($fscanf(fd, "%d %d %d", ncycles, ncfgs, nwords) != 3) $fatal(1, "bad counts.txt");
-    $fclose(fd);
-    if (ncycles > MAX_CYCLES || ncfgs > MAX_CFGS) $fatal(1, "schedule too long");
-    $readmemh({builddir, "/sched.hex"}, sched, 0, ncycles - 1);
-    $readmemh({builddir, "/cfg.hex"}, cfg_table, 0, ncfgs - 1);
+    open_seed_folder();
+    read_sizes("counts.txt", {MAX_CYCLES, MAX_CFGS, 0});
+    read_schedule(sizes[1]);
 
-    fd = $fopen({builddir, "/tx.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open tx.txt");
+    fd = open_read("tx.txt");
     if ($fscanf(fd, "%d %d", ntx, tx_first) != 2 || ntx > MAX_TX) $fatal(1, "bad tx.txt");
     for (int p = 0; p < NPOL; p++) begin
       tx_re[p] = new[ntx];
@@ -202,7 +132,6 @@ module tb_tr_loop;
     worst = 99.0;
     slips = 0;
     first_offset = 0;
-    checks++;
     for (
         int w = w0; w + WINDOW_WORDS <= w1 + 1 && w + WINDOW_WORDS <= out_words; w += WINDOW_WORDS
     ) begin
@@ -213,10 +142,8 @@ module tb_tr_loop;
     end
     $display("FIGURE snr words %0d to %0d: worst window %.2f dB, alignment changes %0d", w0, w1,
              worst, slips);
-    if (worst < limit || slips != 0) begin
-      $error("symbol SNR %.2f dB below %.1f dB or %0d slips", worst, limit, slips);
-      errors++;
-    end
+    check(!(worst < limit || slips != 0),
+          $sformatf("symbol SNR %.2f dB below %.1f dB or %0d slips", worst, limit, slips));
   endtask
 
   task automatic check_settle(int limit_words, real limit);
@@ -237,86 +164,72 @@ module tb_tr_loop;
       if (snr[k] < limit || offset[k] != offset[count-1]) break;
       settle = k;
     end
-    checks++;
     for (int k = 0; k < count; k++) begin
       $display("FIGURE window %0d (words %0d to %0d): %.2f dB, alignment %0d", k, k * WINDOW_WORDS,
                (k + 1) * WINDOW_WORDS - 1, snr[k], offset[k]);
     end
     $display("FIGURE settled from output word %0d", settle * WINDOW_WORDS);
-    if (settle * WINDOW_WORDS > limit_words) begin
-      $error("loop settles at word %0d, after %0d", settle * WINDOW_WORDS, limit_words);
-      errors++;
-    end
+    check(settle * WINDOW_WORDS <= limit_words,
+          $sformatf("loop settles at word %0d, after %0d", settle * WINDOW_WORDS, limit_words));
   endtask
 
   task automatic check_mean(int w0, int w1, real target, real tol_ppm);
     real sum;
     real ppm;
     sum = 0.0;
-    checks++;
     for (int w = w0; w <= w1; w++) sum += real'(period_at_word[w]);
     ppm = (sum / real'(w1 - w0 + 1) / target - 1.0) * 1.0e6;
     $display("FIGURE mean period words %0d to %0d: %.3f ppm from the channel", w0, w1, ppm);
-    if (ppm > tol_ppm || ppm < -tol_ppm) begin
-      $error("mean period %.3f ppm from the channel, limit %.1f", ppm, tol_ppm);
-      errors++;
-    end
+    check(!(ppm > tol_ppm || ppm < -tol_ppm),
+          $sformatf("mean period %.3f ppm from the channel, limit %.1f", ppm, tol_ppm));
   endtask
 
-  task automatic check_period(int t0, int t1, longint value);
-    checks++;
+  // The first clock of the range whose period differs from value, or -1
+  function automatic int period_differs(int t0, int t1, logic [31:0] value);
     for (int t = t0; t <= t1; t++) begin
-      if (period_at_clock[t] !== 32'(value)) begin
-        $error("clock %0d: period %08x, expected %08x", t, period_at_clock[t], 32'(value));
-        errors++;
-        break;
-      end
+      if (period_at_clock[t] !== value) return t;
     end
+    return -1;
+  endfunction
+
+  task automatic check_period(int t0, int t1, longint value);
+    int t = period_differs(t0, t1, 32'(value));
+    check(t < 0, (t < 0) ? "" : $sformatf("clock %0d: period %08x, expected %08x", t,
+                                          period_at_clock[t], 32'(value)));
   endtask
 
   task automatic check_const(int t0, int t1);
-    checks++;
-    for (int t = t0 + 1; t <= t1; t++) begin
-      if (period_at_clock[t] !== period_at_clock[t0]) begin
-        $error("clock %0d: period %08x moved while held (%08x)", t, period_at_clock[t],
-               period_at_clock[t0]);
-        errors++;
-        break;
-      end
-    end
+    int t = period_differs(t0 + 1, t1, period_at_clock[t0]);
+    check(t < 0, (t < 0) ? "" : $sformatf("clock %0d: period %08x moved while held (%08x)", t,
+                                          period_at_clock[t], period_at_clock[t0]));
   endtask
 
   // Period at every input word and the on-time symbols, for plots
   task automatic write_trace();
     int fd;
-    fd = $fopen({builddir, "/period.txt"}, "w");
+    fd = $fopen(path("period.txt"), "w");
     foreach (period_at_word[w]) $fdisplay(fd, "%0d %0d", w, period_at_word[w]);
     $fclose(fd);
-    fd = $fopen({builddir, "/symbols.txt"}, "w");
-    foreach (out_re[0][i])
+    fd = $fopen(path("symbols.txt"), "w");
+    for (int i = 0; i < out_re[0].size(); i++) begin
       $fdisplay(fd, "%0d %0d %0d %0d", out_re[0][i], out_im[0][i], out_re[1][i], out_im[1][i]);
+    end
     $fclose(fd);
   endtask
 
-  task automatic run_checks();
+  task automatic check_totals();
     int    fd;
     string kind;
     int a, b;
     longint v;
     real x, y;
-    fd = $fopen({builddir, "/checks.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open checks.txt");
-    while ($fscanf(
-        fd, "%s", kind
-    ) == 1) begin
+    write_trace();
+    fd = open_read("checks.txt");
+    while ($fscanf(fd, "%s", kind) == 1) begin
       case (kind)
         "NODROP": begin
-          checks++;
           $display("FIGURE dropped symbols %0d", drops);
-          if (drops != 0) begin
-            $error("%0d symbols dropped", drops);
-            errors++;
-          end
+          check(drops == 0, $sformatf("%0d symbols dropped", drops));
         end
         "SETTLE": begin
           void'($fscanf(fd, "%d %f", a, x));
@@ -342,52 +255,16 @@ module tb_tr_loop;
       endcase
     end
     $fclose(fd);
+    if (out_words == 0) fail("no output word");
+    $display("%s: %0d output words", TB_NAME, out_words);
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Replay
-  // ---------------------------------------------------------------------------
-  initial begin
-    logic [SCHED_BITS-1:0] line;
-    load_files();
-    rst_n      = 1'b0;
-    valid      = 1'b0;
-    data       = '0;
-    side       = '0;
-    spec_valid = 1'b0;
-    spec       = '0;
-    cfg        = cfg_table[0];
-    epoch      = 1'b0;
-    acq        = '0;
+  // The period is kept at every word taken, from the schedule of the clock
+  task automatic check_cycle(int t);
+    record(t);
+    if (t < n_cycles && sched[t][0] && sched[t][1]) period_at_word.push_back(sts.period);
+  endtask
 
-    for (int t = 0; t < ncycles; t++) begin
-      @(negedge clk);
-      record(t);
-      line        = sched[t];
-      rst_n       = line[0];
-      valid       = line[1];
-      side.epoch  = line[2];
-      side.bank   = 1'b0;
-      epoch       = line[4];
-      spec_valid  = line[5];
-      acq.run     = line[6];
-      acq.restart = line[7];
-      cfg         = cfg_table[line[15:8]];
-      data        = line[16+:DATA_BITS];
-      spec        = line[16+DATA_BITS+:SPEC_BITS];
-      if (rst_n && valid) period_at_word.push_back(sts.period);
-    end
-
-    @(negedge clk);
-    record(ncycles);
-    write_trace();
-    run_checks();
-    if (errors == 0 && checks > 0 && out_words > 0) begin
-      $display("TEST PASSED (%0d words, %0d checks)", out_words, checks);
-    end else begin
-      $error("TEST FAILED (%0d errors)", errors);
-    end
-    $finish;
-  end
+  initial replay();
 
 endmodule
