@@ -240,10 +240,14 @@ a symbol spacing. It gives S outputs per polarization per clock from a
 history of the previous valid word. The taps start as a centre spike on xx
 and yy. The error is CMA during acquisition and radius-directed, with the
 three 16-QAM radii, after the switch, which the sequencer makes after a
-programmed number of words or when the error power falls below a threshold.
+programmed number of words or when the error power falls below a threshold
+while the signal power of both outputs is near the 16-QAM mean.
 
 The update is a delayed LMS on G_LMS = S/7 lanes per word, with power-of-two
-step sizes, tap leakage and a loop delay of at most 10 words. The gradient
+step sizes, tap leakage and a loop delay of at most 10 words. The step per
+word grows with G_LMS (by 1, 2 and 1.75 times at N = 64, 256 and 448), and a
+gear of 1, 2 or 4 from the measured input power keeps the convergence time
+at the front end's reset gain target. The gradient
 lanes are every 7th, and the first of them advances by one each word,
 because mu repeats every 7 symbols and a fixed set of lanes would see a
 single interpolator phase. Every 2^K words a singularity check forms the
@@ -266,8 +270,14 @@ interval.
 The pull-in is feed-forward. The fourth-power sum cancels while the
 polarizations are still mixed, so the averaging restarts when the equalizer
 error first meets its CMA threshold, and the next complete estimate is loaded
-into the NCO at gain 1. The same happens after every singularity
-reinitialization. A first-order loop tracks after the load.
+into the NCO at gain 1 once the two polarizations' estimates agree. The
+same happens after every singularity reinitialization. A first-order loop
+tracks the estimates after the load, and a second term closes the loop
+through the phase search: ``ib_cpr`` reports the unwrapped phase of every
+segment of a word, and the phase advance over the word, scaled to a
+frequency, steps the NCO with a loop delay of about 38 words. It follows a
+residual of up to about 160 MHz, which takes the tracking error from about
+60 MHz rms to about 25 MHz rms at N = 64.
 
 4.10 Carrier phase
 ------------------
@@ -319,37 +329,16 @@ All loops run at once and shift gear as they converge. After enable the
 front-end loops preset and settle, then the programmed dispersion is loaded
 or the scan runs, and then timing, equalizer, CFO and phase search run
 together. Lock is declared per polarization when the SNR estimate stays above
-a threshold for a programmed number of windows. Loss of lock sets sticky
+a threshold for a programmed number of windows and has stopped rising. Loss of lock sets sticky
 status and, with CTRL.AUTO_REACQ set, restarts acquisition.
 
 The target of 2^17 symbols per polarization is 669 words at N = 448, 1,170
-at N = 256 and 4,681 at N = 64, so the default build is the hard case. The
-words are allotted to the steps at N = 448 as shown in the following table.
-The steps are taken as serial, which is the worst case. The words of each
-step are the unit's specified or measured figure where there is one, and a
-budget otherwise.
-
-===========================================  =======  ==========  ==================================
-Step                                         Words    Cumulative  Source
-===========================================  =======  ==========  ==================================
-Front-end preset and settling                16       16          ACQ_CTRL.SETTLE reset value
-Dispersion scan, 16 candidates               64       80          51 clocks (``make test-cdest_scan_n448``)
-Bank generation and swap                     240      320         223 clocks (``make test-cdest_n448``)
-Timing pull-in                               64       384         budget, slowest loop mode 46 words
-Equalizer to the CMA threshold               160      544         budget
-CFO averaging and gain-1 load                64       608         two intervals of 32 words
-Radius-directed settling and phase search    64       672         budget
-Lock windows                                 32       704         budget
-===========================================  =======  ==========  ==================================
-
-With the scan the sum exceeds the target by 35 words, and it is met only
-when the bank is generated before the datapath leaves reset and kept
-(ACQ_CTRL.KEEP_BANK), as the interface specification states in its
-lock-time budget. Two steps are known to need more than their budget: the
-CFO load leaves about 155 MHz rms of error at N = 448, which takes about 128
-further words of tracking, and the equalizer does not separate a 45-degree
-launch inside 669 words at N = 448. The lock time has been measured at
-N = 64 and 256 only.
+at N = 256 and 4,681 at N = 64, so the default build is the hard case. Its
+budget per step is given once, in the interface specification, section 3.5.
+It exceeds the target at N = 448 by about 40 words with a load error of one
+sigma, and the dispersion scan and a generation in acquisition add to it, so
+the target is met there only with the bank generated before release and a
+small load error.
 
 6 Latency budget
 =================

@@ -6,7 +6,9 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the architecture. Each fault below comes with the case
 that shows it, worked through the design step by step. The architecture and
 the interface specification were changed as the fix column says. A second
-review of the changed design added DR-14 to DR-17.
+review of the changed design added DR-14 to DR-17, and a third, of the
+frequency term from the phase search, the lock settle rule and the
+equalizer's switch and step gear, added DR-18 to DR-27.
 
 1 Findings
 ===========
@@ -265,3 +267,111 @@ passes.
        generator model), ``cdc_impulse`` (impulses at the limit against
        ``oaconvolve``), ``make cd-accuracy`` (wrap and penalty at N = 64,
        256 and 448).
+   * - DR-18
+     - high
+     - The lock budget at N = 448 does not close. The CFO row gave 32 words,
+       but the gain-1 load lands at the first word of the second interval,
+       2L words after the restart, and L is at least 32 words (AVG below 5
+       acts as 5), so the row is 64. The SNR windows sit on a 16-word grid
+       from the first word, so the first whole window above the threshold
+       can start up to 15 words after the crossing. The architecture kept a
+       second, different budget and an old generation time of 337 clocks.
+     - One budget, in the interface specification (section 3.5), with the
+       CFO row at 64 words, a row for the window grid and a row for the
+       pull-in of the phase-search term. Its total exceeds 669 words, so
+       the lock-time target at N = 448 is listed as missed in the README.
+       The architecture refers to it. The generation time is 223 clocks.
+     - ``top_lock_time_n448`` (known failing, a long test)
+   * - DR-19
+     - high
+     - The pull range of the phase-search term (a gain near 1 up to about
+       160 MHz, the right sign up to about 300 MHz) does not cover the
+       error of the gain-1 load. At reset AVG the load error has a sigma
+       of 418, 209 and 158 MHz at N = 64, 256 and 448, so 47 %, 15 % and
+       6 % of loads start beyond 300 MHz, where only the tracking at
+       2^-GAIN per interval works. A 3-sigma load at N = 448 takes about
+       340 words to come within the 83 MHz that the phase search follows.
+     - Open. A gear shift of the tracking gain after the load (1/2, 1/3 and
+       so on down to 2^-GAIN) or a larger AVG per build is the proposed
+       fix. It is listed in the README known issues.
+     - open
+   * - DR-20
+     - high
+     - A converged frequency is thrown away. With the term tracking within
+       1 MHz, a loss of lock restarts CMA, and the next ``cma_met`` (or a
+       singularity reinitialization) loads a fresh estimate with a sigma of
+       158 MHz at N = 448, outside the range of the phase search in 60 % of
+       cases, although a mixed or rewritten output still turns at the same
+       carrier frequency.
+     - See the CFO removal datasheet, section 4.5.
+     - see section 4.5
+   * - DR-21
+     - high
+     - With EQ_SWITCH.ERR at its reset value of 1.0 the error condition of
+       the CMA switch holds only above about 15.5 dB at the equalizer
+       output, so below that the switch, ``cma_met`` and the CFO load wait
+       for EQ_SWITCH.WORDS (2048 words), three times the lock target at
+       N = 448.
+     - The interface specification, section 3.4, states the SNR range in
+       which the error condition holds. A separation test that does not
+       depend on the SNR, and a WORDS reset per build, are open and listed
+       in the README known issues.
+     - open
+   * - DR-22
+     - medium
+     - With loaded taps and EQ_CTRL.FREEZE set, no word updates the taps, so
+       the CMA word count never reaches WORDS, and at 14 dB the error
+       condition never holds. ``cma_met`` never pulses and the CFO loop
+       holds its preset indefinitely.
+     - The interface specification, section 3.4, states the outcome and that
+       the host must preset CFO_FREQ or lower WORDS with frozen taps.
+       Counting frozen words towards WORDS is open.
+     - open
+   * - DR-23
+     - medium
+     - With CFO_CTRL.PRESET set, every commit (for example of DM_CTRL alone)
+       reloads CFO_FREQ while the loop tracks and clears the pending step of
+       the phase-search term, so a tracked 1.2 GHz returns to a preset
+       1.0 GHz and the phase search slips.
+     - See the CFO removal datasheet, section 2.3.
+     - see section 2.3
+   * - DR-24
+     - low
+     - ACQ_CTRL.SETTLE resets to 16 words, but the front-end gain preset
+       first reaches word 23, so the timing loop and the equalizer adapt on
+       words at a gain of 1.0 and the equalizer's step gear is formed from
+       them.
+     - Open. A reset of 24 words moves the step gear's measurement onto the
+       preset gain and changes every acquisition run, so it waits for the
+       next change of the acquisition together with its tests.
+     - open
+   * - DR-25
+     - low
+     - The loop delay of the phase-search term was given as 37 words, but
+       its stage list makes 38 to the pending step and 39 to the first word
+       that takes it. A slip at N = 448 moves the frequency by 0.60 MHz,
+       not 0.3 MHz.
+     - See the CFO removal datasheet, section 4.4.
+     - ``cfo_fine``
+   * - DR-26
+     - low
+     - The interface specification left out the phase-search term, the load
+       guard, the whole CMA threshold condition and the outcome of a
+       LOCK_CFG write during a run. The settle check fails below 0.001 only
+       above 16 dB; at 12 dB the slope of the bias correction raises the
+       noise of a block difference and about 0.7 % of checks fail.
+     - Section 3.4 states the term, the guard, the threshold condition and
+       the LOCK_CFG rule, and section 3.5 the failure rate of the settle
+       check at 12 dB.
+     - ``regs_lock`` (settle scenario)
+   * - DR-27
+     - medium
+     - A start does not discard SNR windows formed from words equalized
+       before it. With LOCK_CFG.WINDOWS at 1 or 2, an ACQ_RESTART while
+       locked lets two windows of old data reach the lock detector in
+       TRACK, so both polarizations lock again from stale data and then
+       lose lock, which counts a loss.
+     - Open. At the reset WINDOWS (8 or more) the stale windows cannot make
+       a lock. Discarding windows of words that entered the equalizer
+       before the start is the proposed fix.
+     - open

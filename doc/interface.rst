@@ -385,11 +385,28 @@ averaging therefore restarts when the equalizer error power first falls below
 its CMA threshold (the error field of EQ_SWITCH), and the first complete
 estimate after that on which the two polarizations agree (ib_cfo: carrier
 frequency offset removal, section 4.5) is loaded into the NCO at gain 1.
-The same happens after every singularity reinitialization. Until the first load the NCO holds
-CFO_FREQ if CFO_CTRL.PRESET is set, else zero. After the load a first-order
-loop with the gain of CFO_CTRL tracks. CFO_EST reports the NCO frequency,
-shared by both polarizations, and CFO_EST_X and CFO_EST_Y the last estimate
-of each polarization.
+The same happens after every singularity reinitialization. Until the first
+load the NCO holds CFO_FREQ if CFO_CTRL.PRESET is set, else zero. After the
+load a first-order loop with the gain of CFO_CTRL.GAIN tracks the estimates,
+and with CFO_CTRL.FINE non-zero the phase search adds a frequency step every
+word from the phase advance of its segments. The term has a loop delay of
+about 38 words, drops the reports of every word derotated before an NCO load,
+and follows a residual of up to about 160 MHz (ib_cfo: carrier frequency
+offset removal, section 4.4). When the two polarizations disagree the load
+waits for the next interval, and after eight refusals the combined estimate
+is loaded. CFO_EST reports the NCO frequency, shared by both polarizations,
+and CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
+
+The equalizer's CMA threshold is met when, 64 words or more after a start,
+the error power of both polarizations is below EQ_SWITCH.ERR and the signal
+power of both is at least three quarters of the EQ_RDE_R01.R1 radius, or
+when EQ_SWITCH.WORDS words have updated the taps in CMA (ib_eq: 2x2
+butterfly equalizer, section 5.9). The error condition holds only at a high
+SNR with ERR at its reset value, so below about 15.5 dB at the equalizer
+output the CFO load waits for the word count. While EQ_CTRL.FREEZE is set
+no word updates the taps, so the word count does not advance, and with the
+error condition unmet the CFO loop holds its preset. A host that freezes
+loaded taps should preset CFO_FREQ or lower EQ_SWITCH.WORDS.
 
 Lock is detected per polarization from the SNR estimate, which the demapper
 delivers once per window. A window counts as above when its estimate is at
@@ -412,6 +429,11 @@ RISE at 0, or WINDOWS at 0 or 1, there is no settle check, and an unlocked
 polarization is locked in the clock after its WINDOWS-th consecutive window
 above. With an odd WINDOWS the first chance is the first block end at or
 after the WINDOWS-th window.
+
+LOCK_CFG takes effect in the clock after its write. A run in progress keeps
+its count and its blocks, and blocks summed before the write are compared
+under the new values, so a change of WINDOWS or RISE while a polarization is
+unlocked should be followed by a write of 1 to CTRL.ACQ_RESTART.
 
 A locked polarization loses lock in the clock after its WINDOWS-th
 consecutive window below, with no settle check. A gearbox overflow ends the
@@ -436,45 +458,46 @@ SING_COUNT and sets IRQ_STATUS.SINGULAR.
 The lock time is counted in ADC words from the first valid word after the
 datapath leaves reset to the clock in which STATUS.LOCK_X and STATUS.LOCK_Y
 are both set. The target of 2^17 symbols per polarization is 669 words at
-N = 448. The budget of each step at N = 448 and a duty of 95.7 % is given in
-the following table. The steps are taken as serial, which is the worst
-case. Rows marked as a budget are allotments that the unit must confirm by
-measurement.
+N = 448, 1,170 at N = 256 and 4,681 at N = 64. The budget of each step at
+N = 448 and a duty of 95.7 % is given in the following table. The steps
+are taken as serial, which is the worst case, except that the CFO averaging
+runs during the radius-directed settling, because both start at the CMA
+threshold and the estimator works ahead of the derotation. Rows marked as a
+budget are allotments that the unit must confirm by measurement.
 
-==========================================  =====  ===============================
+==========================================  =====  ====================================
 Step                                        Words  Basis
-==========================================  =====  ===============================
+==========================================  =====  ====================================
 Front-end preset and settling               16     ACQ_CTRL.SETTLE reset value
 Bank of the programmed dispersion           0      generated before release
 Chain latency to the SNR estimate           125    130 clocks, Architecture, section 6
 Timing pull-in                              64     budget, timing recovery
 Equalizer to the CMA threshold              160    budget, equalizer
-CFO averaging and gain-1 load               32     budget, frequency offset
-Radius-directed settling and phase search   64     budget, equalizer and phase search
-Lock windows (LOCK_CFG.WINDOWS = 8)         128    eight windows of 16 words, reset value
+CFO averaging and gain-1 load               64     two intervals of 32 words (AVG 5)
+Radius-directed settling                    0      during the CFO averaging
+Phase-search pull-in of the load error      74     38 + 58 ln(158 / 83), one sigma
+Alignment to the window grid                16     one window
+Lock windows (LOCK_CFG.WINDOWS = 8)         128    eight windows of 16 words
 One repeated settle check                   64     one block of four windows
-Total                                       653    target 669
-==========================================  =====  ===============================
+Total                                       711    target 669
+==========================================  =====  ====================================
 
-The lock windows start only once the estimate is above the threshold, and
-every block that fails the settle check adds four windows. The budget
-allows one such block. Once the estimate has stopped rising, the noise of
-the difference of two block means is about 0.055 dB rms at N = 448, from the
-window noise of the demapper (4.3 / sqrt(K) dB), so a check with RISE at its
-reset value fails with a probability below 0.001.
+The budget does not close at N = 448, so the target is not met there by
+design for a load error of one sigma or more. The lock windows start only
+once the estimate is above the threshold, and every block that fails the
+settle check adds four windows. Once the estimate has stopped rising, the
+noise of the difference of two block means is about 0.055 dB rms at
+N = 448 and 16 dB or more, from the window noise of the demapper
+(4.3 / sqrt(K) dB), so a check with RISE at its reset value fails with a
+probability below 0.001. At 12 dB the slope of the bias correction raises
+that noise to about 0.08 dB, and about 0.7 % of checks fail.
 
-At N = 64 the nine launches of ``make test-top_lock_time`` (rotations of 0,
-45 and 30/60 degrees at 0 and +/-1.98 GHz) lock in 1,721 to 3,801 words
-against a target of 4,682, with LOCK_CFG at its reset value. The estimate
-of the window that completes the lock is 0.2 dB below the mean of the last
-64 windows on average and at worst 0.68 dB below, the spread being the
-noise of a single window.
-
-The total holds when the bank is generated while the datapath is still held
-in reset and ACQ_CTRL.KEEP_BANK is set, or when the host loads the bank. A
-generation in acquisition adds 351 words (337 clocks of generation and
-29 clocks for the first block with the new tag to reach the multiply), and
-the scan adds its own time to that, so both exceed the target at N = 448.
+The table assumes that the bank is generated while the datapath is still
+held in reset and ACQ_CTRL.KEEP_BANK is set, or that the host loads the
+bank. A generation in acquisition adds 241 words (223 clocks of generation
+and 29 clocks for the first block with the new tag to reach the multiply),
+and the scan adds its own time to that. The measured lock times are given
+in the README.
 
 4 Register map
 ==============

@@ -29,21 +29,41 @@ In ``top_adapt_converge``, ``top_adapt_sco``, ``top_adapt_snapshot`` and
 ``top_adapt_reset`` the timing loop, the equalizer and the phase search adapt
 from their presets, and the SNR taken from the LLR words must stay within
 0.6 dB of the floating-point chain on the same ADC words at the same loop
-settings. ``top_adapt_converge`` runs every loop at its reset settings, and
-the other three hold the front-end gain loop and the frequency loop.
-``top_adapt_exact`` holds the front-end loops, the timing NCO and the
-frequency loop, and compares the tap snapshot after a stopped stream with the
-clock-exact equalizer model. ``top_lock_ctrl`` and
-``top_lock_slips`` run the SNR estimate, the SNR-scaled LLRs, lock and the
-sequencer with the timing NCO and the taps preset, and ``top_lock_slips``
-also closes the frequency loop in one of its two runs. ``top_cfo_loop_pull``
-and ``top_cfo_loop_edge`` close the frequency loop, and ``top_lock_time`` and
-``top_lock_time_n256`` acquire from reset with every loop adapting and the
-sequencer running.
+settings. ``top_adapt_converge`` writes no loop register, so every loop runs
+at its reset settings, and its floating-point chain takes the output of the
+bit-exact front end at the reset FE_CTRL. The other three hold the front-end
+gain loop and the frequency loop. ``top_adapt_rotation``,
+``top_adapt_singular``, ``top_adapt_dgd``, ``top_adapt_switch``,
+``top_adapt_leak``, ``top_adapt_freeze``, ``top_adapt_sco_sj``,
+``top_adapt_sco_n256`` and ``top_adapt_sco_n448`` are held to the same
+bounds. They hold the gain loop at 1.0 and the frequency loop, and program
+the timing detector window and every equalizer field at their reset values
+unless the case sets one. ``top_adapt_exact`` holds the front-end loops, the
+timing NCO and the frequency loop, and compares the tap snapshot after a
+stopped stream with the clock-exact equalizer model. ``top_adapt_exact_gear``
+is ``top_adapt_exact`` at a front-end gain of 0.6875, where the equalizer
+input power raises the step gear, and compares its snapshot with the
+clock-exact model in the same way.
 
-``top_lock_slips`` runs for longer than continuous integration allows. It is
-listed in LONG_TESTS of the Makefile, so ``make test`` leaves it out, and it
-runs with ``make long`` or ``make slips``.
+``top_lock_ctrl`` and ``top_lock_slips`` run the SNR estimate, the
+SNR-scaled LLRs, lock and the sequencer with the timing NCO and the taps
+preset, and ``top_lock_slips`` also closes the frequency loop in one of its
+two runs. ``top_lock_snr``, ``top_lock_snr_low``, ``top_lock_loss`` and
+``top_lock_restart`` run the SNR estimate, lock, loss and the sequencer with
+every loop preset and the frequency loop held. ``top_cfo_loop_pull`` and
+``top_cfo_loop_edge`` close the frequency loop, and ``top_lock_cfo_step`` and
+``top_lock_cfo_edge`` close it with the taps and the timing NCO preset.
+``top_lock_time``, ``top_lock_time_n256`` and ``top_lock_time_n448``
+acquire from reset with every loop adapting and the sequencer running.
+``top_lock_launch45`` and ``top_lock_slips_acq`` also acquire from reset
+with every loop adapting.
+
+``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_time_n448``,
+``top_adapt_sco_n256`` and ``top_adapt_sco_n448`` run for longer than
+continuous integration allows. They are listed in LONG_TESTS of the
+Makefile, so ``make test`` leaves them out, and they run with ``make long``.
+``top_lock_slips`` also runs with ``make slips``. The simulation of
+``top_adapt_sco_n448`` holds about 3 GB.
 
 A test listed in ``dv/tests/known_failing.txt`` fails today and covers
 nothing until it passes. The tables name it as failing, with its reason. A
@@ -133,16 +153,27 @@ table.
    * - 45-degree launch that invites the singular solution
      - reinitialization counted, both polarizations recovered, lock within
        the target
-     - On the equalizer alone, ``make test-eq_adapt_rotation`` (a grid of
-       rotations that includes a 45-degree launch with 45 degrees between
-       the polarizations, 18.00 to 18.99 dB against bounds of 16.45 to
-       18.25 dB) and ``make test-eq_adapt_singular`` (singular start, one
-       recovery, then 18.72 and 18.97 dB against 18.16 dB), and
-       ``cfo_launch45`` for the CFO load. Through the chain it is not
-       covered. ``make test-top_adapt_converge`` fails (every loop at its
-       reset settings stays 3 to 4 dB below the floating-point chain), and
-       ``top_lock_time`` fails (the 45-degree and 30/60-degree launches do
-       not lock).
+     - Through the chain, ``make test-top_adapt_rotation`` (launches at 0/0,
+       45/45, 60/-30, 90/0 and 20/70 degrees, 18.75 to 18.93 dB against
+       bounds of 18.16 to 18.31 dB, converged in 864 to 1,248 words against
+       bounds of 1,024 to 1,704, snapshot row correlation at most 0.0001),
+       ``make test-top_adapt_singular`` (both rows loaded on the X input,
+       one reinitialization in SING_COUNT, IRQ_STATUS.SINGULAR set, then
+       18.73 and 18.79 dB against 18.22 dB) and
+       ``make test-top_adapt_converge`` (the 45-degree launch with every
+       loop at its reset settings, 18.83 and 18.96 dB against 18.25 dB).
+       ``make test-top_lock_launch45`` (theta and phi of 45 degrees at
+       +1.98, -1.98 and 0 GHz from reset, and a launch on the axes at
+       +1.98 GHz as a reference) locks in 3,017 to 3,481 words against
+       4,682, with one reinitialization in each 45-degree case and a right
+       first CFO load (section 5, DR-16). On the equalizer alone,
+       ``make test-eq_adapt_rotation`` (a grid of rotations that includes a
+       45-degree launch with 45 degrees between the polarizations, 18.00 to
+       18.99 dB against bounds of 16.45 to 18.25 dB) and
+       ``make test-eq_adapt_singular`` (singular start, one recovery, then
+       18.72 and 18.97 dB against 18.16 dB), and ``cfo_launch45`` and
+       ``cfo_guard`` for the CFO load. ``top_lock_time`` fails (the
+       45-degree and 30/60-degree launches do not lock).
    * - CFO at the range edge with phase noise, with a quadrant decision at a
        word seam
      - unwrap continuous across the seam, no extra slip, LLRs against the
@@ -155,6 +186,19 @@ table.
        +/-2 GHz), ``top_cfo_loop_edge`` (frequency loop closed through the
        chain at +/-1.98 GHz with 200 kHz linewidth, quadrant steps at word
        seams, no bit error in 928,256 bits per case).
+   * - Frequency step and ramp with the loop closed
+     - CFO_EST within the lag of the noiseless loop plus four standard
+       deviations of the tracking noise, SLIP_X and SLIP_Y interrupts at the
+       step, at most one slip per polarization after the step has settled
+     - ``top_lock_cfo_step`` (step of +500 MHz, then a ramp of -200 MHz over
+       8,000 words, about 27 MHz/us, 20 dB, 100 kHz linewidth, five reads in
+       bounds, no slip in 326,000 symbols per polarization)
+   * - Frequency estimator at both range edges from reset
+     - CFO_EST held at zero before the load, CFO_EST_X and CFO_EST_Y within
+       four standard deviations of the channel, the gain-1 load and the
+       tracked NCO within their bounds, at most one slip per polarization
+     - ``top_lock_cfo_edge`` (+2.0 and -2.0 GHz, taps and timing preset, no
+       slip in 168,000 symbols per polarization)
 
 3 Targets
 =========
@@ -178,16 +222,26 @@ changed to fit a result.
    * - Chain SNR within 0.6 dB of the floating-point chain after
        convergence
      - N = 448
-     - Not covered, because no adaptive chain runs at N = 448. At N = 64
-       the chain stays within the bound with the front-end gain loop and
-       the frequency loop held: ``make test-top_adapt_sco`` (+100 ppm,
-       18.51 and 18.52 dB against 18.69 dB for the floating-point chain,
-       converged in 768 words against a bound of 1,024, and -100 ppm, 18.58
-       and 18.54 dB against 18.73 dB), ``make test-top_adapt_snapshot``
-       (18.86 and 18.85 dB against 19.01 dB), ``make test-top_adapt_reset``
-       (18.76 to 18.84 dB after each of four starts, against 18.88 dB).
-       ``make test-top_adapt_converge`` fails with every loop at its reset
-       settings (14.91 and 14.74 dB against a bound of 18.11 dB).
+     - ``make test-top_adapt_sco_n448`` (a long test: +/-100 ppm with
+       sinusoidal jitter of 0.25 symbol at 1/1024 of the word rate and
+       1 symbol of DGD, 18.80 to 18.86 dB against a bound of 18.30 dB,
+       converged in 480 and 576 words against 704 and 784, mean period
+       within 1.3 ppm, DROP_COUNT zero, with the timing loop and the
+       equalizer adapting and the gain and frequency loops held), and at
+       N = 256 ``make test-top_adapt_sco_n256`` (a long test, 18.93 to
+       18.97 dB against bounds of 18.45 and 18.44 dB, converged in 608 words
+       against 824 and 744, mean period within 7.8 ppm, DROP_COUNT zero). At
+       N = 64 with the front-end gain loop and the frequency loop held:
+       ``make test-top_adapt_sco`` (+100 ppm, 18.51 and 18.52 dB against
+       18.69 dB for the floating-point chain, converged in 768 words against
+       a bound of 1,024, and -100 ppm, 18.58 and 18.54 dB against 18.73 dB),
+       ``make test-top_adapt_sco_sj`` (the jitter and DGD of the N = 448
+       run, 18.60 to 18.78 dB against 18.09 and 18.17 dB),
+       ``make test-top_adapt_snapshot`` (18.86 and 18.85 dB against
+       19.01 dB), ``make test-top_adapt_reset`` (18.76 to 18.84 dB after
+       each of four starts, against 18.88 dB), and with every loop at its
+       reset settings ``make test-top_adapt_converge`` (18.83 and 18.96 dB
+       against 18.25 dB, converged in 1,184 words against 1,624).
    * - Latency at most 96 clocks to the CDC output and 320 to the LLR output
        at full duty
      - every tested size
@@ -198,23 +252,24 @@ changed to fit a result.
        fixed, and ``top_rate`` (LLR limit at exactly 8/7)
    * - Lock within 0.5 dB of the final SNR inside 2^17 symbols
      - N = 448 over a grid of rotations and CFOs, scan on and off
-     - Not covered. No lock-time run exists at N = 448, with or without the
-       scan. ``top_lock_time`` fails at N = 64 (the 45-degree and
-       30/60-degree launches do not lock, and the CFO pull-in residual
-       exceeds what the phase search tracks), and ``top_lock_time_n256``
-       fails at N = 256 for the same launches and at -1.98 GHz. With the
-       loops preset, ``make test-top_lock_ctrl`` locks in 233 words against
-       213 to 245 words for the model. On the frequency loop alone,
-       ``make test-cfo_pullin_n448`` loads 64 words after the restart with
-       errors of -144 to +132 MHz, tracked to -21 to +58 MHz at 16 dB.
+     - ``make test-top_lock_time_n448`` (a long test) runs the grid of
+       ``top_lock_time`` at N = 448 from reset, scan off, and fails. The
+       launches on the axes lock in 401 to 593 words against 669, within
+       0.2 dB of the final SNR, the 30/60-degree launches lock after word
+       669 (1.4 to 4.5 dB below the final SNR there), and the 45-degree
+       launches do not lock. ``top_lock_time`` (N = 64) and
+       ``top_lock_time_n256`` fail for the same launches, the latter also at
+       -1.98 GHz. The scan on is not built yet.
    * - At most one cycle slip in 2^20 symbols at the SNR of BER 1e-3 in the
        floating-point chain
      - N = 448
-     - Not covered at N = 448. At N = 64, ``make test-top_lock_slips`` (a
-       long test, outside CI) counts no slip in about 1.05 million symbols
-       per polarization at 16.88 dB, with the taps preset, once with the
-       frequency preset and held and once with the frequency loop closed
-       at 1 GHz.
+     - Not covered at N = 448. At N = 64 the floating-point chain gives BER
+       1e-3 at 16.94 dB (eight draws, ``dv/model/ber_point.py``).
+       ``make test-top_lock_slips_acq`` (a long test) acquires from reset
+       with every loop adapting at 16.94 dB and 1 GHz, locks in 2,601 words
+       and counts no slip in 1,048,656 symbols per polarization against the
+       transmitted symbols, with SLIP_X and SLIP_Y at zero.
+       ``make test-top_lock_slips`` covers the preset taps.
 
 Every CDC test also checks that the latency is fixed and within 96 clocks.
 The preset top tests with an SNR check compare the sign-bit LLRs with a floor
@@ -241,14 +296,19 @@ table.
        ``cdest_scan_n256``, ``cdc_host_n256_wd9``, ``cdc_host_n256_wd14``,
        ``cdc_snr_n256``, ``cdc_latency_n256``, ``cdc_scan_n256``,
        ``eq_adapt_n256``, ``top_chain_n256``, ``top_reset_n256``,
-       ``top_fullscale_n256``, and ``top_lock_time_n256``, which fails (lock
+       ``top_fullscale_n256``, ``top_adapt_sco_n256`` (timing loop and
+       equalizer adapting), and ``top_lock_time_n256``, which fails (lock
        inside 2^17 symbols missed for the 45-degree and 30/60-degree launches
        and at -1.98 GHz)
    * - N = 448
      - ``fft_n448``, ``cdest_n448``, ``cdest_scan_n448``, ``cdc_snr_n448``,
        ``cdc_scan_n448``, ``cfo_pullin_n448``, ``demap_snr_n448``,
-       ``top_chain_n448``, ``top_reset_n448``, ``top_fullscale_n448``. The
-       loops are not run together at N = 448.
+       ``top_chain_n448``, ``top_reset_n448``, ``top_fullscale_n448``,
+       ``top_adapt_sco_n448`` (a long test), in which the timing loop and the
+       equalizer adapt together with the frequency loop and the front-end
+       gain loop held, and ``top_lock_time_n448`` (a long test), which
+       acquires from reset with every loop adapting and fails (figures of
+       both in section 3)
    * - WD = 9 and 14
      - ``cdc_host_n64_wd9``, ``cdc_host_n64_wd14``, ``cdc_host_n256_wd9``,
        ``cdc_host_n256_wd14``, ``cdc_wd10``, ``cdc_wd12`` and ``cdc_wd13``
@@ -290,11 +350,16 @@ table.
        loss of lock
      - ``tr_unit`` (drops against the model), ``top_rate`` (exactly 8/7 and
        400 ppm more samples per symbol with DROP_COUNT at zero, a period
-       1.5 % short with DROP_COUNT and GB_OVERFLOW), ``top_adapt_sco``
-       (+/-100 ppm with the timing loop closed and DROP_COUNT at zero),
+       1.5 % short with DROP_COUNT and GB_OVERFLOW), ``top_adapt_sco``,
+       ``top_adapt_sco_sj``, ``top_adapt_sco_n256`` and
+       ``top_adapt_sco_n448`` (+/-100 ppm with the timing loop closed,
+       DROP_COUNT and IRQ_STATUS.GB_OVERFLOW at zero, the last three with
+       sinusoidal jitter of 0.25 symbol at 1/1024 of the word rate),
        ``regs_lock`` (an overflow ends lock in both polarizations, on the
-       register side). Loss of lock at an overflow through the ports is not
-       built yet.
+       register side), ``top_lock_loss`` (a timing period 1.5 % short
+       committed while locked: loss in both polarizations, LOSS_COUNT by 2,
+       GB_OVERFLOW and LOCK_LOSS set, DROP_COUNT above zero, with
+       AUTO_REACQ off and on)
    * - DR-04
      - the reset cases of section 6
      - see section 6
@@ -307,10 +372,9 @@ table.
        saturation counters at N = 448
    * - DR-06
      - lock time at N = 448
-     - Not covered, because no lock-time run exists at N = 448.
-       ``top_lock_time`` (N = 64) and ``top_lock_time_n256`` fail, as
-       section 3 states. The generator now takes 223 clocks per bank at
-       N = 448 (``make test-cdest_n448``).
+     - ``top_lock_time_n448`` fails, and so do ``top_lock_time`` (N = 64)
+       and ``top_lock_time_n256``, as section 3 states. The generator now
+       takes 223 clocks per bank at N = 448 (``make test-cdest_n448``).
    * - DR-07
      - full-size synthesis and layout of the N = 64 build
      - Not covered (full-size synthesis and layout not run).
@@ -376,10 +440,16 @@ table.
        the range edge, NCO within the tracking range after the load, and a
        second load after a forced singularity reinitialization
      - On the CFO unit, ``make test-cfo_launch45`` (+/-2 GHz with a
-       45-degree launch, the load after the CMA threshold within 40 MHz) and
-       ``cfo_loop`` (a load after a singularity reinitialization). Through
-       the chain the 45-degree launch is not covered, because ``top_lock_time``
-       fails (the 45-degree launches do not lock).
+       45-degree launch, the load after the CMA threshold within 40 MHz),
+       ``cfo_loop`` (a load after a singularity reinitialization) and
+       ``cfo_guard`` (the gain-1 load taken only when the estimates of the
+       two polarizations agree, and the combined estimate loaded after
+       eight refusals). Through the chain, ``make test-top_lock_launch45``
+       (N = 64, from reset with every loop adapting) gives first gain-1
+       loads of +1.79, -2.20 and +0.05 GHz for the 45-degree launches at
+       +1.98, -1.98 and 0 GHz, and +1.92 GHz for the launch on the axes at
+       +1.98 GHz, and locks with one reinitialization in each 45-degree
+       case (section 2).
    * - DR-17
      - bank against the generator model, whose wrap bound is given in the
        generator specification
@@ -393,9 +463,12 @@ table.
 The reset cases are listed in the following table. ``top_reset``,
 ``top_reset_n256`` and ``top_reset_n448`` run each reset alone in mid-traffic
 through the ports with the loops preset, and ``top_adapt_reset`` does the
-same with the loops adapting. The unit tests cover the part of a case that
-their unit holds. A commit and a swap in progress at the reset are covered on
-the register side only, and so is a lock in progress (``regs_lock``).
+same with the loops adapting. ``top_lock_restart`` runs each reset alone in
+mid-acquisition (ACQ_STATUS.STATE in TRACK, before lock) with the loops
+preset and the sequencer running. The unit tests cover the part of a case
+that their unit holds. A commit and a swap in progress at the reset are
+covered on the register side only, and so is a lock in progress
+(``regs_lock``).
 
 .. list-table::
    :header-rows: 1
@@ -412,8 +485,10 @@ the register side only, and so is a lock in progress (``regs_lock``).
        dispersion in use cleared), ``fe_unit``, ``fft_reset``,
        ``top_reset``, ``top_reset_n256`` and ``top_reset_n448`` (outputs
        quiet and PREADY low while held), ``top_adapt_reset`` (taps back to
-       the centre spike, then converged again). A chip reset during a scan
-       is not built yet.
+       the centre spike, then converged again), ``top_lock_restart`` (in
+       TRACK: an ACQ_STATUS read held across the release reads 0, CTRL and
+       IRQ_STATUS zero, relock from release in 230 words). A chip reset
+       during a scan is not built yet.
    * - CTRL.DP_RESET alone in mid-traffic
      - every item of the reset table, APB working throughout, banks kept
      - ``regs_control`` (commit and swap in flight), ``regs_lock`` (lock
@@ -424,21 +499,27 @@ the register side only, and so is a lock in progress (``regs_lock``).
        model says), ``top_reset``, ``top_reset_n256`` and ``top_reset_n448``
        (registers read while held, bank kept, LLRs after release against the
        model), ``top_adapt_reset`` (taps and timing period back to their
-       presets, then converged again)
+       presets, then converged again), ``top_lock_restart`` (in TRACK: lock
+       and DP_ACTIVE clear, sequencer in IDLE, relock in 228 words,
+       LOSS_COUNT at zero)
    * - CTRL.ENABLE cleared in mid-traffic
      - as DP_RESET
      - ``regs_control`` (commit in flight), ``regs_lock`` (while the settle
        count runs), ``top_reset``, ``top_reset_n256``, ``top_reset_n448``,
-       ``top_adapt_reset``
+       ``top_adapt_reset``, ``top_lock_restart`` (as DP_RESET)
    * - APB access and ADC word in the first cycle after each reset ends
      - the access completes normally and the word is the first one processed
      - ``regs_control`` and ``top_reset`` (an access held across the release
        of ``i_rst_n``, and in ``top_reset`` a STATUS read in the first cycle
        after DP_RESET and ENABLE release), ``regs_lock`` (an ACQ_STATUS read
        after each release and a read held across the chip reset),
-       ``top_adapt_reset``, ``fe_unit``, ``cdc_reset_dp`` and
-       ``cdc_reset_chip`` (a word in the first cycle after release). An ADC
-       word in that cycle through the ports is not built yet.
+       ``top_adapt_reset`` (a STATUS read after the DP_RESET and ENABLE
+       releases, an ID read held across the chip reset, in mid-adaptation),
+       ``top_lock_restart`` (an ACQ_STATUS read in the first cycle after
+       each of the three releases, in mid-acquisition), ``fe_unit``,
+       ``cdc_reset_dp`` and ``cdc_reset_chip`` (a word in the first cycle
+       after release). An ADC word in that cycle through the ports is not
+       built yet.
    * - ADC words while the datapath is in reset
      - dropped, and the output after release equals the model run from the
        first word after release with zero history
@@ -463,7 +544,10 @@ the register side only, and so is a lock in progress (``regs_lock``).
      - each loop restarts as on release, and lock is cleared without a loss
      - ``cfo_loop`` (singularity and sequencer restarts, PRESET by commit and
        by reset), ``tr_loop``, ``regs_lock`` (start pulses and loop control
-       on every clock), ``top_lock_ctrl`` (ACQ_RESTART through the ports)
+       on every clock), ``top_lock_ctrl`` (ACQ_RESTART through the ports),
+       ``top_lock_restart`` (ACQ_RESTART in SETTLE and in TRACK: state back
+       to SETTLE, lock after 233 and 138 words, no loss), ``top_lock_loss``
+       (the start of AUTO_REACQ after a loss)
 
 7 Concurrent requests and errors
 ================================
@@ -531,9 +615,8 @@ table.
    * - Every APB error case of the register map
      - ``regs_access``, ``regs_control``, ``regs_lock``
    * - Gearbox overflow
-     - ``tr_unit``, ``top_rate``, ``regs_lock`` (loss of lock in both
-       polarizations, register side). Loss of lock through the ports is not
-       built yet.
+     - ``tr_unit``, ``top_rate``, ``regs_lock``, and ``top_lock_loss`` (loss
+       of lock in both polarizations through the ports)
    * - Dispersion past the limit
      - ``cdest_n64``, ``cdest_n256``, ``cdest_n448``, ``cdc_gen_bank``
        (generator side), ``cdest_scan_n64``, ``cdest_scan_n256``,
@@ -581,8 +664,10 @@ for it.
      - ``regs_access``, ``regs_control``, ``regs_lock``
    * - Sticky status
      - every IRQ_STATUS bit set, cleared, and set in the cycle of its clear
-     - ``regs_stats``, ``regs_lock`` and ``top_lock_ctrl`` (LOCK and
-       LOCK_LOSS)
+     - ``regs_stats``, ``regs_lock``, ``top_lock_ctrl`` (LOCK and
+       LOCK_LOSS), ``top_lock_loss`` (LOCK, LOCK_LOSS, GB_OVERFLOW and
+       SINGULAR set, cleared, and ``o_irq`` through IRQ_ENABLE),
+       ``top_lock_cfo_step`` (SLIP_X and SLIP_Y with ``o_irq``)
    * - Counters
      - increment, clear, snapshot, clear or snapshot in the cycle of an
        increment, held at the largest value
@@ -593,17 +678,33 @@ for it.
      - the tests of section 1
    * - Equalizer
      - CMA, RDE, switch by count, switch by error, singularity
-       reinitialization
+       reinitialization, leakage, freeze, step gear
      - ``eq_adapt_exact``, ``eq_adapt_switch`` (both switches),
-       ``eq_adapt_singular`` (reinitialization)
+       ``eq_adapt_singular`` (reinitialization), and through the ports
+       ``top_adapt_switch`` (EQ_STATUS.MODE in CMA before the switch and in
+       RDE after it, by a count of 256 words, by an error power of 1.5, and
+       no switch with WORDS at 0xFFFF and ERR at 0), ``top_adapt_singular``
+       (SING_COUNT and IRQ_STATUS.SINGULAR), ``top_adapt_leak`` (LEAK = 8 on
+       band-limited noise: tap energy from 0.92 down to 0.026 at eight
+       snapshots, each under the floating-point trace plus a quarter and the
+       energy of taps below 2^LEAK, against 1.3 to 1.9 without leakage in the
+       floating-point chain), ``top_adapt_freeze`` (FREEZE by a commit in
+       mid-stream: two snapshots 440 words apart equal while 18.83 and
+       18.84 dB hold, taps moving again after a second commit),
+       ``top_adapt_exact_gear`` (front-end gain 0.6875, so the step runs one
+       gear up, snapshot after 400 words equal to the clock-exact model tap
+       for tap)
    * - CFO
      - gain-1 load after the CMA threshold, load after reinitialization,
-       tracking at both range edges
+       tracking at both range edges, step and ramp
      - ``cfo_pullin``, ``cfo_pullin_n448`` and ``cfo_launch45`` (load after
-       the threshold, tracking at +/-2 GHz), ``cfo_loop`` (load after
+       the threshold, tracking at +/-2 GHz), ``cfo_guard`` (load held until
+       the polarizations agree), ``cfo_loop`` (load after
        reinitialization), ``top_cfo_loop_pull`` and ``top_cfo_loop_edge``
        (load after the CMA threshold and tracking through the chain at 0,
-       +/-1 and +/-1.98 GHz).
+       +/-1 and +/-1.98 GHz), ``top_lock_cfo_edge`` (load and tracking at
+       +/-2 GHz from reset), ``top_lock_cfo_step`` (step and ramp),
+       ``top_lock_launch45`` (load with a 45-degree launch)
    * - Phase search
      - slip in each direction, quadrant step at a word seam
      - ``cpr_n64`` (slip flags of every word against the model, and a
@@ -613,7 +714,24 @@ for it.
      - DIFF on and off, POL_SWAP on and off, scale from SNR and by override
      - ``demap_unit`` (DIFF and POL_SWAP), ``demap_snr``,
        ``demap_snr_n448`` and ``top_lock_ctrl`` (scale from SNR and by
-       override)
+       override), ``top_lock_snr`` and ``top_lock_snr_low`` (scale from SNR
+       in both polarizations over 10.6 to 23.8 dB and across SNR steps)
+   * - Lock
+     - lock, loss on SNR below, loss on overflow, AUTO_REACQ on and off,
+       restart in SETTLE, TRACK and LOCKED
+     - ``top_lock_ctrl`` (loss by threshold, restart in LOCKED),
+       ``top_lock_loss`` (signal dropout of 400 words and overflow, each
+       with AUTO_REACQ off and on, relock after the dropout),
+       ``top_lock_restart`` (restart in SETTLE and TRACK)
+   * - SNR estimate and LLR scale
+     - 10 to 24 dB, and a step down and up within one run
+     - ``top_lock_snr`` from the lock threshold of 12 dB up (demapper-input
+       SNR of 12.8 to 23.8 dB in eight records and a record stepping down
+       and up between 22 and 13 dB, the mean of eight SNR_EST reads within
+       0.5 dB of the SNR against the transmitted points, and DM_SCALE_RD
+       within 4 % of the model scale of the windows in use, in both
+       polarizations), ``top_lock_snr_low`` below it (10.6 to 11.5 dB),
+       which fails with the estimate 0.6 to 1.3 dB high
    * - Reset
      - each source, with each of commit, swap, generation and scan in
        progress
