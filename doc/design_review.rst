@@ -303,8 +303,11 @@ passes.
        158 MHz at N = 448, outside the range of the phase search in 60 % of
        cases, although a mixed or rewritten output still turns at the same
        carrier frequency.
-     - See the CFO removal datasheet, section 4.5.
-     - see section 4.5
+     - Open. Once the loop tracks with the term on, the load could be taken
+       only when the new estimate differs from the NCO by more than the
+       term's pull range (about 300 MHz). It is listed in the README known
+       issues.
+     - open
    * - DR-21
      - high
      - With EQ_SWITCH.ERR at its reset value of 1.0 the error condition of
@@ -333,8 +336,11 @@ passes.
        reloads CFO_FREQ while the loop tracks and clears the pending step of
        the phase-search term, so a tracked 1.2 GHz returns to a preset
        1.0 GHz and the phase search slips.
-     - See the CFO removal datasheet, section 2.3.
-     - see section 2.3
+     - The CFO removal datasheet, section 2.3, states that with PRESET set
+       every commit reloads CFO_FREQ, so the host clears PRESET once the
+       loop tracks. Loading CFO_FREQ only on a start or on a commit that
+       changes it is open.
+     - open
    * - DR-24
      - low
      - ACQ_CTRL.SETTLE resets to 16 words, but the front-end gain preset
@@ -351,7 +357,10 @@ passes.
        its stage list makes 38 to the pending step and 39 to the first word
        that takes it. A slip at N = 448 moves the frequency by 0.60 MHz,
        not 0.3 MHz.
-     - See the CFO removal datasheet, section 4.4.
+     - The slip figure at N = 448 is corrected to 0.6 MHz. The datasheet
+       keeps D = 37 and gives the margins at D = 38, which the count of its
+       own stages supports. The margins at D = 39 differ by about one degree
+       (54.6 degrees), so the difference was not settled by simulation.
      - ``cfo_fine``
    * - DR-26
      - low
