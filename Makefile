@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study ber-point clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -378,3 +378,7 @@ we-study:
 # Symbol path penalty against each width
 sym-study:
 	$(PYTHON) dv/model/sym_study.py
+
+# Channel SNR of BER 1e-3 in the float chain, the operating point of the slip target
+ber-point:
+	$(PYTHON) dv/model/ber_point.py
