@@ -5,10 +5,12 @@
 """Stimulus and clock-exact expected values of the equalizer below its input
 scale, as the front end's reset gain target leaves it.
 
-The model is the clock-exact adaptation model with the input power average,
-the step gear and the signal power floor of the error switch added as the
-equalizer datasheet gives them (sections 5.9 and 5.11). The files, the
-testbench and every other rule are those of the adaptation tests.
+The model is the clock-exact adaptation model, which holds the input power
+average, the step gear and the signal power floor of the error switch as the
+equalizer datasheet gives them (sections 5.9 and 5.11). The floor can be
+turned off to find a channel on which the switch would come early without
+it. The files, the testbench and every other rule are those of the
+adaptation tests.
 """
 
 import importlib.util
@@ -31,71 +33,16 @@ _spec.loader.exec_module(base)
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
-FILL = 16
-GEAR_HIGH = 0x0600
-GEAR_LOW = 0x0300
 PLAIN_MODEL = em.EqAdapt
 
 
 class GearModel(PLAIN_MODEL):
-    """Input power average, step gear and signal power floor."""
+    """The adaptation model with the signal power floor of the switch optional."""
 
     use_floor = True
 
-    def reset_state(self, inp):
-        super().reset_state(inp)
-        self.acc_in = 0
-        self.fill = 0
-
-    def gear(self):
-        power = self.acc_in >> 4
-        if self.fill < FILL or power >= GEAR_HIGH:
-            return 0
-        return 1 if power >= GEAR_LOW else 2
-
-    def delta(self, word):
-        saved = self.shift_lms
-        self.shift_lms = saved - word.gear
-        try:
-            return super().delta(word)
-        finally:
-            self.shift_lms = saved
-
-    def step(self, inp):
-        if not inp.rst_n:
-            return super().step(inp)
-        t = self.clock
-
-        # Gear at t_k + 6, from the average held in this clock
-        w6 = self.words.get(t - em.MODE_AT)
-        if w6 is not None:
-            w6.gear = self.gear()
-
-        # Input average at t_k + 9, discarded words included
-        w9 = self.words.get(t - em.POWER_AT)
-        if w9 is not None:
-            u = w9.uq[:, :4, self.c]
-            x_in = int(np.sum(np.real(u).astype(np.int64) ** 2 + np.imag(u).astype(np.int64) ** 2)) >> 7
-            if self.fill < FILL:
-                self.acc_in += x_in
-                self.fill += 1
-            else:
-                self.acc_in += x_in - (self.acc_in >> 4)
-
-        # Below the floor the error condition cannot hold, which a zero
-        # threshold gives for this clock. A new epoch in the same clock
-        # replaces the settings, which then stay.
-        r1 = int(self.cfg.rde_r2[1])
-        floor = r1 - (r1 >> 2)
-        saved = self.cfg
-        held = saved
-        if self.use_floor and not all(self.powers()[0] >= floor):
-            held = replace(saved, switch_err=0)
-            self.cfg = held
-        snap = super().step(inp)
-        if self.cfg is held:
-            self.cfg = saved
-        return snap
+    def sig_floor(self):
+        return super().sig_floor() if self.use_floor else 0
 
 
 # -----------------------------------------------------------------------------
