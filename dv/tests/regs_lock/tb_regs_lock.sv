@@ -495,6 +495,32 @@ module tb_regs_lock;
     end
   end
 
+  // Scan starts. A start seen on this falling edge was decided on the rising
+  // edge before it, from the busy flag still held here and the start seen on
+  // the previous falling edge.
+  int scan_starts = 0;
+  int scan_start_cycle = 0;
+  int scan_end_cycle = 0;
+  bit scan_busy_before = 1'b0;
+  bit scan_start_before = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      scan_busy_before  = 1'b0;
+      scan_start_before = 1'b0;
+    end else begin
+      if (scan_start) begin
+        scan_starts++;
+        scan_start_cycle = cycle;
+        expect_value($sformatf("cycle %0d: scan start with a scan running or just started", cycle),
+                     cd_sts.scan_busy || scan_start_before, 0);
+      end
+      if (scan_busy_before && !cd_sts.scan_busy) scan_end_cycle = cycle;
+      scan_busy_before  = cd_sts.scan_busy;
+      scan_start_before = scan_start;
+    end
+  end
+
   // Every read is checked against the model's value in its setup clock. Both
   // phases are looked at on the falling edge, where the model holds the
   // values of that clock.
@@ -752,6 +778,53 @@ module tb_regs_lock;
     u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
   endtask
 
+  // Restart while the sequencer's own scan runs. With SETTLE at 0 the
+  // sequencer is back in SCAN a few clocks later, long before that scan ends.
+  task automatic restart_in_scan();
+    int starts;
+    int limit;
+    bit ended;
+
+    u_apb.write(A_CD_CTRL, 32'(1 << CD_CTRL_SCAN));
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0001);  // RUN, SETTLE 0
+    starts = scan_starts;
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    limit = 20;
+    while (scan_starts == starts && limit > 0) begin
+      @(posedge clk);
+      limit--;
+    end
+    expect_value("scan started in SCAN", scan_starts - starts, 1);
+
+    // Restart taken while the scan runs
+    starts = scan_starts;
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    expect_value("scan runs at the restart", cd_sts.scan_busy, 1);
+    wait_state(M_SCAN, 10, "scan step after the restart");
+
+    // No start before the running scan ends
+    ended = 1'b0;
+    for (int k = 0; k < SCAN_CLOCKS + 10 && !ended; k++) begin
+      @(posedge clk);
+      ended = cd_sts.scan_done;
+    end
+    expect_value("running scan ended", ended, 1);
+    expect_value("no scan start while the scan runs", scan_starts - starts, 0);
+
+    // Then one start, in the first clock with no scan running
+    repeat (4) @(posedge clk);
+    expect_value("one scan start after the scan ends", scan_starts - starts, 1);
+    expect_value("scan start in the first clock with no scan running",
+                 scan_start_cycle - scan_end_cycle, 0);
+    read_all("scan after the restart");
+    wait_state(M_TRACK, SCAN_CLOCKS + 40, "track after the second scan");
+    expect_value("exactly one scan start for the restart", scan_starts - starts, 1);
+    read_all("track after the restart in scan");
+
+    u_apb.write(A_CD_CTRL, 32'h0);
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+  endtask
+
   // Each reset alone in mid-acquisition, with an access in the first clock
   // after its release
   task automatic resets_mid_acquisition();
@@ -872,6 +945,7 @@ module tb_regs_lock;
     host_restart();
     settle_rule();
     bank_steps();
+    restart_in_scan();
     resets_mid_acquisition();
     run_clear();
 
