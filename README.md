@@ -216,7 +216,7 @@ Verification gaps:
   can be the second-nearest grid point, and the reset CD_SCAN_CFG covers
   1,600 ps/nm only.
 - The float chain that bounds the adaptive tests has no frequency loop.
-- Mutants M004 and M030 survive, listed with their reasons in
+- Mutants M004, M030 and M049 survive, listed with their reasons in
   `dv/mutants/known_survivors.txt`. M005 and M010 are waived in
   `dv/mutants/waivers.tsv`. M003, M007, M013 and M019 are proved equal by
   EQY.
