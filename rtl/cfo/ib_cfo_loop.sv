@@ -164,6 +164,7 @@ module ib_cfo_loop
   gap_t               limit;
   logic               agree_r;
   logic [W_GUARD-1:0] refused_r;
+  loop_mode_e         mode_r;
   logic               fallback;
   logic               load_taken;
   logic               load_refused;
@@ -197,7 +198,6 @@ module ib_cfo_loop
   // A tracking target is kept as a step and added to the frequency that the
   // NCO holds at the application word, so steps of the phase-search term
   // taken in between are kept.
-  loop_mode_e mode_r;
   freq_t      target_r;
   logic       target_valid_r;
   logic       target_step_r;
