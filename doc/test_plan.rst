@@ -696,7 +696,7 @@ for it.
        for tap)
    * - CFO
      - gain-1 load after the CMA threshold, load after reinitialization,
-       tracking at both range edges, step and ramp
+       tracking at both range edges, step and ramp, phase-search term
      - ``cfo_pullin``, ``cfo_pullin_n448`` and ``cfo_launch45`` (load after
        the threshold, tracking at +/-2 GHz), ``cfo_guard`` (load held until
        the polarizations agree), ``cfo_loop`` (load after
@@ -704,7 +704,10 @@ for it.
        (load after the CMA threshold and tracking through the chain at 0,
        +/-1 and +/-1.98 GHz), ``top_lock_cfo_edge`` (load and tracking at
        +/-2 GHz from reset), ``top_lock_cfo_step`` (step and ramp),
-       ``top_lock_launch45`` (load with a 45-degree launch)
+       ``top_lock_launch45`` (load with a 45-degree launch), ``cfo_fine``,
+       ``cfo_fine_n256`` and ``cfo_fine_n448`` (phase-search term against
+       the loop model), ``cfo_fine_unit`` (pending step of the term clock by
+       clock: steps added while one waits, saturation, drop after a load)
    * - Phase search
      - slip in each direction, quadrant step at a word seam
      - ``cpr_n64`` (slip flags of every word against the model, and a
