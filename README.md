@@ -195,8 +195,9 @@ Targets not met or not measured:
 - W_TAP (filter operand), W_SYM, the phase search phasors and distance and
   the LLR scale fraction are built wider than the word-length study chose
   (architecture, section 11).
-- Continuous integration aims at ten minutes and takes about 20 on eight
-  cores.
+- Continuous integration aims at ten minutes and took 15.4 minutes on a
+  clean clone on eight cores (`make ci`, 257 checks passed, six known
+  failures).
 
 Features not built yet:
 
