@@ -198,11 +198,16 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Error mode
   // ---------------------------------------------------------------------------
+  // Error mode and step gear travel with their word from stage 6 to 9
+  typedef struct packed {
+    logic       rde;
+    logic [1:0] gear;
+  } word_mode_t;
+
   switch_e    state_r;
   logic       rde_now;
-  logic       rde_word_r  [6:9];
   logic [1:0] gear_now;
-  logic [1:0] gear_word_r [6:9];
+  word_mode_t mode_word_r [6:9];
 
   always_comb begin
     case (cfg_r.mode)
@@ -213,22 +218,15 @@ module ib_eq_adapt
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_stage[5]) rde_word_r[6] <= rde_now;
-    if (i_stage[6]) rde_word_r[7] <= rde_word_r[6];
-    if (i_stage[7]) rde_word_r[8] <= rde_word_r[7];
-    if (i_stage[8]) rde_word_r[9] <= rde_word_r[8];
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int j = 6; j <= 9; j++) begin
-        gear_word_r[j] <= '0;
+        mode_word_r[j] <= '0;
       end
     end else begin
-      if (i_stage[5]) gear_word_r[6] <= gear_now;
-      if (i_stage[6]) gear_word_r[7] <= gear_word_r[6];
-      if (i_stage[7]) gear_word_r[8] <= gear_word_r[7];
-      if (i_stage[8]) gear_word_r[9] <= gear_word_r[8];
+      if (i_stage[5]) mode_word_r[6] <= '{rde: rde_now, gear: gear_now};
+      if (i_stage[6]) mode_word_r[7] <= mode_word_r[6];
+      if (i_stage[7]) mode_word_r[8] <= mode_word_r[7];
+      if (i_stage[8]) mode_word_r[9] <= mode_word_r[8];
     end
   end
 
@@ -246,10 +244,10 @@ module ib_eq_adapt
   grad_t      grad_nxt  [NFILTER][TAPS][2];
   grad_t      grad_r    [NFILTER][TAPS][2];
 
-  assign shift_group  = 6'(rde_word_r[7] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1)
-                      - 6'(gear_word_r[7]);
-  assign shift_update = 6'(rde_word_r[9] ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS)
-                      - 6'(gear_word_r[9]);
+  assign shift_group  = 6'(mode_word_r[7].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1)
+                      - 6'(mode_word_r[7].gear);
+  assign shift_update = 6'(mode_word_r[9].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS)
+                      - 6'(mode_word_r[9].gear);
   assign half         = W_GRAD'(1) <<< shift_group;
 
   always_comb begin
@@ -679,7 +677,7 @@ module ib_eq_adapt
     !input_full |-> gear_now == 2'd0);
 
   a_gear_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gear_now <= 2'd2 && gear_word_r[9] <= 2'd2);
+    gear_now <= 2'd2 && mode_word_r[9].gear <= 2'd2);
 
   // A switch on the error power needs both outputs at the power floor
   a_switch_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n)
