@@ -192,7 +192,7 @@ module ib_cfo
       freq_nxt = i_cfg.freq;
     end else if (apply && !apply_step) begin
       freq_nxt = target;
-    end else if (apply || (fine_pending && fine_enable)) begin
+    end else if (apply || fine_taken) begin
       freq_nxt = freq_add;
     end else begin
       freq_nxt = freq_r;
