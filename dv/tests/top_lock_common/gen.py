@@ -690,16 +690,21 @@ SCENARIOS = dict(pull=scenario_pull, edge=scenario_edge, lock=scenario_lock, sli
                  locktime448=lambda sc: scenario_locktime(sc, 448))
 
 
-def main():
-    parser = argparse.ArgumentParser(description="carrier and lock test stimulus")
-    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+def run(scenarios, description):
+    """Write the script of the scenario named on the command line."""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("scenario", choices=sorted(scenarios))
     parser.add_argument("out")
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     sc = Script(out)
-    SCENARIOS[args.scenario](sc)
+    scenarios[args.scenario](sc)
     sc.write()
+
+
+def main():
+    run(SCENARIOS, "carrier and lock test stimulus")
 
 
 if __name__ == "__main__":

@@ -3,7 +3,6 @@
 # gen_acq.py : acquisition, loss and carrier tracking stimulus
 # =============================================================================
 
-import argparse
 import importlib.util
 import math
 import sys
@@ -748,15 +747,7 @@ SCENARIOS = dict(cfostep=scenario_cfostep, cfoedge=scenario_cfoedge, launch45=sc
 
 
 def main():
-    parser = argparse.ArgumentParser(description="acquisition, loss and carrier tracking stimulus")
-    parser.add_argument("scenario", choices=sorted(SCENARIOS))
-    parser.add_argument("out")
-    args = parser.parse_args()
-    out = Path(args.out)
-    out.mkdir(parents=True, exist_ok=True)
-    sc = lock.Script(out)
-    SCENARIOS[args.scenario](sc)
-    sc.write()
+    lock.run(SCENARIOS, "acquisition, loss and carrier tracking stimulus")
 
 
 if __name__ == "__main__":
