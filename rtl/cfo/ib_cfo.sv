@@ -131,7 +131,7 @@ module ib_cfo
 
   // Lock state of the sequencer is not used here
   logic unused_acq;
-  assign unused_acq = ^{i_acq.lock, i_acq.lock_loss};
+  assign unused_acq = ^{i_acq.lock, i_acq.lock_loss, i_acq.eq_run, i_acq.cfo_run};
 
   // ---------------------------------------------------------------------------
   // Phase-search term
@@ -248,6 +248,7 @@ module ib_cfo
   );
 
   assign o_sts.freq      = freq_r;
+  assign o_sts.keep      = 1'b0;
   assign o_sts.est_valid = est_valid;
   assign o_sts.est       = est;
 

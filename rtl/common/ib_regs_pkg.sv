@@ -332,7 +332,9 @@ package ib_regs_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic            restart;        // pulse, loops return to their presets
-    logic            run;            // loops may adapt
+    logic            run;            // timing loop may adapt
+    logic            eq_run;         // equalizer may adapt
+    logic            cfo_run;        // CFO averaging may run
     logic [NPOL-1:0] lock;           // lock per polarization
     logic            lock_loss;      // pulse, a polarization lost lock
   } acq_ctl_t;
@@ -381,12 +383,14 @@ package ib_regs_pkg;
     logic [1:0]  mode;
     logic        singular;           // pulse
     logic        cma_met;            // pulse, CMA switch condition met
+    logic        sep;                // outputs separated for the CFO estimate
     logic [NPOL-1:0][15:0] err_pow;
     logic [NPOL-1:0][15:0] sig_pow;
   } eq_sts_t;
 
   typedef struct packed {
     logic [31:0]                  freq;    // NCO, turns per symbol, Q0.32
+    logic                         keep;    // phase-search residual inside its range
     logic                         est_valid;
     logic [NPOL-1:0][31:0]        est;     // per polarization, Q0.32
   } cfo_sts_t;

@@ -595,7 +595,7 @@ module ib_eq_adapt
   end
 
   logic unused_input;
-  assign unused_input = ^{i_acq.lock, i_stage[NSTAGE-1], i_stage[4:0]};
+  assign unused_input = ^{i_acq.lock, i_acq.eq_run, i_acq.cfo_run, i_stage[NSTAGE-1], i_stage[4:0]};
 
   // ---------------------------------------------------------------------------
   // Assertions

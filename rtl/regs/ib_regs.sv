@@ -689,7 +689,7 @@ module ib_regs
   // Protection attributes carry no meaning here, and the CMA switch goes to
   // the frequency estimator only
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_eq_sts.cma_met};
+  assign unused_inputs = ^{i_pprot, i_eq_sts.cma_met, i_eq_sts.sep, i_cfo_sts.keep};
 
   // ---------------------------------------------------------------------------
   // Assertions

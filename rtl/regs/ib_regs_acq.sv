@@ -171,6 +171,8 @@ module ib_regs_acq
   assign o_scan_start = scan_issue;
   assign o_acq_ctl.restart = restart_r;
   assign o_acq_ctl.run = run_r;
+  assign o_acq_ctl.eq_run = run_r;
+  assign o_acq_ctl.cfo_run = run_r;
   assign o_acq_ctl.lock = i_lock;
   assign o_acq_ctl.lock_loss = lock_loss_r;
 

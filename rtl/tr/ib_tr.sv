@@ -358,7 +358,7 @@ module ib_tr
   // The active period and preset bit act only through the pending copy at a
   // load, and lock state is for other units
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_r.preset, cfg_r.period, i_acq.lock, i_acq.lock_loss};
+  assign unused_cfg = ^{cfg_r.preset, cfg_r.period, i_acq.lock, i_acq.lock_loss, i_acq.eq_run, i_acq.cfo_run};
 
   // ---------------------------------------------------------------------------
   // Assertions
