@@ -317,6 +317,23 @@ mutants: $(MUTANT_RESULTS)
 	@$(CHECK) report $^
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# NAME or NAME-TASK of each proof in dv/formal. The sequencer's proof is kept
+# apart, as it follows the acquisition section of the interface specification.
+FORMAL_PROOFS  ?= ib_osc-n64 ib_osc-n112 ib_ifo ib_tr_gearbox ib_regs_stats ib_regs_shadow ib_regs_taps ib_regs_acq
+FORMAL_TIMEOUT ?= 600
+FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(BUILD)/results/formal/$(p).txt)
+
+.PHONY: formal
+$(BUILD)/results/formal/%.txt: FORCE
+	@TIMEOUT=$(FORMAL_TIMEOUT) $(CHECK) cmd $@ formal:$* $(BUILD)/formal/$*.log -- \
+	  bash dv/formal/run.sh $* $(abspath $(BUILD))/formal/$*
+
+formal: $(FORMAL_RESULTS)
+	@$(CHECK) report $^
+
+# -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
 # Jobs start in the order of the prerequisites, so the longest go first: the
