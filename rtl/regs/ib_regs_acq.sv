@@ -207,4 +207,21 @@ module ib_regs_acq
   a_locked_both :
   assert property (state_r == ACQ_LOCKED |-> $past(&i_lock));
 
+  // Progress: each acquisition state is left in the clock after its event
+  a_settle_waits :
+  assert property (state_r == ACQ_SETTLE && !settle_done && i_cfg.run && i_dp_active_nxt && !start
+                   |=> state_r == ACQ_SETTLE);
+
+  a_scan_leaves :
+  assert property (state_r == ACQ_SCAN && scan_issued_r && i_scan_done && i_cfg.run && i_dp_active_nxt
+                   && !start |=> state_r inside {ACQ_BANK, ACQ_TRACK});
+
+  a_gen_leaves :
+  assert property (state_r == ACQ_GEN && i_gen_free && i_cfg.run && i_dp_active_nxt && !start
+                   |=> state_r inside {ACQ_BANK, ACQ_TRACK});
+
+  a_bank_leaves :
+  assert property (state_r == ACQ_BANK && i_swap_done && i_cfg.run && i_dp_active_nxt && !start
+                   |=> state_r == ACQ_TRACK);
+
 endmodule

@@ -316,6 +316,7 @@ module ib_regs_shadow
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
 
@@ -332,5 +333,10 @@ module ib_regs_shadow
     a_stage_mask :
     assert property ((stage_r[r] & ~SHADOW_MASK[r]) == '0);
   end
+
+  // A commit moves every staging word in the same clock
+  a_commit_all_new :
+  assert property (i_commit |=> pending_r == $past(stage_r));
+`endif
 
 endmodule

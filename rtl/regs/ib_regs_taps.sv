@@ -163,6 +163,7 @@ module ib_regs_taps
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
 
@@ -177,5 +178,17 @@ module ib_regs_taps
 
   a_taps_stable :
   assert property (!i_tap_data_wr |=> $stable(tap_stage_r));
+
+  // The snapshot takes every tap in the clock of the take and holds it
+  for (genvar f = 0; f < NFILTER; f++) begin : g_snap_check
+    for (genvar t = 0; t < EQ_TAPS; t++) begin : g_tap
+      a_snap_taken :
+      assert property (i_take |=> tap_snap_r[f][t] == $past(i_taps[f][t]));
+
+      a_snap_held :
+      assert property (!i_take |=> $stable(tap_snap_r[f][t]));
+    end
+  end
+`endif
 
 endmodule
