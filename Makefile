@@ -148,6 +148,33 @@ $(BUILD)/results/lint/verilator_blocks_n$(1).txt: $(foreach b,$(LINT_BLOCKS),$(L
 endef
 $(foreach n,$(sort $(LINT_BLOCK_BUILDS) $(BUILDS)),$(eval $(call LINT_MERGE_RULES,$(n))))
 
+# -----------------------------------------------------------------------------
+# Code form
+# -----------------------------------------------------------------------------
+# Every RTL and testbench file must read as the formatter writes it with the
+# flags of .verible-format. Generated constant tables are left as their
+# generator writes them. The harnesses in FORMAT_SKIP are module bodies that
+# begin with an instance, which the formatter cannot parse outside a module.
+# make format rewrites the files in place.
+FORMAT_FLAGS  := .verible-format
+FORMAT_SKIP   := dv/tb/ib_sym_harness.svh dv/tb/ib_tr_harness.svh
+FORMAT_FILES  := $(filter-out $(FORMAT_SKIP),$(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null | sort | \
+                   while read -r f; do head -n 5 "$$f" | grep -qi generated || echo "$$f"; done))
+FORMAT_RESULT := $(BUILD)/results/lint/format.txt
+LINT_RESULTS  += $(FORMAT_RESULT)
+
+.PHONY: format
+$(FORMAT_RESULT): FORCE
+	@$(CHECK) cmd $@ lint:format $(BUILD)/lint/format.log -- \
+	  'test -s $(FORMAT_FLAGS) && test -n "$(FORMAT_FILES)" && failed=0 && \
+	   for f in $(FORMAT_FILES); do \
+	     verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false "$$f" | diff -q "$$f" - > /dev/null \
+	       || { echo "$$f differs from the formatter"; failed=1; }; \
+	   done; exit $$failed'
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false --inplace $(FORMAT_FILES)
+
 lint: $(LINT_RESULTS)
 	@$(CHECK) report $^
 

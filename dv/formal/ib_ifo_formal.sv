@@ -5,11 +5,11 @@
 module ib_ifo_formal
   import ib_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_valid,
-    input cd_t   [NPOL-1:0][N-1:0]     i_data,
-    input side_t                       i_side
+  input logic                    i_clk,
+  input logic                    i_rst_n,
+  input logic                    i_valid,
+  input cd_t   [NPOL-1:0][N-1:0] i_data,
+  input side_t                   i_side
 );
 
   logic                       o_valid;
@@ -18,15 +18,15 @@ module ib_ifo_formal
   satword_t                   o_sat;
 
   ib_ifo u_dut (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .i_data (i_data),
-      .i_side (i_side),
-      .o_valid(o_valid),
-      .o_data (o_data),
-      .o_side (o_side),
-      .o_sat  (o_sat)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_valid),
+    .i_data (i_data),
+    .i_side (i_side),
+    .o_valid(o_valid),
+    .o_data (o_data),
+    .o_side (o_side),
+    .o_sat  (o_sat)
   );
 
   // ---------------------------------------------------------------------------
@@ -64,7 +64,7 @@ module ib_ifo_formal
   cd_t   [NPOL-1:0][N-1:0] out_block_r;
   side_t                   side_r;
   side_t                   out_side_r;
-  logic  [           1:0] valid_r;
+  logic  [     1:0]        valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -94,8 +94,11 @@ module ib_ifo_formal
 
       assign exact_re = scaled(out_block_r[pol][N-P+i].re);
       assign exact_im = scaled(out_block_r[pol][N-P+i].im);
-      assign sample_ok[pol][i] = (int'(o_data[pol][i].re) == clipped(exact_re))
-                              && (int'(o_data[pol][i].im) == clipped(exact_im));
+      assign sample_ok[pol][i] = (int'(o_data[pol][i].re) == clipped(
+          exact_re
+      )) && (int'(o_data[pol][i].im) == clipped(
+          exact_im
+      ));
       assign sample_clip[pol][i] = {clipped(exact_im) != exact_im, clipped(exact_re) != exact_re};
     end
   end

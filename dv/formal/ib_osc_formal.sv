@@ -5,12 +5,12 @@
 module ib_osc_formal
   import ib_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_valid,
-    input cd_t   [NPOL-1:0][P-1:0]     i_data,
-    input logic                        i_bank,
-    input logic                        i_epoch
+  input logic                   i_clk,
+  input logic                   i_rst_n,
+  input logic                   i_valid,
+  input cd_t  [NPOL-1:0][P-1:0] i_data,
+  input logic                   i_bank,
+  input logic                   i_epoch
 );
 
   logic                    o_valid;
@@ -18,15 +18,15 @@ module ib_osc_formal
   side_t                   o_side;
 
   ib_osc u_dut (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .i_data (i_data),
-      .i_bank (i_bank),
-      .i_epoch(i_epoch),
-      .o_valid(o_valid),
-      .o_data (o_data),
-      .o_side (o_side)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_valid),
+    .i_data (i_data),
+    .i_bank (i_bank),
+    .i_epoch(i_epoch),
+    .o_valid(o_valid),
+    .o_data (o_data),
+    .o_side (o_side)
   );
 
   // ---------------------------------------------------------------------------

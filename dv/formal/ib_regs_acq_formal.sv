@@ -6,20 +6,20 @@ module ib_regs_acq_formal
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input logic            i_dp_active_nxt,
-    input acq_ctrl_t       i_cfg,
-    input logic            i_scan_sel,
-    input logic            i_src_gen,
-    input logic            i_fe_word,
-    input logic            i_restart,
-    input logic            i_auto_reacq,
-    input logic [NPOL-1:0] i_loss,
-    input logic [NPOL-1:0] i_lock,
-    input logic            i_host_scan,
-    input logic            i_gen_free,
-    input logic            i_swap_done
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic                 i_dp_active_nxt,
+  input acq_ctrl_t            i_cfg,
+  input logic                 i_scan_sel,
+  input logic                 i_src_gen,
+  input logic                 i_fe_word,
+  input logic                 i_restart,
+  input logic                 i_auto_reacq,
+  input logic      [NPOL-1:0] i_loss,
+  input logic      [NPOL-1:0] i_lock,
+  input logic                 i_host_scan,
+  input logic                 i_gen_free,
+  input logic                 i_swap_done
 );
 
   // ---------------------------------------------------------------------------
@@ -51,36 +51,36 @@ module ib_regs_acq_formal
     end
   end
 
-  logic [3:0] state_word;
-  acq_state_e state;
-  logic       start;
+  logic       [3:0] state_word;
+  acq_state_e       state;
+  logic             start;
 
   assign state = acq_state_e'(state_word);
 
   ib_regs_acq u_dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dp_active    (dp_active_r),
-      .i_dp_active_nxt(i_dp_active_nxt),
-      .i_cfg          (i_cfg),
-      .i_scan_sel     (i_scan_sel),
-      .i_src_gen      (i_src_gen),
-      .i_fe_word      (i_fe_word),
-      .i_restart      (i_restart),
-      .i_auto_reacq   (i_auto_reacq),
-      .i_loss         (i_loss),
-      .i_lock         (i_lock),
-      .i_scan_busy    (scan_busy),
-      .i_scan_started (scan_started_r),
-      .i_scan_done    (scan_done),
-      .i_gen_free     (i_gen_free),
-      .i_swap_done    (i_swap_done),
-      .o_state        (state_word),
-      .o_start        (start),
-      .o_detect       (),
-      .o_gen_start    (),
-      .o_scan_start   (scan_start),
-      .o_acq_ctl      ()
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_dp_active    (dp_active_r),
+    .i_dp_active_nxt(i_dp_active_nxt),
+    .i_cfg          (i_cfg),
+    .i_scan_sel     (i_scan_sel),
+    .i_src_gen      (i_src_gen),
+    .i_fe_word      (i_fe_word),
+    .i_restart      (i_restart),
+    .i_auto_reacq   (i_auto_reacq),
+    .i_loss         (i_loss),
+    .i_lock         (i_lock),
+    .i_scan_busy    (scan_busy),
+    .i_scan_started (scan_started_r),
+    .i_scan_done    (scan_done),
+    .i_gen_free     (i_gen_free),
+    .i_swap_done    (i_swap_done),
+    .o_state        (state_word),
+    .o_start        (start),
+    .o_detect       (),
+    .o_gen_start    (),
+    .o_scan_start   (scan_start),
+    .o_acq_ctl      ()
   );
 
   // ---------------------------------------------------------------------------
@@ -115,11 +115,11 @@ module ib_regs_acq_formal
   // ---------------------------------------------------------------------------
   // Clocks in the present state
   // ---------------------------------------------------------------------------
-  acq_state_e state_r;
-  logic       start_r;
-  logic       entered;
-  logic [3:0] words;
-  logic [3:0] words_r;
+  acq_state_e       state_r;
+  logic             start_r;
+  logic             entered;
+  logic       [3:0] words;
+  logic       [3:0] words_r;
 
   // Clocks and front-end words since the entry, before the present clock
   assign entered = state != state_r || start_r;

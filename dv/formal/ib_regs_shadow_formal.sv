@@ -6,32 +6,32 @@ module ib_regs_shadow_formal
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input logic          i_clk,
-    input logic          i_rst_n,
-    input logic [AW-1:0] i_paddr,
-    input logic          i_write,
-    input logic [  31:0] i_word,
-    input logic          i_commit
+  input logic          i_clk,
+  input logic          i_rst_n,
+  input logic [AW-1:0] i_paddr,
+  input logic          i_write,
+  input logic [  31:0] i_word,
+  input logic          i_commit
 );
 
   dp_cfg_t cfg;
 
   ib_regs_shadow u_dut (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_paddr         (i_paddr),
-      .i_write         (i_write),
-      .i_word          (i_word),
-      .i_commit        (i_commit),
-      .o_hit           (),
-      .o_word          (),
-      .o_cfg           (cfg),
-      .o_irq_enable_nxt(),
-      .o_cd_disp       (),
-      .o_scan_cfg      (),
-      .o_scan_base     (),
-      .o_acq_ctrl      (),
-      .o_lock_cfg      ()
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_paddr         (i_paddr),
+    .i_write         (i_write),
+    .i_word          (i_word),
+    .i_commit        (i_commit),
+    .o_hit           (),
+    .o_word          (),
+    .o_cfg           (cfg),
+    .o_irq_enable_nxt(),
+    .o_cd_disp       (),
+    .o_scan_cfg      (),
+    .o_scan_base     (),
+    .o_acq_ctrl      (),
+    .o_lock_cfg      ()
   );
 
   // ---------------------------------------------------------------------------
@@ -53,12 +53,12 @@ module ib_regs_shadow_formal
   // no pending word moves in any other clock.
   localparam int NSHADOW = 23;
 
-  logic [NSHADOW-1:0][31:0] committed_r;
-  logic [NSHADOW-1:0][31:0] pending_r;
-  logic                     commit_seen_r;
-  logic                     commit_r;
-  logic                     checked_r;
-  dp_cfg_t                  cfg_r;
+  logic    [NSHADOW-1:0][31:0] committed_r;
+  logic    [NSHADOW-1:0][31:0] pending_r;
+  logic                        commit_seen_r;
+  logic                        commit_r;
+  logic                        checked_r;
+  dp_cfg_t                     cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) commit_seen_r <= 1'b0;

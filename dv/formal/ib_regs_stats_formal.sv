@@ -6,52 +6,52 @@ module ib_regs_stats_formal
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input logic                       i_dp_active_nxt,
-    input satword_t [ NSAT-1:0]       i_sat,
-    input logic     [ NSAT-1:0]       i_sat_valid,
-    input logic                       i_drop,
-    input logic     [      7:0]       i_drop_count,
-    input logic     [ NPOL-1:0]       i_slip,
-    input logic                       i_singular,
-    input logic     [ NPOL-1:0]       i_loss,
-    input logic                       i_clear
+  input logic                i_clk,
+  input logic                i_rst_n,
+  input logic                i_dp_active_nxt,
+  input satword_t [NSAT-1:0] i_sat,
+  input logic     [NSAT-1:0] i_sat_valid,
+  input logic                i_drop,
+  input logic     [     7:0] i_drop_count,
+  input logic     [NPOL-1:0] i_slip,
+  input logic                i_singular,
+  input logic     [NPOL-1:0] i_loss,
+  input logic                i_clear
 );
 
-  logic [NPOL-1:0][31:0] o_cfo_est;
-  logic [    31:0]       o_tone;
-  logic                  o_sat_event;
+  logic [ NPOL-1:0][31:0] o_cfo_est;
+  logic [     31:0]       o_tone;
+  logic                   o_sat_event;
   logic [NSNAP-1:0][31:0] o_snap;
 
   // The snapshot is taken in every clock, so that it shows the counters of
   // the clock before. No counter reads the snapshot request.
   ib_regs_stats u_dut (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dp_active_nxt(i_dp_active_nxt),
-      .i_sat          (i_sat),
-      .i_sat_valid    (i_sat_valid),
-      .i_drop         (i_drop),
-      .i_drop_count   (i_drop_count),
-      .i_slip         (i_slip),
-      .i_singular     (i_singular),
-      .i_loss         (i_loss),
-      .i_err_pow      ('0),
-      .i_sig_pow      ('0),
-      .i_snr_valid    (1'b0),
-      .i_snr_db       ('0),
-      .i_cfo_valid    (1'b0),
-      .i_cfo_est      ('0),
-      .i_tone_valid   (1'b0),
-      .i_tone         ('0),
-      .i_lock_word    ('0),
-      .i_snap         (1'b1),
-      .i_clear        (i_clear),
-      .o_cfo_est      (o_cfo_est),
-      .o_tone         (o_tone),
-      .o_sat_event    (o_sat_event),
-      .o_snap         (o_snap)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_dp_active_nxt(i_dp_active_nxt),
+    .i_sat          (i_sat),
+    .i_sat_valid    (i_sat_valid),
+    .i_drop         (i_drop),
+    .i_drop_count   (i_drop_count),
+    .i_slip         (i_slip),
+    .i_singular     (i_singular),
+    .i_loss         (i_loss),
+    .i_err_pow      ('0),
+    .i_sig_pow      ('0),
+    .i_snr_valid    (1'b0),
+    .i_snr_db       ('0),
+    .i_cfo_valid    (1'b0),
+    .i_cfo_est      ('0),
+    .i_tone_valid   (1'b0),
+    .i_tone         ('0),
+    .i_lock_word    ('0),
+    .i_snap         (1'b1),
+    .i_clear        (i_clear),
+    .o_cfo_est      (o_cfo_est),
+    .o_tone         (o_tone),
+    .o_sat_event    (o_sat_event),
+    .o_snap         (o_snap)
   );
 
   // ---------------------------------------------------------------------------
@@ -75,19 +75,20 @@ module ib_regs_stats_formal
     return (sum > longint'(32'hFFFF_FFFF)) ? 32'hFFFF_FFFF : sum[31:0];
   endfunction
 
-  logic [NSAT-1:0][31:0] sat_ref_r;
-  logic [NSAT-1:0][31:0] sat_ref_nxt;
-  logic [NSAT-1:0][31:0] sat_ref_snap_r;
-  satword_t [NSAT-1:0]   sat_staged_r;
-  logic [NSAT-1:0]       sat_staged_valid_r;
-  logic [31:0]           drop_ref_r;
-  logic [NPOL-1:0][31:0] slip_ref_r;
-  logic [31:0]           sing_ref_r;
-  logic [31:0]           loss_ref_r;
+  logic     [NSAT-1:0][31:0] sat_ref_r;
+  logic     [NSAT-1:0][31:0] sat_ref_nxt;
+  logic     [NSAT-1:0][31:0] sat_ref_snap_r;
+  satword_t [NSAT-1:0]       sat_staged_r;
+  logic     [NSAT-1:0]       sat_staged_valid_r;
+  logic     [    31:0]       drop_ref_r;
+  logic     [NPOL-1:0][31:0] slip_ref_r;
+  logic     [    31:0]       sing_ref_r;
+  logic     [    31:0]       loss_ref_r;
 
   always_comb begin
     for (int k = 0; k < NSAT; k++) begin
-      sat_ref_nxt[k] = sat_staged_valid_r[k] ? capped(sat_ref_r[k], longint'(sat_staged_r[k])) : sat_ref_r[k];
+      sat_ref_nxt[k] = sat_staged_valid_r[k] ? capped(sat_ref_r[k], longint'(sat_staged_r[k])) :
+          sat_ref_r[k];
     end
   end
 
@@ -119,10 +120,10 @@ module ib_regs_stats_formal
   end
 
   // Snapshot of the clock before
-  logic [31:0]           drop_snap_r;
+  logic [    31:0]       drop_snap_r;
   logic [NPOL-1:0][31:0] slip_snap_r;
-  logic [31:0]           sing_snap_r;
-  logic [31:0]           loss_snap_r;
+  logic [    31:0]       sing_snap_r;
+  logic [    31:0]       loss_snap_r;
 
   always_ff @(posedge i_clk) begin
     drop_snap_r <= drop_ref_r;

@@ -6,33 +6,33 @@ module ib_regs_taps_formal
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input logic     [31:0] i_word,
-    input logic            i_snap_index_wr,
-    input logic            i_snap_data_rd,
-    input logic            i_take,
-    input eq_taps_t        i_taps
+  input logic            i_clk,
+  input logic            i_rst_n,
+  input logic     [31:0] i_word,
+  input logic            i_snap_index_wr,
+  input logic            i_snap_data_rd,
+  input logic            i_take,
+  input eq_taps_t        i_taps
 );
 
   logic [31:0] snap_index_word;
   logic [31:0] snap_data_word;
 
   ib_regs_taps u_dut (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_word           (i_word),
-      .i_tap_index_wr   (1'b0),
-      .i_tap_data_wr    (1'b0),
-      .i_snap_index_wr  (i_snap_index_wr),
-      .i_snap_data_rd   (i_snap_data_rd),
-      .i_take           (i_take),
-      .i_taps           (i_taps),
-      .o_taps           (),
-      .o_tap_index_word (),
-      .o_tap_data_word  (),
-      .o_snap_index_word(snap_index_word),
-      .o_snap_data_word (snap_data_word)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_word           (i_word),
+    .i_tap_index_wr   (1'b0),
+    .i_tap_data_wr    (1'b0),
+    .i_snap_index_wr  (i_snap_index_wr),
+    .i_snap_data_rd   (i_snap_data_rd),
+    .i_take           (i_take),
+    .i_taps           (i_taps),
+    .o_taps           (),
+    .o_tap_index_word (),
+    .o_tap_data_word  (),
+    .o_snap_index_word(snap_index_word),
+    .o_snap_data_word (snap_data_word)
   );
 
   // ---------------------------------------------------------------------------

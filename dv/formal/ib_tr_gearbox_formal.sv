@@ -6,11 +6,11 @@ module ib_tr_gearbox_formal
   import ib_pkg::*;
   import ib_tr_pkg::*;
 (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_valid,
-    input logic [W_LANE-1:0] i_count,
-    input tr_sym_t [LANES-1:0] i_free
+  input logic                 i_clk,
+  input logic                 i_rst_n,
+  input logic                 i_valid,
+  input logic    [W_LANE-1:0] i_count,
+  input tr_sym_t [ LANES-1:0] i_free
 );
 
   // ---------------------------------------------------------------------------
@@ -23,8 +23,8 @@ module ib_tr_gearbox_formal
 
   typedef logic [W_TAG-1:0] tag_t;
 
-  tag_t              in_tag_r;
-  tag_t              out_tag_r;
+  tag_t                in_tag_r;
+  tag_t                out_tag_r;
   tr_sym_t [LANES-1:0] i_sym;
 
   for (genvar j = 0; j < LANES; j++) begin : g_lane
@@ -37,18 +37,18 @@ module ib_tr_gearbox_formal
   logic            o_valid;
   tr_sym_t [S-1:0] o_sym;
   logic            o_drop;
-  logic [7:0]      o_drop_count;
+  logic    [  7:0] o_drop_count;
 
   ib_tr_gearbox u_dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (i_valid),
-      .i_count     (i_count),
-      .i_sym       (i_sym),
-      .o_valid     (o_valid),
-      .o_sym       (o_sym),
-      .o_drop      (o_drop),
-      .o_drop_count(o_drop_count)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (i_valid),
+    .i_count     (i_count),
+    .i_sym       (i_sym),
+    .o_valid     (o_valid),
+    .o_sym       (o_sym),
+    .o_drop      (o_drop),
+    .o_drop_count(o_drop_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -100,8 +100,8 @@ module ib_tr_gearbox_formal
   end
 
   // Symbols leave numbered in sequence, so none is lost or repeated
-  tag_t            word_tag_r;
-  logic [S-1:0]    symbol_ok;
+  tag_t               word_tag_r;
+  logic [      S-1:0] symbol_ok;
   logic [BACKLOG-1:0] held_ok;
 
   always_ff @(posedge i_clk) if (emit) word_tag_r <= out_tag_r;
