@@ -8,6 +8,8 @@
       draws lines of rtl/fe/*.sv with shuf and appends rows to the table
   draw.py apply --id M001 --out build/mutants/M001
       copies rtl/ to OUT/rtl and applies the row there
+  draw.py anchor
+      moves every row to its line after the tree was edited or reformatted
 
 Draws repeat: shuf reads a random source written from the seed, and lines
 already in the table are never drawn again.
@@ -268,6 +270,105 @@ def apply(args):
     print(f"{args.id}: {row['file']}:{number}: {row['old']} -> {row['new']}")
 
 
+# -----------------------------------------------------------------------------
+# Follow moved or reformatted lines
+# -----------------------------------------------------------------------------
+def squeeze(text):
+    return re.sub(r"\s+", "", text)
+
+
+def solid_offset(text, count):
+    """Position in text after count characters that are not white space."""
+    seen = 0
+    for pos, char in enumerate(text):
+        if seen == count:
+            return pos
+        if not char.isspace():
+            seen += 1
+    return len(text)
+
+
+def moved_fault(old, new, line):
+    """The row's edit of old, made again on line, which differs from old in
+    white space only."""
+    start = 0
+    while start < min(len(old), len(new)) and old[start] == new[start]:
+        start += 1
+    end = 0
+    while (end < min(len(old), len(new)) - start
+           and old[len(old) - 1 - end] == new[len(new) - 1 - end]):
+        end += 1
+    removed = old[start:len(old) - end]
+    inserted = new[start:len(new) - end]
+    at = solid_offset(line, len(squeeze(old[:start])))
+    # The removed text keeps its own spacing only where it had some
+    stop = solid_offset(line, len(squeeze(old[:start])) + len(squeeze(removed)))
+    if squeeze(line[at:stop]) != squeeze(removed):
+        return None
+    while at < stop and line[at].isspace() and not removed[:1].isspace():
+        at += 1
+    if not removed.strip():
+        stop = at
+    return line[:at] + inserted + line[stop:]
+
+
+def anchor(args):
+    table = Path(args.table)
+    text = table.read_text().splitlines(keepends=True)
+    moved = kept = 0
+    lost = []
+    out = []
+    for raw in text:
+        if not raw.strip() or raw.startswith("#") or raw.startswith("id\t"):
+            out.append(raw)
+            continue
+        fields = raw.rstrip("\n").split("\t")
+        row = dict(zip(COLUMNS, fields))
+        path = ROOT / row["file"]
+        if not path.exists():
+            lost.append(f"{row['id']}: file {row['file']} is gone")
+            out.append(raw)
+            continue
+        lines = [line.strip() for line in path.read_text().splitlines()]
+        number = int(row["line"])
+        want = squeeze(row["old"])
+        span = range(max(1, number - args.window), min(len(lines), number + args.window) + 1)
+        near = [n for n in span if squeeze(lines[n - 1]) == want]
+        # A statement wrapped anew can take a token of its next line onto this one
+        if not near:
+            near = [n for n in span if squeeze(lines[n - 1]).startswith(want)]
+        if not near:
+            lost.append(f"{row['id']}: {row['file']}:{number} no line within {args.window} lines "
+                        f"reads as the old text")
+            out.append(raw)
+            continue
+        best = min(near, key=lambda n: (abs(n - number), n))
+        if sum(1 for n in near if abs(n - number) == abs(best - number)) > 1:
+            lost.append(f"{row['id']}: {row['file']}:{number} two lines at the same distance read "
+                        f"as the old text")
+            out.append(raw)
+            continue
+        line = lines[best - 1]
+        new = row["new"] if line == row["old"] else moved_fault(row["old"], row["new"], line)
+        if new is None:
+            lost.append(f"{row['id']}: {row['file']}:{best} the fault does not fit the new spacing")
+            out.append(raw)
+            continue
+        if best == number and line == row["old"]:
+            kept += 1
+        else:
+            moved += 1
+            print(f"{row['id']}: {row['file']}:{number} -> {best}")
+        row.update(line=str(best), old=line, new=new)
+        out.append("\t".join(row[c] for c in COLUMNS[:len(fields)]) + "\n")
+
+    table.write_text("".join(out))
+    print(f"anchor: {moved} rows moved, {kept} in place, {len(lost)} not found")
+    for message in lost:
+        print(f"anchor: {message}", file=sys.stderr)
+    sys.exit(1 if lost else 0)
+
+
 def main():
     parser = argparse.ArgumentParser(description="mutant table tool")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -282,8 +383,11 @@ def main():
     p_apply.add_argument("--table", default=str(TABLE))
     p_apply.add_argument("--id", required=True)
     p_apply.add_argument("--out", required=True)
+    p_anchor = sub.add_parser("anchor")
+    p_anchor.add_argument("--table", default=str(TABLE))
+    p_anchor.add_argument("--window", type=int, default=40, help="lines searched on each side")
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else apply(args)
+    {"draw": draw, "apply": apply, "anchor": anchor}[args.command](args)
 
 
 if __name__ == "__main__":
