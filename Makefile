@@ -302,7 +302,9 @@ elab: $(ELAB_RESULTS)
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-# Units whose own tests pass; only their rows of the table run
+# Units whose own tests pass; only their rows of the table run. A row whose
+# test is formal-NAME is proved equal to the design by the proof NAME of
+# dv/formal, run on the mutated copy.
 MUTANT_UNITS   ?= fe osc fft cmul ifo cdc cdest regs tr eq cfo cpr demap
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_ROWS    := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
@@ -319,11 +321,19 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   reason=$$$$(awk -F'\t' '$$$$1 == "$(1)" { print $$$$2 }' dv/mutants/waivers.tsv); \
 	   if [ -n "$$$$reason" ]; then echo "mutant:$(1) WAIVED $$$$reason" > $$@; \
 	   else echo "mutant:$(1) ERROR waived without a reason in dv/mutants/waivers.tsv" > $$@; fi; \
-	 elif [ '$(2)' != eqy ] && ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
+	 elif [ '$(2)' != eqy ] && [ -z '$(filter formal-%,$(2))' ] && ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) is not registered" > $$@; \
 	 elif ! $(PYTHON) dv/mutants/draw.py apply --table $(MUTANT_TABLE) --id $(1) --out $(BUILD)/mutants/$(1) \
 	        > $(BUILD)/mutants/$(1).apply.log 2>&1; then \
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
+	 elif [ -n '$(filter formal-%,$(2))' ]; then \
+	   mkdir -p $(BUILD)/mutants/$(1)/dv && cp -r dv/formal $(BUILD)/mutants/$(1)/dv/formal; \
+	   if TIMEOUT=$(FORMAL_TIMEOUT) bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) \
+	        $(BUILD)/mutants/$(1)/proof > $(BUILD)/mutants/$(1).proof.log 2>&1; then \
+	     echo "mutant:$(1) EQUIVALENT proved by $(patsubst formal-%,%,$(2))" > $$@; \
+	   else \
+	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) not passed, see $(BUILD)/mutants/$(1).proof.log" > $$@; \
+	   fi; \
 	 elif [ '$(2)' = eqy ]; then \
 	   if timeout 1200 $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
 	        --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy > $(BUILD)/mutants/$(1).eqy.log 2>&1; then \
@@ -348,7 +358,8 @@ mutants: $(MUTANT_RESULTS)
 # -----------------------------------------------------------------------------
 # NAME or NAME-TASK of each proof in dv/formal. The sequencer's proof is kept
 # apart, as it follows the acquisition section of the interface specification.
-FORMAL_PROOFS  ?= ib_osc-n64 ib_osc-n112 ib_ifo ib_tr_gearbox ib_regs_stats ib_regs_shadow ib_regs_taps ib_regs_acq
+FORMAL_PROOFS  ?= ib_osc-n64 ib_osc-n112 ib_ifo ib_tr_gearbox ib_regs_stats ib_regs_shadow ib_regs_taps \
+                  ib_cfo_est_acc ib_regs_acq
 FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(BUILD)/results/formal/$(p).txt)
 
