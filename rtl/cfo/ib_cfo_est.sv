@@ -255,6 +255,21 @@ module ib_cfo_est
 
   a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_est_valid |-> !$isunknown({o_est, o_est_combined}));
+
+  // The first word to reach the accumulator after reset starts an interval,
+  // so the reset value of the accumulator is never read
+  logic acc_loaded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) acc_loaded_r <= 1'b0;
+    else if (load[ACC]) acc_loaded_r <= 1'b1;
+  end
+
+  a_acc_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load[ACC] && !acc_loaded_r |-> first[ACC]);
+
+  a_acc_vector: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load[ACC+1] && last[ACC+1] |-> acc_loaded_r);
 `endif
 
 endmodule
