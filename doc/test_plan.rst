@@ -743,3 +743,134 @@ for it.
        ``cdest_scan_n64``, ``cdest_scan_n256``, ``cdest_scan_n448``
        (datapath reset during a scan). A chip reset during a scan is not
        built yet.
+
+9 Formal proofs
+===============
+
+The properties that simulation misses most easily are also proved with
+SymbiYosys on small builds (``make formal``, one result a proof). Each proof
+is a wrapper under ``dv/formal`` that drives the unit from free inputs, keeps
+a reference written from the datasheet, and checks it with immediate
+assertions. The same properties stand as concurrent assertions at the end of
+the unit, where they run in every simulation. A proof passes only when it
+ends in PASS and its model holds its assertions, so an undecided or
+unfinished proof fails. Each proof was also run on a copy with a planted
+fault as a bounded run from reset, and the fault was caught in the step
+given.
+
+The proofs are listed in the following table. A proof by induction or PDR
+holds for every run. A bounded proof holds for the runs of its depth from
+reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 41 20 22
+
+   * - Proof
+     - Property
+     - Build and method
+     - Planted fault
+   * - ``ib_osc-n64``, ``ib_osc-n112``
+     - every output port carries the time index of the commutator map
+       (datasheet, section 2.2), from the previous valid word below P and
+       the current one above it, the map is one-to-one, and valid and
+       sideband follow their inputs
+     - N = 64, and N = 112, the smallest build with the DFT-7 factor,
+       k-induction of depth 2
+     - current half read one sample on (N = 64, step 3), input map with its
+       digits swapped (N = 112, step 3)
+   * - ``ib_ifo``
+     - output sample i is time index N - P + i rounded and clipped as
+       section 2.2 of its datasheet gives, the first N - P time indices reach
+       no output, and the clip count equals the number of clipped parts
+     - N = 64, k-induction of depth 3
+     - kept sample taken one time index early (step 4)
+   * - ``ib_tr_gearbox``
+     - taken symbols leave in the order of arrival, none lost and none
+       repeated, with the fill, the drop flag and the drop count of section
+       4.1 of the timing recovery datasheet; symbols carry their arrival
+       number, as the gearbox does not read them
+     - N = 16 (S = 7, QUEUE = 17), k-induction of depth 3
+     - drop count one short (step 3), backlog shifted by one (step 3)
+   * - ``ib_regs_stats``
+     - the ten saturation counters and the drop, slip, singularity and loss
+       counters add their steps and stop at 2^32 - 1
+     - N = 64, k-induction of depth 3
+     - singularity counted by two (step 4); a counter that wraps instead of
+       stopping fails the induction step only, because the top is beyond any
+       bounded run
+   * - ``ib_regs_shadow``
+     - at a commit every pending word takes its staging word in the same
+       clock, and in every other clock no pending word and no field of the
+       configuration moves
+     - N = 64, k-induction of depth 2
+     - only 4 of the 23 words committed (step 4)
+   * - ``ib_regs_taps``
+     - the snapshot holds every tap of the clock of the take until the next
+       take, and reads back word by word
+     - N = 64, EQ_TAPS = 7, k-induction of depth 2
+     - tap 0 left out of the take (step 3)
+   * - ``ib_cfo_est_acc``
+     - in ``ib_cfo`` the first word to reach the estimator accumulator after
+       reset starts an interval, so the reset value of the accumulator is
+       never read
+     - N = 64, whole ``ib_cfo``, PDR
+     - interval index reset to 1 (step 12)
+   * - ``ib_regs_acq``
+     - every state change of the sequencer is a transition of the table of
+       section 3.4 of the interface specification; SETTLE is left in the
+       clock after its SETTLE-th front-end word and never earlier; SETTLE
+       lasts at most 2 SETTLE clocks, SCAN 9, GEN 2 and BANK 3
+     - N = 64, bounded, 24 clocks from reset, SETTLE of 0 to 3 held, a
+       front-end word and a free generator in every second clock at least,
+       scans of three clocks, a swap done by the third clock of BANK
+     - SETTLE waits for one word more (step 4)
+
+The proof of the sequencer follows section 3.4 of the interface
+specification and stands in a file of its own, as the sequencer is being
+reworked. It is rerun whenever the sequencer changes.
+
+Three properties of the requirements are proved only in part. The
+overlap-save output equals the linear convolution when the commutator places
+the previous word below P, the discard keeps time indices N - P to N - 1
+alone, and the bank holds at most N - P + 1 taps. The first two are proved
+above, and the arithmetic of the FFT, the multiply and the inverse FFT is
+checked in simulation only (section 1). That a coefficient bank changes
+only between blocks is checked by the concurrent assertion of ``ib_cmul``
+and by the tests of section 1, and is not proved. Of the commit, the
+register side is proved atomic above, and the load of the pending copy by
+each unit with the first block of the new epoch is checked by the concurrent
+assertions of the units in simulation, and is not proved.
+
+10 Mutants
+==========
+
+The rows of the mutant table that survived their test are handled as shown
+in the following table. A mutant is applied to a copy of the design by
+``make mutants``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Mutant
+     - Fault
+     - Result
+   * - M004
+     - ``ib_cdest`` reads one row more at the end of every stage
+     - survives ``cdest_n64``. The extra read rotates the store that was
+       read, and its butterfly result reaches the other store in the first
+       clock of the next stage or is ignored in GEN_WRITE. Both stores are
+       believed to be overwritten before they are read again. No proof
+       exists yet, and it is a listed known issue.
+   * - M030
+     - the clip-count tree sizes every level from the level before
+     - killed by ``cfo_guard``. With a flag count that is not a power of
+       two (112 at N = 64) the tree reads past its nodes, and the count
+       assertion of ``ib_cdc_satsum`` fails. A SymbiYosys equivalence run
+       of the two trees, outside ``make formal``, passed at the counts of
+       ``ib_ifo`` and ``ib_cmul`` at N = 64 (128 and 256 flags) and failed
+       at 336, so ``cdc_gaps`` cannot catch it.
+   * - M049
+     - the estimator accumulator resets to all ones
+     - proved equal by ``ib_cfo_est_acc``, run on the mutated copy
