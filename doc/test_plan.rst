@@ -792,6 +792,14 @@ reset.
        number, as the gearbox does not read them
      - N = 16 (S = 7, QUEUE = 17), k-induction of depth 3
      - drop count one short (step 3), backlog shifted by one (step 3)
+   * - ``ib_cdc_bank``
+     - a host write to a coefficient bank never reaches the bank stamped on
+       new blocks, the bank of the last block seen, or the bank of a block
+       in the forward FFT or in the multiply, with the swap protocol of
+       ``ib_regs_bank`` and the multiply of ``ib_cmul``
+     - N = 64, host owner, the forward FFT as a delay of 3 clocks of valid
+       and sideband, k-induction of depth 12
+     - swap done without waiting for the seen bank (step 5)
    * - ``ib_regs_stats``
      - the ten saturation counters and the drop, slip, singularity and loss
        counters add their steps and stop at 2^32 - 1
@@ -836,11 +844,12 @@ the previous word below P, the discard keeps time indices N - P to N - 1
 alone, and the bank holds at most N - P + 1 taps. The first two are proved
 above, and the arithmetic of the FFT, the multiply and the inverse FFT is
 checked in simulation only (section 1). That a coefficient bank changes
-only between blocks is checked by the concurrent assertion of ``ib_cmul``
-and by the tests of section 1, and is not proved. Of the commit, the
-register side is proved atomic above, and the load of the pending copy by
-each unit with the first block of the new epoch is checked by the concurrent
-assertions of the units in simulation, and is not proved.
+only between blocks is proved for host writes, and the writes of the
+generator are checked by the concurrent assertion of ``ib_cmul`` and by the
+tests of section 1 only. Of the commit, the register side is proved atomic
+above, and the load of the pending copy by each unit with the first block
+of the new epoch is checked by the concurrent assertions of the units in
+simulation, and is not proved.
 
 10 Mutants
 ==========
