@@ -813,6 +813,12 @@ reset.
        configuration moves
      - N = 64, k-induction of depth 2
      - only 4 of the 23 words committed (step 4)
+   * - ``ib_demap_commit``
+     - every word that reaches the demapper takes every field of its
+       settings from the commit of the epoch it carries, when a commit is
+       accepted only once a word of the pending epoch has arrived
+     - N = 64, k-induction of depth 3
+     - settings loaded on the pending epoch instead of the word's (step 3)
    * - ``ib_regs_taps``
      - the snapshot holds every tap of the clock of the take until the next
        take, and reads back word by word
@@ -846,10 +852,10 @@ above, and the arithmetic of the FFT, the multiply and the inverse FFT is
 checked in simulation only (section 1). That a coefficient bank changes
 only between blocks is proved for host writes, and the writes of the
 generator are checked by the concurrent assertion of ``ib_cmul`` and by the
-tests of section 1 only. Of the commit, the register side is proved atomic
-above, and the load of the pending copy by each unit with the first block
-of the new epoch is checked by the concurrent assertions of the units in
-simulation, and is not proved.
+tests of section 1 only. Of the commit, the register side and the
+demapper, at the end of the chain, are proved above. The load of the pending
+copy with the first block of the new epoch by the other units is checked by
+their concurrent assertions in simulation, and is not proved.
 
 10 Mutants
 ==========
