@@ -244,6 +244,13 @@ module ib_demap
   // No unknown value leaves with a valid word
   a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid |-> !$isunknown({o_data, o_side, o_sat}));
+
+  // Settings change only with the first word of a new epoch, all fields at once
+  a_settings_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(load) |-> $stable(cfg_r) && $stable(epoch_r));
+
+  a_settings_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |=> (cfg_r == $past(i_cfg)) && (epoch_r == $past(i_side.epoch)));
 `endif
 
 endmodule
