@@ -775,8 +775,8 @@ reset.
        (datasheet, section 2.2), from the previous valid word below P and
        the current one above it, the map is one-to-one, and valid and
        sideband follow their inputs
-     - N = 64, and N = 112, the smallest build with the DFT-7 factor,
-       k-induction of depth 2
+     - N = 64, k-induction of depth 2, and N = 112, the smallest build
+       with the DFT-7 factor, bounded, 4 clocks from reset
      - current half read one sample on (N = 64, step 3), input map with its
        digits swapped (N = 112, step 3)
    * - ``ib_ifo``

@@ -3,8 +3,10 @@ n64
 n112
 
 [options]
-mode prove
-depth 2
+n64: mode prove
+n64: depth 2
+n112: mode bmc
+n112: depth 4
 
 [engines]
 smtbmc yices
