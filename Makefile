@@ -328,7 +328,7 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
 	 elif [ -n '$(filter formal-%,$(2))' ]; then \
 	   mkdir -p $(BUILD)/mutants/$(1)/dv && cp -r dv/formal $(BUILD)/mutants/$(1)/dv/formal; \
-	   if TIMEOUT=$(FORMAL_TIMEOUT) bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) \
+	   if timeout $$(FORMAL_TIMEOUT) bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) \
 	        $(BUILD)/mutants/$(1)/proof > $(BUILD)/mutants/$(1).proof.log 2>&1; then \
 	     echo "mutant:$(1) EQUIVALENT proved by $(patsubst formal-%,%,$(2))" > $$@; \
 	   else \
