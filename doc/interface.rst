@@ -327,22 +327,22 @@ a reset of the datapath stops it with no done status set.
 3.4 Acquisition and loops
 -------------------------
 
-With ACQ_CTRL.RUN set, the acquisition sequencer brings the loops up in
-order. It starts in the clock after the datapath leaves reset, in the clock
-after a write of 1 to CTRL.ACQ_RESTART, and, with CTRL.AUTO_REACQ set, in
-the clock after a loss of lock. Every start sends the loops a restart, which
-returns them to their presets as a release from reset does, and clears lock
-in both polarizations without counting a loss. The sequencer then passes the
-states listed in the following table, one state per clock at most and at
-least one clock in each state that it passes. ACQ_STATUS.STATE shows the
-state.
+With ACQ_CTRL.RUN set, the acquisition sequencer brings the loops up as soon
+as each has what it needs. It starts in the clock after the datapath leaves
+reset, in the clock after a write of 1 to CTRL.ACQ_RESTART, and, with
+CTRL.AUTO_REACQ set, in the clock after a loss of lock. Every start sends the
+loops a restart, which returns them to their presets as a release from reset
+does, and clears lock in both polarizations without counting a loss. The
+sequencer then passes the states listed in the following table, one state
+per clock at most and at least one clock in each state that it passes.
+ACQ_STATUS.STATE shows the state.
 
 =========  ===========================================  =========================================
 State      Left when                                    Next state
 =========  ===========================================  =========================================
-SETTLE     ACQ_CTRL.SETTLE words have left the front    SCAN if CD_CTRL.SCAN is set, else GEN if
-           end since the state was entered, at once     CD_CTRL.SRC is set and ACQ_CTRL.KEEP_BANK
-           if SETTLE is 0                               is clear, else TRACK
+SETTLE     ACQ_CTRL.SETTLE words have left the          SCAN if CD_CTRL.SCAN is set, else GEN if
+           dispersion compensator since the state was   CD_CTRL.SRC is set and ACQ_CTRL.KEEP_BANK
+           entered, at once if SETTLE is 0              is clear, else TRACK
 SCAN       the scan that the sequencer started ends     BANK if CD_CTRL.SRC is set, else TRACK
 GEN        the sequencer has started the generator      BANK, or TRACK if CD_CTRL.SRC is cleared
 BANK       the next swap completes (SWAP_DONE)          TRACK
@@ -350,25 +350,43 @@ TRACK      both polarizations are locked                LOCKED
 LOCKED     a polarization loses lock                    TRACK
 =========  ===========================================  =========================================
 
-In SCAN the sequencer starts a scan in the first clock in which no scan runs
-and none was started in the clock before. In GEN it starts the generator for
-CD_DISP in the first clock in which neither the generator nor the scan runs,
-no swap is pending or requested, and no write to CD_CTRL is accepted. The
-front-end loops run from release in every state, as FE_CTRL sets them.
-Settings that are frozen or preset by register are respected in every state.
+SETTLE counts the words that leave the dispersion compensator, which are the
+words that reach the timing recovery. Its reset value of 24 covers the front
+end, whose gain preset first applies to word 23 after a release (ib_fe: ADC
+front end, section 4.1), so the timing loop takes no word at the gain of the
+reset. In SCAN the sequencer starts a scan in the first clock in which no
+scan runs and none was started in the clock before. In GEN it starts the
+generator for CD_DISP in the first clock in which neither the generator nor
+the scan runs, no swap is pending or requested, and no write to CD_CTRL is
+accepted. The front-end loops run from release in every state, as FE_CTRL
+sets them. Settings that are frozen or preset by register are respected in
+every state.
 
-The register side tells the loops what to do in each state, as shown in the
-following table. Adapting means that the timing, equalizer, CFO and phase
-loops update their state. While they do not adapt they hold their presets.
+The register side drives three run bits, one per loop group, and a restart
+pulse. A loop whose run bit is clear holds its preset. The run bits in each
+state are given in the following table.
 
-=====================================  =============  =====================================
-Condition                              Loops adapt    Restart
-=====================================  =============  =====================================
-datapath in reset                      no             no
-ACQ_CTRL.RUN clear (IDLE)              yes            one clock after each start
-SETTLE, SCAN, GEN, BANK                no             one clock on entry to SETTLE
-TRACK, LOCKED                          yes            no
-=====================================  =============  =====================================
+==================================  ===========  ==========================  ==========================
+Condition                           Timing       Equalizer                   CFO averaging
+                                    (``run``)    (``eq_run``)                (``cfo_run``)
+==================================  ===========  ==========================  ==========================
+datapath in reset                   0            0                           0
+ACQ_CTRL.RUN clear (IDLE)           1            1                           1
+SETTLE, SCAN, GEN, BANK             0            0                           0
+TRACK, LOCKED                       1            1 from the first tone       1 from the first word
+                                                 taken by the running loop   with the outputs separated
+==================================  ===========  ==========================  ==========================
+
+In TRACK the timing loop runs from the first block. The equalizer bit is set
+in the clock after the first ``tone_valid`` of the timing detector that
+comes at least L_TED + 1 clocks after the timing bit was set, which is the
+tone of the first block that the running loop takes (L_TED is given in ib_tr:
+timing recovery, section 5). The CFO bit is set in the clock after the
+equalizer reports its outputs separated (``eq_sts.sep``, ib_eq: 2x2
+butterfly equalizer) while the equalizer bit is set. Both bits then stay set
+until the next start, and LOCKED keeps them. ACQ_STATUS.TR_RUN, EQ_RUN and
+CFO_RUN show the three bits. The restart pulse is sent in the clock after
+each start, in every state.
 
 With ACQ_CTRL.RUN clear the sequencer stays in IDLE and the loops simply
 run from enable. A start in IDLE (the release, CTRL.ACQ_RESTART or a loss
@@ -381,37 +399,22 @@ Setting RUN while the datapath runs takes effect at the next start.
 
 The CFO estimator needs separated polarizations, because with a 45-degree
 launch the fourth-power sums of the two mixed outputs can cancel. Its
-averaging therefore restarts when the equalizer error power first falls below
-its CMA threshold (the error field of EQ_SWITCH), and the first complete
+averaging therefore restarts when the CFO bit rises, and the first complete
 estimate after that on which the two polarizations agree (ib_cfo: carrier
 frequency offset removal, section 4.5) is loaded into the NCO at gain 1.
-The same happens after every singularity reinitialization. Until the first
-load the NCO holds CFO_FREQ if CFO_CTRL.PRESET is set, else zero. After the
-load a first-order loop with the gain of CFO_CTRL.GAIN tracks the estimates,
-and with CFO_CTRL.FINE non-zero the phase search adds a frequency step every
-word from the phase advance of its segments. The term has a loop delay of
-about 38 words, drops the reports of every word derotated before an NCO load,
-and follows a residual of up to about 160 MHz (ib_cfo: carrier frequency
-offset removal, section 4.4). When the two polarizations disagree the load
-waits for the next interval, and after eight refusals the combined estimate
-is loaded. CFO_EST reports the NCO frequency, shared by both polarizations,
-and CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
-
-The equalizer's CMA threshold is met when, 64 words or more after a start,
-the error power of both polarizations is below EQ_SWITCH.ERR and the signal
-power of both is at least three quarters of the EQ_RDE_R01.R1 radius, or
-when EQ_SWITCH.WORDS words have updated the taps in CMA (ib_eq: 2x2
-butterfly equalizer, section 5.9). The error condition holds only at a high
-SNR with ERR at its reset value, so below about 15.5 dB at the equalizer
-output the CFO load waits for the word count. While EQ_CTRL.FREEZE is set
-no word updates the taps, so the word count does not advance, and with the
-error condition unmet the CFO loop holds its preset. A host that freezes
-loaded taps should preset CFO_FREQ or lower EQ_SWITCH.WORDS.
+The separation condition, the load guard, the tracking after the load and
+the frequency term of the phase search are specified by the two units.
+Until the first load the NCO holds CFO_FREQ if CFO_CTRL.PRESET is set, else
+zero. CFO_EST reports the NCO frequency, shared by both polarizations, and
+CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
 
 Lock is detected per polarization from the SNR estimate, which the demapper
-delivers once per window. A window counts as above when its estimate is at
-least LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. A
-WINDOWS of 0 acts as 1.
+delivers once per window of 16 words (ib_demap: demapper and SNR estimate,
+section 4.2). After a start the detector discards every window that holds a
+word that entered the equalizer before the start. A discarded window counts
+neither above nor below, and it neither ends nor extends a run. A window
+counts as above when its estimate is at least LOCK_CFG.THRESHOLD, in a
+signed comparison, and as below otherwise. A WINDOWS of 0 acts as 1.
 
 A lock means that the estimate has stopped rising as well as crossed the
 threshold, because the estimate still climbs while the equalizer and phase
@@ -429,6 +432,51 @@ RISE at 0, or WINDOWS at 0 or 1, there is no settle check, and an unlocked
 polarization is locked in the clock after its WINDOWS-th consecutive window
 above. With an odd WINDOWS the first chance is the first block end at or
 after the WINDOWS-th window.
+
+The reset values of WINDOWS and RISE depend on the build, as given in the
+following table. They are sized from two figures: the noise of the
+difference of two block means once the estimate has settled, and the time
+constant of the slowest loop still converging at lock, the frequency term of
+the phase search with tau = 58 words (ib_cfo: carrier frequency offset
+removal, section 4.4). A loop that converges exponentially with tau makes the
+mean of a block of B words exceed the mean of the block after it by
+d (e^(B / tau) - 1) when the later block is d short of the final value. The
+block length is chosen so that this rise at d = 0.5 dB lies well above RISE,
+and RISE so that it lies well above the noise of a settled difference. The
+noise grows at low SNR with the slope of the bias correction (section 4.4
+of the demapper specification), so it is given at 13 dB, 1 dB above the
+reset threshold, and at 20 dB.
+
+=====  ==============  =======  ==============  ===========  ===========  ============  ==========  ==========
+N      Block           WINDOWS  RISE            Window       Difference   Rise at       False fail  Early lock
+                                                noise, 13 /  noise,       0.5 dB short  at 13 dB    at 13 dB
+                                                20 dB        13 dB
+=====  ==============  =======  ==============  ===========  ===========  ============  ==========  ==========
+64     8 windows,      16       192 (0.750 dB)  0.40 /       0.20 dB      4.04 dB       1e-4        below 1e-5
+       128 words                                0.22 dB
+256    5 windows,      10       115 (0.449 dB)  0.20 /       0.13 dB      1.49 dB       2e-4        below 1e-5
+       80 words                                 0.11 dB
+448    4 windows,      8        90 (0.352 dB)   0.14 /       0.10 dB      1.01 dB       3e-4        below 1e-5
+       64 words                                 0.08 dB
+=====  ==============  =======  ==============  ===========  ===========  ============  ==========  ==========
+
+The window noise is the standard deviation of the estimate of one window
+through the chain, measured by ``make lock-study`` on the chain model at
+demapper-input SNRs of 13 and 20 dB. The rates are measured by the same
+target. At 20 dB neither a false fail nor an early lock was seen in 400,000
+checks at any build. The window stays at 16 words at every build, because
+the blocks and not the window set the noise of the check, and a shorter
+window would only shorten the alignment to the window grid. RISE keeps the
+early-lock rate below 1e-3 for a slowest time constant of up to 77 words at
+N = 448.
+
+A false fail is a settle check that fails on a settled estimate, and costs
+one block. An early lock is a lock taken while the mean of the last block is
+0.5 dB or more below the final value. Both rates are per check, from a
+simulation of this detector on Gaussian window estimates with the measured
+noise and an exponential approach with tau. A polarization whose estimate
+stays 1 dB or more below THRESHOLD does not lock in ten times the lock-time
+target at any build, because no run reaches WINDOWS windows above.
 
 LOCK_CFG takes effect in the clock after its write. A run in progress keeps
 its count and its blocks, and blocks summed before the write are compared
@@ -459,45 +507,45 @@ The lock time is counted in ADC words from the first valid word after the
 datapath leaves reset to the clock in which STATUS.LOCK_X and STATUS.LOCK_Y
 are both set. The target of 2^17 symbols per polarization is 669 words at
 N = 448, 1,170 at N = 256 and 4,681 at N = 64. The budget of each step at
-N = 448 and a duty of 95.7 % is given in the following table. The steps
-are taken as serial, which is the worst case, except that the CFO averaging
-runs during the radius-directed settling, because both start at the CMA
-threshold and the estimator works ahead of the derotation. Rows marked as a
-budget are allotments that the unit must confirm by measurement.
+N = 448 and a duty of 95.7 % is given in the following table, with clocks
+converted to words at that duty. The loops start one after the other as
+section 3.4 describes, and the chain latency is counted once, because every
+loop converges on the words at its own input. Rows marked as a budget are
+allotments that the unit must confirm by measurement.
 
-==========================================  =====  ====================================
-Step                                        Words  Basis
-==========================================  =====  ====================================
-Front-end preset and settling               16     ACQ_CTRL.SETTLE reset value
-Bank of the programmed dispersion           0      generated before release
-Chain latency to the SNR estimate           125    130 clocks, Architecture, section 6
-Timing pull-in                              64     budget, timing recovery
-Equalizer to the CMA threshold              160    budget, equalizer
-CFO averaging and gain-1 load               64     two intervals of 32 words (AVG 5)
-Radius-directed settling                    0      during the CFO averaging
-Phase-search pull-in of the load error      74     38 + 58 ln(158 / 83), one sigma
-Alignment to the window grid                16     one window
-Lock windows (LOCK_CFG.WINDOWS = 8)         128    eight windows of 16 words
-One repeated settle check                   64     one block of four windows
-Total                                       711    target 669
-==========================================  =====  ====================================
+=================================================  =====  ===========================================
+Step                                               Words  Basis
+=================================================  =====  ===========================================
+Front-end gain preset reaches the timing loop      23     ACQ_CTRL.SETTLE of 24 at the compensator
+                                                          output, word 23 the first at the preset
+                                                          gain (ib_fe: ADC front end, section 4.1)
+Chain latency, ADC word to the SNR estimate        105    110 clocks: 97 to the demapper input
+                                                          (``make test-top_chain_n448``) and 13 to
+                                                          the estimate (``make test-demap_snr_n448``)
+First tone of the running timing loop              9      L_TED + 1 clocks (ib_tr: timing recovery,
+                                                          section 5), design figure
+Timing pull-in                                     0      during the CMA
+Equalizer to separated outputs (``eq_sts.sep``)    160    budget, equalizer
+CFO averaging and gain-1 load                      64     budget, CFO removal, two intervals of
+                                                          32 words (AVG 5)
+Phase-search pull-in of the load error             74     budget, CFO removal, 38 + 58 ln(158 / 83)
+                                                          at one sigma
+Alignment to the window grid                       16     one window, design figure
+Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8 (section 3.4)
+Total                                              579    target 669
+=================================================  =====  ===========================================
 
-The budget does not close at N = 448, so the target is not met there by
-design for a load error of one sigma or more. The lock windows start only
-once the estimate is above the threshold, and every block that fails the
-settle check adds four windows. Once the estimate has stopped rising, the
-noise of the difference of two block means is about 0.055 dB rms at
-N = 448 and 16 dB or more, from the window noise of the demapper
-(4.3 / sqrt(K) dB), so a check with RISE at its reset value fails with a
-probability below 0.001. At 12 dB the slope of the bias correction raises
-that noise to about 0.08 dB, and about 0.7 % of checks fail.
+A false fail adds one block of 64 words, which the margin of 90 words
+covers. The estimate crosses the threshold while the phase-search term
+still pulls in, so the first block often starts inside the pull-in row.
 
 The table assumes that the bank is generated while the datapath is still
 held in reset and ACQ_CTRL.KEEP_BANK is set, or that the host loads the
 bank. A generation in acquisition adds 241 words (223 clocks of generation
 and 29 clocks for the first block with the new tag to reach the multiply),
-and the scan adds its own time to that. The measured lock times are given
-in the README.
+and the scan adds its own time to that. A load error of three sigma adds
+about 270 words to the pull-in row, which the target does not cover. The
+measured lock times are given in the README.
 
 4 Register map
 ==============

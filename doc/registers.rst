@@ -394,19 +394,30 @@ Register       Bits    Field       Type  Reset       Meaning
 =============  ======  ==========  ====  ==========  =========================================
 ACQ_CTRL       0       RUN         RW    0           run the sequencer on release and restart
 ACQ_CTRL       2       KEEP_BANK   RW    0           keep the active bank, no generation
-ACQ_CTRL       15:8    SETTLE      RW    16          words for the front-end loops to settle
+ACQ_CTRL       15:8    SETTLE      RW    24          words at the compensator output to settle
 ACQ_STATUS     3:0     STATE       RO    0           sequencer state (table below)
+ACQ_STATUS     4       TR_RUN      RO    0           timing loop may adapt
+ACQ_STATUS     5       EQ_RUN      RO    0           equalizer may adapt
+ACQ_STATUS     6       CFO_RUN     RO    0           CFO averaging may run
 ACQ_STATUS     8       LOCK_X      RO    0           X locked, as STATUS.LOCK_X
 ACQ_STATUS     9       LOCK_Y      RO    0           Y locked, as STATUS.LOCK_Y
 LOCK_CFG       15:0    THRESHOLD   RW    0x0C00      SNR threshold in dB, signed Q8.8 (12 dB)
 LOCK_CFG       23:16   WINDOWS     RW    see below   consecutive windows, 0 acts as 1
-LOCK_CFG       31:24   RISE        RW    51          largest mean rise between blocks for a
+LOCK_CFG       31:24   RISE        RW    see below   largest mean rise between blocks for a
                                                      lock, dB in units of 1/256, 0 no check
 =============  ======  ==========  ====  ==========  =========================================
 
-The reset value of LOCK_CFG.WINDOWS is 2 ceil(672 / S), so that the windows
-of a lock span at least 21,500 symbols per polarization in every build (48,
-12 and 8 windows at N = 64, 256 and 448). The reset RISE of 51 is 0.199 dB.
+The reset values of LOCK_CFG.WINDOWS and RISE depend on the build, as given
+in the following table. Their sizing and the resulting rates of false fails
+and early locks are given in section 3.4 of the interface specification.
+
+=====  =======  ====  ========
+N      WINDOWS  RISE  RISE, dB
+=====  =======  ====  ========
+64     16       192   0.750
+256    10       115   0.449
+448    8        90    0.352
+=====  =======  ====  ========
 
 Bit 1 of ACQ_CTRL is reserved. The dispersion scan in acquisition is
 selected by CD_CTRL.SCAN. ACQ_STATUS reads live. The values of
@@ -416,7 +427,7 @@ ACQ_STATUS.STATE are listed below.
 Value  State     Meaning
 =====  ========  ================================================================
 0      IDLE      datapath in reset, or ACQ_CTRL.RUN clear
-1      SETTLE    front-end loops settle for ACQ_CTRL.SETTLE words
+1      SETTLE    the front-end preset reaches the timing loop (ACQ_CTRL.SETTLE words)
 2      SCAN      the dispersion scan runs
 3      GEN       waiting for the generator to start the programmed dispersion
 4      BANK      waiting for the generated bank to reach the multiplier
