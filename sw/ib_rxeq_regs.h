@@ -447,7 +447,7 @@
  * Acquisition and lock, immediate
  * -------------------------------------------------------------------------- */
 #define IB_ACQ_CTRL                     0x200u
-#define IB_ACQ_CTRL_RESET               0x00001000u
+#define IB_ACQ_CTRL_RESET               0x00001800u
 #define IB_ACQ_CTRL_RUN_SHIFT           0
 #define IB_ACQ_CTRL_RUN_MASK            0x00000001u /* RW */
 #define IB_ACQ_CTRL_KEEP_BANK_SHIFT     2
@@ -459,6 +459,12 @@
 #define IB_ACQ_STATUS_RESET             0x00000000u
 #define IB_ACQ_STATUS_STATE_SHIFT       0
 #define IB_ACQ_STATUS_STATE_MASK        0x0000000Fu /* RO */
+#define IB_ACQ_STATUS_TR_RUN_SHIFT      4
+#define IB_ACQ_STATUS_TR_RUN_MASK       0x00000010u /* RO */
+#define IB_ACQ_STATUS_EQ_RUN_SHIFT      5
+#define IB_ACQ_STATUS_EQ_RUN_MASK       0x00000020u /* RO */
+#define IB_ACQ_STATUS_CFO_RUN_SHIFT     6
+#define IB_ACQ_STATUS_CFO_RUN_MASK      0x00000040u /* RO */
 #define IB_ACQ_STATUS_LOCK_X_SHIFT      8
 #define IB_ACQ_STATUS_LOCK_X_MASK       0x00000100u /* RO */
 #define IB_ACQ_STATUS_LOCK_Y_SHIFT      9
@@ -474,8 +480,10 @@
 #define IB_ACQ_STATE_LOCKED             6
 
 #define IB_LOCK_CFG                     0x208u
-#define IB_LOCK_CFG_RESET(n)            ((51u << 24) | ((2u * ((672u + 7u * (unsigned)(n) / 16u - 1u) / \
-                                         (7u * (unsigned)(n) / 16u))) << 16) | 0x0C00u)
+/* WINDOWS and RISE are 16 and 192 at N = 64, 10 and 115 at N = 256, 8 and 90 at N = 448 */
+#define IB_LOCK_CFG_RESET(n)            (((192u - 77u * (64u < (unsigned)(n)) - 25u * (256u < (unsigned)(n))) << 24) | \
+                                         ((16u - 6u * (64u < (unsigned)(n)) - 2u * (256u < (unsigned)(n))) << 16) | \
+                                         0x0C00u)
 #define IB_LOCK_CFG_THRESHOLD_SHIFT     0
 #define IB_LOCK_CFG_THRESHOLD_MASK      0x0000FFFFu /* RW */
 #define IB_LOCK_CFG_WINDOWS_SHIFT       16

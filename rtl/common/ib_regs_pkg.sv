@@ -164,20 +164,29 @@ package ib_regs_pkg;
   localparam int ACQ_CTRL_KEEP_BANK = 2;
   localparam int ACQ_CTRL_SETTLE    = 8;    // 8 bits
 
+  // The gain preset of the front end first applies to word 23
+  localparam int ACQ_SETTLE_RESET   = 24;
+
   // ACQ_STATUS and STATS_LOCK
   localparam int ACQ_STS_STATE  = 0;        // 4 bits
   localparam int ACQ_STS_LOCK_X = 8;
   localparam int ACQ_STS_LOCK_Y = 9;
+
+  // ACQ_STATUS only
+  localparam int ACQ_STS_TR_RUN  = 4;
+  localparam int ACQ_STS_EQ_RUN  = 5;
+  localparam int ACQ_STS_CFO_RUN = 6;
 
   // LOCK_CFG
   localparam int LOCK_CFG_THRESHOLD = 0;    // 16 bits
   localparam int LOCK_CFG_WINDOWS   = 16;   // 8 bits
   localparam int LOCK_CFG_RISE      = 24;   // 8 bits
 
-  // The reset WINDOWS spans about the same number of symbols in every build
-  localparam int LOCK_THRESHOLD_RESET = 'h0C00;                    // 12 dB
-  localparam int LOCK_WINDOWS_RESET   = 2 * ((672 + S - 1) / S);   // 48, 12 and 8 at N = 64, 256, 448
-  localparam int LOCK_RISE_RESET      = 51;                        // 0.199 dB
+  // Blocks of 128, 80 and 64 words at N = 64, 256 and 448, sized from the
+  // block noise and the slowest loop time constant
+  localparam int LOCK_THRESHOLD_RESET = 'h0C00;                                    // 12 dB
+  localparam int LOCK_WINDOWS_RESET   = (N <= 64) ? 16 : (N <= 256) ? 10 : 8;
+  localparam int LOCK_RISE_RESET      = (N <= 64) ? 192 : (N <= 256) ? 115 : 90;   // 0.750, 0.449, 0.352 dB
 
   localparam logic [31:0] LOCK_CFG_MASK  = 32'hFFFF_FFFF;
   localparam logic [31:0] LOCK_CFG_RESET = {

@@ -160,6 +160,8 @@ module ib_regs
   acq_state_e                   acq_state;
   logic                         acq_start;
   logic                         acq_detect;
+  logic                         window_ok;
+  logic       [      2:0]       acq_run;
   logic                         seq_gen_start;
   logic                         seq_scan_start;
   logic       [ NPOL-1:0]       lock;
@@ -436,7 +438,11 @@ module ib_regs
       .i_cfg          (acq_ctrl),
       .i_scan_sel     (cd_scan),
       .i_src_gen      (cd_src),
-      .i_fe_word      (i_sat_valid[SAT_FE]),
+      .i_cdc_word     (i_sat_valid[SAT_IFO]),
+      .i_tone_valid   (i_tr_sts.tone_valid),
+      .i_sep          (i_eq_sts.sep),
+      .i_eq_word      (i_sat_valid[SAT_TR]),
+      .i_snr_word     (i_sat_valid[SAT_CPR]),
       .i_restart      (write_ok && restart_req),
       .i_auto_reacq   (auto_reacq_r),
       .i_loss         (lock_loss),
@@ -451,6 +457,8 @@ module ib_regs
       .o_detect       (acq_detect),
       .o_gen_start    (seq_gen_start),
       .o_scan_start   (seq_scan_start),
+      .o_window_ok    (window_ok),
+      .o_run          (acq_run),
       .o_acq_ctl      (o_acq_ctl)
   );
 
@@ -464,7 +472,7 @@ module ib_regs
         .i_clear   (!dp_active_nxt),
         .i_start   (acq_start),
         .i_detect  (acq_detect),
-        .i_valid   (i_snr_sts.valid),
+        .i_valid   (i_snr_sts.valid && window_ok),
         .i_snr     (i_snr_sts.snr_db[p]),
         .i_overflow(i_tr_sts.drop),
         .i_cfg     (lock_cfg),
@@ -650,7 +658,7 @@ module ib_regs
       A_CFO_EST_X: read_word = cfo_est[int'(POL_X)];
       A_CFO_EST_Y: read_word = cfo_est[int'(POL_Y)];
       A_DM_SCALE_RD: read_word = pair(i_snr_sts.scale[int'(POL_X)], i_snr_sts.scale[int'(POL_Y)]);
-      A_ACQ_STATUS: read_word = lock_word;
+      A_ACQ_STATUS: read_word = lock_word | (32'(acq_run) << ACQ_STS_TR_RUN);
       default: ;
     endcase
   end
@@ -689,7 +697,7 @@ module ib_regs
   // Protection attributes carry no meaning here, and the CMA switch goes to
   // the frequency estimator only
   logic unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_eq_sts.cma_met, i_eq_sts.sep, i_cfo_sts.keep};
+  assign unused_inputs = ^{i_pprot, i_eq_sts.cma_met, i_cfo_sts.keep};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -13,7 +13,11 @@ module ib_regs_acq
     input  acq_ctrl_t             i_cfg,
     input  logic                  i_scan_sel,
     input  logic                  i_src_gen,
-    input  logic                  i_fe_word,
+    input  logic                  i_cdc_word,
+    input  logic                  i_tone_valid,
+    input  logic                  i_sep,
+    input  logic                  i_eq_word,
+    input  logic                  i_snr_word,
     input  logic                  i_restart,
     input  logic                  i_auto_reacq,
     input  logic       [NPOL-1:0] i_loss,
@@ -28,12 +32,23 @@ module ib_regs_acq
     output logic                  o_detect,
     output logic                  o_gen_start,
     output logic                  o_scan_start,
+    output logic                  o_window_ok,
+    output logic       [       2:0] o_run,
     output acq_ctl_t              o_acq_ctl
 );
 
+  localparam int W_SETTLE = 8;
+  localparam int TONE_DELAY = 4 + ($clog2(NPOL * N) + 2) / 3;
+  localparam int W_TONE = $clog2(TONE_DELAY + 1);
+  localparam int W_FLIGHT = 8;
+  localparam int LOG2_WINDOW = 4;
+
+  // Words in the two clocks after a start may still meet the old taps
+  localparam int STALE_MARGIN = 2;
+
   acq_state_e       state_r;
   acq_state_e       state_nxt;
-  logic       [7:0] settle_count_r;
+  logic       [W_SETTLE-1:0] settle_count_r;
   logic             scan_issued_r;
   logic             run_r;
   logic             restart_r;
@@ -55,10 +70,10 @@ module ib_regs_acq
   // ---------------------------------------------------------------------------
   // Settle count
   // ---------------------------------------------------------------------------
-  logic [8:0] settle_seen;
-  logic       settle_done;
+  logic [W_SETTLE:0] settle_seen;
+  logic              settle_done;
 
-  assign settle_seen = {1'b0, settle_count_r} + 9'(i_fe_word);
+  assign settle_seen = {1'b0, settle_count_r} + (W_SETTLE + 1)'(i_cdc_word);
   assign settle_done = settle_seen >= {1'b0, i_cfg.settle};
 
   // ---------------------------------------------------------------------------
@@ -124,12 +139,104 @@ module ib_regs_acq
   end
 
   // ---------------------------------------------------------------------------
+  // Run bits
+  // ---------------------------------------------------------------------------
+  // In TRACK the equalizer waits for the tone of the first block that the
+  // running timing loop takes, and the CFO averaging for separated outputs.
+  // Both stay set until the next start.
+  logic              run_nxt;
+  logic              tracking_nxt;
+  logic              idle_nxt;
+  logic [W_TONE-1:0] tone_wait_r;
+  logic              tone_ready;
+  logic              eq_run_r;
+  logic              eq_run_nxt;
+  logic              cfo_run_r;
+  logic              cfo_run_nxt;
+
+  assign idle_nxt     = state_nxt == ACQ_IDLE;
+  assign tracking_nxt = state_nxt == ACQ_TRACK || state_nxt == ACQ_LOCKED;
+  assign run_nxt      = i_dp_active_nxt && (idle_nxt || tracking_nxt);
+  assign tone_ready   = run_r && tone_wait_r == W_TONE'(TONE_DELAY);
+  assign eq_run_nxt   = i_dp_active_nxt
+                     && (idle_nxt || (tracking_nxt && !start && (eq_run_r || (tone_ready && i_tone_valid))));
+  assign cfo_run_nxt  = i_dp_active_nxt
+                     && (idle_nxt || (tracking_nxt && !start && (cfo_run_r || (eq_run_r && i_sep))));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tone_wait_r <= '0;
+      eq_run_r    <= 1'b0;
+      cfo_run_r   <= 1'b0;
+    end else begin
+      eq_run_r  <= eq_run_nxt;
+      cfo_run_r <= cfo_run_nxt;
+      if (!run_nxt || start) begin
+        tone_wait_r <= '0;
+      end else if (run_r && !tone_ready) begin
+        tone_wait_r <= tone_wait_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stale windows
+  // ---------------------------------------------------------------------------
+  // The words between the equalizer input and the SNR estimator are counted.
+  // At a start those words, and the window that holds them, were equalized
+  // with the old taps, so the detector drops their windows. The window grid
+  // follows the estimator, which counts the same words from the same reset.
+  logic [  W_FLIGHT-1:0] flight_r;
+  logic [  W_FLIGHT-1:0] flight_nxt;
+  logic [  W_FLIGHT-1:0] stale_left_r;
+  logic [LOG2_WINDOW-1:0] grid_r;
+  logic                  window_stale_r;
+  logic                  result_stale_r;
+  logic                  word_stale;
+  logic                  window_last;
+
+  assign flight_nxt  = flight_r + W_FLIGHT'(i_eq_word) - W_FLIGHT'(i_snr_word);
+  assign word_stale  = i_snr_word && stale_left_r != '0;
+  assign window_last = i_snr_word && grid_r == '1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_dp_active) begin
+      flight_r       <= '0;
+      stale_left_r   <= '0;
+      grid_r         <= '0;
+      window_stale_r <= 1'b0;
+      result_stale_r <= 1'b0;
+    end else begin
+      flight_r <= flight_nxt;
+      if (i_snr_word) grid_r <= grid_r + 1'b1;
+
+      if (start) begin
+        stale_left_r <= flight_nxt + W_FLIGHT'(STALE_MARGIN);
+      end else if (word_stale) begin
+        stale_left_r <= stale_left_r - 1'b1;
+      end
+
+      if (start) begin
+        window_stale_r <= (grid_r != '0 || i_snr_word) && !window_last;
+      end else if (window_last) begin
+        window_stale_r <= 1'b0;
+      end else if (word_stale) begin
+        window_stale_r <= 1'b1;
+      end
+
+      if (start) begin
+        result_stale_r <= 1'b1;
+      end else if (window_last) begin
+        result_stale_r <= window_stale_r || word_stale;
+      end
+    end
+  end
+
+  assign o_window_ok = !result_stale_r;
+
+  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic run_nxt;
-
-  assign run_nxt = i_dp_active_nxt
-                && (state_nxt == ACQ_IDLE || state_nxt == ACQ_TRACK || state_nxt == ACQ_LOCKED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -147,7 +254,7 @@ module ib_regs_acq
 
       if (state_nxt != ACQ_SETTLE || start) begin
         settle_count_r <= '0;
-      end else if (i_fe_word && !settle_done) begin
+      end else if (i_cdc_word && !settle_done) begin
         settle_count_r <= settle_count_r + 1'b1;
       end
 
@@ -171,8 +278,9 @@ module ib_regs_acq
   assign o_scan_start = scan_issue;
   assign o_acq_ctl.restart = restart_r;
   assign o_acq_ctl.run = run_r;
-  assign o_acq_ctl.eq_run = run_r;
-  assign o_acq_ctl.cfo_run = run_r;
+  assign o_acq_ctl.eq_run = eq_run_r;
+  assign o_acq_ctl.cfo_run = cfo_run_r;
+  assign o_run = {cfo_run_r, eq_run_r, run_r};
   assign o_acq_ctl.lock = i_lock;
   assign o_acq_ctl.lock_loss = lock_loss_r;
 
@@ -206,5 +314,21 @@ module ib_regs_acq
 
   a_locked_both :
   assert property (state_r == ACQ_LOCKED |-> $past(&i_lock));
+
+  a_run_order :
+  assert property ((cfo_run_r |-> eq_run_r) and (eq_run_r |-> run_r));
+
+  a_eq_after_tone :
+  assert property ($rose(eq_run_r) && state_r != ACQ_IDLE |-> $past(tone_ready && i_tone_valid));
+
+  a_cfo_after_sep :
+  assert property ($rose(cfo_run_r) && state_r != ACQ_IDLE |-> $past(eq_run_r && i_sep));
+
+  a_flight_no_wrap :
+  assert property (i_dp_active |-> !(flight_r == '0 && i_snr_word && !i_eq_word)
+                   && !(flight_r == '1 && i_eq_word && !i_snr_word));
+
+  a_stale_after_start :
+  assert property (start && i_dp_active |=> !o_window_ok);
 
 endmodule

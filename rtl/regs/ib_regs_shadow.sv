@@ -167,7 +167,7 @@ module ib_regs_shadow
 
   localparam logic [NPLAIN-1:0][31:0] PLAIN_RESET = {
     LOCK_CFG_RESET,  // LOCK_CFG
-    32'h0000_1000,  // ACQ_CTRL: settle 16 words
+    32'(ACQ_SETTLE_RESET << ACQ_CTRL_SETTLE),  // ACQ_CTRL
     32'h0000_0000,  // CD_SCAN_BASE
     32'h0410_0064,  // CD_SCAN_CFG: step 100 ps/nm, 16 candidates, 4 blocks
     32'h0000_0000,  // CD_DISP

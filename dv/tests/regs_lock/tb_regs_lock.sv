@@ -12,6 +12,11 @@ module tb_regs_lock;
   localparam int SCAN_CLOCKS = 31;  // scan stand-in, start to done
   localparam int CMUL_DELAY = 5;  // clocks for a new bank tag to reach the multiplier
   localparam logic [31:0] STAT_MAX = 32'hFFFF_FFFF;
+  localparam int FLIGHT = 20;  // clocks from the equalizer input to the SNR estimator
+  localparam int SNR_CLOCKS = 13;  // last word of a window to its estimate
+  localparam int WINDOW_WORDS = 16;
+  // Timing detector latency, from the timing recovery specification
+  localparam int L_TED = 4 + ($clog2(2 * N) + 2) / 3;
 
   `include "ib_regs_harness.svh"
 
@@ -28,31 +33,54 @@ module tb_regs_lock;
   // Driven on the falling edge from the unit's outputs, so the register file
   // and the model both sample them settled on the rising edge.
   int                    fe_duty = 100;  // percent of clocks with a front-end word
-  int                    window = 6;  // clocks per SNR window
+  int                    eq_duty = 100;  // percent of clocks with an equalizer word
+  int                    sep_toggle = 64;  // one toggle of the separation level in so many clocks
+  int                    window = WINDOW_WORDS;  // clocks per SNR window at full duty
+  logic [    FLIGHT-1:0] word_line = '0;
+  int                    snr_grid = 0;
+  int                    snr_wait = 0;
   logic [          15:0] snr_level                                                 [NPOL];
   bit                    drop_now = 1'b0;
-  int                    window_phase = 0;
   int                    gen_left = 0;
   int                    scan_left = 0;
   bit                    gen_after_scan = 1'b0;
   logic [CMUL_DELAY-1:0] bank_line;
 
   always @(negedge clk) begin
-    // Front-end words with gaps
-    sat_valid[SAT_FE] <= dp_rst_n && ($urandom_range(99) < fe_duty);
+    // Front-end and compensator words with gaps
+    sat_valid[SAT_FE]  <= dp_rst_n && ($urandom_range(99) < fe_duty);
+    sat_valid[SAT_IFO] <= dp_rst_n && ($urandom_range(99) < fe_duty);
 
-    // One SNR estimate per window
+    // Equalizer words reach the SNR estimator FLIGHT clocks later, and each
+    // window of 16 words gives an estimate SNR_CLOCKS after its last word
     snr_sts.valid <= 1'b0;
     if (dp_rst_n) begin
-      window_phase <= (window_phase + 1) % window;
-      if (window_phase == window - 1) begin
-        snr_sts.valid     <= 1'b1;
-        snr_sts.snr_db[0] <= snr_level[0];
-        snr_sts.snr_db[1] <= snr_level[1];
+      logic word_in;
+      word_in = $urandom_range(99) < eq_duty;
+      sat_valid[SAT_TR]  <= word_in;
+      sat_valid[SAT_CPR] <= word_line[FLIGHT-2];
+      word_line <= {word_line[FLIGHT-2:0], word_in};
+      if (snr_wait > 0) begin
+        snr_wait <= snr_wait - 1;
+        if (snr_wait == 1) begin
+          snr_sts.valid     <= 1'b1;
+          snr_sts.snr_db[0] <= snr_level[0];
+          snr_sts.snr_db[1] <= snr_level[1];
+        end
+      end
+      if (word_line[FLIGHT-2]) begin
+        snr_grid <= (snr_grid + 1) % WINDOW_WORDS;
+        if (snr_grid == WINDOW_WORDS - 1) snr_wait <= SNR_CLOCKS;
       end
     end else begin
-      window_phase <= 0;
+      sat_valid[SAT_TR]  <= 1'b0;
+      sat_valid[SAT_CPR] <= 1'b0;
+      word_line <= '0;
+      snr_grid  <= 0;
+      snr_wait  <= 0;
     end
+    if (!dp_rst_n) eq_sts.sep <= 1'b0;
+    else if ($urandom_range(sep_toggle - 1) == 0) eq_sts.sep <= !eq_sts.sep;
     tr_sts.drop       <= drop_now && dp_rst_n;
     tr_sts.drop_count <= 8'd3;
     drop_now = 1'b0;
@@ -152,6 +180,15 @@ module tb_regs_lock;
   logic        [31:0] m_tone;
   bit                 m_restart;
   bit                 m_run;
+  bit                 m_eq_run;
+  bit                 m_cfo_run;
+  int                 m_run_age;
+  bit                 m_flight                                           [$];
+  int                 m_grid;
+  bit                 m_window_stale;
+  bit                 m_result_stale;
+  int                 m_after_start;
+  int                 m_dropped;
   bit                 m_loss_pulse;
   bit                 m_scan_pulse;
   bit                 m_gen_pulse;
@@ -171,10 +208,10 @@ module tb_regs_lock;
     m_dp          = 0;
     m_run_cfg     = 0;
     m_keep        = 0;
-    m_settle      = 16;
+    m_settle      = 24;
     m_threshold   = 16'sh0C00;
-    m_windows     = 2 * ((672 + S - 1) / S);
-    m_rise        = 51;
+    m_windows     = (N == 64) ? 16 : (N == 256) ? 10 : 8;
+    m_rise        = (N == 64) ? 192 : (N == 256) ? 115 : 90;
     m_src         = 0;
     m_scan_sel    = 0;
     m_state       = M_IDLE;
@@ -185,6 +222,14 @@ module tb_regs_lock;
     m_tone        = '0;
     m_restart     = 0;
     m_run         = 0;
+    m_eq_run      = 0;
+    m_cfo_run     = 0;
+    m_run_age     = 0;
+    m_flight.delete();
+    m_grid         = 0;
+    m_window_stale = 0;
+    m_result_stale = 0;
+    m_after_start  = 0;
     m_loss_pulse  = 0;
     m_scan_pulse  = 0;
     m_gen_pulse   = 0;
@@ -214,6 +259,10 @@ module tb_regs_lock;
 
   function automatic logic [31:0] m_lock_word();
     return 32'(m_state) | (32'(m_lock[0]) << 8) | (32'(m_lock[1]) << 9);
+  endfunction
+
+  function automatic logic [31:0] m_acq_status();
+    return m_lock_word() | (32'(m_run) << 4) | (32'(m_eq_run) << 5) | (32'(m_cfo_run) << 6);
   endfunction
 
   // The APB write of each clock is captured on the falling edge, before the
@@ -261,10 +310,42 @@ module tb_regs_lock;
     bit                swap_done;
     bit                gen_running;
     bit                scan_running;
+    bit                fresh;
+    bit                word_tag;
+    bit                tone_ok;
+    bit                tracking_next;
 
     if (!rst_n) begin
       model_reset();
     end else begin
+      // Words between the equalizer input and the estimator, each tagged
+      // when it entered before a start or in the two words after it
+      fresh = 1;
+      if (!m_dp) begin
+        m_flight.delete();
+        m_grid         = 0;
+        m_window_stale = 0;
+        m_result_stale = 0;
+        m_after_start  = 0;
+      end else begin
+        fresh = !m_result_stale;
+        if (sat_valid[SAT_CPR]) begin
+          word_tag = m_flight.pop_front();
+          m_window_stale |= word_tag;
+          m_grid++;
+          if (m_grid == WINDOW_WORDS) begin
+            m_result_stale = m_window_stale;
+            m_window_stale = 0;
+            m_grid         = 0;
+          end
+        end
+        if (sat_valid[SAT_TR]) begin
+          m_flight.push_back(m_after_start > 0);
+          if (m_after_start > 0) m_after_start--;
+        end
+      end
+      if (snr_sts.valid && !fresh) m_dropped++;
+
       // Write taken in this clock
       wr          = cap_wr;
       paddr       = cap_addr;
@@ -293,7 +374,7 @@ module tb_regs_lock;
           loss[p]    = m_lock[p];
           m_count[p] = 0;
           clear_blocks(p);
-        end else if (detect && snr_sts.valid) begin
+        end else if (detect && snr_sts.valid && fresh) begin
           above = $signed(snr_sts.snr_db[p]) >= m_threshold;
           if (above != m_lock[p]) begin
             // Blocks of half the windows, each against the one before
@@ -347,7 +428,7 @@ module tb_regs_lock;
       end else begin
         case (m_state)
           M_SETTLE: begin
-            if (m_seen + int'(sat_valid[SAT_FE]) >= m_settle) begin
+            if (m_seen + int'(sat_valid[SAT_IFO]) >= m_settle) begin
               if (m_scan_sel) next = M_SCAN;
               else if (m_src && !m_keep) next = M_GEN;
               else next = M_TRACK;
@@ -416,13 +497,31 @@ module tb_regs_lock;
       if (wr && paddr == A_STATS_CTRL && pstrb[0] && pwdata[STATS_CLEAR]) m_loss_count = '0;
 
       if (next == M_SETTLE && (m_state != M_SETTLE || start)) m_seen = 0;
-      else if (next == M_SETTLE) m_seen += int'(sat_valid[SAT_FE]);
+      else if (next == M_SETTLE) m_seen += int'(sat_valid[SAT_IFO]);
       if (next != M_SCAN || start) m_scan_issued = 0;
       else if (seq_scan) m_scan_issued = 1;
       if (start) m_starts++;
       m_state_seen[int'(next)] = 1;
       if (next != m_state || (start && next == M_SETTLE)) m_entered[int'(next)]++;
 
+      // Stale words and windows at a start
+      if (start && m_dp) begin
+        foreach (m_flight[k]) m_flight[k] = 1;
+        if (sat_valid[SAT_TR]) m_flight[$] = 1;
+        m_after_start  = 2;
+        m_window_stale = m_grid != 0;
+        m_result_stale = 1;
+      end
+
+      // Run bits
+      tracking_next = next == M_TRACK || next == M_LOCKED;
+      tone_ok       = m_run && m_run_age >= L_TED;
+      m_cfo_run     = dp_next && (next == M_IDLE || (tracking_next && !start
+                      && (m_cfo_run || (m_eq_run && eq_sts.sep))));
+      m_eq_run      = dp_next && (next == M_IDLE || (tracking_next && !start
+                      && (m_eq_run || (tone_ok && tr_sts.tone_valid))));
+      if (!(dp_next && (next == M_IDLE || tracking_next)) || start) m_run_age = 0;
+      else if (m_run && m_run_age < L_TED) m_run_age++;
       m_restart    = start;
       m_run        = dp_next && (next == M_IDLE || next == M_TRACK || next == M_LOCKED);
       m_loss_pulse = any_loss;
@@ -485,6 +584,8 @@ module tb_regs_lock;
   always @(negedge clk) begin
     if (rst_n) begin
       expect_value($sformatf("cycle %0d: acq_ctl.run", cycle), acq_ctl.run, m_run);
+      expect_value($sformatf("cycle %0d: acq_ctl.eq_run", cycle), acq_ctl.eq_run, m_eq_run);
+      expect_value($sformatf("cycle %0d: acq_ctl.cfo_run", cycle), acq_ctl.cfo_run, m_cfo_run);
       expect_value($sformatf("cycle %0d: acq_ctl.restart", cycle), acq_ctl.restart, m_restart);
       expect_value($sformatf("cycle %0d: acq_ctl.lock", cycle), acq_ctl.lock, {m_lock[1], m_lock[0]
                    });
@@ -539,7 +640,7 @@ module tb_regs_lock;
           setup_mask = (32'(1) << STATUS_LOCK_X) | (32'(1) << STATUS_LOCK_Y)
                      | (32'(1) << STATUS_DP_ACTIVE);
         end
-        A_ACQ_STATUS: setup_want = m_lock_word();
+        A_ACQ_STATUS: setup_want = m_acq_status();
         A_IRQ_STATUS: begin
           setup_want = (32'(m_irq[0]) << IRQ_LOCK_LOSS_X) | (32'(m_irq[1]) << IRQ_LOCK_LOSS_Y)
                      | (32'(m_irq[2]) << IRQ_LOCK_X) | (32'(m_irq[3]) << IRQ_LOCK_Y);
@@ -675,6 +776,33 @@ module tb_regs_lock;
   endtask
 
   // Host restart in tracking and while acquiring
+  // A restart while locked with one window per lock: the windows of words
+  // equalized before it are good, the later ones below the threshold, so no
+  // lock may follow
+  task automatic stale_windows();
+    int dropped;
+    u_apb.write(A_LOCK_CFG, 32'h0001_0A00);  // 10 dB, one window, no settle check
+    set_snr(16'h0F00, 16'h0F00);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_LOCKED, 400, "lock before the stale restart");
+    dropped = m_dropped;
+    eq_duty = 60;
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track after the stale restart");
+    set_snr(16'h0200, 16'h0200);
+    windows_pass(6);
+    expect_value("no lock from windows before the restart", m_lock[0] || m_lock[1], 0);
+    checks++;
+    if (m_dropped == dropped) begin
+      errors++;
+      $error("no stale window was dropped after the restart");
+    end
+    read_all("stale restart");
+    eq_duty = 100;
+    set_snr(16'h0F00, 16'h0F00);
+    wait_state(M_LOCKED, 400, "lock after the stale restart");
+  endtask
+
   task automatic host_restart();
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     read_all("restart");
@@ -723,7 +851,8 @@ module tb_regs_lock;
     u_apb.write(A_LOCK_CFG, 32'h4005_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track with odd WINDOWS");
-    windows_pass(7);
+    // Up to three windows after the start hold words equalized before it
+    windows_pass(10);
     expect_value("odd WINDOWS locks at the next block end", m_lock[0] && m_lock[1], 1);
     read_all("odd windows");
     u_apb.write(A_LOCK_CFG, 32'h0003_0A00);
@@ -932,7 +1061,7 @@ module tb_regs_lock;
       m_entered[s]    = 0;
     end
     set_snr(0, 0);
-    window = 4 + $urandom_range(4);
+    sep_toggle = 16 + $urandom_range(112);
 
     rst_n  = 1'b0;
     repeat (4) @(posedge clk);
@@ -943,6 +1072,7 @@ module tb_regs_lock;
     lock_and_loss();
     auto_reacquire();
     host_restart();
+    stale_windows();
     settle_rule();
     bank_steps();
     restart_in_scan();
