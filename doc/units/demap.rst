@@ -17,7 +17,8 @@ DM_CTRL.SCALE_OVR selects the register scale. The estimate is formed at the
 input of the unit from the power of the decision error and the power of the
 decisions over a window of words. Its reciprocal sets the scale, and its
 logarithm is reported in dB after a correction of the bias that wrong
-decisions cause at low SNR. None of these needs a divider, because all are
+decisions and the phase search ahead of the unit cause at low SNR, and the
+scale follows the corrected estimate. None of these needs a divider, because all are
 read from tables indexed by the normalized window sums or by the logarithm.
 
 The unit is an array of 2S identical lanes, one per polarization and symbol
@@ -175,60 +176,85 @@ dB, signed Q8.8, is
 
 where 12330 is 10 log10(2) in Q.12 and CR is the bias table of section 4.4.
 A window with Esum = 0 gives snr_db = 32767. Both polarizations are written
-together, and ``o_snr.valid`` pulses for one clock, 12 clocks after the last
+together, and ``o_snr.valid`` pulses for one clock, 13 clocks after the last
 word of the window entered.
 
 4.4 Bias correction and accuracy
 --------------------------------
 
 The reference is the SNR of the symbols at the input of the unit, the power
-of the transmitted points over the power of the difference from them, and
-not the SNR of the optical channel, which the chain lowers further. For
-16-QAM with additive white Gaussian noise the uncorrected decision-directed
-value 10 log10(Psum / Esum) is biased upward at low SNR, because a wrong
-decision shortens the error and moves the decided power. Its expectation
-t -> u(t) is given in the following table for a few channel SNRs t.
+of the transmitted points over the power of the difference from them (the
+best of the four quadrant rotations per block of 64 symbols), and not the
+SNR of the optical channel, which the chain lowers further. The uncorrected
+decision-directed value 10 log10(Psum / Esum) reads high at low SNR for two
+reasons. A wrong decision shortens the error and moves the decided power,
+which Gaussian noise alone would cause. In addition, the phase search ahead
+of the unit is itself decision-directed and rotates each window of symbols
+towards the decision points, so part of the noise never reaches the decided
+error, and a cycle slip inside a block adds error that the decisions cannot
+see. The second effect is the larger below 13 dB, and it does not follow
+from the Gaussian model, so the correction is calibrated on the chain.
 
-==========  ============  =========
-Channel t   Value u(t)    Bias
-==========  ============  =========
-10 dB       11.56 dB      +1.56 dB
-12 dB       12.76 dB      +0.76 dB
-14 dB       14.26 dB      +0.26 dB
-16 dB       16.05 dB      +0.05 dB
-18 dB       18.00 dB      +0.004 dB
-==========  ============  =========
+The calibration points are given in the following table. For each channel
+SNR the chain model (front end to demapper, taps trained, 100 kHz
+linewidth, N = 64 with three records of 700 words, N = 256 with two of 400
+and N = 448 with two of 300) gives the uncorrected value over the record
+(Estimate) and the reference (Input SNR), each the mean over the records
+and both polarizations. They were measured by ``make snr-calibration``.
 
-u(t) is computed per dimension from the four levels -3, -1, 1 and 3 with
-Gaussian noise of variance 10 / (2 t), the decision thresholds at -2, 0 and
-2, and the expectations of (v - d)^2 and d^2. It rises monotonically, so
-it can be inverted. The bias table holds the correction at the middle of
-each step of D:
+=======  =================  =================  =================
+Channel  N = 64             N = 256            N = 448
+         Estimate / Input   Estimate / Input   Estimate / Input
+=======  =================  =================  =================
+10.9     12.309 / 9.423     12.303 / 9.406     12.275 / 9.386
+11.2     12.485 / 10.188    12.472 / 10.041    12.440 / 9.907
+11.5     12.633 / 10.565    12.652 / 10.613    12.617 / 10.382
+11.8     12.820 / 11.234    12.834 / 11.076    12.782 / 10.898
+12.1     13.010 / 11.675    13.010 / 11.635    12.942 / 11.350
+12.4     13.187 / 11.994    13.199 / 12.009    13.144 / 11.858
+12.8     13.464 / 12.587    13.474 / 12.613    13.387 / 12.466
+13.5     13.931 / 13.400    13.944 / 13.376    13.833 / 13.227
+14.5     14.692 / 14.423    14.721 / 14.455    14.565 / 14.266
+16.0     15.862 / 15.773    15.942 / 15.855    15.702 / 15.597
+18.0     17.605 / 17.593    17.707 / 17.698    17.287 / 17.268
+20.0     19.278 / 19.278    19.437 / 19.437    18.789 / 18.786
+22.0     20.850 / 20.850    21.068 / 21.068    20.175 / 20.175
+24.0     22.297 / 22.296    22.542 / 22.542    21.348 / 21.348
+=======  =================  =================  =================
+
+The three builds are averaged per row, which gives one estimate x and one
+correction c = x less the input SNR per row. The correction between the
+rows is linear in x, and it is held at the value of the first row below it
+and at that of the last row above it (zero). The bias table holds the
+correction at the middle of each step of D:
 
 .. code-block:: text
 
    m(j)  = 10 log10(2) (10880 + 64 j + 32) / 4096      dB
-   CR(j) = floor(256 (m(j) - u^-1(m(j))) + 0.5)        Q8.8 dB, j = 0 .. 255
+   CR(j) = floor(256 max(c(m(j)), 0) + 0.5)            Q8.8 dB, j = 0 .. 255
 
 The table spans uncorrected values from 8.0 to 20.0 dB in steps of 0.047 dB.
-CR(0) is 1099 (4.29 dB), and the entries reach 0 at 18.5 dB. A value below
-8.0 dB takes CR(0) and a value above the table takes CR(255) = 0. The table
-is written by ``ib_demap_table_gen.py``, which integrates u(t) numerically
-and inverts it by bisection.
+CR(0) is 740 (2.89 dB) and holds up to an uncorrected 12.3 dB, and the
+entries reach 0 at 18.7 dB. A value below 8.0 dB takes CR(0) and a value
+above the table takes CR(255) = 0. The table and the scale table of section
+5.1 are written by ``ib_demap_table_gen.py``, which holds the calibration
+points.
 
-The correction leaves a systematic error of at most 0.04 dB from 8 to 24 dB
-(the step of the table times the slope of the correction). The random part
-has a standard deviation of about 4.3 / sqrt(K) dB per window above 16 dB,
-and the correction enlarges it at lower SNR by the slope of u^-1, about 1.9
-at 10 dB. The tests compare the mean of at least 8 windows of both
-polarizations with the reference and allow 0.5 dB from 10 to 24 dB.
+The three builds differ by up to 0.3 dB at one estimate below 12 dB and by
+0.1 dB above, which is the systematic error of one shared table. The random
+part has a standard deviation of about 4.3 / sqrt(K) dB per window before
+the correction, and the correction multiplies it by its slope, 1 + dc/dx in
+magnitude, about 3.7 at an input SNR of 10 dB, 1.8 at 13 dB and 1.0 above
+17 dB. The window noise after the correction through the chain is listed in
+the interface specification, section 3.4. The tests compare the mean of at
+least 8 windows of both polarizations with the reference and allow 0.5 dB
+from 10 to 24 dB through the chain.
 
-The table assumes Gaussian noise at the input of the unit. In the chain the
-phase search ahead of the unit is itself decision-directed and removes part
-of the noise from the decided error, so at low SNR the corrected estimate
-still reads high. Through the chain it is within 0.5 dB of the
-demapper-input SNR from 12.8 to 23.8 dB and reads 1.3 dB high at 10.6 dB
-(``make test-top_lock_snr``).
+With Gaussian noise at the input of the unit the corrected estimate reads
+low below 14 dB (about 1.3 dB at 10 dB), because the table corrects the
+chain's bias and not the Gaussian one. The unit test therefore holds the
+estimate to the channel SNR from 14 dB up and compares every window with
+the model at every step.
 
 5 LLR scale
 ===========
@@ -252,14 +278,23 @@ as in section 4.3) as
    G = saturate_u16(X << (14 - b))             for b <= 14
 
 where saturate_u16 clips to 0 .. 65535. A window with Esum = 0 gives
-G = 65535. The scale therefore saturates at about 16.0, which is reached
+G = 65535. The scale then follows the corrected estimate of the same window,
+through a factor from the same step j of the bias table:
+
+.. code-block:: text
+
+   CF(j) = floor(32768 10^(-CR(j) / 2560) + 0.5)       Q1.15, at most 32768
+   G'    = round_shift(G CF(j), 15)
+
+For a window with Esum = 0, j is 255 and G' is 65535. G' is the scale of the window, so the
+scale and the reported estimate agree in dB within the rounding. The scale therefore saturates at about 16.0, which is reached
 above an SNR of about 19 dB at the nominal power, where the LLRs of the grid
 points are clipped to 6 bits in any case.
 
 5.2 Application
 ---------------
 
-The scale G(n) of window n is used for every word of window n + 2, so window
+The scale G'(n) of window n is used for every word of window n + 2, so window
 w uses G(w - 2). Windows 0 and 1 after reset use 4096 (1.0). With
 DM_CTRL.SCALE_OVR set in the settings of a word, every symbol of that word
 uses DM_SCALE, and the SNR scale keeps being computed and replaced as above.
@@ -367,8 +402,9 @@ Clock      Stage
 8          table index
 9          table lookup
 10         logarithm difference D, product K RC(i)
-11         product 12330 D, bias lookup CR(j), rounding offset of the scale product
-12         shift, bias subtraction, saturation, ``o_snr`` written
+11         product 12330 D, lookups CR(j) and CF(j), rounding offset of the scale product
+12         shift, bias subtraction, saturation
+13         scale times CF(j), ``o_snr`` written
 =========  ==================================================================
 
 10 Verification
@@ -376,8 +412,8 @@ Clock      Stage
 
 The unit tests are listed in the following table. ``demap_snr`` compares
 every LLR, clip count, window estimate and scale in use with the integer
-model of sections 3 to 5, and checks the mean estimate of each SNR step with
-the reference of section 4.4. Its steps are 10, 12, 14, 17, 20 and 23 dB
+model of sections 3 to 5, and checks the mean estimate of each SNR step from
+14 dB up with the channel (section 4.4). Its steps are 10, 12, 14, 17, 20 and 23 dB
 for 8 windows each, a commit that selects DM_SCALE in mid-window and another
 that returns to the SNR scale, gaps, and two datapath resets of one clock,
 one with a window estimate in flight and one in mid-window.

@@ -54,6 +54,10 @@ module ib_demap_snr
   typedef logic        [W_RECIP_X-1:0] recip_x_t;
   typedef logic        [DM_CORR_W-1:0] corr_t;
   typedef logic        [DM_CORR_BITS-1:0] corr_index_t;
+  typedef logic        [DM_SCALE_W-1:0] factor_t;
+  typedef logic        [16+DM_SCALE_W-1:0] scale_prod_t;
+
+  localparam int SCALE_FRAC = DM_SCALE_W - 1;   // factor in Q1.15
 
   localparam int    CORR_SPAN = 1 << (DM_CORR_BITS + DM_CORR_STEP);
   localparam diff_t CORR_BASE = diff_t'(DM_CORR_BASE);
@@ -337,6 +341,7 @@ module ib_demap_snr
   logic                                round_valid_r;
   db_prod_t [NPOL-1:0]                 db_prod_r;
   corr_t    [NPOL-1:0]                 corr_r;
+  factor_t  [NPOL-1:0]                 factor_r;
   recip_x_t [NPOL-1:0]                 recip_round_r;
   logic     [NPOL-1:0]                 round_zero_r;
   logic     [NPOL-1:0]                 round_full_r;
@@ -355,6 +360,7 @@ module ib_demap_snr
       for (int p = 0; p < NPOL; p++) begin
         db_prod_r[p]     <= db_prod_t'(diff_r[p]) * db_prod_t'(DB_PER_BIT) + (db_prod_t'(1) <<< (DB_SHIFT - 1));
         corr_r[p]        <= DM_CORR_W'(DM_CORR[corr_index(diff_r[p])]);
+        factor_r[p]      <= DM_SCALE_W'(DM_CORR_SCALE[corr_index(diff_r[p])]);
         recip_round_r[p] <= recip_x_r[p] + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
         round_zero_r[p]  <= zero_r[p];
         round_full_r[p]  <= scale_full_r[p];
@@ -368,7 +374,8 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   logic                    result_valid_r;
   logic [NPOL-1:0][15:0]   snr_db_r;
-  logic [NPOL-1:0][15:0]   result_scale_r;
+  logic [NPOL-1:0][15:0]   raw_scale_r;
+  factor_t  [NPOL-1:0]     raw_factor_r;
   db_prod_t [NPOL-1:0]     db_shifted;
   recip_x_t [NPOL-1:0]     scale_shifted;
 
@@ -383,7 +390,8 @@ module ib_demap_snr
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
       snr_db_r       <= '0;
-      result_scale_r <= {NPOL{SCALE_ONE}};
+      raw_scale_r    <= {NPOL{SCALE_ONE}};
+      raw_factor_r   <= '0;
     end else begin
       result_valid_r <= round_valid_r;
       if (round_valid_r) begin
@@ -396,17 +404,51 @@ module ib_demap_snr
             snr_db_r[p] <= db_shifted[p][15:0];
           end
           if (round_full_r[p] || scale_shifted[p] > recip_x_t'(SCALE_MAX)) begin
-            result_scale_r[p] <= SCALE_MAX;
+            raw_scale_r[p] <= SCALE_MAX;
           end else begin
-            result_scale_r[p] <= scale_shifted[p][15:0];
+            raw_scale_r[p] <= scale_shifted[p][15:0];
           end
+          raw_factor_r[p] <= factor_r[p];
         end
       end
     end
   end
 
-  assign o_valid  = result_valid_r;
-  assign o_snr_db = snr_db_r;
+  // ---------------------------------------------------------------------------
+  // Stage 7: bias correction of the scale
+  // ---------------------------------------------------------------------------
+  // The scale from the decided error follows the corrected estimate, so it is
+  // multiplied by 10^(-CR / 10) of the same step. The factor is at most one.
+  logic                    scale_valid_r;
+  logic [NPOL-1:0][15:0]   out_snr_db_r;
+  logic [NPOL-1:0][15:0]   result_scale_r;
+  scale_prod_t [NPOL-1:0]  scale_prod;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      scale_prod[p] = scale_prod_t'(raw_scale_r[p]) * scale_prod_t'(raw_factor_r[p])
+                    + (scale_prod_t'(1) << (SCALE_FRAC - 1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_valid_r  <= 1'b0;
+      out_snr_db_r   <= '0;
+      result_scale_r <= {NPOL{SCALE_ONE}};
+    end else begin
+      scale_valid_r <= result_valid_r;
+      if (result_valid_r) begin
+        out_snr_db_r <= snr_db_r;
+        for (int p = 0; p < NPOL; p++) begin
+          result_scale_r[p] <= 16'(scale_prod[p] >> SCALE_FRAC);
+        end
+      end
+    end
+  end
+
+  assign o_valid  = scale_valid_r;
+  assign o_snr_db = out_snr_db_r;
 
   // ---------------------------------------------------------------------------
   // Scale in use
@@ -424,7 +466,7 @@ module ib_demap_snr
       if (update) begin
         scale_r <= result_scale_r;
       end
-      result_new_r <= result_valid_r || (result_new_r && !update);
+      result_new_r <= scale_valid_r || (result_new_r && !update);
     end
   end
 

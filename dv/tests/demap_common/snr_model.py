@@ -4,8 +4,8 @@
 """Integer model of the demapper SNR estimate, its LLR scale and the plain
 LLRs, written from the demapper specification (sections 3 to 5).
 
-The bias table is computed here in closed form from the Gaussian partial
-moments, apart from the quadrature of the table generator."""
+The bias and scale tables are rebuilt here from the calibration points that
+the specification lists (section 4.4)."""
 
 import math
 
@@ -19,65 +19,48 @@ W_LLR = 6
 LG = [math.floor(4096 * math.log2(1 + (i + 0.5) / 256) + 0.5) for i in range(256)]
 RC = [math.floor(2.0 ** 24 / (256 + i + 0.5) + 0.5) for i in range(256)]
 
-# Bias table of the decision-directed estimate
+# Bias table: calibration points of the specification, channel SNR and the
+# (estimate, demapper-input SNR) pairs of N = 64, 256 and 448
 CORR_BASE = 10880
 CORR_STEP = 64
 CORR_SIZE = 256
-PAM4 = (-3, -1, 1, 3)
-REGIONS = ((-math.inf, -2, -3), (-2, 0, -1), (0, 2, 1), (2, math.inf, 3))
+POINTS = (
+    (10.9, 12.309, 9.423, 12.303, 9.406, 12.275, 9.386),
+    (11.2, 12.485, 10.188, 12.472, 10.041, 12.440, 9.907),
+    (11.5, 12.633, 10.565, 12.652, 10.613, 12.617, 10.382),
+    (11.8, 12.820, 11.234, 12.834, 11.076, 12.782, 10.898),
+    (12.1, 13.010, 11.675, 13.010, 11.635, 12.942, 11.350),
+    (12.4, 13.187, 11.994, 13.199, 12.009, 13.144, 11.858),
+    (12.8, 13.464, 12.587, 13.474, 12.613, 13.387, 12.466),
+    (13.5, 13.931, 13.400, 13.944, 13.376, 13.833, 13.227),
+    (14.5, 14.692, 14.423, 14.721, 14.455, 14.565, 14.266),
+    (16.0, 15.862, 15.773, 15.942, 15.855, 15.702, 15.597),
+    (18.0, 17.605, 17.593, 17.707, 17.698, 17.287, 17.268),
+    (20.0, 19.278, 19.278, 19.437, 19.437, 18.789, 18.786),
+    (22.0, 20.850, 20.850, 21.068, 21.068, 20.175, 20.175),
+    (24.0, 22.297, 22.296, 22.542, 22.542, 21.348, 21.348),
+)
 
 
-def _phi(z):
-    return 0.0 if math.isinf(z) else math.exp(-0.5 * z * z) / math.sqrt(2 * math.pi)
+def _curve():
+    xs, cs = [], []
+    for row in POINTS:
+        est = np.mean(row[1::2])
+        truth = np.mean(row[2::2])
+        xs.append(est)
+        cs.append(est - truth)
+    order = np.argsort(xs)
+    return np.array(xs)[order], np.array(cs)[order]
 
 
-def _cdf(z):
-    return 0.5 * math.erfc(-z / math.sqrt(2))
-
-
-def _zphi(z):
-    return 0.0 if math.isinf(z) else z * _phi(z)
-
-
-def dd_estimate_db(snr_db):
-    """Decision-directed estimate of 16-QAM with Gaussian noise, in dB.
-
-    Per dimension and level a, over each decision region [lo, hi) with
-    decision d, E[(a + n - d)^2] and E[d^2] follow from the moments of the
-    standard normal between (lo - a) / sigma and (hi - a) / sigma.
-    """
-    sigma = math.sqrt(10 / 10 ** (snr_db / 10) / 2)
-    error = 0.0
-    power = 0.0
-    for a in PAM4:
-        for lo, hi, d in REGIONS:
-            za, zb = (lo - a) / sigma, (hi - a) / sigma
-            m0 = _cdf(zb) - _cdf(za)
-            m1 = _phi(za) - _phi(zb)
-            m2 = m0 + _zphi(za) - _zphi(zb)
-            c = a - d
-            error += (sigma * sigma * m2 + 2 * c * sigma * m1 + c * c * m0) / 4
-            power += d * d * m0 / 4
-    return 10 * math.log10(power / error)
-
-
-def _channel_db(estimate):
-    lo, hi = -5.0, 40.0
-    for _ in range(60):
-        mid = 0.5 * (lo + hi)
-        if dd_estimate_db(mid) < estimate:
-            lo = mid
-        else:
-            hi = mid
-    return 0.5 * (lo + hi)
-
-
-def _corr_entry(j):
+def _corr_entry(j, xs, cs):
     m = 10 * math.log10(2) * (CORR_BASE + CORR_STEP * j + CORR_STEP // 2) / 4096
-    return math.floor(256 * (m - _channel_db(m)) + 0.5)
+    # np.interp holds the end values outside the points
+    return math.floor(256 * max(float(np.interp(m, xs, cs)), 0.0) + 0.5)
 
 
-CR = [_corr_entry(j) for j in range(CORR_SIZE)]
+CR = [_corr_entry(j, *_curve()) for j in range(CORR_SIZE)]
+CF = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in CR]
 
 
 def decisions(v):
@@ -109,21 +92,29 @@ def round_shift(x, n):
     return (x + (1 << (n - 1))) >> n
 
 
+def step(psum, esum):
+    if esum == 0:
+        return CORR_SIZE - 1
+    d = log2_q12(psum) - log2_q12(esum)
+    return min(max((d - CORR_BASE) // CORR_STEP, 0), CORR_SIZE - 1)
+
+
 def snr_db(psum, esum):
     if esum == 0:
         return 32767
     d = log2_q12(psum) - log2_q12(esum)
-    j = min(max((d - CORR_BASE) // CORR_STEP, 0), CORR_SIZE - 1)
-    return max(-32768, min(32767, round_shift(12330 * d, 16) - CR[j]))
+    return max(-32768, min(32767, round_shift(12330 * d, 16) - CR[step(psum, esum)]))
 
 
-def scale(esum, k):
+def scale(psum, esum, k):
+    """Scale from the decided error, times the factor of the estimate's step."""
     if esum == 0:
-        return 65535
-    b, i = normalize(esum)
-    x = k * RC[i]
-    g = round_shift(x, b - 14) if b > 14 else x << (14 - b)
-    return min(g, 65535)
+        g = 65535
+    else:
+        b, i = normalize(esum)
+        x = k * RC[i]
+        g = min(round_shift(x, b - 14) if b > 14 else x << (14 - b), 65535)
+    return round_shift(g * CF[step(psum, esum)], 15)
 
 
 class SnrModel:
@@ -151,7 +142,7 @@ class SnrModel:
             self.sums[p][1] = min(self.sums[p][1] + s, (1 << W_SUM) - 1)
         if index == WINDOW - 1:
             snrs = [snr_db(self.sums[p][1], self.sums[p][0]) for p in range(2)]
-            scales = [scale(self.sums[p][0], self.k) for p in range(2)]
+            scales = [scale(self.sums[p][1], self.sums[p][0], self.k) for p in range(2)]
             self.results.append((snrs, scales))
         self.words += 1
         return used
