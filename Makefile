@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study ber-point clean FORCE
+.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study ber-point snr-calibration lock-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -382,3 +382,19 @@ sym-study:
 # Channel SNR of BER 1e-3 in the float chain, the operating point of the slip target
 ber-point:
 	$(PYTHON) dv/model/ber_point.py
+
+# SNR estimate against the demapper input through the chain model, the
+# calibration points of the bias table
+STUDY_BUILDS := 64 256 448
+CALIBRATION  := $(foreach n,$(STUDY_BUILDS),$(BUILD)/study/snr_calibration_n$(n).json)
+
+snr-calibration: $(CALIBRATION)
+
+$(BUILD)/study/snr_calibration_n%.json:
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/tests/demap_common/snr_calibration.py --n $* $@
+
+# Window noise after the bias correction, false fails and early locks of the
+# settle check at the reset LOCK_CFG of each build
+lock-study: $(CALIBRATION)
+	$(PYTHON) dv/tests/regs_common/lock_study.py $(CALIBRATION)

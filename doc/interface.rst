@@ -379,9 +379,9 @@ TRACK, LOCKED                       1            1 from the first tone       1 f
 
 In TRACK the timing loop runs from the first block. The equalizer bit is set
 in the clock after the first ``tone_valid`` of the timing detector that
-comes at least L_TED + 1 clocks after the timing bit was set, which is the
-tone of the first block that the running loop takes (L_TED is given in ib_tr:
-timing recovery, section 5). The CFO bit is set in the clock after the
+comes L_TED clocks or more after the first clock with the timing bit set,
+which is the tone of the first block that the running loop takes (L_TED is
+given in ib_tr: timing recovery, section 5). The CFO bit is set in the clock after the
 equalizer reports its outputs separated (``eq_sts.sep``, ib_eq: 2x2
 butterfly equalizer) while the equalizer bit is set. Both bits then stay set
 until the next start, and LOCKED keeps them. ACQ_STATUS.TR_RUN, EQ_RUN and
@@ -411,8 +411,12 @@ CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
 Lock is detected per polarization from the SNR estimate, which the demapper
 delivers once per window of 16 words (ib_demap: demapper and SNR estimate,
 section 4.2). After a start the detector discards every window that holds a
-word that entered the equalizer before the start. A discarded window counts
-neither above nor below, and it neither ends nor extends a run. A window
+word that entered the equalizer in or before the clock of the start, or as
+one of the two words after it, because those words may have met the old
+taps. A discarded window counts neither above nor below, and it neither
+ends nor extends a run. The window grid and the words in flight are counted
+on the register side from the valid bits of the equalizer input and of the
+demapper input, which give the same grid as the estimator. A window
 counts as above when its estimate is at least LOCK_CFG.THRESHOLD, in a
 signed comparison, and as below otherwise. A WINDOWS of 0 acts as 1.
 
@@ -445,38 +449,37 @@ block length is chosen so that this rise at d = 0.5 dB lies well above RISE,
 and RISE so that it lies well above the noise of a settled difference. The
 noise grows at low SNR with the slope of the bias correction (section 4.4
 of the demapper specification), so it is given at 13 dB, 1 dB above the
-reset threshold, and at 20 dB.
+reset threshold, and at 20 dB, as listed in the following table.
 
-=====  ==============  =======  ==============  ===========  ===========  ============  ==========  ==========
-N      Block           WINDOWS  RISE            Window       Difference   Rise at       False fail  Early lock
-                                                noise, 13 /  noise,       0.5 dB short  at 13 dB    at 13 dB
-                                                20 dB        13 dB
-=====  ==============  =======  ==============  ===========  ===========  ============  ==========  ==========
-64     8 windows,      16       192 (0.750 dB)  0.40 /       0.20 dB      4.04 dB       1e-4        below 1e-5
-       128 words                                0.22 dB
-256    5 windows,      10       115 (0.449 dB)  0.20 /       0.13 dB      1.49 dB       2e-4        below 1e-5
-       80 words                                 0.11 dB
-448    4 windows,      8        90 (0.352 dB)   0.14 /       0.10 dB      1.01 dB       3e-4        below 1e-5
-       64 words                                 0.08 dB
-=====  ==============  =======  ==============  ===========  ===========  ============  ==========  ==========
+=====  ==========  =======  ==============  =============  ============  ==============  ==========
+N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock
+       (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB
+=====  ==========  =======  ==============  =============  ============  ==============  ==========
+64     128         16       192 (0.750 dB)  0.35 / 0.23    4.04 dB       1e-5 / none     none
+256    80          10       115 (0.449 dB)  0.16 / 0.12    1.49 dB       3e-6 / none     none
+448    64          8        90 (0.352 dB)   0.11 / 0.14    1.01 dB       none / 2e-4     none
+=====  ==========  =======  ==============  =============  ============  ==============  ==========
 
-The window noise is the standard deviation of the estimate of one window
-through the chain, measured by ``make lock-study`` on the chain model at
-demapper-input SNRs of 13 and 20 dB. The rates are measured by the same
-target. At 20 dB neither a false fail nor an early lock was seen in 400,000
-checks at any build. The window stays at 16 words at every build, because
-the blocks and not the window set the noise of the check, and a shorter
-window would only shorten the alignment to the window grid. RISE keeps the
-early-lock rate below 1e-3 for a slowest time constant of up to 77 words at
-N = 448.
+The window noise is the standard deviation in dB of the corrected estimate
+of one window through the chain model, and the rates are per check, with
+none meaning no case in 400,000 checks. Both were measured by
+``make lock-study``. The window noise at N = 448 and 20 dB includes a slow
+wander of the estimate over the record, which the simulation treats as
+white, so its false-fail rate is the least certain figure of the table. The
+window stays at 16 words at every build, because the blocks and not the
+window set the noise of the check, and a shorter window would only shorten
+the alignment to the window grid. RISE keeps the early-lock rate below 1e-3
+for a slowest time constant of up to about 75 words at N = 448.
 
 A false fail is a settle check that fails on a settled estimate, and costs
-one block. An early lock is a lock taken while the mean of the last block is
-0.5 dB or more below the final value. Both rates are per check, from a
-simulation of this detector on Gaussian window estimates with the measured
-noise and an exponential approach with tau. A polarization whose estimate
-stays 1 dB or more below THRESHOLD does not lock in ten times the lock-time
-target at any build, because no run reaches WINDOWS windows above.
+one block. An early lock is a check passed while the mean of the last block
+is 0.5 dB below the final value. Both come from a simulation of this
+detector on Gaussian window estimates with the measured noise and, for the
+early lock, an exponential approach with tau. A polarization whose estimate
+has a mean 1 dB or more below THRESHOLD needs WINDOWS windows above in a
+row, and with the window noise at 11 dB (0.61, 0.29 and 0.24 dB) the chance
+of such a run within ten times the lock-time target is below 1e-17 at every
+build (``make lock-study``).
 
 LOCK_CFG takes effect in the clock after its write. A run in progress keeps
 its count and its blocks, and blocks summed before the write are compared
@@ -522,7 +525,7 @@ Front-end gain preset reaches the timing loop      23     ACQ_CTRL.SETTLE of 24 
 Chain latency, ADC word to the SNR estimate        105    110 clocks: 97 to the demapper input
                                                           (``make test-top_chain_n448``) and 13 to
                                                           the estimate (``make test-demap_snr_n448``)
-First tone of the running timing loop              9      L_TED + 1 clocks (ib_tr: timing recovery,
+First tone of the running timing loop              8      L_TED clocks (ib_tr: timing recovery,
                                                           section 5), design figure
 Timing pull-in                                     0      during the CMA
 Equalizer to separated outputs (``eq_sts.sep``)    160    budget, equalizer
@@ -532,10 +535,10 @@ Phase-search pull-in of the load error             74     budget, CFO removal, 3
                                                           at one sigma
 Alignment to the window grid                       16     one window, design figure
 Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8 (section 3.4)
-Total                                              579    target 669
+Total                                              578    target 669
 =================================================  =====  ===========================================
 
-A false fail adds one block of 64 words, which the margin of 90 words
+A false fail adds one block of 64 words, which the margin of 91 words
 covers. The estimate crosses the threshold while the phase-search term
 still pulls in, so the first block often starts inside the pull-in row.
 
