@@ -8,7 +8,8 @@ that shows it, worked through the design step by step. The architecture and
 the interface specification were changed as the fix column says. A second
 review of the changed design added DR-14 to DR-17, and a third, of the
 frequency term from the phase search, the lock settle rule and the
-equalizer's switch and step gear, added DR-18 to DR-27.
+equalizer's switch and step gear, added DR-18 to DR-27. A fourth review, of
+the acquisition redesign for the lock-time target, added DR-28 to DR-32.
 
 1 Findings
 ===========
@@ -281,6 +282,9 @@ passes.
        pull-in of the phase-search term. Its total exceeds 669 words, so
        the lock-time target at N = 448 is listed as missed in the README.
        The architecture refers to it. The generation time is 223 clocks.
+       Since the acquisition redesign the loops start as soon as each can,
+       the lock blocks are sized per build, and the budget adds up to 578
+       words.
      - ``top_lock_time_n448`` (known failing, a long test)
    * - DR-19
      - high
@@ -347,10 +351,12 @@ passes.
        first reaches word 23, so the timing loop and the equalizer adapt on
        words at a gain of 1.0 and the equalizer's step gear is formed from
        them.
-     - Open. A reset of 24 words moves the step gear's measurement onto the
-       preset gain and changes every acquisition run, so it waits for the
-       next change of the acquisition together with its tests.
-     - open
+     - ACQ_CTRL.SETTLE counts the words that leave the dispersion
+       compensator and resets to 24, so the timing loop, and after it the
+       equalizer, take no word ahead of word 23 (Interface specification,
+       section 3.4).
+     - ``regs_lock`` (reset value and settle count against the model),
+       ``regs_header``
    * - DR-25
      - low
      - The loop delay of the phase-search term was given as 37 words, but
@@ -369,10 +375,12 @@ passes.
        LOCK_CFG write during a run. The settle check fails below 0.001 only
        above 16 dB; at 12 dB the slope of the bias correction raises the
        noise of a block difference and about 0.7 % of checks fail.
-     - Section 3.4 states the term, the guard, the threshold condition and
-       the LOCK_CFG rule, and section 3.5 the failure rate of the settle
-       check at 12 dB.
-     - ``regs_lock`` (settle scenario)
+     - Section 3.4 states the LOCK_CFG rule and, since the acquisition
+       redesign, the false-fail and early-lock rates of the settle check per
+       build at 13 and 20 dB with the sizing of DR-28. The term, the guard
+       and the separation condition are stated in the datasheets of the
+       CFO removal and the equalizer.
+     - ``regs_lock`` (settle scenario), ``make lock-study`` (rates)
    * - DR-27
      - medium
      - A start does not discard SNR windows formed from words equalized
@@ -380,7 +388,81 @@ passes.
        locked lets two windows of old data reach the lock detector in
        TRACK, so both polarizations lock again from stale data and then
        lose lock, which counts a loss.
-     - Open. At the reset WINDOWS (8 or more) the stale windows cannot make
-       a lock. Discarding windows of words that entered the equalizer
-       before the start is the proposed fix.
-     - open
+     - After a start the lock detector discards every window that holds a
+       word that entered the equalizer in or before the clock of the start
+       or as one of the two words after it. The register side counts the
+       words between the equalizer input and the demapper input and follows
+       the estimator's window grid (Interface specification, section 3.4).
+     - ``regs_lock`` (stale-window scenario: a restart while locked with
+       WINDOWS at 1, no lock from the old windows, and every window
+       compared with the model)
+   * - DR-28
+     - high
+     - A lock detector of two 16-word blocks at N = 448 has 0.11 dB rms
+       noise on the difference of block means, so RISE must be at least
+       0.34 dB. A run still 0.5 dB short that closes with the 58-word time
+       constant of the phase-search term rises only about 0.18 dB from
+       block to block, so it passes the check about half the time.
+     - Blocks of 128, 80 and 64 words at N = 64, 256 and 448 and RISE of
+       0.750, 0.449 and 0.352 dB, sized from the measured window noise
+       through the chain and tau = 58 words. A block 0.5 dB short now
+       rises by 4.0, 1.5 and 1.0 dB. The rates per check are stated in the
+       Interface specification, section 3.4 (false fail at most 3e-4 at
+       13 dB, early lock below 1e-5).
+     - ``make lock-study`` (noise and rates), ``regs_lock`` (reset
+       values), ``top_lock_time``, ``top_lock_time_n256`` and
+       ``top_lock_time_n448`` (lock within 0.5 dB of the final SNR)
+   * - DR-29
+     - high
+     - A gear shift of the CFO tracking after the gain-1 load takes
+       (e_n - f) / n steps from fresh estimates of 158 MHz sigma at
+       N = 448. With the NCO already right, the steps 64 to 160 words after
+       the load, during the lock windows, exceed the 83 MHz that the phase
+       search follows in about 15 % of runs at N = 448 and 88 % at N = 64.
+     - The gear runs only until the phase-search term reports its residual
+       inside its range (``cfo_sts.keep``), then the tracking drops to its
+       own gain, or the estimate serves only as a guard. The mechanism is
+       the CFO removal's.
+     - open in this specification, to be covered by ``top_lock_time`` and
+       ``top_lock_time_n448`` with the gear on
+   * - DR-30
+     - high
+     - A guard that reloads the CFO after a loss of lock or a
+       reinitialization when one new estimate differs from the NCO by more
+       than 300 MHz fires on a right NCO with probability 2Q(300 / sigma),
+       which is 6 % at N = 448, 15 % at 256 and 47 % at 64. It then loads a
+       value outside the range of the phase-search term, which costs about
+       340 words.
+     - The phase-search residual decides. If it stays inside its range over
+       a window, the NCO is kept and no load is taken. The mechanism is the
+       CFO removal's.
+     - open in this specification, to be covered by ``top_lock_restart``
+       with a restart and a reinitialization while locked at each build,
+       the CFO kept
+   * - DR-31
+     - medium
+     - Constraining the Y row of the equalizer to the time-reversed
+       conjugate of the X row during CMA is right only for a lossless
+       channel with no residual skew. With a quarter-symbol skew between the
+       polarizations the constrained Y output has 6.3 dB of signal to ISI,
+       with 2 dB of PDL 12.9 dB of signal to crosstalk, and the common-mode
+       phase is doubled on Y.
+     - No tap constraint. The outputs are decorrelated over the lag range,
+       or the taps start from a polarization estimate. The mechanism is the
+       equalizer's.
+     - open in this specification, to be covered by a lock case with a
+       quarter-symbol residual skew and 1 dB of PDL
+   * - DR-32
+     - high
+     - At a 45-degree launch a centre-spike start puts CMA on a saddle. The
+       cost is symmetric in the two source powers, so the mean gradient has
+       no separating component and separation grows from gradient noise,
+       4 to 7 times slower than at 30/60 degrees. Preventing a second
+       convergence leaves the first at its slowest.
+     - The taps start from a polarization estimate over the first words
+       (for example in Stokes space), which does not depend on the SNR. The
+       45/45 convergence is measured at every build. The CFO averaging
+       starts from the equalizer's separation flag, so it follows whatever
+       start the equalizer uses (Interface specification, section 3.4).
+     - open in this specification, to be covered by ``top_lock_time``,
+       ``top_lock_time_n256`` and ``top_lock_time_n448`` (45/45 launches)
