@@ -384,7 +384,9 @@ which is the tone of the first block that the running loop takes (L_TED is
 given in ib_tr: timing recovery, section 5). The CFO bit is set in the clock after the
 equalizer reports its outputs separated (``eq_sts.sep``, ib_eq: 2x2
 butterfly equalizer) while the equalizer bit is set. Both bits then stay set
-until the next start, and LOCKED keeps them. ACQ_STATUS.TR_RUN, EQ_RUN and
+until the next start, and LOCKED keeps them, except that a singularity
+reinitialization of the equalizer clears the CFO bit, which is set again in
+the clock after ``eq_sts.sep`` is next seen. ACQ_STATUS.TR_RUN, EQ_RUN and
 CFO_RUN show the three bits. The restart pulse is sent in the clock after
 each start, in every state.
 

@@ -98,9 +98,11 @@ package ib_regs_model_pkg;
     add("DM_CTRL", 12'h1C0, STORE, 1, 32'h0000_0007, 32'h0000_0000);
     add("DM_SCALE", 12'h1C4, STORE, 1, 32'h0000_FFFF, 32'h0000_1000);
     add("DM_SCALE_RD", 12'h1C8, RO, 0, '0, 32'h0000_0000);
-    add("ACQ_CTRL", 12'h200, STORE, 0, 32'h0000_FF05, 32'h0000_1000);
+    add("ACQ_CTRL", 12'h200, STORE, 0, 32'h0000_FF05, 32'h0000_1800);
     add("ACQ_STATUS", 12'h204, RO, 0, '0, 32'h0000_0000);
-    add("LOCK_CFG", 12'h208, STORE, 0, 32'hFFFF_FFFF, {8'd51, 8'(2 * ((672 + S - 1) / S)), 16'h0C00});
+    // WINDOWS and RISE per build, from the register map
+    add("LOCK_CFG", 12'h208, STORE, 0, 32'hFFFF_FFFF,
+        {8'((N == 64) ? 192 : (N == 256) ? 115 : 90), 8'((N == 64) ? 16 : (N == 256) ? 10 : 8), 16'h0C00});
     add("STATS_CTRL", 12'h240, ACTION, 0, '0, 32'h0000_0000);
     add("SNR_X", 12'h244, RO, 0, '0, 32'h0000_0000);
     add("SNR_Y", 12'h248, RO, 0, '0, 32'h0000_0000);

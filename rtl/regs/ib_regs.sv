@@ -441,6 +441,7 @@ module ib_regs
       .i_cdc_word     (i_sat_valid[SAT_IFO]),
       .i_tone_valid   (i_tr_sts.tone_valid),
       .i_sep          (i_eq_sts.sep),
+      .i_singular     (i_eq_sts.singular),
       .i_eq_word      (i_sat_valid[SAT_TR]),
       .i_snr_word     (i_sat_valid[SAT_CPR]),
       .i_restart      (write_ok && restart_req),

@@ -16,6 +16,7 @@ module ib_regs_acq
     input  logic                  i_cdc_word,
     input  logic                  i_tone_valid,
     input  logic                  i_sep,
+    input  logic                  i_singular,
     input  logic                  i_eq_word,
     input  logic                  i_snr_word,
     input  logic                  i_restart,
@@ -143,7 +144,8 @@ module ib_regs_acq
   // ---------------------------------------------------------------------------
   // In TRACK the equalizer waits for the tone of the first block that the
   // running timing loop takes, and the CFO averaging for separated outputs.
-  // Both stay set until the next start.
+  // Both stay set until the next start. A singularity reinitialization mixes
+  // the outputs again, so the CFO bit then waits for the separation anew.
   logic              run_nxt;
   logic              tracking_nxt;
   logic              idle_nxt;
@@ -161,7 +163,8 @@ module ib_regs_acq
   assign eq_run_nxt   = i_dp_active_nxt
                      && (idle_nxt || (tracking_nxt && !start && (eq_run_r || (tone_ready && i_tone_valid))));
   assign cfo_run_nxt  = i_dp_active_nxt
-                     && (idle_nxt || (tracking_nxt && !start && (cfo_run_r || (eq_run_r && i_sep))));
+                     && (idle_nxt || (tracking_nxt && !start
+                     && ((cfo_run_r && !i_singular) || (eq_run_r && i_sep))));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -274,7 +274,8 @@ module tb_regs_access;
           snap_index++;
         end
       end
-      "ACQ_STATUS":                        data = '0;
+      // The sequencer stays in IDLE, where the three run bits follow the datapath
+      "ACQ_STATUS":                        data = dp_active() ? 32'h0000_0070 : '0;
       "CFO_EST_X":                         data = dp_active() ? cfo_sts.est[0] : '0;
       "CFO_EST_Y":                         data = dp_active() ? cfo_sts.est[1] : '0;
       "TR_TONE":                           data = dp_active() ? tr_sts.tone : '0;

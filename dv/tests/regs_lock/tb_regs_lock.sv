@@ -79,6 +79,7 @@ module tb_regs_lock;
       snr_grid  <= 0;
       snr_wait  <= 0;
     end
+    eq_sts.singular <= dp_rst_n && ($urandom_range(255) == 0);
     if (!dp_rst_n) eq_sts.sep <= 1'b0;
     else if ($urandom_range(sep_toggle - 1) == 0) eq_sts.sep <= !eq_sts.sep;
     tr_sts.drop       <= drop_now && dp_rst_n;
@@ -517,7 +518,7 @@ module tb_regs_lock;
       tracking_next = next == M_TRACK || next == M_LOCKED;
       tone_ok       = m_run && m_run_age >= L_TED;
       m_cfo_run     = dp_next && (next == M_IDLE || (tracking_next && !start
-                      && (m_cfo_run || (m_eq_run && eq_sts.sep))));
+                      && ((m_cfo_run && !eq_sts.singular) || (m_eq_run && eq_sts.sep))));
       m_eq_run      = dp_next && (next == M_IDLE || (tracking_next && !start
                       && (m_eq_run || (tone_ok && tr_sts.tone_valid))));
       if (!(dp_next && (next == M_IDLE || tracking_next)) || start) m_run_age = 0;
