@@ -283,7 +283,7 @@ passes.
        the lock-time target at N = 448 is listed as missed in the README.
        The architecture refers to it. The generation time is 223 clocks.
        Since the acquisition redesign the loops start as soon as each can,
-       the lock blocks are sized per build, and the budget adds up to 578
+       the lock blocks are sized per build, and the budget adds up to 579
        words.
      - ``top_lock_time_n448`` (known failing, a long test)
    * - DR-19

@@ -521,12 +521,13 @@ allotments that the unit must confirm by measurement.
 =================================================  =====  ===========================================
 Step                                               Words  Basis
 =================================================  =====  ===========================================
-Front-end gain preset reaches the timing loop      23     ACQ_CTRL.SETTLE of 24 at the compensator
+Front-end gain preset reaches the timing loop      24     ACQ_CTRL.SETTLE of 24 at the compensator
                                                           output, word 23 the first at the preset
                                                           gain (ib_fe: ADC front end, section 4.1)
-Chain latency, ADC word to the SNR estimate        105    110 clocks: 97 to the demapper input
-                                                          (``make test-top_chain_n448``) and 13 to
-                                                          the estimate (``make test-demap_snr_n448``)
+Chain latency, ADC word to the SNR estimate        105    110 clocks: 102 to the LLR output
+                                                          (``make test-top_chain_n448``) less the 5
+                                                          of the demapper, and 13 to the estimate
+                                                          (``make test-demap_snr_n448``)
 First tone of the running timing loop              8      L_TED clocks (ib_tr: timing recovery,
                                                           section 5), design figure
 Timing pull-in                                     0      during the CMA
@@ -537,12 +538,13 @@ Phase-search pull-in of the load error             74     budget, CFO removal, 3
                                                           at one sigma
 Alignment to the window grid                       16     one window, design figure
 Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8 (section 3.4)
-Total                                              578    target 669
+Total                                              579    target 669
 =================================================  =====  ===========================================
 
-A false fail adds one block of 64 words, which the margin of 91 words
-covers. The estimate crosses the threshold while the phase-search term
-still pulls in, so the first block often starts inside the pull-in row.
+A false fail adds one block of 64 words, which the margin of 90 words
+covers. The first block can start inside the pull-in row when the estimate
+crosses the threshold before the pull-in ends, which the table does not
+count.
 
 The table assumes that the bank is generated while the datapath is still
 held in reset and ACQ_CTRL.KEEP_BANK is set, or that the host loads the
