@@ -284,7 +284,7 @@ passes.
        The architecture refers to it. The generation time is 223 clocks.
        Since the acquisition redesign the loops start as soon as each can,
        the lock blocks are sized per build, and the budget adds up to 579
-       words.
+       words at one sigma of the load error and 633 words at 95 %.
      - ``top_lock_time_n448`` (known failing, a long test)
    * - DR-19
      - high

@@ -534,15 +534,17 @@ Timing pull-in                                     0      during the CMA
 Equalizer to separated outputs (``eq_sts.sep``)    160    budget, equalizer
 CFO averaging and gain-1 load                      64     budget, CFO removal, two intervals of
                                                           32 words (AVG 5)
-Phase-search pull-in of the load error             74     budget, CFO removal, 38 + 58 ln(158 / 83)
-                                                          at one sigma
+Phase-search pull-in of the load error             128    budget, CFO removal, residual within
+                                                          83 MHz in 95 % of acquisitions
 Alignment to the window grid                       16     one window, design figure
 Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8 (section 3.4)
-Total                                              579    target 669
+Total                                              633    target 669
 =================================================  =====  ===========================================
 
-A false fail adds one block of 64 words, which the margin of 90 words
-covers. The first block can start inside the pull-in row when the estimate
+At one sigma of the load error the pull-in takes 74 words (38 +
+58 ln(158 / 83)), and the total is 579 words. A false fail adds one block
+of 64 words, which the margin of 90 words at one sigma covers and the 36
+words at 95 % do not. The first block can start inside the pull-in row when the estimate
 crosses the threshold before the pull-in ends, which the table does not
 count.
 
