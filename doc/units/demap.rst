@@ -235,7 +235,7 @@ correction at the middle of each step of D:
 
 The table spans uncorrected values from 8.0 to 20.0 dB in steps of 0.047 dB.
 CR(0) is 740 (2.89 dB) and holds up to an uncorrected 12.3 dB, and the
-entries reach 0 at 18.7 dB. A value below 8.0 dB takes CR(0) and a value
+entries reach 0 at 19.1 dB. A value below 8.0 dB takes CR(0) and a value
 above the table takes CR(255) = 0. The table and the scale table of section
 5.1 are written by ``ib_demap_table_gen.py``, which holds the calibration
 points.
