@@ -371,10 +371,9 @@ Condition                           Timing       Equalizer                   CFO
                                     (``run``)    (``eq_run``)                (``cfo_run``)
 ==================================  ===========  ==========================  ==========================
 datapath in reset                   0            0                           0
-ACQ_CTRL.RUN clear (IDLE)           1            1                           1
 SETTLE, SCAN, GEN, BANK             0            0                           0
-TRACK, LOCKED                       1            1 from the first tone       1 from the first word
-                                                 taken by the running loop   with the outputs separated
+TRACK, LOCKED, and IDLE             1            1 from the first tone       1 from the first word
+(ACQ_CTRL.RUN clear)                             taken by the running loop   with the outputs separated
 ==================================  ===========  ==========================  ==========================
 
 In TRACK the timing loop runs from the first block. The equalizer bit is set
@@ -390,14 +389,20 @@ the clock after ``eq_sts.sep`` is next seen. ACQ_STATUS.TR_RUN, EQ_RUN and
 CFO_RUN show the three bits. The restart pulse is sent in the clock after
 each start, in every state.
 
-With ACQ_CTRL.RUN clear the sequencer stays in IDLE and the loops simply
-run from enable. A start in IDLE (the release, CTRL.ACQ_RESTART or a loss
-with CTRL.AUTO_REACQ) returns the loops to their presets and, as in the
-other states, clears lock in both polarizations without counting a loss. A
-write of 1 to CTRL.ACQ_RESTART with RUN clear therefore clears STATUS.LOCK_X
-and STATUS.LOCK_Y, and lock is detected again from the next window. Clearing
-RUN during acquisition moves the sequencer to IDLE in the next clock.
-Setting RUN while the datapath runs takes effect at the next start.
+With ACQ_CTRL.RUN clear the sequencer stays in IDLE, and the three bits
+follow the same rule as in TRACK, counted from the release or from the last
+start. The CFO averaging therefore never starts on unseparated outputs,
+whatever the state. A start in IDLE (the release, CTRL.ACQ_RESTART or a
+loss with CTRL.AUTO_REACQ) returns the loops to their presets, clears the
+equalizer and CFO bits until the tone and the separation are seen again,
+and, as in the other states, clears lock in both polarizations without
+counting a loss. A write of 1 to CTRL.ACQ_RESTART with RUN clear therefore
+clears STATUS.LOCK_X and STATUS.LOCK_Y, and lock is detected again from the
+next window. Clearing RUN during acquisition moves the sequencer to IDLE in
+the next clock, where the timing bit is set and the other two wait as after
+a start. Clearing RUN in TRACK or LOCKED keeps the equalizer and CFO bits as
+they are. Setting RUN while the datapath runs takes effect at the next
+start.
 
 The CFO estimator needs separated polarizations, because with a 45-degree
 launch the fourth-power sums of the two mixed outputs can cancel. Its

@@ -142,13 +142,16 @@ module ib_regs_acq
   // ---------------------------------------------------------------------------
   // Run bits
   // ---------------------------------------------------------------------------
-  // In TRACK the equalizer waits for the tone of the first block that the
-  // running timing loop takes, and the CFO averaging for separated outputs.
-  // Both stay set until the next start. A singularity reinitialization mixes
-  // the outputs again, so the CFO bit then waits for the separation anew.
+  // In IDLE, TRACK and LOCKED the equalizer waits for the tone of the first
+  // block that the running timing loop takes, and the CFO averaging for
+  // separated outputs. Both stay set until the next start. A singularity
+  // reinitialization mixes the outputs again, so the CFO bit then waits for
+  // the separation anew. IDLE follows the same rule because an average formed
+  // on mixed outputs can cancel at a 45-degree launch and load a wrong value.
   logic              run_nxt;
   logic              tracking_nxt;
   logic              idle_nxt;
+  logic              looping_nxt;
   logic [W_TONE-1:0] tone_wait_r;
   logic              tone_ready;
   logic              eq_run_r;
@@ -158,13 +161,12 @@ module ib_regs_acq
 
   assign idle_nxt     = state_nxt == ACQ_IDLE;
   assign tracking_nxt = state_nxt == ACQ_TRACK || state_nxt == ACQ_LOCKED;
-  assign run_nxt      = i_dp_active_nxt && (idle_nxt || tracking_nxt);
+  assign looping_nxt  = idle_nxt || tracking_nxt;
+  assign run_nxt      = i_dp_active_nxt && looping_nxt;
   assign tone_ready   = run_r && tone_wait_r == W_TONE'(TONE_DELAY);
-  assign eq_run_nxt   = i_dp_active_nxt
-                     && (idle_nxt || (tracking_nxt && !start && (eq_run_r || (tone_ready && i_tone_valid))));
-  assign cfo_run_nxt  = i_dp_active_nxt
-                     && (idle_nxt || (tracking_nxt && !start
-                     && ((cfo_run_r && !i_singular) || (eq_run_r && i_sep))));
+  assign eq_run_nxt   = run_nxt && !start && (eq_run_r || (tone_ready && i_tone_valid));
+  assign cfo_run_nxt  = run_nxt && !start
+                     && ((cfo_run_r && !i_singular) || (eq_run_r && i_sep));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,10 +324,10 @@ module ib_regs_acq
   assert property ((cfo_run_r |-> eq_run_r) and (eq_run_r |-> run_r));
 
   a_eq_after_tone :
-  assert property ($rose(eq_run_r) && state_r != ACQ_IDLE |-> $past(tone_ready && i_tone_valid));
+  assert property ($rose(eq_run_r) |-> $past(tone_ready && i_tone_valid));
 
   a_cfo_after_sep :
-  assert property ($rose(cfo_run_r) && state_r != ACQ_IDLE |-> $past(eq_run_r && i_sep));
+  assert property ($rose(cfo_run_r) |-> $past(eq_run_r && i_sep));
 
   a_flight_no_wrap :
   assert property (i_dp_active |-> !(flight_r == '0 && i_snr_word && !i_eq_word)

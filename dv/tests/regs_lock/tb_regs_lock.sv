@@ -35,6 +35,7 @@ module tb_regs_lock;
   int                    fe_duty = 100;  // percent of clocks with a front-end word
   int                    eq_duty = 100;  // percent of clocks with an equalizer word
   int                    sep_toggle = 64;  // one toggle of the separation level in so many clocks
+  bit                    sep_low = 1'b0;  // outputs held unseparated
   int                    window = WINDOW_WORDS;  // clocks per SNR window at full duty
   logic [    FLIGHT-1:0] word_line = '0;
   int                    snr_grid = 0;
@@ -80,7 +81,7 @@ module tb_regs_lock;
       snr_wait  <= 0;
     end
     eq_sts.singular <= dp_rst_n && ($urandom_range(255) == 0);
-    if (!dp_rst_n) eq_sts.sep <= 1'b0;
+    if (!dp_rst_n || sep_low) eq_sts.sep <= 1'b0;
     else if ($urandom_range(sep_toggle - 1) == 0) eq_sts.sep <= !eq_sts.sep;
     tr_sts.drop       <= drop_now && dp_rst_n;
     tr_sts.drop_count <= 8'd3;
@@ -314,7 +315,7 @@ module tb_regs_lock;
     bit                fresh;
     bit                word_tag;
     bit                tone_ok;
-    bit                tracking_next;
+    bit                looping_next;
 
     if (!rst_n) begin
       model_reset();
@@ -515,13 +516,13 @@ module tb_regs_lock;
       end
 
       // Run bits
-      tracking_next = next == M_TRACK || next == M_LOCKED;
+      looping_next  = next == M_IDLE || next == M_TRACK || next == M_LOCKED;
       tone_ok       = m_run && m_run_age >= L_TED;
-      m_cfo_run     = dp_next && (next == M_IDLE || (tracking_next && !start
-                      && ((m_cfo_run && !eq_sts.singular) || (m_eq_run && eq_sts.sep))));
-      m_eq_run      = dp_next && (next == M_IDLE || (tracking_next && !start
-                      && (m_eq_run || (tone_ok && tr_sts.tone_valid))));
-      if (!(dp_next && (next == M_IDLE || tracking_next)) || start) m_run_age = 0;
+      m_cfo_run     = dp_next && looping_next && !start
+                      && ((m_cfo_run && !eq_sts.singular) || (m_eq_run && eq_sts.sep));
+      m_eq_run      = dp_next && looping_next && !start
+                      && (m_eq_run || (tone_ok && tr_sts.tone_valid));
+      if (!(dp_next && looping_next) || start) m_run_age = 0;
       else if (m_run && m_run_age < L_TED) m_run_age++;
       m_restart    = start;
       m_run        = dp_next && (next == M_IDLE || next == M_TRACK || next == M_LOCKED);
@@ -1047,6 +1048,44 @@ module tb_regs_lock;
     snap_and_read();
   endtask
 
+  // With RUN clear, and after RUN is cleared in TRACK, the CFO bit waits for
+  // separated outputs
+  task automatic wait_cfo_run(string what);
+    for (int k = 0; k < 4000 && !m_cfo_run; k++) @(posedge clk);
+    expect_value(what, m_cfo_run, 1);
+  endtask
+
+  task automatic idle_run_bits();
+    u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
+    u_apb.write(A_LOCK_CFG, 32'h0004_0A00);
+    set_snr(16'h0F00, 16'h0F00);
+    sep_low = 1'b1;
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A00);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    windows_pass(8);
+    expect_value("IDLE: timing runs", m_run, 1);
+    expect_value("IDLE: equalizer runs after the first tone", m_eq_run, 1);
+    expect_value("IDLE: no CFO averaging before separation", m_cfo_run, 0);
+    read_all("idle unseparated");
+    sep_low = 1'b0;
+    wait_cfo_run("IDLE: CFO averaging after separation");
+    read_all("idle separated");
+
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+    sep_low = 1'b1;
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before RUN is cleared");
+    windows_pass(2);
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A00);
+    windows_pass(4);
+    expect_value("RUN cleared in TRACK: still IDLE", m_state, M_IDLE);
+    expect_value("RUN cleared in TRACK: no CFO averaging before separation", m_cfo_run, 0);
+    read_all("run cleared unseparated");
+    sep_low = 1'b0;
+    wait_cfo_run("RUN cleared in TRACK: CFO averaging after separation");
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1079,6 +1118,7 @@ module tb_regs_lock;
     restart_in_scan();
     resets_mid_acquisition();
     run_clear();
+    idle_run_bits();
 
     // The scenarios must have reached what they aimed at
     foreach (m_state_seen[s]) expect_value($sformatf("state %0d visited", s), m_state_seen[s], 1);
