@@ -488,10 +488,13 @@ row, and with the window noise at 11 dB (0.61, 0.29 and 0.24 dB) the chance
 of such a run within ten times the lock-time target is below 1e-17 at every
 build (``make lock-study``).
 
-LOCK_CFG takes effect in the clock after its write. A run in progress keeps
-its count and its blocks, and blocks summed before the write are compared
-under the new values, so a change of WINDOWS or RISE while a polarization is
-unlocked should be followed by a write of 1 to CTRL.ACQ_RESTART.
+LOCK_CFG takes effect in the clock after its write. A window delivered in
+the clock of the write is still judged under the old values. The write then
+ends the run of every unlocked polarization and discards its blocks, so
+that no block summed under the old values is compared under the new ones,
+and the next window above starts a new run. A locked polarization keeps its
+lock and its run of windows below, which is counted against the new
+WINDOWS.
 
 A locked polarization loses lock in the clock after its WINDOWS-th
 consecutive window below, with no settle check. A gearbox overflow ends the

@@ -466,12 +466,17 @@ module ib_regs
   // ---------------------------------------------------------------------------
   // Lock detection
   // ---------------------------------------------------------------------------
+  logic lock_cfg_write;
+
+  assign lock_cfg_write = write_ok && (i_paddr == A_LOCK_CFG);
+
   for (genvar p = 0; p < NPOL; p++) begin : g_lock
     ib_regs_lock u_lock (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
         .i_clear   (!dp_active_nxt),
         .i_start   (acq_start),
+        .i_cfg_write(lock_cfg_write),
         .i_detect  (acq_detect),
         .i_valid   (i_snr_sts.valid && window_ok),
         .i_snr     (i_snr_sts.snr_db[p]),

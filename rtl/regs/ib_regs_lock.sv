@@ -9,6 +9,7 @@ module ib_regs_lock
     input  logic             i_rst_n,
     input  logic             i_clear,
     input  logic             i_start,
+    input  logic             i_cfg_write,
     input  logic             i_detect,
     input  logic             i_valid,
     input  logic      [15:0] i_snr,
@@ -84,6 +85,13 @@ module ib_regs_lock
   assign o_gain = run_full && !lock_r && settled && !i_start && !i_clear;
   assign o_loss = lock_r && !i_clear && (run_full || (i_detect && i_overflow));
 
+  // A LOCK_CFG write restarts the run of an unlocked polarization after the
+  // window of its own clock, so that no block summed under the old values is
+  // compared under the new ones. A locked run of windows below is kept.
+  logic cfg_restart;
+
+  assign cfg_restart = i_cfg_write && !lock_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_start || !i_detect) begin
       lock_r <= 1'b0;
@@ -92,7 +100,7 @@ module ib_regs_lock
       if (o_gain) lock_r <= 1'b1;
       if (o_loss) lock_r <= 1'b0;
 
-      if (i_overflow || (run_full && (lock_r || settled))) begin
+      if (i_overflow || cfg_restart || (run_full && (lock_r || settled))) begin
         run_r <= '0;
       end else if (window && !counts) begin
         run_r <= '0;
@@ -110,7 +118,8 @@ module ib_regs_lock
       block_sum_r      <= '0;
       previous_sum_r   <= '0;
       previous_valid_r <= 1'b0;
-    end else if (i_overflow || o_gain || lock_r || !settle_on || (window && !counts)) begin
+    end else if (i_overflow || cfg_restart || o_gain || lock_r || !settle_on
+                 || (window && !counts)) begin
       block_count_r    <= '0;
       block_sum_r      <= '0;
       previous_sum_r   <= '0;
@@ -161,6 +170,10 @@ module ib_regs_lock
 
   a_blocks_idle_locked :
   assert property (lock_r |-> !previous_valid_r && block_count_r == '0 && block_sum_r == '0);
+
+  a_cfg_restart :
+  assert property (cfg_restart && !i_clear |=> run_r == '0 && !previous_valid_r
+                   && block_count_r == '0);
 
   a_block_count_range :
   assert property (block_count_r != '1);

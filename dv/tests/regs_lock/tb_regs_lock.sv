@@ -559,6 +559,12 @@ module tb_regs_lock;
         if (pstrb[1]) m_settle = int'(pwdata[15:8]);
       end
       if (wr && paddr == A_LOCK_CFG) begin
+        for (int p = 0; p < NPOL; p++) begin
+          if (!m_lock[p]) begin
+            m_count[p] = 0;
+            clear_blocks(p);
+          end
+        end
         if (pstrb[0]) m_threshold[7:0] = pwdata[7:0];
         if (pstrb[1]) m_threshold[15:8] = pwdata[15:8];
         if (pstrb[2]) m_windows = int'(pwdata[23:16]);
@@ -1086,6 +1092,45 @@ module tb_regs_lock;
     u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
   endtask
 
+  // A LOCK_CFG write during a run restarts the run of an unlocked
+  // polarization, and a locked one keeps its lock and its windows below
+  task automatic lock_cfg_write();
+    int level;
+    u_apb.write(A_LOCK_CFG, 32'hC010_0A00);  // 10 dB over 16 windows, rise 0.75 dB
+    level = 16'h0B00;
+    set_snr(level, level);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before the LOCK_CFG write");
+    // Steps of 1 dB a window, so a block of two rises by 2 dB, or by 1 dB
+    // where the drift of the steps against the window grid repeats a level
+    for (int k = 0; k < 12; k++) begin
+      windows_pass(1);
+      level += 256;
+      set_snr(level, level);
+    end
+    expect_value("no lock before the write", m_lock[0] || m_lock[1], 0);
+    u_apb.write(A_LOCK_CFG, 32'hC004_0A00);  // 4 windows, same rise
+    for (int k = 0; k < 6; k++) begin
+      windows_pass(1);
+      level += 256;
+      set_snr(level, level);
+    end
+    expect_value("no lock while rising after the write", m_lock[0] || m_lock[1], 0);
+    read_all("rising after the LOCK_CFG write");
+    windows_pass(8);
+    expect_value("lock once settled after the write", m_lock[0] && m_lock[1], 1);
+
+    // Locked: a run of windows below survives the write
+    set_snr(16'h0200, level);
+    windows_pass(2);
+    u_apb.write(A_LOCK_CFG, 32'hC004_0A00);
+    windows_pass(3);
+    expect_value("loss counted across the write", {m_lock[1], m_lock[0]}, 2'b10);
+    read_all("loss across the LOCK_CFG write");
+    u_apb.write(A_LOCK_CFG, 32'h0004_0A00);
+    set_snr(16'h0F00, 16'h0F00);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1119,6 +1164,7 @@ module tb_regs_lock;
     resets_mid_acquisition();
     run_clear();
     idle_run_bits();
+    lock_cfg_write();
 
     // The scenarios must have reached what they aimed at
     foreach (m_state_seen[s]) expect_value($sformatf("state %0d visited", s), m_state_seen[s], 1);
