@@ -325,20 +325,26 @@ from a normalized reciprocal table, and the register block reads them.
 5 Acquisition
 ==============
 
-All loops run at once and shift gear as they converge. After enable the
-front-end loops preset and settle, then the programmed dispersion is loaded
-or the scan runs, and then timing, equalizer, CFO and phase search run
-together. Lock is declared per polarization when the SNR estimate stays above
-a threshold for a programmed number of windows and has stopped rising. Loss of lock sets sticky
-status and, with CTRL.AUTO_REACQ set, restarts acquisition.
+The loops start one after the other, each as soon as it has the input it
+needs, and shift gear as they converge. After enable the front-end loops
+preset and settle, then the programmed dispersion is loaded or the scan runs.
+The timing loop then runs from its first block, the equalizer from the first
+tone that the running timing loop takes, and the CFO averaging from the first
+word with the equalizer outputs separated, so that no frequency estimate is
+formed on mixed outputs. The phase search runs throughout. The same order
+holds with the sequencer off (ACQ_CTRL.RUN clear). Lock is declared per
+polarization when the SNR estimate stays above a threshold for a programmed
+number of windows and has stopped rising. Loss of lock sets sticky status
+and, with CTRL.AUTO_REACQ set, restarts acquisition.
 
 The target of 2^17 symbols per polarization is 669 words at N = 448, 1,170
 at N = 256 and 4,681 at N = 64, so the default build is the hard case. Its
 budget per step is given once, in the interface specification, section 3.5.
-It exceeds the target at N = 448 by about 40 words with a load error of one
-sigma, and the dispersion scan and a generation in acquisition add to it, so
-the target is met there only with the bank generated before release and a
-small load error.
+At N = 448 it totals 579 words with a CFO load error of one sigma and 633
+words at the 95th percentile of the load error, both at 16 dB. It assumes a
+bank generated before release with ACQ_CTRL.KEEP_BANK set, or loaded by the
+host. The dispersion scan and a generation in acquisition are outside it, and
+the reset configuration (KEEP_BANK clear) generates the bank in acquisition.
 
 6 Latency budget
 =================

@@ -318,7 +318,11 @@ X(k) X*(k + N/8) from the forward FFT output, ahead of the coefficient
 multiply, so that it measures the total dispersion of the channel whatever
 the active bank holds. The timing detector uses the spectrum after the
 multiply. The strongest candidate is written to CD_STATUS and generated once.
-With CD_CTRL.SRC clear the result is reported but not generated.
+With CD_CTRL.SRC clear the result is reported but not generated, and the scan
+ends with the result. With CD_CTRL.SRC set the scan hands its winner to the
+generator in the first clock in which the generator is idle and no swap is
+pending, and it ends in that clock, so a generation or a swap in progress
+delays the end of the scan (Dispersion coefficient generator, section 5.6).
 STATUS.SCAN_BUSY is set while the scan runs, and IRQ_STATUS.SCAN_DONE is set
 when it ends. Outside acquisition, writing 1 to CD_CTRL.SCAN_GO starts one
 scan at once, with the same outcome. The scan needs the datapath to run, and
@@ -558,9 +562,13 @@ count.
 
 The table assumes that the bank is generated while the datapath is still
 held in reset and ACQ_CTRL.KEEP_BANK is set, or that the host loads the
-bank. A generation in acquisition adds 241 words (223 clocks of generation
-and 29 clocks for the first block with the new tag to reach the multiply),
-and the scan adds its own time to that. A load error of three sigma adds
+bank. With CD_CTRL.SRC set and KEEP_BANK at its reset value of 0, every
+start generates the bank in acquisition, which adds 241 words (223 clocks of
+generation and 29 clocks for the first block with the new tag to reach the
+multiply). With CD_CTRL.SCAN set as well, the scan at the reset values of
+CD_SCAN_CFG adds 49 words (51 clocks, Dispersion coefficient generator,
+section 5.5) ahead of the generation, 290 words in all, and the target is
+not met with the scan in acquisition. A load error of three sigma adds
 about 270 words to the pull-in row, which the target does not cover. The
 measured lock times are given in the README.
 
