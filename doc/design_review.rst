@@ -9,7 +9,9 @@ the interface specification were changed as the fix column says. A second
 review of the changed design added DR-14 to DR-17, and a third, of the
 frequency term from the phase search, the lock settle rule and the
 equalizer's switch and step gear, added DR-18 to DR-27. A fourth review, of
-the acquisition redesign for the lock-time target, added DR-28 to DR-32.
+the acquisition redesign for the lock-time target, added DR-28 to DR-32. A
+fifth review, of the specification of the redesigned sequencer, the lock
+budget and the SNR report, added DR-33 to DR-40.
 
 1 Findings
 ===========
@@ -466,3 +468,89 @@ passes.
        start the equalizer uses (Interface specification, section 3.4).
      - open in this specification, to be covered by ``top_lock_time``,
        ``top_lock_time_n256`` and ``top_lock_time_n448`` (45/45 launches)
+   * - DR-33
+     - high
+     - The lock budget at N = 448 leaves out the dispersion scan and the
+       generation after it. With CD_CTRL.SRC and SCAN set and every other
+       field at its reset value (ACQ_CTRL.KEEP_BANK clear), each start adds
+       49 words of scan and 241 words of generation to the 633 of the
+       budget table, which then exceeds 669 words.
+     - Not fixed. The Interface specification, section 3.5, and the
+       Architecture, section 5, state that the budget assumes a bank
+       generated before release with KEEP_BANK set, or loaded by the host,
+       and that the target is not met with the scan in acquisition. The lock
+       time with the scan at N = 448 is to be measured and reported as a
+       figure.
+     - open
+   * - DR-34
+     - high
+     - The budget closes only at the 95th percentile of the CFO load error
+       at 16 dB. At 13 dB the load error has a sigma of about 220 MHz and
+       about 17 % of loads start beyond 300 MHz, so the pull-in row does not
+       hold there.
+     - None yet. The distribution of the load error and of the pull-in is
+       to be measured at 13 and 16 dB before the budget is restated.
+     - open
+   * - DR-35
+     - medium
+     - With ACQ_CTRL.RUN at its reset value of 0 (IDLE) the CFO bit was set
+       from the first word, so the first CFO interval was formed from the
+       centre-spike outputs ahead of the equalizer's polarization start. At
+       a 45/45 launch the fourth-power mean of both mixed outputs is zero,
+       the estimates spread over the 15 GHz ambiguity span and a wrong load
+       is taken in 12.6 % of acquisitions, the fault of DR-16. Clearing RUN
+       in TRACK before the outputs separated had the same effect.
+     - In IDLE the equalizer bit waits for the first tone of the running
+       timing loop and the CFO bit for ``eq_sts.sep``, as in TRACK, and both
+       stay set until the next start. The CFO averaging therefore never
+       starts on unseparated outputs (Interface specification, section 3.4).
+     - ``regs_lock`` (run bits against the model in every clock, and a
+       scenario with the outputs held unseparated in IDLE and after RUN is
+       cleared in TRACK)
+   * - DR-36
+     - medium
+     - A singularity recovery writes the Y row as the time-reversed
+       conjugate orthogonal of the X row, which doubles the residual
+       dispersion and delay on Y.
+     - None yet. The mechanism is the equalizer's.
+     - open
+   * - DR-37
+     - medium
+     - ``eq_sts.sep`` does not see a pair of outputs that is partly
+       singular or singular at a lag, and it is stale for three clocks after
+       a recovery, so the CFO bit can rise on mixed outputs.
+     - None yet. The mechanism is the equalizer's.
+     - open
+   * - DR-38
+     - medium
+     - SNR_EST is the estimate of a single window, but the requirement asks
+       for 0.5 dB. At N = 64 the noise of the corrected window estimate is
+       about 0.61 dB at 11 dB, so a single read misses 0.5 dB about 41 % of
+       the time, and the LLR scale carries the same noise.
+     - Not fixed. The proposed fix reports SNR_EST and drives the LLR scale
+       from an average over about eight windows, formed with a shift and no
+       divide, and keeps the estimate of each window for the lock detector.
+     - open
+   * - DR-39
+     - low
+     - A LOCK_CFG write while a polarization was unlocked compared blocks
+       summed under the old values with the new ones. At N = 64, with nine
+       windows above, a write of WINDOWS = 4 compared a sum of two windows
+       with a sum of eight and locked early whatever the rise.
+     - A LOCK_CFG write ends the run of every unlocked polarization and
+       discards its blocks. A locked polarization keeps its lock and its
+       run of windows below (Interface specification, section 3.4).
+     - ``regs_lock`` (a write of WINDOWS = 4 during a rising run of 16,
+       and a write during a run of windows below while locked)
+   * - DR-40
+     - low
+     - The Architecture, section 5, said that all loops run at once and that
+       the budget exceeds the target by 40 words at one sigma, while the
+       Interface specification, section 3.5, starts the loops one after the
+       other and totals 579 words. The Interface specification, section
+       3.3, did not say that the scan loads its winner only once the
+       generator is idle and no swap is pending.
+     - Both documents now give the order of section 3.4 and the totals of
+       section 3.5, and section 3.3 states the wait of the Dispersion
+       coefficient generator, section 5.6.
+     - document change, no test
