@@ -200,6 +200,7 @@ module tb_regs_lock;
   int                 m_starts;
   int                 m_losses_seen;
   int                 m_gains_seen;
+  int                 m_gen_to_track;
   bit                 m_state_seen                                       [   7];
   int                 m_entered                                          [   7];
 
@@ -505,6 +506,7 @@ module tb_regs_lock;
       if (start) m_starts++;
       m_state_seen[int'(next)] = 1;
       if (next != m_state || (start && next == M_SETTLE)) m_entered[int'(next)]++;
+      if (m_state == M_GEN && next == M_TRACK) m_gen_to_track++;
 
       // Stale words and windows at a start
       if (start && m_dp) begin
@@ -915,6 +917,27 @@ module tb_regs_lock;
     u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
   endtask
 
+  // CD_CTRL.SRC cleared in GEN. With SETTLE at 0 a restart reaches GEN two
+  // clocks after its write, where the next write takes the generator's
+  // start clock and clears SRC.
+  task automatic gen_to_track();
+    logic [31:0] rdata;
+    bit          slverr;
+    int          seen;
+    seen = m_gen_to_track;
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0001);  // RUN, SETTLE 0
+    u_apb.write(A_CD_CTRL, 32'(1 << CD_CTRL_SRC));
+    u_apb.idle(GEN_CLOCKS + 20);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    u_apb.transfer(1'b1, A_CD_CTRL, 32'h0, 4'hF, rdata, slverr);
+    wait_state(M_TRACK, 100, "track after SRC cleared");
+    read_all("SRC cleared in GEN");
+    expect_value("GEN left for TRACK when SRC is cleared", m_gen_to_track - seen, 1);
+    u_apb.idle(GEN_CLOCKS + 20);
+    u_apb.write(A_CD_CTRL, 32'h0);
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+  endtask
+
   // Restart while the sequencer's own scan runs. With SETTLE at 0 the
   // sequencer is back in SCAN a few clocks later, long before that scan ends.
   task automatic restart_in_scan();
@@ -1141,6 +1164,7 @@ module tb_regs_lock;
     m_starts      = 0;
     m_losses_seen = 0;
     m_gains_seen  = 0;
+    m_gen_to_track = 0;
     foreach (m_state_seen[s]) begin
       m_state_seen[s] = 0;
       m_entered[s]    = 0;
@@ -1160,6 +1184,7 @@ module tb_regs_lock;
     stale_windows();
     settle_rule();
     bank_steps();
+    gen_to_track();
     restart_in_scan();
     resets_mid_acquisition();
     run_clear();
