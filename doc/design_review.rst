@@ -530,6 +530,9 @@ passes.
      - Not fixed. The proposed fix reports SNR_EST and drives the LLR scale
        from an average over about eight windows, formed with a shift and no
        divide, and keeps the estimate of each window for the lock detector.
+       The lag that such an average adds while the estimate still rises at
+       lock has not been measured, and SNR_EST is still the estimate of one
+       window.
      - open
    * - DR-39
      - low
