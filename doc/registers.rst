@@ -409,7 +409,9 @@ LOCK_CFG       31:24   RISE        RW    see below   largest mean rise between b
 
 The reset values of LOCK_CFG.WINDOWS and RISE depend on the build, as given
 in the following table. Their sizing and the resulting rates of false fails
-and early locks are given in section 3.4 of the interface specification.
+and early locks are given in section 3.4 of the interface specification. A
+write to LOCK_CFG restarts the run of windows of every unlocked polarization,
+as that section describes.
 
 =====  =======  ====  ========
 N      WINDOWS  RISE  RISE, dB
