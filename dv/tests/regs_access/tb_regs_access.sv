@@ -10,6 +10,10 @@ module tb_regs_access;
 
   localparam int RANDOM_OPS = 4000;
   localparam int WATCHDOG_CYCLES = 400000;
+  // Clocks after a start in which the equalizer and CFO run bits may still be
+  // rising: the timing detector latency of the timing recovery specification
+  // and a few clocks of margin. The lock test checks them in every clock.
+  localparam int RUN_SETTLE = 4 + ($clog2(2 * N) + 2) / 3 + 4;
 
   `include "ib_regs_harness.svh"
 
@@ -53,6 +57,10 @@ module tb_regs_access;
   logic [    31:0] tap_stage   [   4]   [EQ_TAPS];
   logic [    31:0] tap_snap    [   4]   [EQ_TAPS];
   logic [    31:0] stats_snap  [string];
+  int              clock_count = 0;
+  int              start_clock = 0;
+
+  always @(posedge clk) clock_count <= clock_count + 1;
 
   function automatic bit dp_active();
     return enable && !dp_reset;
@@ -121,6 +129,7 @@ module tb_regs_access;
     bit           gen_req;
     bit           src_next;
     bit           scan_go;
+    bit           was_active;
     r  = find(addr);
     bm = byte_mask(strb);
     if (r < 0) return 1;
@@ -134,11 +143,14 @@ module tb_regs_access;
       "CTRL": begin
         commit_req = strb[1] && data[CTRL_COMMIT];
         if (commit_req && commit_busy) return 1;
+        was_active = dp_active();
         if (strb[0]) begin
           enable     = data[0];
           dp_reset   = data[1];
           auto_reacq = data[2];
         end
+        if (dp_active() && (!was_active || (strb[1] && data[CTRL_ACQ_RESTART])))
+          start_clock = clock_count;
         if (commit_req) begin
           foreach (pending[key]) pending[key] = store[key];
           if (dp_active()) begin
@@ -275,7 +287,17 @@ module tb_regs_access;
         end
       end
       // The sequencer stays in IDLE, where the three run bits follow the datapath
-      "ACQ_STATUS":                        data = dp_active() ? 32'h0000_0070 : '0;
+      "ACQ_STATUS": begin
+        // RUN stays clear here, so IDLE: the equalizer bit follows the tone,
+        // valid in every clock, and the CFO bit the fixed separation level
+        if (dp_active()) begin
+          data = (32'(1) << ACQ_STS_TR_RUN) | (32'(1) << ACQ_STS_EQ_RUN)
+               | (32'(eq_sts.sep) << ACQ_STS_CFO_RUN);
+        end
+        if (clock_count - start_clock < RUN_SETTLE) begin
+          mask = ~((32'(1) << ACQ_STS_EQ_RUN) | (32'(1) << ACQ_STS_CFO_RUN));
+        end
+      end
       "CFO_EST_X":                         data = dp_active() ? cfo_sts.est[0] : '0;
       "CFO_EST_Y":                         data = dp_active() ? cfo_sts.est[1] : '0;
       "TR_TONE":                           data = dp_active() ? tr_sts.tone : '0;
