@@ -472,19 +472,19 @@ module ib_regs
 
   for (genvar p = 0; p < NPOL; p++) begin : g_lock
     ib_regs_lock u_lock (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_clear   (!dp_active_nxt),
-        .i_start   (acq_start),
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_clear    (!dp_active_nxt),
+        .i_start    (acq_start),
         .i_cfg_write(lock_cfg_write),
-        .i_detect  (acq_detect),
-        .i_valid   (i_snr_sts.valid && window_ok),
-        .i_snr     (i_snr_sts.snr_db[p]),
-        .i_overflow(i_tr_sts.drop),
-        .i_cfg     (lock_cfg),
-        .o_lock    (lock[p]),
-        .o_gain    (lock_gain[p]),
-        .o_loss    (lock_loss[p])
+        .i_detect   (acq_detect),
+        .i_valid    (i_snr_sts.valid && window_ok),
+        .i_snr      (i_snr_sts.snr_db[p]),
+        .i_overflow (i_tr_sts.drop),
+        .i_cfg      (lock_cfg),
+        .o_lock     (lock[p]),
+        .o_gain     (lock_gain[p]),
+        .o_loss     (lock_loss[p])
     );
   end
 
