@@ -318,7 +318,11 @@ X(k) X*(k + N/8) from the forward FFT output, ahead of the coefficient
 multiply, so that it measures the total dispersion of the channel whatever
 the active bank holds. The timing detector uses the spectrum after the
 multiply. The strongest candidate is written to CD_STATUS and generated once.
-With CD_CTRL.SRC clear the result is reported but not generated.
+With CD_CTRL.SRC clear the result is reported but not generated, and the scan
+ends with the result. With CD_CTRL.SRC set the scan hands its winner to the
+generator in the first clock in which the generator is idle and no swap is
+pending, and it ends in that clock, so a generation or a swap in progress
+delays the end of the scan (Dispersion coefficient generator, section 5.6).
 STATUS.SCAN_BUSY is set while the scan runs, and IRQ_STATUS.SCAN_DONE is set
 when it ends. Outside acquisition, writing 1 to CD_CTRL.SCAN_GO starts one
 scan at once, with the same outcome. The scan needs the datapath to run, and
@@ -327,22 +331,22 @@ a reset of the datapath stops it with no done status set.
 3.4 Acquisition and loops
 -------------------------
 
-With ACQ_CTRL.RUN set, the acquisition sequencer brings the loops up in
-order. It starts in the clock after the datapath leaves reset, in the clock
-after a write of 1 to CTRL.ACQ_RESTART, and, with CTRL.AUTO_REACQ set, in
-the clock after a loss of lock. Every start sends the loops a restart, which
-returns them to their presets as a release from reset does, and clears lock
-in both polarizations without counting a loss. The sequencer then passes the
-states listed in the following table, one state per clock at most and at
-least one clock in each state that it passes. ACQ_STATUS.STATE shows the
-state.
+With ACQ_CTRL.RUN set, the acquisition sequencer brings the loops up as soon
+as each has what it needs. It starts in the clock after the datapath leaves
+reset, in the clock after a write of 1 to CTRL.ACQ_RESTART, and, with
+CTRL.AUTO_REACQ set, in the clock after a loss of lock. Every start sends the
+loops a restart, which returns them to their presets as a release from reset
+does, and clears lock in both polarizations without counting a loss. The
+sequencer then passes the states listed in the following table, one state
+per clock at most and at least one clock in each state that it passes.
+ACQ_STATUS.STATE shows the state.
 
 =========  ===========================================  =========================================
 State      Left when                                    Next state
 =========  ===========================================  =========================================
-SETTLE     ACQ_CTRL.SETTLE words have left the front    SCAN if CD_CTRL.SCAN is set, else GEN if
-           end since the state was entered, at once     CD_CTRL.SRC is set and ACQ_CTRL.KEEP_BANK
-           if SETTLE is 0                               is clear, else TRACK
+SETTLE     ACQ_CTRL.SETTLE words have left the          SCAN if CD_CTRL.SCAN is set, else GEN if
+           dispersion compensator since the state was   CD_CTRL.SRC is set and ACQ_CTRL.KEEP_BANK
+           entered, at once if SETTLE is 0              is clear, else TRACK
 SCAN       the scan that the sequencer started ends     BANK if CD_CTRL.SRC is set, else TRACK
 GEN        the sequencer has started the generator      BANK, or TRACK if CD_CTRL.SRC is cleared
 BANK       the next swap completes (SWAP_DONE)          TRACK
@@ -350,68 +354,82 @@ TRACK      both polarizations are locked                LOCKED
 LOCKED     a polarization loses lock                    TRACK
 =========  ===========================================  =========================================
 
-In SCAN the sequencer starts a scan in the first clock in which no scan runs
-and none was started in the clock before. In GEN it starts the generator for
-CD_DISP in the first clock in which neither the generator nor the scan runs,
-no swap is pending or requested, and no write to CD_CTRL is accepted. The
-front-end loops run from release in every state, as FE_CTRL sets them.
-Settings that are frozen or preset by register are respected in every state.
+SETTLE counts the words that leave the dispersion compensator, which are the
+words that reach the timing recovery. Its reset value of 24 covers the front
+end, whose gain preset first applies to word 23 after a release (ib_fe: ADC
+front end, section 4.1), so the timing loop takes no word at the gain of the
+reset. In SCAN the sequencer starts a scan in the first clock in which no
+scan runs and none was started in the clock before. In GEN it starts the
+generator for CD_DISP in the first clock in which neither the generator nor
+the scan runs, no swap is pending or requested, and no write to CD_CTRL is
+accepted. The front-end loops run from release in every state, as FE_CTRL
+sets them. Settings that are frozen or preset by register are respected in
+every state.
 
-The register side tells the loops what to do in each state, as shown in the
-following table. Adapting means that the timing, equalizer, CFO and phase
-loops update their state. While they do not adapt they hold their presets.
+The register side drives three run bits, one per loop group, and a restart
+pulse. A loop whose run bit is clear holds its preset. The run bits in each
+state are given in the following table.
 
-=====================================  =============  =====================================
-Condition                              Loops adapt    Restart
-=====================================  =============  =====================================
-datapath in reset                      no             no
-ACQ_CTRL.RUN clear (IDLE)              yes            one clock after each start
-SETTLE, SCAN, GEN, BANK                no             one clock on entry to SETTLE
-TRACK, LOCKED                          yes            no
-=====================================  =============  =====================================
+==================================  ===========  ==========================  ==========================
+Condition                           Timing       Equalizer                   CFO averaging
+                                    (``run``)    (``eq_run``)                (``cfo_run``)
+==================================  ===========  ==========================  ==========================
+datapath in reset                   0            0                           0
+SETTLE, SCAN, GEN, BANK             0            0                           0
+TRACK, LOCKED, and IDLE             1            1 from the first tone       1 from the first word
+(ACQ_CTRL.RUN clear)                             taken by the running loop   with the outputs separated
+==================================  ===========  ==========================  ==========================
 
-With ACQ_CTRL.RUN clear the sequencer stays in IDLE and the loops simply
-run from enable. A start in IDLE (the release, CTRL.ACQ_RESTART or a loss
-with CTRL.AUTO_REACQ) returns the loops to their presets and, as in the
-other states, clears lock in both polarizations without counting a loss. A
-write of 1 to CTRL.ACQ_RESTART with RUN clear therefore clears STATUS.LOCK_X
-and STATUS.LOCK_Y, and lock is detected again from the next window. Clearing
-RUN during acquisition moves the sequencer to IDLE in the next clock.
-Setting RUN while the datapath runs takes effect at the next start.
+In TRACK the timing loop runs from the first block. The equalizer bit is set
+in the clock after the first ``tone_valid`` of the timing detector that
+comes L_TED clocks or more after the first clock with the timing bit set,
+which is the tone of the first block that the running loop takes (L_TED is
+given in ib_tr: timing recovery, section 5). The CFO bit is set in the clock after the
+equalizer reports its outputs separated (``eq_sts.sep``, ib_eq: 2x2
+butterfly equalizer) while the equalizer bit is set. Both bits then stay set
+until the next start, and LOCKED keeps them, except that a singularity
+reinitialization of the equalizer clears the CFO bit, which is set again in
+the clock after ``eq_sts.sep`` is next seen. ACQ_STATUS.TR_RUN, EQ_RUN and
+CFO_RUN show the three bits. The restart pulse is sent in the clock after
+each start, in every state.
+
+With ACQ_CTRL.RUN clear the sequencer stays in IDLE, and the three bits
+follow the same rule as in TRACK, counted from the release or from the last
+start. The CFO averaging therefore never starts on unseparated outputs,
+whatever the state. A start in IDLE (the release, CTRL.ACQ_RESTART or a
+loss with CTRL.AUTO_REACQ) returns the loops to their presets, clears the
+equalizer and CFO bits until the tone and the separation are seen again,
+and, as in the other states, clears lock in both polarizations without
+counting a loss. A write of 1 to CTRL.ACQ_RESTART with RUN clear therefore
+clears STATUS.LOCK_X and STATUS.LOCK_Y, and lock is detected again from the
+next window. Clearing RUN during acquisition moves the sequencer to IDLE in
+the next clock, where the timing bit is set and the other two wait as after
+a start. Clearing RUN in TRACK or LOCKED keeps the equalizer and CFO bits as
+they are. Setting RUN while the datapath runs takes effect at the next
+start.
 
 The CFO estimator needs separated polarizations, because with a 45-degree
 launch the fourth-power sums of the two mixed outputs can cancel. Its
-averaging therefore restarts when the equalizer error power first falls below
-its CMA threshold (the error field of EQ_SWITCH), and the first complete
+averaging therefore restarts when the CFO bit rises, and the first complete
 estimate after that on which the two polarizations agree (ib_cfo: carrier
 frequency offset removal, section 4.5) is loaded into the NCO at gain 1.
-The same happens after every singularity reinitialization. Until the first
-load the NCO holds CFO_FREQ if CFO_CTRL.PRESET is set, else zero. After the
-load a first-order loop with the gain of CFO_CTRL.GAIN tracks the estimates,
-and with CFO_CTRL.FINE non-zero the phase search adds a frequency step every
-word from the phase advance of its segments. The term has a loop delay of
-about 38 words, drops the reports of every word derotated before an NCO load,
-and follows a residual of up to about 160 MHz (ib_cfo: carrier frequency
-offset removal, section 4.4). When the two polarizations disagree the load
-waits for the next interval, and after eight refusals the combined estimate
-is loaded. CFO_EST reports the NCO frequency, shared by both polarizations,
-and CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
-
-The equalizer's CMA threshold is met when, 64 words or more after a start,
-the error power of both polarizations is below EQ_SWITCH.ERR and the signal
-power of both is at least three quarters of the EQ_RDE_R01.R1 radius, or
-when EQ_SWITCH.WORDS words have updated the taps in CMA (ib_eq: 2x2
-butterfly equalizer, section 5.9). The error condition holds only at a high
-SNR with ERR at its reset value, so below about 15.5 dB at the equalizer
-output the CFO load waits for the word count. While EQ_CTRL.FREEZE is set
-no word updates the taps, so the word count does not advance, and with the
-error condition unmet the CFO loop holds its preset. A host that freezes
-loaded taps should preset CFO_FREQ or lower EQ_SWITCH.WORDS.
+The separation condition, the load guard, the tracking after the load and
+the frequency term of the phase search are specified by the two units.
+Until the first load the NCO holds CFO_FREQ if CFO_CTRL.PRESET is set, else
+zero. CFO_EST reports the NCO frequency, shared by both polarizations, and
+CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
 
 Lock is detected per polarization from the SNR estimate, which the demapper
-delivers once per window. A window counts as above when its estimate is at
-least LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. A
-WINDOWS of 0 acts as 1.
+delivers once per window of 16 words (ib_demap: demapper and SNR estimate,
+section 4.2). After a start the detector discards every window that holds a
+word that entered the equalizer in or before the clock of the start, or as
+one of the two words after it, because those words may have met the old
+taps. A discarded window counts neither above nor below, and it neither
+ends nor extends a run. The window grid and the words in flight are counted
+on the register side from the valid bits of the equalizer input and of the
+demapper input, which give the same grid as the estimator. A window
+counts as above when its estimate is at least LOCK_CFG.THRESHOLD, in a
+signed comparison, and as below otherwise. A WINDOWS of 0 acts as 1.
 
 A lock means that the estimate has stopped rising as well as crossed the
 threshold, because the estimate still climbs while the equalizer and phase
@@ -430,10 +448,57 @@ polarization is locked in the clock after its WINDOWS-th consecutive window
 above. With an odd WINDOWS the first chance is the first block end at or
 after the WINDOWS-th window.
 
-LOCK_CFG takes effect in the clock after its write. A run in progress keeps
-its count and its blocks, and blocks summed before the write are compared
-under the new values, so a change of WINDOWS or RISE while a polarization is
-unlocked should be followed by a write of 1 to CTRL.ACQ_RESTART.
+The reset values of WINDOWS and RISE depend on the build, as given in the
+following table. They are sized from two figures: the noise of the
+difference of two block means once the estimate has settled, and the time
+constant of the slowest loop still converging at lock, the frequency term of
+the phase search with tau = 58 words (ib_cfo: carrier frequency offset
+removal, section 4.4). A loop that converges exponentially with tau makes the
+mean of a block of B words exceed the mean of the block after it by
+d (e^(B / tau) - 1) when the later block is d short of the final value. The
+block length is chosen so that this rise at d = 0.5 dB lies well above RISE,
+and RISE so that it lies well above the noise of a settled difference. The
+noise grows at low SNR with the slope of the bias correction (section 4.4
+of the demapper specification), so it is given at 13 dB, 1 dB above the
+reset threshold, and at 20 dB, as listed in the following table.
+
+=====  ==========  =======  ==============  =============  ============  ==============  ==========
+N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock
+       (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB
+=====  ==========  =======  ==============  =============  ============  ==============  ==========
+64     128         16       192 (0.750 dB)  0.35 / 0.23    4.04 dB       1e-5 / none     none
+256    80          10       115 (0.449 dB)  0.16 / 0.12    1.49 dB       3e-6 / none     none
+448    64          8        90 (0.352 dB)   0.11 / 0.14    1.01 dB       none / 2e-4     none
+=====  ==========  =======  ==============  =============  ============  ==============  ==========
+
+The window noise is the standard deviation in dB of the corrected estimate
+of one window through the chain model, and the rates are per check, with
+none meaning no case in 400,000 checks. Both were measured by
+``make lock-study``. The window noise at N = 448 and 20 dB includes a slow
+wander of the estimate over the record, which the simulation treats as
+white, so its false-fail rate is the least certain figure of the table. The
+window stays at 16 words at every build, because the blocks and not the
+window set the noise of the check, and a shorter window would only shorten
+the alignment to the window grid. RISE keeps the early-lock rate below 1e-3
+for a slowest time constant of up to about 75 words at N = 448.
+
+A false fail is a settle check that fails on a settled estimate, and costs
+one block. An early lock is a check passed while the mean of the last block
+is 0.5 dB below the final value. Both come from a simulation of this
+detector on Gaussian window estimates with the measured noise and, for the
+early lock, an exponential approach with tau. A polarization whose estimate
+has a mean 1 dB or more below THRESHOLD needs WINDOWS windows above in a
+row, and with the window noise at 11 dB (0.61, 0.29 and 0.24 dB) the chance
+of such a run within ten times the lock-time target is below 1e-17 at every
+build (``make lock-study``).
+
+LOCK_CFG takes effect in the clock after its write. A window delivered in
+the clock of the write is still judged under the old values. The write then
+ends the run of every unlocked polarization and discards its blocks, so
+that no block summed under the old values is compared under the new ones,
+and the next window above starts a new run. A locked polarization keeps its
+lock and its run of windows below, which is counted against the new
+WINDOWS.
 
 A locked polarization loses lock in the clock after its WINDOWS-th
 consecutive window below, with no settle check. A gearbox overflow ends the
@@ -459,45 +524,53 @@ The lock time is counted in ADC words from the first valid word after the
 datapath leaves reset to the clock in which STATUS.LOCK_X and STATUS.LOCK_Y
 are both set. The target of 2^17 symbols per polarization is 669 words at
 N = 448, 1,170 at N = 256 and 4,681 at N = 64. The budget of each step at
-N = 448 and a duty of 95.7 % is given in the following table. The steps
-are taken as serial, which is the worst case, except that the CFO averaging
-runs during the radius-directed settling, because both start at the CMA
-threshold and the estimator works ahead of the derotation. Rows marked as a
-budget are allotments that the unit must confirm by measurement.
+N = 448 and a duty of 95.7 % is given in the following table, with clocks
+converted to words at that duty. The loops start one after the other as
+section 3.4 describes, and the chain latency is counted once, because every
+loop converges on the words at its own input. Rows marked as a budget are
+allotments that the unit must confirm by measurement.
 
-==========================================  =====  ====================================
-Step                                        Words  Basis
-==========================================  =====  ====================================
-Front-end preset and settling               16     ACQ_CTRL.SETTLE reset value
-Bank of the programmed dispersion           0      generated before release
-Chain latency to the SNR estimate           125    130 clocks, Architecture, section 6
-Timing pull-in                              64     budget, timing recovery
-Equalizer to the CMA threshold              160    budget, equalizer
-CFO averaging and gain-1 load               64     two intervals of 32 words (AVG 5)
-Radius-directed settling                    0      during the CFO averaging
-Phase-search pull-in of the load error      74     38 + 58 ln(158 / 83), one sigma
-Alignment to the window grid                16     one window
-Lock windows (LOCK_CFG.WINDOWS = 8)         128    eight windows of 16 words
-One repeated settle check                   64     one block of four windows
-Total                                       711    target 669
-==========================================  =====  ====================================
+=================================================  =====  ===========================================
+Step                                               Words  Basis
+=================================================  =====  ===========================================
+Front-end gain preset reaches the timing loop      24     ACQ_CTRL.SETTLE of 24 at the compensator
+                                                          output, word 23 the first at the preset
+                                                          gain (ib_fe: ADC front end, section 4.1)
+Chain latency, ADC word to the SNR estimate        105    110 clocks: 102 to the LLR output
+                                                          (``make test-top_chain_n448``) less the 5
+                                                          of the demapper, and 13 to the estimate
+                                                          (``make test-demap_snr_n448``)
+First tone of the running timing loop              8      L_TED clocks (ib_tr: timing recovery,
+                                                          section 5), design figure
+Timing pull-in                                     0      during the CMA
+Equalizer to separated outputs (``eq_sts.sep``)    160    budget, equalizer
+CFO averaging and gain-1 load                      64     budget, CFO removal, two intervals of
+                                                          32 words (AVG 5)
+Phase-search pull-in of the load error             128    budget, CFO removal, residual within
+                                                          83 MHz in 95 % of acquisitions
+Alignment to the window grid                       16     one window, design figure
+Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8 (section 3.4)
+Total                                              633    target 669
+=================================================  =====  ===========================================
 
-The budget does not close at N = 448, so the target is not met there by
-design for a load error of one sigma or more. The lock windows start only
-once the estimate is above the threshold, and every block that fails the
-settle check adds four windows. Once the estimate has stopped rising, the
-noise of the difference of two block means is about 0.055 dB rms at
-N = 448 and 16 dB or more, from the window noise of the demapper
-(4.3 / sqrt(K) dB), so a check with RISE at its reset value fails with a
-probability below 0.001. At 12 dB the slope of the bias correction raises
-that noise to about 0.08 dB, and about 0.7 % of checks fail.
+At one sigma of the load error the pull-in takes 74 words (38 +
+58 ln(158 / 83)), and the total is 579 words. A false fail adds one block
+of 64 words, which the margin of 90 words at one sigma covers and the 36
+words at 95 % do not. The first block can start inside the pull-in row when the estimate
+crosses the threshold before the pull-in ends, which the table does not
+count.
 
 The table assumes that the bank is generated while the datapath is still
 held in reset and ACQ_CTRL.KEEP_BANK is set, or that the host loads the
-bank. A generation in acquisition adds 241 words (223 clocks of generation
-and 29 clocks for the first block with the new tag to reach the multiply),
-and the scan adds its own time to that. The measured lock times are given
-in the README.
+bank. With CD_CTRL.SRC set and KEEP_BANK at its reset value of 0, every
+start generates the bank in acquisition, which adds 241 words (223 clocks of
+generation and 29 clocks for the first block with the new tag to reach the
+multiply). With CD_CTRL.SCAN set as well, the scan at the reset values of
+CD_SCAN_CFG adds 49 words (51 clocks, Dispersion coefficient generator,
+section 5.5) ahead of the generation, 290 words in all, and the target is
+not met with the scan in acquisition. A load error of three sigma adds
+about 270 words to the pull-in row, which the target does not cover. The
+measured lock times are given in the README.
 
 4 Register map
 ==============

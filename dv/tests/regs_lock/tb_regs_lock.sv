@@ -12,6 +12,11 @@ module tb_regs_lock;
   localparam int SCAN_CLOCKS = 31;  // scan stand-in, start to done
   localparam int CMUL_DELAY = 5;  // clocks for a new bank tag to reach the multiplier
   localparam logic [31:0] STAT_MAX = 32'hFFFF_FFFF;
+  localparam int FLIGHT = 20;  // clocks from the equalizer input to the SNR estimator
+  localparam int SNR_CLOCKS = 13;  // last word of a window to its estimate
+  localparam int WINDOW_WORDS = 16;
+  // Timing detector latency, from the timing recovery specification
+  localparam int L_TED = 4 + ($clog2(2 * N) + 2) / 3;
 
   `include "ib_regs_harness.svh"
 
@@ -28,31 +33,56 @@ module tb_regs_lock;
   // Driven on the falling edge from the unit's outputs, so the register file
   // and the model both sample them settled on the rising edge.
   int                    fe_duty = 100;  // percent of clocks with a front-end word
-  int                    window = 6;  // clocks per SNR window
+  int                    eq_duty = 100;  // percent of clocks with an equalizer word
+  int                    sep_toggle = 64;  // one toggle of the separation level in so many clocks
+  bit                    sep_low = 1'b0;  // outputs held unseparated
+  int                    window = WINDOW_WORDS;  // clocks per SNR window at full duty
+  logic [    FLIGHT-1:0] word_line = '0;
+  int                    snr_grid = 0;
+  int                    snr_wait = 0;
   logic [          15:0] snr_level                                                 [NPOL];
   bit                    drop_now = 1'b0;
-  int                    window_phase = 0;
   int                    gen_left = 0;
   int                    scan_left = 0;
   bit                    gen_after_scan = 1'b0;
   logic [CMUL_DELAY-1:0] bank_line;
 
   always @(negedge clk) begin
-    // Front-end words with gaps
-    sat_valid[SAT_FE] <= dp_rst_n && ($urandom_range(99) < fe_duty);
+    // Front-end and compensator words with gaps
+    sat_valid[SAT_FE]  <= dp_rst_n && ($urandom_range(99) < fe_duty);
+    sat_valid[SAT_IFO] <= dp_rst_n && ($urandom_range(99) < fe_duty);
 
-    // One SNR estimate per window
+    // Equalizer words reach the SNR estimator FLIGHT clocks later, and each
+    // window of 16 words gives an estimate SNR_CLOCKS after its last word
     snr_sts.valid <= 1'b0;
     if (dp_rst_n) begin
-      window_phase <= (window_phase + 1) % window;
-      if (window_phase == window - 1) begin
-        snr_sts.valid     <= 1'b1;
-        snr_sts.snr_db[0] <= snr_level[0];
-        snr_sts.snr_db[1] <= snr_level[1];
+      logic word_in;
+      word_in = $urandom_range(99) < eq_duty;
+      sat_valid[SAT_TR]  <= word_in;
+      sat_valid[SAT_CPR] <= word_line[FLIGHT-2];
+      word_line <= {word_line[FLIGHT-2:0], word_in};
+      if (snr_wait > 0) begin
+        snr_wait <= snr_wait - 1;
+        if (snr_wait == 1) begin
+          snr_sts.valid     <= 1'b1;
+          snr_sts.snr_db[0] <= snr_level[0];
+          snr_sts.snr_db[1] <= snr_level[1];
+        end
+      end
+      if (word_line[FLIGHT-2]) begin
+        snr_grid <= (snr_grid + 1) % WINDOW_WORDS;
+        if (snr_grid == WINDOW_WORDS - 1) snr_wait <= SNR_CLOCKS;
       end
     end else begin
-      window_phase <= 0;
+      sat_valid[SAT_TR]  <= 1'b0;
+      sat_valid[SAT_CPR] <= 1'b0;
+      word_line <= '0;
+      snr_grid  <= 0;
+      snr_wait  <= 0;
     end
+    eq_sts.singular <= dp_rst_n && ($urandom_range(255) == 0);
+    if (!dp_rst_n || sep_low) eq_sts.sep <= 1'b0;
+    else if ($urandom_range(sep_toggle - 1) == 0) eq_sts.sep <= !eq_sts.sep;
     tr_sts.drop       <= drop_now && dp_rst_n;
     tr_sts.drop_count <= 8'd3;
     drop_now = 1'b0;
@@ -152,6 +182,15 @@ module tb_regs_lock;
   logic        [31:0] m_tone;
   bit                 m_restart;
   bit                 m_run;
+  bit                 m_eq_run;
+  bit                 m_cfo_run;
+  int                 m_run_age;
+  bit                 m_flight                                           [$];
+  int                 m_grid;
+  bit                 m_window_stale;
+  bit                 m_result_stale;
+  int                 m_after_start;
+  int                 m_dropped;
   bit                 m_loss_pulse;
   bit                 m_scan_pulse;
   bit                 m_gen_pulse;
@@ -161,6 +200,7 @@ module tb_regs_lock;
   int                 m_starts;
   int                 m_losses_seen;
   int                 m_gains_seen;
+  int                 m_gen_to_track;
   bit                 m_state_seen                                       [   7];
   int                 m_entered                                          [   7];
 
@@ -171,10 +211,10 @@ module tb_regs_lock;
     m_dp          = 0;
     m_run_cfg     = 0;
     m_keep        = 0;
-    m_settle      = 16;
+    m_settle      = 24;
     m_threshold   = 16'sh0C00;
-    m_windows     = 2 * ((672 + S - 1) / S);
-    m_rise        = 51;
+    m_windows     = (N == 64) ? 16 : (N == 256) ? 10 : 8;
+    m_rise        = (N == 64) ? 192 : (N == 256) ? 115 : 90;
     m_src         = 0;
     m_scan_sel    = 0;
     m_state       = M_IDLE;
@@ -185,6 +225,14 @@ module tb_regs_lock;
     m_tone        = '0;
     m_restart     = 0;
     m_run         = 0;
+    m_eq_run      = 0;
+    m_cfo_run     = 0;
+    m_run_age     = 0;
+    m_flight.delete();
+    m_grid         = 0;
+    m_window_stale = 0;
+    m_result_stale = 0;
+    m_after_start  = 0;
     m_loss_pulse  = 0;
     m_scan_pulse  = 0;
     m_gen_pulse   = 0;
@@ -214,6 +262,10 @@ module tb_regs_lock;
 
   function automatic logic [31:0] m_lock_word();
     return 32'(m_state) | (32'(m_lock[0]) << 8) | (32'(m_lock[1]) << 9);
+  endfunction
+
+  function automatic logic [31:0] m_acq_status();
+    return m_lock_word() | (32'(m_run) << 4) | (32'(m_eq_run) << 5) | (32'(m_cfo_run) << 6);
   endfunction
 
   // The APB write of each clock is captured on the falling edge, before the
@@ -261,10 +313,42 @@ module tb_regs_lock;
     bit                swap_done;
     bit                gen_running;
     bit                scan_running;
+    bit                fresh;
+    bit                word_tag;
+    bit                tone_ok;
+    bit                looping_next;
 
     if (!rst_n) begin
       model_reset();
     end else begin
+      // Words between the equalizer input and the estimator, each tagged
+      // when it entered before a start or in the two words after it
+      fresh = 1;
+      if (!m_dp) begin
+        m_flight.delete();
+        m_grid         = 0;
+        m_window_stale = 0;
+        m_result_stale = 0;
+        m_after_start  = 0;
+      end else begin
+        fresh = !m_result_stale;
+        if (sat_valid[SAT_CPR]) begin
+          word_tag = m_flight.pop_front();
+          m_window_stale |= word_tag;
+          m_grid++;
+          if (m_grid == WINDOW_WORDS) begin
+            m_result_stale = m_window_stale;
+            m_window_stale = 0;
+            m_grid         = 0;
+          end
+        end
+        if (sat_valid[SAT_TR]) begin
+          m_flight.push_back(m_after_start > 0);
+          if (m_after_start > 0) m_after_start--;
+        end
+      end
+      if (snr_sts.valid && !fresh) m_dropped++;
+
       // Write taken in this clock
       wr          = cap_wr;
       paddr       = cap_addr;
@@ -293,7 +377,7 @@ module tb_regs_lock;
           loss[p]    = m_lock[p];
           m_count[p] = 0;
           clear_blocks(p);
-        end else if (detect && snr_sts.valid) begin
+        end else if (detect && snr_sts.valid && fresh) begin
           above = $signed(snr_sts.snr_db[p]) >= m_threshold;
           if (above != m_lock[p]) begin
             // Blocks of half the windows, each against the one before
@@ -347,7 +431,7 @@ module tb_regs_lock;
       end else begin
         case (m_state)
           M_SETTLE: begin
-            if (m_seen + int'(sat_valid[SAT_FE]) >= m_settle) begin
+            if (m_seen + int'(sat_valid[SAT_IFO]) >= m_settle) begin
               if (m_scan_sel) next = M_SCAN;
               else if (m_src && !m_keep) next = M_GEN;
               else next = M_TRACK;
@@ -416,13 +500,32 @@ module tb_regs_lock;
       if (wr && paddr == A_STATS_CTRL && pstrb[0] && pwdata[STATS_CLEAR]) m_loss_count = '0;
 
       if (next == M_SETTLE && (m_state != M_SETTLE || start)) m_seen = 0;
-      else if (next == M_SETTLE) m_seen += int'(sat_valid[SAT_FE]);
+      else if (next == M_SETTLE) m_seen += int'(sat_valid[SAT_IFO]);
       if (next != M_SCAN || start) m_scan_issued = 0;
       else if (seq_scan) m_scan_issued = 1;
       if (start) m_starts++;
       m_state_seen[int'(next)] = 1;
       if (next != m_state || (start && next == M_SETTLE)) m_entered[int'(next)]++;
+      if (m_state == M_GEN && next == M_TRACK) m_gen_to_track++;
 
+      // Stale words and windows at a start
+      if (start && m_dp) begin
+        foreach (m_flight[k]) m_flight[k] = 1;
+        if (sat_valid[SAT_TR]) m_flight[$] = 1;
+        m_after_start  = 2;
+        m_window_stale = m_grid != 0;
+        m_result_stale = 1;
+      end
+
+      // Run bits
+      looping_next  = next == M_IDLE || next == M_TRACK || next == M_LOCKED;
+      tone_ok       = m_run && m_run_age >= L_TED;
+      m_cfo_run     = dp_next && looping_next && !start
+                      && ((m_cfo_run && !eq_sts.singular) || (m_eq_run && eq_sts.sep));
+      m_eq_run      = dp_next && looping_next && !start
+                      && (m_eq_run || (tone_ok && tr_sts.tone_valid));
+      if (!(dp_next && looping_next) || start) m_run_age = 0;
+      else if (m_run && m_run_age < L_TED) m_run_age++;
       m_restart    = start;
       m_run        = dp_next && (next == M_IDLE || next == M_TRACK || next == M_LOCKED);
       m_loss_pulse = any_loss;
@@ -458,6 +561,12 @@ module tb_regs_lock;
         if (pstrb[1]) m_settle = int'(pwdata[15:8]);
       end
       if (wr && paddr == A_LOCK_CFG) begin
+        for (int p = 0; p < NPOL; p++) begin
+          if (!m_lock[p]) begin
+            m_count[p] = 0;
+            clear_blocks(p);
+          end
+        end
         if (pstrb[0]) m_threshold[7:0] = pwdata[7:0];
         if (pstrb[1]) m_threshold[15:8] = pwdata[15:8];
         if (pstrb[2]) m_windows = int'(pwdata[23:16]);
@@ -485,6 +594,8 @@ module tb_regs_lock;
   always @(negedge clk) begin
     if (rst_n) begin
       expect_value($sformatf("cycle %0d: acq_ctl.run", cycle), acq_ctl.run, m_run);
+      expect_value($sformatf("cycle %0d: acq_ctl.eq_run", cycle), acq_ctl.eq_run, m_eq_run);
+      expect_value($sformatf("cycle %0d: acq_ctl.cfo_run", cycle), acq_ctl.cfo_run, m_cfo_run);
       expect_value($sformatf("cycle %0d: acq_ctl.restart", cycle), acq_ctl.restart, m_restart);
       expect_value($sformatf("cycle %0d: acq_ctl.lock", cycle), acq_ctl.lock, {m_lock[1], m_lock[0]
                    });
@@ -539,7 +650,7 @@ module tb_regs_lock;
           setup_mask = (32'(1) << STATUS_LOCK_X) | (32'(1) << STATUS_LOCK_Y)
                      | (32'(1) << STATUS_DP_ACTIVE);
         end
-        A_ACQ_STATUS: setup_want = m_lock_word();
+        A_ACQ_STATUS: setup_want = m_acq_status();
         A_IRQ_STATUS: begin
           setup_want = (32'(m_irq[0]) << IRQ_LOCK_LOSS_X) | (32'(m_irq[1]) << IRQ_LOCK_LOSS_Y)
                      | (32'(m_irq[2]) << IRQ_LOCK_X) | (32'(m_irq[3]) << IRQ_LOCK_Y);
@@ -675,6 +786,33 @@ module tb_regs_lock;
   endtask
 
   // Host restart in tracking and while acquiring
+  // A restart while locked with one window per lock: the windows of words
+  // equalized before it are good, the later ones below the threshold, so no
+  // lock may follow
+  task automatic stale_windows();
+    int dropped;
+    u_apb.write(A_LOCK_CFG, 32'h0001_0A00);  // 10 dB, one window, no settle check
+    set_snr(16'h0F00, 16'h0F00);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_LOCKED, 400, "lock before the stale restart");
+    dropped = m_dropped;
+    eq_duty = 60;
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track after the stale restart");
+    set_snr(16'h0200, 16'h0200);
+    windows_pass(6);
+    expect_value("no lock from windows before the restart", m_lock[0] || m_lock[1], 0);
+    checks++;
+    if (m_dropped == dropped) begin
+      errors++;
+      $error("no stale window was dropped after the restart");
+    end
+    read_all("stale restart");
+    eq_duty = 100;
+    set_snr(16'h0F00, 16'h0F00);
+    wait_state(M_LOCKED, 400, "lock after the stale restart");
+  endtask
+
   task automatic host_restart();
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     read_all("restart");
@@ -723,7 +861,8 @@ module tb_regs_lock;
     u_apb.write(A_LOCK_CFG, 32'h4005_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track with odd WINDOWS");
-    windows_pass(7);
+    // Up to three windows after the start hold words equalized before it
+    windows_pass(10);
     expect_value("odd WINDOWS locks at the next block end", m_lock[0] && m_lock[1], 1);
     read_all("odd windows");
     u_apb.write(A_LOCK_CFG, 32'h0003_0A00);
@@ -774,6 +913,27 @@ module tb_regs_lock;
     u_apb.write_error(A_CD_CTRL, 32'((1 << CD_CTRL_SRC) | (1 << CD_CTRL_SCAN_GO)), 4'hF,
                       "SCAN_GO while the scan runs");
     u_apb.idle(SCAN_CLOCKS + GEN_CLOCKS + 20);
+    u_apb.write(A_CD_CTRL, 32'h0);
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+  endtask
+
+  // CD_CTRL.SRC cleared in GEN. With SETTLE at 0 a restart reaches GEN two
+  // clocks after its write, where the next write takes the generator's
+  // start clock and clears SRC.
+  task automatic gen_to_track();
+    logic [31:0] rdata;
+    bit          slverr;
+    int          seen;
+    seen = m_gen_to_track;
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0001);  // RUN, SETTLE 0
+    u_apb.write(A_CD_CTRL, 32'(1 << CD_CTRL_SRC));
+    u_apb.idle(GEN_CLOCKS + 20);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    u_apb.transfer(1'b1, A_CD_CTRL, 32'h0, 4'hF, rdata, slverr);
+    wait_state(M_TRACK, 100, "track after SRC cleared");
+    read_all("SRC cleared in GEN");
+    expect_value("GEN left for TRACK when SRC is cleared", m_gen_to_track - seen, 1);
+    u_apb.idle(GEN_CLOCKS + 20);
     u_apb.write(A_CD_CTRL, 32'h0);
     u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
   endtask
@@ -917,6 +1077,83 @@ module tb_regs_lock;
     snap_and_read();
   endtask
 
+  // With RUN clear, and after RUN is cleared in TRACK, the CFO bit waits for
+  // separated outputs
+  task automatic wait_cfo_run(string what);
+    for (int k = 0; k < 4000 && !m_cfo_run; k++) @(posedge clk);
+    expect_value(what, m_cfo_run, 1);
+  endtask
+
+  task automatic idle_run_bits();
+    u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
+    u_apb.write(A_LOCK_CFG, 32'h0004_0A00);
+    set_snr(16'h0F00, 16'h0F00);
+    sep_low = 1'b1;
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A00);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    windows_pass(8);
+    expect_value("IDLE: timing runs", m_run, 1);
+    expect_value("IDLE: equalizer runs after the first tone", m_eq_run, 1);
+    expect_value("IDLE: no CFO averaging before separation", m_cfo_run, 0);
+    read_all("idle unseparated");
+    sep_low = 1'b0;
+    wait_cfo_run("IDLE: CFO averaging after separation");
+    read_all("idle separated");
+
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+    sep_low = 1'b1;
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before RUN is cleared");
+    windows_pass(2);
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A00);
+    windows_pass(4);
+    expect_value("RUN cleared in TRACK: still IDLE", m_state, M_IDLE);
+    expect_value("RUN cleared in TRACK: no CFO averaging before separation", m_cfo_run, 0);
+    read_all("run cleared unseparated");
+    sep_low = 1'b0;
+    wait_cfo_run("RUN cleared in TRACK: CFO averaging after separation");
+    u_apb.write(A_ACQ_CTRL, 32'h0000_0A01);
+  endtask
+
+  // A LOCK_CFG write during a run restarts the run of an unlocked
+  // polarization, and a locked one keeps its lock and its windows below
+  task automatic lock_cfg_write();
+    int level;
+    u_apb.write(A_LOCK_CFG, 32'hC010_0A00);  // 10 dB over 16 windows, rise 0.75 dB
+    level = 16'h0B00;
+    set_snr(level, level);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before the LOCK_CFG write");
+    // Steps of 1 dB a window, so a block of two rises by 2 dB, or by 1 dB
+    // where the drift of the steps against the window grid repeats a level
+    for (int k = 0; k < 12; k++) begin
+      windows_pass(1);
+      level += 256;
+      set_snr(level, level);
+    end
+    expect_value("no lock before the write", m_lock[0] || m_lock[1], 0);
+    u_apb.write(A_LOCK_CFG, 32'hC004_0A00);  // 4 windows, same rise
+    for (int k = 0; k < 6; k++) begin
+      windows_pass(1);
+      level += 256;
+      set_snr(level, level);
+    end
+    expect_value("no lock while rising after the write", m_lock[0] || m_lock[1], 0);
+    read_all("rising after the LOCK_CFG write");
+    windows_pass(8);
+    expect_value("lock once settled after the write", m_lock[0] && m_lock[1], 1);
+
+    // Locked: a run of windows below survives the write
+    set_snr(16'h0200, level);
+    windows_pass(2);
+    u_apb.write(A_LOCK_CFG, 32'hC004_0A00);
+    windows_pass(3);
+    expect_value("loss counted across the write", {m_lock[1], m_lock[0]}, 2'b10);
+    read_all("loss across the LOCK_CFG write");
+    u_apb.write(A_LOCK_CFG, 32'h0004_0A00);
+    set_snr(16'h0F00, 16'h0F00);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -927,12 +1164,13 @@ module tb_regs_lock;
     m_starts      = 0;
     m_losses_seen = 0;
     m_gains_seen  = 0;
+    m_gen_to_track = 0;
     foreach (m_state_seen[s]) begin
       m_state_seen[s] = 0;
       m_entered[s]    = 0;
     end
     set_snr(0, 0);
-    window = 4 + $urandom_range(4);
+    sep_toggle = 16 + $urandom_range(112);
 
     rst_n  = 1'b0;
     repeat (4) @(posedge clk);
@@ -943,11 +1181,15 @@ module tb_regs_lock;
     lock_and_loss();
     auto_reacquire();
     host_restart();
+    stale_windows();
     settle_rule();
     bank_steps();
+    gen_to_track();
     restart_in_scan();
     resets_mid_acquisition();
     run_clear();
+    idle_run_bits();
+    lock_cfg_write();
 
     // The scenarios must have reached what they aimed at
     foreach (m_state_seen[s]) expect_value($sformatf("state %0d visited", s), m_state_seen[s], 1);
