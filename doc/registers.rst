@@ -313,6 +313,7 @@ EQ_CTRL        11:8    MU_CMA      RW    9           CMA step 2^-MU_CMA
 EQ_CTRL        15:12   MU_RDE      RW    11          RDE step 2^-MU_RDE
 EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
 EQ_CTRL        23:20   SING_K      RW    4           singularity check every 2^SING_K words
+EQ_CTRL        24      EST         RW    1           start from the polarization estimate
 EQ_SWITCH      15:0    WORDS       RW    2048        CMA words before the switch to RDE
 EQ_SWITCH      31:16   ERR         RW    0x0100      CMA error power threshold (1.0)
 EQ_RADIUS      15:0    CMA_R2      RW    0x0D33      CMA radius squared (13.2)
@@ -320,6 +321,7 @@ EQ_RDE_R01     15:0    R0          RW    0x0200      inner radius squared (2)
 EQ_RDE_R01     31:16   R1          RW    0x0A00      middle radius squared (10)
 EQ_RDE_R2      15:0    R2          RW    0x1200      outer radius squared (18)
 EQ_SING        15:0    THR         RW    0x2000      cross-correlation threshold, Q1.15 (0.25)
+EQ_SING        31:16   SEP         RW    0x1000      separation threshold, Q1.15 (0.125)
 EQ_TAP_INDEX   4:0     TAP         RW    0           tap, below EQ_TAPS
 EQ_TAP_INDEX   9:8     FILTER      RW    0           0 xx, 1 xy, 2 yx, 3 yy
 EQ_TAP_DATA    15:0    RE          RW    see text    real part, Q2.14
@@ -336,8 +338,8 @@ The reset step sizes, switch count and singularity settings let a launch at
 45 degrees with 45 degrees of phase between the polarizations separate them
 in CMA before the switch. With the earlier values of 10, 12 and 256 words
 the switch came first and the equalizer stayed near 0 to 3 dB. WORDS is the
-fallback of the switch, which normally comes from the error power once the
-outputs are separated and at full power. It is long enough for the
+fallback of the switch, which normally comes from the separation level or
+the error power once the outputs are at full power. It is long enough for the
 45-degree launches of ``make test-top_lock_time``, at step sizes of 10 and
 12, to separate in CMA.
 

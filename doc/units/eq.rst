@@ -19,11 +19,14 @@ adaptation module holds the taps and adapts them by a delayed, decimated LMS
 update. The error is the constant modulus (CMA) error during acquisition and
 the radius-directed (RDE) error for 16-QAM after the switch. The adaptation
 module also checks the taps for the singular solution, in which both outputs
-carry the same polarization, measures the error and signal power of each
-output, and counts the clipped components.
+carry the same polarization at any delay, measures the error and signal
+power of each output, tells the CFO estimator when the two outputs are
+separated, and counts the clipped components.
 
-The taps start as a centre spike or from the tap window, and they can be
-frozen and loaded by register.
+After a start the taps take one of nine unitary centre-tap settings, chosen
+from a polarization estimate formed in Stokes space over the first words
+(section 5.12). They can also start as a centre spike or from the tap
+window, and they can be frozen and loaded by register.
 
 1.1 Ports
 ---------
@@ -43,7 +46,7 @@ i_side     in   side_t                           sideband of the word
 i_cfg      in   eq_cfg_t                         pending settings
 i_epoch    in   logic                            pending epoch, taken while in reset
 i_taps     in   eq_taps_t                        tap window
-i_acq      in   acq_ctl_t                        acquisition control (restart, run, lock_loss)
+i_acq      in   acq_ctl_t                        acquisition control (restart, eq_run, lock_loss)
 o_valid    out  logic                            output word valid
 o_data     out  csym_t [NPOL-1:0][S-1:0]         symbols, index 0 earliest
 o_side     out  side_t                           sideband of the word
@@ -182,6 +185,7 @@ Event at clock t                                     Taps written at clock t
                                                      centre spike
 Valid word whose epoch differs from the active       the window if ``i_cfg.load_taps`` is 1, else
 epoch                                                no write
+Start choice due (section 5.12)                      the chosen start
 Singularity recovery due (section 5.7)               the Y row rewritten from the X row
 Update due (section 5.5)                             every tap updated
 ===================================================  ===============================================
@@ -321,7 +325,8 @@ that clock:
 
 * no event of a higher priority in the table of section 4.2 applies,
 * word k has not been discarded (section 5.6),
-* EQ_CTRL.FREEZE is 0 in the active settings and ``i_acq.run`` is 1.
+* EQ_CTRL.FREEZE is 0 in the active settings, ``i_acq.eq_run`` is 1 and no
+  start estimate is pending (section 5.12).
 
 Otherwise its gradient is dropped and the taps keep their values.
 
@@ -330,11 +335,11 @@ Otherwise its gradient is dropped and the taps keep their values.
 
 An event at clock t that rewrites the taps or the settings discards every word
 that entered from clock t - 10 to clock t - 1. The events are a restart, a
-valid word with a new epoch (with or without a tap load) and a singularity
-recovery. A word discarded at clock t makes no contribution registered at
+valid word with a new epoch (with or without a tap load), the write of the
+chosen start and a singularity recovery. A word discarded at clock t makes no contribution registered at
 clock t or later: it does not update the taps, and it adds nothing to the
-power averages, the age count, the CMA word count or the switch decision. The
-start lane and the check count of sections 5.2 and 5.7 count every valid
+power averages, the separation averages, the start estimate, the age count,
+the CMA word count or the switch decision. The start lane and the check count of sections 5.2 and 5.7 count every valid
 word, discarded or not. The word that enters at clock t itself is kept,
 because it is filtered with the taps written at clock t. The datapath reset
 discards every word in flight.
@@ -342,36 +347,50 @@ discards every word in flight.
 5.7 Singularity check and recovery
 ----------------------------------
 
-A check starts at the entry of every word k whose count since the datapath
-reset, taken modulo 2^15, has its low EQ_CTRL.SING_K bits all at one, so the
-first check is on word 2^SING_K - 1 and then every 2^SING_K words. SING_K
-and THR are those of the settings that word k is filtered with, so a word
-that brings a new epoch uses the new settings. The check reads the taps held
-at clock t_k + 1 (those word k is filtered with). With wx(t) the X row
-(xx, xy) and wy(t) the Y row (yx, yy) as complex integers, it forms:
+A singular solution can carry the same polarization on the second output
+some symbols later than on the first, so the check correlates the X and Y
+rows over a range of lags. A check is due at the entry of every word k whose
+count since the datapath reset, taken modulo 2^15, has its low EQ_CTRL.SING_K
+bits all at one, so the first check is due on word 2^SING_K - 1 and then
+every 2^SING_K words. It starts if no earlier check is still forming its lag
+products, that is, if no check started after clock t_k - NLAG, and it is
+skipped otherwise. SING_K and THR are those of the settings that word k is
+filtered with, so a word that brings a new epoch uses the new settings.
+
+A check reads the taps held at clock t_k + 1 (those word k is filtered with)
+into a copy and forms one lag per clock from it. With wx(t) the X row (xx,
+xy) and wy(t) the Y row (yx, yy) as complex integers, both zero outside taps
+0 to EQ_TAPS - 1, and lags l = -L to L with L = (EQ_TAPS - 1) / 2, it forms:
 
 .. code-block:: text
 
-   C   = sum over t of  wxx(t) conj(wyx(t)) + wxy(t) conj(wyy(t))
-   Ex  = sum over t of  |wxx(t)|^2 + |wxy(t)|^2
-   Ey  = sum over t of  |wyx(t)|^2 + |wyy(t)|^2
-   cr  = round_shift(Re C, 14)        ci = round_shift(Im C, 14)
-   ex  = round_shift(Ex, 14)          ey = round_shift(Ey, 14)
-   ax  = round_shift(THR ex, 15)      ay = round_shift(THR ey, 15)
-   singular  =  cr^2 + ci^2  >  ax ay
+   C(l) = sum over t of  wxx(t) conj(wyx(t + l)) + wxy(t) conj(wyy(t + l))
+   Ex   = sum over t of  |wxx(t)|^2 + |wxy(t)|^2
+   Ey   = sum over t of  |wyx(t)|^2 + |wyy(t)|^2
+   cr   = round_shift(Re C(l), 14)     ci = round_shift(Im C(l), 14)
+   ex   = round_shift(Ex, 14)          ey = round_shift(Ey, 14)
+   ax   = round_shift(THR ex, 15)      ay = round_shift(THR ey, 15)
+   hit(l)    =  cr^2 + ci^2  >  ax ay
+   singular  =  hit(l) for at least one l
 
-with THR the unsigned value of EQ_SING.THR (Q1.15). The test is the squared
-normalized cross-correlation \|C\|^2 / (Ex Ey) against THR^2 without a divide,
-and it is false when either row is zero. Every value is exact, and none
-needs saturation (cr and ci fit in 24 bits, ex, ey, ax and ay in 24 bits
-unsigned).
+with THR the unsigned value of EQ_SING.THR (Q1.15). NLAG = EQ_TAPS lags are
+tested, 7, 15 and 21 at EQ_TAPS = 7, 15 and 21. Each lag is the squared
+normalized cross-correlation \|C(l)\|^2 / (Ex Ey) against THR^2 without a
+divide, and it is false when either row is zero. Every value is exact, and
+none needs saturation. A Y row that copies the X row d taps later gives
+\|C(-d)\|^2 = Ex Ey when no tap falls off the row. A separating solution
+gives C(l) near zero at every lag, because for a unitary channel with a
+common impulse response g the sum at lag l is the inner product of the two
+rows of the unitary matrix times the autocorrelation of g.
 
 If the check of word k finds the taps singular, the recovery is due at clock
-t_k + 8. It then takes place if no restart, new epoch or reset applies in
-that clock, the check has not been discarded by an event from clock t_k + 1
-to t_k + 7 (the events of section 5.6), EQ_CTRL.FREEZE is 0 and
-``i_acq.run`` is 1. The recovery rewrites the Y row as the time-reversed
-conjugate orthogonal of the X row held in that clock:
+t_k + SING_LAT with SING_LAT = 9 + NLAG (16, 24 and 30 at EQ_TAPS = 7, 15
+and 21). It then takes place if no restart, new epoch, start choice or reset
+applies in that clock, the check has not been discarded by an event from
+clock t_k + 1 to t_k + SING_LAT - 1 (the events of section 5.6),
+EQ_CTRL.FREEZE is 0, ``i_acq.eq_run`` is 1 and no start estimate is pending.
+The recovery rewrites the Y row as the time-reversed conjugate orthogonal of
+the X row held in that clock:
 
 .. code-block:: text
 
@@ -412,8 +431,8 @@ the reset threshold while the polarizations are still mixed, as it does with
 the spike taps at the reset gain target of the front end. The switch on the
 error power therefore also needs a signal power floor (section 5.9). The
 reset value of EQ_SWITCH.ERR (1.0) is met only by a separated output at a
-high SNR, so at a lower SNR the switch comes from EQ_SWITCH.WORDS unless ERR
-is raised.
+high SNR, so the switch also accepts the separation level of section 5.13,
+which does not depend on the SNR.
 
 5.9 Mode switch
 ---------------
@@ -427,11 +446,11 @@ the state:
 * the CMA word count (16 bits, saturating) counts kept words that update the
   taps while the state is CMA.
 
-The error condition holds when the age count is 64, the error power of both
-polarizations is below EQ_SWITCH.ERR and the signal power of both
+The error condition holds when the age count is 64, the signal power of both
 polarizations is at least the floor F = R1 - floor(R1 / 4), with R1 the
-unsigned value of EQ_RDE_R01.R1. The powers are those held at clock
-t_k + 10. At the reset radii F is 0x0780 (7.5), three quarters of the mean
+unsigned value of EQ_RDE_R01.R1, and either the error power of both
+polarizations is below EQ_SWITCH.ERR or ``o_sts.sep`` is 1. The powers and
+the separation level are those held at clock t_k + 10. At the reset radii F is 0x0780 (7.5), three quarters of the mean
 power of 16-QAM. The switch condition holds in state CMA when the error
 condition holds or the CMA word count has reached EQ_SWITCH.WORDS, so a
 WORDS of 0 switches on the first kept word. When it holds the state becomes
@@ -441,8 +460,8 @@ after each start, whatever EQ_CTRL.MODE forces, and the CFO estimator uses
 it to restart its averaging.
 
 A start is the datapath reset, a restart or a lock loss. At a start clock
-the state is set to CMA and both counters and the four power accumulators
-are set to zero, and any word contribution due to them in that clock is
+the state is set to CMA and both counters, the four power accumulators and
+the separation averages (section 5.13) are set to zero, and any word contribution due to them in that clock is
 lost. A restart also rewrites the taps (section 4.2) and discards the words
 in flight. A lock loss (``i_acq.lock_loss``) leaves the taps and the words in
 flight alone. ``i_acq.lock`` is not used. A restart or lock loss while the
@@ -451,10 +470,12 @@ datapath is in reset has no effect.
 5.10 Freezing and holding
 -------------------------
 
-While EQ_CTRL.FREEZE is 1 in the active settings or ``i_acq.run`` is 0, the
-taps change only by the reset, a restart or a tap load with a new epoch. The
-gradient, powers, counters and switch state keep running, so the error power
-can be read with frozen or loaded taps. The CMA word count does not advance
+While EQ_CTRL.FREEZE is 1 in the active settings, ``i_acq.eq_run`` is 0 or
+a start estimate is pending, the taps change only by the reset, a restart, a
+tap load with a new epoch or the write of the chosen start. The gradient,
+powers, separation level, counters and switch state keep running, so the
+error power and ``o_sts.sep`` can be read with frozen or loaded taps, and the
+switch can come from the separation level. The CMA word count does not advance
 because no word updates the taps.
 
 5.11 Step gear
@@ -476,8 +497,12 @@ both input polarizations i, in integer units:
    x_in = floor((sum over g and i of re(u_i)^2 + im(u_i)^2) / 2^7)
 
 which is the mean squared magnitude of these eight samples in Q8.8 squared
-level units (at most 32768). Every valid word adds to the average at clock
-t_k + 9, whether it is discarded or not:
+level units (at most 32768). Every valid word that entered with
+``i_acq.eq_run`` at 1 adds to the average at clock t_k + 9, whether it is
+discarded or not, and a word that entered with eq_run at 0 adds nothing and
+is not counted. The gear is therefore formed only from words that the
+acquisition releases to the equalizer, which follow the front-end gain
+preset:
 
 .. code-block:: text
 
@@ -485,7 +510,8 @@ t_k + 9, whether it is discarded or not:
    A_in = A_in + x_in - floor(A_in / 16)    later words, 20 bits
    P_in = floor(A_in / 16)
 
-The datapath reset sets A_in and the word count to zero. A restart, a lock
+The first 16 words are the first 16 counted words. The datapath reset sets
+A_in and the word count to zero. A restart, a lock
 loss, a new epoch and a singularity recovery leave them alone, because the
 input power belongs to the channel and not to the taps. The gear of word k is
 fixed at clock t_k + 6 from the average held in that clock, as given in the
@@ -506,6 +532,122 @@ squared level units at gear 0. The unit's scale (10) and the front end at a
 gain of 1.0 with 12 dB of ADC backoff (about 7.5) take gear 0, so their
 updates follow MU alone. The reset gain target of the front end takes
 gear 1.
+
+5.12 Polarization start
+-----------------------
+
+A centre-spike start at a launch of 45 degrees puts equal power of both
+sources into each output. The CMA cost is then on a saddle, its mean
+gradient has no separating component, and separation grows only out of
+gradient noise. The unit therefore measures the polarization of the input in
+Stokes space over the first words and starts from the closest of nine
+unitary settings.
+
+For a polarization-multiplexed 16-QAM signal the covariance of the Stokes
+vectors of the received samples has its smallest eigenvalue along the Stokes
+vector v of the launched X polarization, and the eigenvalues across v are
+equal. For a unit direction d the quadratic form d^T M d is therefore
+smallest for the direction closest to plus or minus v. Noise adds the same
+amount in every direction, so the choice does not depend on the SNR.
+
+A start estimate becomes pending when the datapath reset or a restart writes
+the centre spike and EQ_CTRL.EST is 1 in the settings active after that
+clock (``i_cfg.est`` at the reset, and at a restart ``i_cfg.est`` if the same
+clock loads a new epoch, else the active EST). The sums and the word count
+below are then set to zero. A new epoch that loads the tap window cancels a
+pending estimate. While an estimate is pending no word updates the taps and
+no recovery takes place.
+
+Each kept word k that entered with ``i_acq.eq_run`` at 1 adds at clock
+t_k + 10, while the estimate is pending and fewer than W_EST words have been
+added, the moments of the on-time samples u_X(2n) and u_Y(2n) of all G_LMS
+gradient lanes (the samples of section 5.11). With xr, xi, yr and yi the
+integer parts of these two samples:
+
+.. code-block:: text
+
+   S1 = xr^2 + xi^2 - yr^2 - yi^2
+   S2 = 2 (xr yr + xi yi)
+   S3 = 2 (xr yi - xi yr)
+   s_j  = saturate(floor(S_j / 2^8), 12)                j = 1, 2, 3
+   M_jk = M_jk + sum over the gradient lanes of s_j s_k  jk = 11, 22, 33, 12, 13, 23
+
+W_EST = 2^E_EST words are added, with E_EST = 8, 6 and 5 at N = 64, 256
+and 448 (1024, 1024 and 896 samples). All sums are exact, in 36 bits.
+
+Let c be the clock at which the W_EST-th word is added. The nine costs of
+the following table are then formed one per clock, cost j registered at
+clock c + 1 + j, and the first index with the smallest cost is chosen. At
+clock c + 11 the chosen start is written, unless the reset, a restart or a
+tap load applies in that clock, and the estimate is no longer pending. The
+chosen start is zero at every tap except the centre tap c of each filter,
+which takes the values of the table in Q2.14 (real, imaginary). The X row is
+the conjugate of the Jones vector e whose Stokes vector is d, and the Y row
+is its orthogonal (-e_2, e_1), so every start is unitary.
+
+===  ==================  ===============================  ================  ================  ================  ================
+j    d (Stokes)          Cost                             xx                xy                yx                yy
+===  ==================  ===============================  ================  ================  ================  ================
+0    (1, 0, 0)           2 M_11                           16384, 0          0, 0              0, 0              16384, 0
+1    (0, 1, 0)           2 M_22                           11585, 0          11585, 0          -11585, 0         11585, 0
+2    (0, 0, 1)           2 M_33                           11585, 0          0, -11585         0, -11585         11585, 0
+3    (1, 1, 0) / r2      M_11 + M_22 + 2 M_12             15137, 0          6270, 0           -6270, 0          15137, 0
+4    (1, -1, 0) / r2     M_11 + M_22 - 2 M_12             15137, 0          -6270, 0          6270, 0           15137, 0
+5    (1, 0, 1) / r2      M_11 + M_33 + 2 M_13             15137, 0          0, -6270          0, -6270          15137, 0
+6    (1, 0, -1) / r2     M_11 + M_33 - 2 M_13             15137, 0          0, 6270           0, 6270           15137, 0
+7    (0, 1, 1) / r2      M_22 + M_33 + 2 M_23             11585, 0          8192, -8192       -8192, -8192      11585, 0
+8    (0, 1, -1) / r2     M_22 + M_33 - 2 M_23             11585, 0          8192, 8192        -8192, 8192       11585, 0
+===  ==================  ===============================  ================  ================  ================  ================
+
+The cost of row j is twice d^T M d, and r2 stands for the square root of 2.
+The eighteen directions plus and minus d lie within 35.3 degrees of every
+point of the sphere, so the chosen start leaves a mix of at most about 18
+degrees between the sources in each output, which CMA removes at the rate of
+a launch of that angle. The write of the chosen start is an event of section
+5.6, and it also clears the separation averages.
+
+5.13 Separation
+---------------
+
+``o_sts.sep`` tells the CFO estimator that the two outputs are separated well
+enough for its averaging to start. It is formed from the normalized
+covariance of the powers of the two outputs, which is zero for separated
+outputs at any SNR and any residual intersymbol interference, negative for
+a mix (-0.34 for 16-QAM at 45 degrees) and positive for a singular pair. It
+is measured on the outputs only, so it works with frozen or loaded taps.
+
+Each kept word k adds at clock t_k + 10, from the squared magnitudes p_X and
+p_Y of section 5.8 of all G_LMS gradient lanes:
+
+.. code-block:: text
+
+   q_o = floor(p_o / 2^12)                      o = X, Y
+   X   = sum over the lanes of q_X
+   Y   = sum over the lanes of q_Y
+   Z   = sum over the lanes of q_X q_Y
+   A   = A + x                                  first W_EST words
+   A   = A + x - floor(A / W_EST)               later words, for A_X, A_Y, A_Z
+
+with W_EST as in section 5.12. With the means Xm = floor(A_X / W_EST),
+Ym = floor(A_Y / W_EST) and Zm = floor(A_Z / W_EST), the separation test is
+
+.. code-block:: text
+
+   P   = Xm Ym
+   D   = G_LMS Zm - P
+   T   = SEP floor(P / 2^16)
+   sep = (W_EST words added) and |D| < 2 T
+
+with SEP the unsigned value of EQ_SING.SEP (Q1.15). The test is |D| / P
+below SEP without a divide. The reset value 0x1000 (0.125) is met by a mix
+of less than about 19 degrees. The test is pipelined in three stages, so the
+level held at clock c + 3 is the result for the averages held at clock c.
+
+The three averages and the word count are set to zero at a start (section
+5.9) and whenever the taps are rewritten (a tap load with a new epoch, the
+write of the chosen start and a singularity recovery), and a contribution
+due in that clock is lost. The level then stays 0 until W_EST words have been
+added again.
 
 6 Timing
 ========
@@ -544,10 +686,18 @@ and the saturation, and it is the only stage that reads the taps it writes.
 The input power takes one multiplier stage for the squares of the on-time
 samples, one addition per lane, a sum of four lanes and the average, each
 in a stage of its own.
-The singularity check registers the tap products, adds them in three
-stages, forms the squares and scaled energies in one multiplier stage, the
-sum of squares in one adder stage and the product of the energies in one
-more multiplier stage, and compares in the clock of the recovery.
+The singularity check copies the taps in one stage and then passes one lag
+per clock through a single product array. Each lag registers its tap
+products, adds them in three stages, forms the squares and scaled energies
+in one multiplier stage, the sum of squares in one adder stage and the
+product of the energies in one more multiplier stage, and compares in a
+stage of its own, and the result of the check is registered before the
+recovery. The start estimate forms the sample products at t_k + 5, the
+Stokes components at t_k + 6, their products at t_k + 7, the lane sums at
+t_k + 8 and t_k + 9 and adds them at t_k + 10, and it forms and compares one
+cost per clock in two stages. The separation statistic forms its lane
+products at t_k + 7, the lane sums at t_k + 8 and t_k + 9, the averages at
+t_k + 10, and the test in three stages.
 
 7 Status
 ========
@@ -560,6 +710,7 @@ Field         Width    Meaning
 mode          2        error mode a word at clock t_k + 6 would take now, 1 CMA, 2 RDE
 singular      1        pulse, the Y row was rewritten by a singularity recovery
 cma_met       1        pulse, switch condition met after a start (section 5.9)
+sep           1        level, outputs separated for the CFO estimate (section 5.13)
 err_pow       2 x 16   error power per polarization, Q8.8 (section 5.8)
 sig_pow       2 x 16   signal power per polarization, Q8.8 (section 5.8)
 ============  =======  =================================================================
@@ -574,7 +725,8 @@ and no unknown value leaves with a valid word. The adaptation module checks
 that the taps change only with a kept valid word, a recovery, a restart or a
 load, that the leakage never raises the magnitude of a tap, that a tap which
 leaves the range is clipped to its limit, and that the taps are stable while
-frozen or held. It also checks that the step gear stays 0 until the first
+frozen or held, that no word updates the taps while a start estimate is
+pending, and that a chosen start is unitary at its centre tap. It also checks that the step gear stays 0 until the first
 input average is complete, that the input average stays in range, and that
 a switch on the error power comes with both signal powers at the floor. The
 tap span and the latency are checked at elaboration.
