@@ -304,7 +304,7 @@
  * Equalizer
  * -------------------------------------------------------------------------- */
 #define IB_EQ_CTRL                      0x100u
-#define IB_EQ_CTRL_RESET                0x0040B900u
+#define IB_EQ_CTRL_RESET                0x0140B900u
 #define IB_EQ_CTRL_FREEZE_SHIFT         0
 #define IB_EQ_CTRL_FREEZE_MASK          0x00000001u /* RW */
 #define IB_EQ_CTRL_LOAD_TAPS_SHIFT      1
@@ -319,6 +319,8 @@
 #define IB_EQ_CTRL_LEAK_MASK            0x000F0000u /* RW */
 #define IB_EQ_CTRL_SING_K_SHIFT         20
 #define IB_EQ_CTRL_SING_K_MASK          0x00F00000u /* RW */
+#define IB_EQ_CTRL_EST_SHIFT            24
+#define IB_EQ_CTRL_EST_MASK             0x01000000u /* RW */
 
 #define IB_EQ_SWITCH                    0x104u
 #define IB_EQ_SWITCH_RESET              0x01000800u
@@ -345,9 +347,11 @@
 #define IB_EQ_RDE_R2_R2_MASK            0x0000FFFFu /* RW */
 
 #define IB_EQ_SING                      0x114u
-#define IB_EQ_SING_RESET                0x00002000u
+#define IB_EQ_SING_RESET                0x10002000u
 #define IB_EQ_SING_THR_SHIFT            0
 #define IB_EQ_SING_THR_MASK             0x0000FFFFu /* RW */
+#define IB_EQ_SING_SEP_SHIFT            16
+#define IB_EQ_SING_SEP_MASK             0xFFFF0000u /* RW */
 
 /* Tap and snapshot windows; filters 0 xx, 1 xy, 2 yx, 3 yy */
 #define IB_EQ_TAP_INDEX                 0x118u

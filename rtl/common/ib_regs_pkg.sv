@@ -259,11 +259,13 @@ package ib_regs_pkg;
     logic [3:0]  mu_rde;
     logic [3:0]  leak;
     logic [3:0]  sing_k;
+    logic        est;                // start from the polarization estimate
     logic [15:0] switch_words;
     logic [15:0] switch_err;
     logic [15:0] cma_r2;
     logic [2:0][15:0] rde_r2;
     logic [15:0] sing_thr;
+    logic [15:0] sep_thr;            // separation threshold, Q1.15
   } eq_cfg_t;
 
   typedef struct packed {

@@ -89,12 +89,12 @@ module ib_regs_shadow
     32'hFFFF_FF01,  // CPR_CTRL
     32'hFFFF_FFFF,  // CFO_FREQ
     32'h000F_FF03,  // CFO_CTRL
-    32'h0000_FFFF,  // EQ_SING
+    32'hFFFF_FFFF,  // EQ_SING
     32'h0000_FFFF,  // EQ_RDE_R2
     32'hFFFF_FFFF,  // EQ_RDE_R01
     32'h0000_FFFF,  // EQ_RADIUS
     32'hFFFF_FFFF,  // EQ_SWITCH
-    32'h00FF_FF33,  // EQ_CTRL
+    32'h01FF_FF33,  // EQ_CTRL
     32'hFFFF_FFFF,  // TR_PHASE
     32'hFFFF_FFFF,  // TR_PERIOD
     32'h03FF_03FF,  // TR_BINS
@@ -120,12 +120,12 @@ module ib_regs_shadow
     32'h0000_1000,  // CPR_CTRL: slip threshold 16
     32'h0000_0000,  // CFO_FREQ
     32'h0006_4400,  // CFO_CTRL: gain 4, average 4, fine 6
-    32'h0000_2000,  // EQ_SING: 0.25 in Q1.15
+    32'h1000_2000,  // EQ_SING: 0.25 and 0.125 in Q1.15
     32'h0000_1200,  // EQ_RDE_R2: 18
     32'h0A00_0200,  // EQ_RDE_R01: 2 and 10
     32'h0000_0D33,  // EQ_RADIUS: 13.2, the CMA radius of 16-QAM
     EQ_SWITCH_RESET,  // EQ_SWITCH
-    32'h0040_B900,  // EQ_CTRL: mu 9 and 11, check every 2^4 words
+    32'h0140_B900,  // EQ_CTRL: mu 9 and 11, check every 2^4 words, estimate on
     32'h0000_0000,  // TR_PHASE
     32'h1249_2492,  // TR_PERIOD: 8/7 in Q4.28
     TR_BINS_RESET,
@@ -223,6 +223,7 @@ module ib_regs_shadow
     cfg.eq.mu_rde               = word[SH_EQ_CTRL][15:12];
     cfg.eq.leak                 = word[SH_EQ_CTRL][19:16];
     cfg.eq.sing_k               = word[SH_EQ_CTRL][23:20];
+    cfg.eq.est                  = word[SH_EQ_CTRL][24];
     cfg.eq.switch_words         = word[SH_EQ_SWITCH][15:0];
     cfg.eq.switch_err           = word[SH_EQ_SWITCH][31:16];
     cfg.eq.cma_r2               = word[SH_EQ_RADIUS][15:0];
@@ -230,6 +231,7 @@ module ib_regs_shadow
     cfg.eq.rde_r2[1]            = word[SH_EQ_RDE_R01][31:16];
     cfg.eq.rde_r2[2]            = word[SH_EQ_RDE_R2][15:0];
     cfg.eq.sing_thr             = word[SH_EQ_SING][15:0];
+    cfg.eq.sep_thr              = word[SH_EQ_SING][31:16];
 
     // Frequency offset
     cfg.cfo.freeze              = word[SH_CFO_CTRL][0];
