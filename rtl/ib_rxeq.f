@@ -62,6 +62,9 @@ cdc/ib_cdc.sv
 eq/ib_eq_lane.sv
 eq/ib_eq_grad_lane.sv
 eq/ib_eq_sing.sv
+eq/ib_eq_start.sv
+eq/ib_eq_sep.sv
+eq/ib_eq_mode.sv
 eq/ib_eq_adapt.sv
 eq/ib_eq.sv
 cpr/ib_cpr_pkg.sv

@@ -577,10 +577,11 @@ and 448 (1024, 1024 and 896 samples). All sums are exact, in 36 bits.
 
 Let c be the clock at which the W_EST-th word is added. The nine costs of
 the following table are then formed one per clock, cost j registered at
-clock c + 1 + j, and the first index with the smallest cost is chosen. At
-clock c + 11 the chosen start is written, unless the reset, a restart or a
-tap load applies in that clock, and the estimate is no longer pending. The
-chosen start is zero at every tap except the centre tap c of each filter,
+clock c + 1 + j, and the first index with the smallest cost is chosen. The
+chosen start is written at clock c + 11, or at the first later clock in
+which neither a restart nor a new epoch applies, and the estimate is then no
+longer pending. A restart before the write starts the estimate anew, and a
+new epoch that loads the tap window cancels it. The chosen start is zero at every tap except the centre tap c of each filter,
 which takes the values of the table in Q2.14 (real, imaginary). The X row is
 the conjugate of the Jones vector e whose Stokes vector is d, and the Y row
 is its orthogonal (-e_2, e_1), so every start is unitary.
@@ -635,16 +636,17 @@ Ym = floor(A_Y / W_EST) and Zm = floor(A_Z / W_EST), the separation test is
 
    P   = Xm Ym
    D   = G_LMS Zm - P
-   T   = SEP floor(P / 2^16)
-   sep = (W_EST words added) and |D| < 2 T
+   sep = (W_EST words added) and |D| 2^15 < SEP P
 
 with SEP the unsigned value of EQ_SING.SEP (Q1.15). The test is |D| / P
-below SEP without a divide. The reset value 0x1000 (0.125) is met by a mix
-of less than about 19 degrees. The test is pipelined in three stages, so the
-level held at clock c + 3 is the result for the averages held at clock c.
+below SEP without a divide, and every value in it is exact. The reset value
+0x1000 (0.125) is met by a mix of less than about 19 degrees. The test is
+pipelined in four stages, so the level held at clock c + 4 is the result for
+the averages and the word count held at clock c.
 
-The three averages and the word count are set to zero at a start (section
-5.9) and whenever the taps are rewritten (a tap load with a new epoch, the
+``o_sts.sep`` is this level while no start estimate is pending and 0 while
+one is, because the taps are then about to change. The three averages and
+the word count are set to zero at a start (section 5.9) and whenever the taps are rewritten (a tap load with a new epoch, the
 write of the chosen start and a singularity recovery), and a contribution
 due in that clock is lost. The level then stays 0 until W_EST words have been
 added again.
@@ -697,7 +699,8 @@ Stokes components at t_k + 6, their products at t_k + 7, the lane sums at
 t_k + 8 and t_k + 9 and adds them at t_k + 10, and it forms and compares one
 cost per clock in two stages. The separation statistic forms its lane
 products at t_k + 7, the lane sums at t_k + 8 and t_k + 9, the averages at
-t_k + 10, and the test in three stages.
+t_k + 10, and the test in four stages, with SEP P formed from two 16 by 16
+products.
 
 7 Status
 ========

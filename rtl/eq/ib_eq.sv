@@ -174,6 +174,7 @@ module ib_eq
   logic [2*W_SYM-1:0]           power     [NGRAD][NPOL];
   logic signed [W_ERR-1:0]      rde_error [NGRAD][NPOL];
   logic [2*WE:0]                in_power  [NGRAD];
+  ce_t                          on_time   [NGRAD][NPOL];
 
   for (genvar g = 0; g < NGRAD; g++) begin : g_grad
     ce_t   grad_window  [NPOL][GRAD_SPAN];
@@ -209,20 +210,19 @@ module ib_eq
       .o_term         (term[g]),
       .o_power        (power[g]),
       .o_rde_error    (rde_error[g]),
-      .o_in_power     (in_power[g])
+      .o_in_power     (in_power[g]),
+      .o_on_time      (on_time[g])
     );
   end
 
   // ---------------------------------------------------------------------------
   // Adaptation
   // ---------------------------------------------------------------------------
-  logic [2*W_SYM-1:0]      power_stat [4][NPOL];
   logic signed [W_ERR-1:0] error_stat [4][NPOL];
   logic [2*WE:0]           input_stat [4];
 
   always_comb begin
     for (int g = 0; g < 4; g++) begin
-      power_stat[g] = power[g];
       error_stat[g] = rde_error[g];
       input_stat[g] = in_power[g];
     end
@@ -244,9 +244,10 @@ module ib_eq
     .i_taps       (i_taps),
     .i_acq        (i_acq),
     .i_term       (term),
-    .i_power      (power_stat),
+    .i_power      (power),
     .i_rde_error  (error_stat),
     .i_in_power   (input_stat),
+    .i_on_time    (on_time),
     .o_start      (start),
     .o_rde        (rde),
     .o_offset     (offset),

@@ -27,9 +27,10 @@ module ib_eq_adapt
 
   // Gradient lanes
   input  logic signed [W_ERR+W_SYM+WE:0] i_term      [NGRAD][NPOL][NPOL][TAPS][2],
-  input  logic [2*W_SYM-1:0]            i_power     [4][NPOL],
+  input  logic [2*W_SYM-1:0]            i_power     [NGRAD][NPOL],
   input  logic signed [W_ERR-1:0]       i_rde_error [4][NPOL],
   input  logic [2*WE:0]                 i_in_power  [4],
+  input  ce_t                           i_on_time   [NGRAD][NPOL],
   output logic [2:0]                    o_start,
   output logic                          o_rde,
   output logic signed [2*W_SYM+1:0]     o_offset    [4],
@@ -54,19 +55,12 @@ module ib_eq_adapt
   localparam int W_GRAD    = W_TERM + $clog2(NLEAF) + 1;
   localparam int W_FULL    = W_GRAD + 2;
   localparam int SHIFT_LMS = 13 + ($clog2(NGRAD) + 1) / 2;  // 14, 15, 16 at N = 64, 256, 448
-  localparam int W_ACC     = 20;                        // power accumulators
-  localparam int AVG_SHIFT = 4;
-  localparam int AGE_FULL  = 64;
-  localparam int W_AGE     = $clog2(AGE_FULL + 1);
+  localparam int EST_SHIFT = 10 - $clog2(NGRAD);       // 8, 6, 5 at N = 64, 256, 448
   localparam int W_WORD    = 15;                        // word count of the check
-  localparam int SING_LAT  = 8;
+  localparam int NLAG      = TAPS;
+  localparam int SING_LAT  = 9 + NLAG;
+  localparam int W_BUSY    = $clog2(NLAG);
   localparam int UPD_LAT   = 10;
-  localparam int FILL      = 16;                        // words of the first input average
-  localparam int W_FILL    = $clog2(FILL + 1);
-
-  // Input power bounds of the step gears, Q8.8 squared level units
-  localparam logic [15:0] GEAR_HIGH = 16'd1536;        // 6.0
-  localparam logic [15:0] GEAR_LOW  = 16'd768;         // 3.0
 
   localparam logic [W_TAP-1:0] TAP_ONE = W_TAP'(1) << (W_TAP - 2);
   localparam logic signed [W_FULL-1:0] TAP_MAX = W_FULL'((1 << (W_TAP - 1)) - 1);
@@ -79,11 +73,6 @@ module ib_eq_adapt
   typedef logic [1:0][W_TAP-1:0] tap_t;
   typedef logic signed [W_TERM-1:0] term_t;
   typedef logic signed [W_GRAD-1:0] grad_t;
-
-  typedef enum logic {
-    SWITCH_CMA = 1'b0,
-    SWITCH_RDE = 1'b1
-  } switch_e;
 
   if (NSTAGE < UPD_LAT || NGROUP > 4) begin : g_stage_check
     $error("adaptation pipeline does not fit its stages");
@@ -100,15 +89,21 @@ module ib_eq_adapt
   logic    load_flag;
   logic    discard;
   logic    sing_fire;
+  logic    start_fire;
   logic    update_fire;
   logic    hold;
+  logic    pending_r;
+  logic    est_flag;
+  logic    rewrite;
 
   assign load      = i_valid && (i_word_epoch != epoch_r);
   assign restart   = i_acq.restart;
   assign lock_loss = i_acq.lock_loss;
   assign load_flag = load ? i_cfg.load_taps : cfg_r.load_taps;
-  assign hold      = cfg_r.freeze || !i_acq.run;
-  assign discard   = restart || load || sing_fire;
+  assign est_flag  = load ? i_cfg.est : cfg_r.est;
+  assign hold      = cfg_r.freeze || !i_acq.eq_run || pending_r;
+  assign discard   = restart || load || start_fire || sing_fire;
+  assign rewrite   = restart || (load && i_cfg.load_taps) || start_fire || sing_fire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,7 +119,6 @@ module ib_eq_adapt
   logic signed [2*W_SYM+1:0] offset_r [4];
   logic [2*W_SYM-1:0]        split_low_r;
   logic [2*W_SYM-1:0]        split_high_r;
-  logic [15:0]               power_floor_r;
 
   always_ff @(posedge i_clk) begin
     offset_r[0]  <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.cma_r2, 8'h00});
@@ -133,7 +127,6 @@ module ib_eq_adapt
     end
     split_low_r  <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[0]) + (17)'(cfg_r.rde_r2[1]), 7'h00});
     split_high_r <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[1]) + (17)'(cfg_r.rde_r2[2]), 7'h00});
-    power_floor_r <= cfg_r.rde_r2[1] - (cfg_r.rde_r2[1] >> 2);
   end
 
   assign o_offset     = offset_r;
@@ -151,10 +144,23 @@ module ib_eq_adapt
   logic [3:0]        sing_k;
   logic [W_WORD-1:0] sing_mask;
   logic              check_start;
+  logic [W_BUSY-1:0] busy_r;
 
+  // A check that is due while the one before still forms its lag products
+  // is skipped.
   assign sing_k      = load ? i_cfg.sing_k : cfg_r.sing_k;
   assign sing_mask   = W_WORD'((32'(1) << sing_k) - 1);
-  assign check_start = i_valid && ((word_r & sing_mask) == sing_mask);
+  assign check_start = i_valid && ((word_r & sing_mask) == sing_mask) && (busy_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else if (check_start) begin
+      busy_r <= W_BUSY'(NLAG - 1);
+    end else if (busy_r != '0) begin
+      busy_r <= busy_r - W_BUSY'(1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,16 +181,20 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Bit j is set for a kept word that entered j clocks ago. An event that
   // rewrites the taps or the settings clears every word behind the one that
-  // enters with it.
+  // enters with it. Bit j of run_r is set for a word that entered with the
+  // equalizer released, discarded or not.
   logic [UPD_LAT-1:0]  live_r;
+  logic [UPD_LAT-1:0]  run_r;
   logic [SING_LAT-1:0] check_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r  <= '0;
+      run_r   <= '0;
       check_r <= '0;
     end else begin
       live_r[0]  <= i_valid;
+      run_r      <= {run_r[UPD_LAT-2:0], i_valid && i_acq.eq_run};
       check_r[0] <= check_start;
       for (int j = 1; j < UPD_LAT; j++) begin
         live_r[j] <= live_r[j-1] && !discard;
@@ -204,7 +214,7 @@ module ib_eq_adapt
     logic [1:0] gear;
   } word_mode_t;
 
-  switch_e    state_r;
+  logic       state_rde;
   logic       rde_now;
   logic [1:0] gear_now;
   word_mode_t mode_word_r [6:9];
@@ -213,7 +223,7 @@ module ib_eq_adapt
     case (cfg_r.mode)
       2'd1:    rde_now = 1'b0;
       2'd2:    rde_now = 1'b1;
-      default: rde_now = (state_r == SWITCH_RDE);
+      default: rde_now = state_rde;
     endcase
   end
 
@@ -306,6 +316,8 @@ module ib_eq_adapt
   tap_t                     window_taps [NFILTER][TAPS];
   tap_t                     updated     [NFILTER][TAPS];
   tap_t                     orthogonal  [NFILTER][TAPS];
+  tap_t                     chosen      [NFILTER][TAPS];
+  tap_t                     centre      [NFILTER];
   logic signed [W_FULL-1:0] tap_full    [NFILTER][TAPS][2];
   logic signed [W_TAP-1:0]  leak        [NFILTER][TAPS][2];
 
@@ -350,6 +362,13 @@ module ib_eq_adapt
     spike[0][CENTRE][0]         = TAP_ONE;
     spike[NFILTER-1][CENTRE][0] = TAP_ONE;
 
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        chosen[f][t] = '0;
+      end
+      chosen[f][CENTRE] = centre[f];
+    end
+
     // X row kept, Y row from the time-reversed conjugate orthogonal
     for (int t = 0; t < TAPS; t++) begin
       orthogonal[0][t]    = taps_r[0][t];
@@ -372,6 +391,8 @@ module ib_eq_adapt
       if (i_cfg.load_taps) begin
         taps_r <= window_taps;
       end
+    end else if (start_fire) begin
+      taps_r <= chosen;
     end else if (sing_fire) begin
       taps_r <= orthogonal;
     end else if (update_fire) begin
@@ -401,13 +422,13 @@ module ib_eq_adapt
   ) u_sing (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_load      (check_r[SING_LAT-2:0]),
+    .i_start     (check_r[0]),
     .i_taps      (taps_r),
     .i_threshold (cfg_r.sing_thr),
     .o_singular  (singular)
   );
 
-  assign sing_fire = check_r[SING_LAT-1] && singular && !restart && !load && !hold;
+  assign sing_fire = check_r[SING_LAT-1] && singular && !restart && !load && !start_fire && !hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -418,196 +439,134 @@ module ib_eq_adapt
   end
 
   // ---------------------------------------------------------------------------
-  // Word powers
+  // Polarization start
   // ---------------------------------------------------------------------------
-  logic [2*W_SYM+1:0]   signal_sum_r [NPOL];
-  logic [2*W_ERR-1:0]   error_sq_r   [NPOL][4];
-  logic [15:0]          signal_x_r   [NPOL];
-  logic [15:0]          error_x_r    [NPOL];
-  logic [2*W_ERR+1:0]   error_sum    [NPOL];
-  logic [2*W_ERR-11:0]  error_scaled [NPOL];
+  logic start;
+  logic kept;
+  logic kept_power;
+  logic start_ready;
+  logic start_clear;
+  logic start_add;
 
-  always_ff @(posedge i_clk) begin
-    if (i_stage[6]) begin
-      for (int p = 0; p < NPOL; p++) begin
-        signal_sum_r[p] <= (2 * W_SYM + 2)'(i_power[0][p]) + (2 * W_SYM + 2)'(i_power[1][p])
-                         + (2 * W_SYM + 2)'(i_power[2][p]) + (2 * W_SYM + 2)'(i_power[3][p]);
-        for (int g = 0; g < 4; g++) begin
-          error_sq_r[p][g] <= (2 * W_ERR)'((2 * W_ERR)'(i_rde_error[g][p])
-                                         * (2 * W_ERR)'(i_rde_error[g][p]));
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NPOL; p++) begin
-      error_sum[p]    = (2 * W_ERR + 2)'(error_sq_r[p][0]) + (2 * W_ERR + 2)'(error_sq_r[p][1])
-                      + (2 * W_ERR + 2)'(error_sq_r[p][2]) + (2 * W_ERR + 2)'(error_sq_r[p][3]);
-      error_scaled[p] = error_sum[p][2*W_ERR+1:12];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_stage[7]) begin
-      for (int p = 0; p < NPOL; p++) begin
-        signal_x_r[p] <= 16'(signal_sum_r[p] >> 10);
-        error_x_r[p]  <= (error_scaled[p] > (2 * W_ERR - 10)'(16'hFFFF)) ? 16'hFFFF
-                                                                         : 16'(error_scaled[p]);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Input power and step gear
-  // ---------------------------------------------------------------------------
-  // The average sums the first FILL words and then runs the same 1/16
-  // recursion as the other powers, so it needs no start value. It follows the
-  // channel rather than the taps, which is why starts and discards leave it
-  // alone.
-  logic [2*WE+2:0]   input_sum_r;
-  logic [15:0]       input_x_r;
-  logic [W_ACC-1:0]  input_acc_r;
-  logic [W_FILL-1:0] fill_r;
-  logic [15:0]       input_pow;
-  logic              input_full;
-
-  always_ff @(posedge i_clk) begin
-    if (i_stage[6]) begin
-      input_sum_r <= (2 * WE + 3)'(i_in_power[0]) + (2 * WE + 3)'(i_in_power[1])
-                   + (2 * WE + 3)'(i_in_power[2]) + (2 * WE + 3)'(i_in_power[3]);
-    end
-    if (i_stage[7]) begin
-      input_x_r <= 16'(input_sum_r >> 7);
-    end
-  end
-
-  assign input_full = (fill_r == W_FILL'(FILL));
-  assign input_pow  = 16'(input_acc_r >> AVG_SHIFT);
+  assign start       = restart || lock_loss;
+  assign kept        = live_r[UPD_LAT-1] && !discard;
+  assign kept_power  = live_r[UPD_LAT-2] && !discard;
+  assign start_clear = restart || (load && i_cfg.load_taps) || start_fire;
+  assign start_add   = kept && run_r[UPD_LAT-1] && pending_r;
+  assign start_fire  = pending_r && start_ready && !restart && !load;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      input_acc_r <= '0;
-      fill_r      <= '0;
-    end else if (i_stage[8]) begin
-      input_acc_r <= input_acc_r + W_ACC'(input_x_r)
-                   - (input_full ? W_ACC'(input_acc_r >> AVG_SHIFT) : W_ACC'(0));
-      if (!input_full) begin
-        fill_r <= fill_r + W_FILL'(1);
-      end
+      pending_r <= i_cfg.est && !i_cfg.load_taps;
+    end else if (restart) begin
+      pending_r <= est_flag && !load_flag;
+    end else if ((load && i_cfg.load_taps) || start_fire) begin
+      pending_r <= 1'b0;
     end
   end
 
-  always_comb begin
-    if (!input_full || input_pow >= GEAR_HIGH) begin
-      gear_now = 2'd0;
-    end else if (input_pow >= GEAR_LOW) begin
-      gear_now = 2'd1;
-    end else begin
-      gear_now = 2'd2;
-    end
-  end
+  ib_eq_start #(
+    .NGRAD     (NGRAD),
+    .EST_SHIFT (EST_SHIFT)
+  ) u_start (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (i_stage[8:4]),
+    .i_on_time (i_on_time),
+    .i_clear   (start_clear),
+    .i_add     (start_add),
+    .o_ready   (start_ready),
+    .o_centre  (centre)
+  );
 
   // ---------------------------------------------------------------------------
-  // Power averages and switch state
+  // Separation level
   // ---------------------------------------------------------------------------
-  // An accumulator of 2^4 times the average needs no saturation, because
-  // A + x - A/16 stays below 2^20 for every x below 2^16.
-  logic                 start;
-  logic                 kept_power;
-  logic                 kept;
-  logic [W_ACC-1:0]     signal_acc_r [NPOL];
-  logic [W_ACC-1:0]     error_acc_r  [NPOL];
+  logic sep;
+
+  ib_eq_sep #(
+    .NGRAD     (NGRAD),
+    .AVG_SHIFT (EST_SHIFT)
+  ) u_sep (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_load      (i_stage[8:6]),
+    .i_power     (i_power),
+    .i_clear     (rewrite || lock_loss),
+    .i_add       (kept),
+    .i_threshold (cfg_r.sep_thr),
+    .o_sep       (sep)
+  );
+
+  // The taps are about to change while an estimate is pending
+  logic separated;
+
+  assign separated = sep && !pending_r;
+
+  // ---------------------------------------------------------------------------
+  // Powers, step gear and switch
+  // ---------------------------------------------------------------------------
+  logic [2*W_SYM-1:0]    power_stat [4][NPOL];
+  logic                  met;
   logic [NPOL-1:0][15:0] signal_pow;
   logic [NPOL-1:0][15:0] error_pow;
-  logic [W_AGE-1:0]     age_r;
-  logic [W_AGE-1:0]     age_nxt;
-  logic [15:0]          cma_words_r;
-  logic [15:0]          cma_words_nxt;
-  logic                 met_r;
-  logic                 error_low;
-  logic                 switch_now;
-
-  assign start      = restart || lock_loss;
-  assign kept_power = live_r[UPD_LAT-2] && !discard;
-  assign kept       = live_r[UPD_LAT-1] && !discard;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
-      for (int p = 0; p < NPOL; p++) begin
-        signal_acc_r[p] <= '0;
-        error_acc_r[p]  <= '0;
-      end
-    end else if (kept_power) begin
-      for (int p = 0; p < NPOL; p++) begin
-        signal_acc_r[p] <= signal_acc_r[p] + W_ACC'(signal_x_r[p])
-                         - W_ACC'(signal_acc_r[p] >> AVG_SHIFT);
-        error_acc_r[p]  <= error_acc_r[p] + W_ACC'(error_x_r[p])
-                         - W_ACC'(error_acc_r[p] >> AVG_SHIFT);
-      end
-    end
-  end
 
   always_comb begin
-    for (int p = 0; p < NPOL; p++) begin
-      signal_pow[p] = 16'(signal_acc_r[p] >> AVG_SHIFT);
-      error_pow[p]  = 16'(error_acc_r[p] >> AVG_SHIFT);
+    for (int g = 0; g < 4; g++) begin
+      power_stat[g] = i_power[g];
     end
-    age_nxt       = (age_r == W_AGE'(AGE_FULL)) ? age_r : age_r + W_AGE'(1);
-    cma_words_nxt = cma_words_r;
-    if (state_r == SWITCH_CMA && update_fire && cma_words_r != 16'hFFFF) begin
-      cma_words_nxt = cma_words_r + 16'd1;
-    end
-    // An output well below the 16-QAM mean power has every radius near the
-    // inner rings, so its error power is low even while it is still mixed.
-    // The signal power must therefore reach 3/4 of the middle radius R1.
-    error_low  = (age_nxt == W_AGE'(AGE_FULL)) && (error_pow[0] < cfg_r.switch_err)
-              && (error_pow[1] < cfg_r.switch_err) && (signal_pow[0] >= power_floor_r)
-              && (signal_pow[1] >= power_floor_r);
-    switch_now = (state_r == SWITCH_CMA) && (error_low || cma_words_nxt >= cfg_r.switch_words);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
-      state_r     <= SWITCH_CMA;
-      age_r       <= '0;
-      cma_words_r <= '0;
-      met_r       <= 1'b0;
-    end else begin
-      met_r <= kept && switch_now;
-      if (kept) begin
-        age_r       <= age_nxt;
-        cma_words_r <= cma_words_nxt;
-        if (switch_now) begin
-          state_r <= SWITCH_RDE;
-        end
-      end
-    end
-  end
+  ib_eq_mode #(
+    .W_ERR  (W_ERR),
+    .NSTAGE (NSTAGE)
+  ) u_mode (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_stage         (i_stage),
+    .i_count_input   (run_r[UPD_LAT-2]),
+    .i_start         (start),
+    .i_kept_power    (kept_power),
+    .i_kept          (kept),
+    .i_update        (update_fire),
+    .i_switch_err    (cfg_r.switch_err),
+    .i_switch_words  (cfg_r.switch_words),
+    .i_radius_middle (cfg_r.rde_r2[1]),
+    .i_sep           (separated),
+    .i_power         (power_stat),
+    .i_rde_error     (i_rde_error),
+    .i_in_power      (i_in_power),
+    .o_gear          (gear_now),
+    .o_rde           (state_rde),
+    .o_met           (met),
+    .o_signal_pow    (signal_pow),
+    .o_error_pow     (error_pow)
+  );
 
   always_comb begin
     o_sts          = '0;
     o_sts.mode     = rde_now ? MODE_RDE : MODE_CMA;
     o_sts.singular = singular_r;
-    o_sts.cma_met  = met_r;
+    o_sts.cma_met  = met;
+    o_sts.sep      = separated;
     o_sts.err_pow  = error_pow;
     o_sts.sig_pow  = signal_pow;
   end
 
   logic unused_input;
-  assign unused_input = ^{i_acq.lock, i_acq.eq_run, i_acq.cfo_run, i_stage[NSTAGE-1], i_stage[4:0]};
+  assign unused_input = ^{i_acq.lock, i_acq.run, i_acq.cfo_run, i_stage[NSTAGE-1], i_stage[3:0]};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [UPD_LAT:0] run_r;
+  logic [UPD_LAT:0] out_of_reset_r;
   logic             leak_ok;
   logic             clip_ok;
   tap_t [NFILTER-1:0][TAPS-1:0] taps_flat;
 
   always_ff @(posedge i_clk) begin
-    run_r <= {run_r[UPD_LAT-1:0], i_rst_n};
+    out_of_reset_r <= {out_of_reset_r[UPD_LAT-1:0], i_rst_n};
   end
 
   always_comb begin
@@ -638,15 +597,25 @@ module ib_eq_adapt
 
   // An update comes from a valid word that entered UPD_LAT clocks before
   a_update_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (&run_r) && update_fire |-> $past(i_valid, UPD_LAT));
+    (&out_of_reset_r) && update_fire |-> $past(i_valid, UPD_LAT));
 
-  // Taps change only by a load, a restart, a recovery or an update
+  // Taps change only by a load, a restart, the chosen start, a recovery or
+  // an update
   a_taps_event: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(load || restart || sing_fire || update_fire) |-> $stable(taps_flat));
+    $past(i_rst_n) && !$past(load || restart || start_fire || sing_fire || update_fire)
+    |-> $stable(taps_flat));
 
-  // Frozen or held taps move only with a load or a restart
+  // Frozen or held taps move only with a load, a restart or the chosen start
   a_taps_frozen: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && $past(hold) && !$past(load || restart) |-> $stable(taps_flat));
+    $past(i_rst_n) && $past(hold) && !$past(load || restart || start_fire) |-> $stable(taps_flat));
+
+  // No word updates the taps while a start estimate is pending
+  a_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r |-> !update_fire && !sing_fire);
+
+  // The chosen start is written only while an estimate is pending
+  a_start_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_fire |-> pending_r && start_ready);
 
   a_leak: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     leak_ok);
@@ -658,31 +627,13 @@ module ib_eq_adapt
     o_sts.mode == MODE_CMA || o_sts.mode == MODE_RDE);
 
   a_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(met_r && $past(met_r)) && !(singular_r && $past(singular_r)));
+    !(singular_r && $past(singular_r)));
 
   a_known_taps: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !$isunknown(taps_flat));
 
-  // Input average: the fill count stops at FILL, and the accumulator stays
-  // within 16 words of the largest word power
-  a_fill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_r <= W_FILL'(FILL));
-
-  a_input_acc: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    input_acc_r <= (W_ACC'(FILL) << 15));
-
-  // The step gear is zero until the first average is complete and never
-  // lowers the shift below SHIFT_LMS - 2
-  a_gear_fill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !input_full |-> gear_now == 2'd0);
-
   a_gear_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gear_now <= 2'd2 && mode_word_r[9].gear <= 2'd2);
-
-  // A switch on the error power needs both outputs at the power floor
-  a_switch_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    kept && switch_now && (cma_words_nxt < cfg_r.switch_words)
-    |-> (signal_pow[0] >= power_floor_r) && (signal_pow[1] >= power_floor_r));
+    mode_word_r[9].gear <= 2'd2);
 `endif
 
 endmodule

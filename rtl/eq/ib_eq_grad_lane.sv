@@ -35,7 +35,8 @@ module ib_eq_grad_lane
   output logic signed [W_ERR+W_SYM+WE:0]      o_term    [NPOL][NPOL][TAPS][2],
   output logic [2*W_SYM-1:0]                  o_power   [NPOL],
   output logic signed [W_ERR-1:0]             o_rde_error [NPOL],
-  output logic [2*WE:0]                       o_in_power
+  output logic [2*WE:0]                       o_in_power,
+  output ce_t                                 o_on_time [NPOL]
 );
 
   // ---------------------------------------------------------------------------
@@ -156,6 +157,12 @@ module ib_eq_grad_lane
   end
 
   assign o_in_power = in_power_r;
+
+  always_comb begin
+    for (int i = 0; i < NPOL; i++) begin
+      o_on_time[i] = sample_r[3][i][CENTRE];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Error factor and y conj(u)
