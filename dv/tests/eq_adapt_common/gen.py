@@ -420,9 +420,10 @@ def write(sc, snaps, out):
                 c["restart"], c["run"], c["lock_loss"]))
     with open(out / "cfg.txt", "w") as f:
         for g in sc.cfgs:
-            f.write("{} {} {} {} {} {} {} {} {} {} {} {} {} {}\n".format(
+            f.write("{} {} {} {} {} {} {} {} {} {} {} {} {} {} {} {}\n".format(
                 g.freeze, g.load_taps, g.mode, g.mu_cma, g.mu_rde, g.leak, g.sing_k, g.switch_words,
-                g.switch_err, g.cma_r2, g.rde_r2[0], g.rde_r2[1], g.rde_r2[2], g.sing_thr))
+                g.switch_err, g.cma_r2, g.rde_r2[0], g.rde_r2[1], g.rde_r2[2], g.sing_thr,
+                getattr(g, "est", 0), getattr(g, "sep_thr", 0)))
     with open(out / "win.hex", "w") as f:
         for w in sc.windows:
             f.write(hexline(taps_word(w), taps_bits) + "\n")

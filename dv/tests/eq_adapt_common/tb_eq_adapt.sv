@@ -287,7 +287,7 @@ module tb_eq_adapt;
   // ---------------------------------------------------------------------------
   task automatic read_script();
     int fd;
-    int v[14];
+    int v[16];
     int ok;
     read_sizes("sizes.txt", {MAX_CYCLES, MAX_TABLE, MAX_TABLE, MAX_CHK});
     n_cfg   = sizes[1];
@@ -304,9 +304,9 @@ module tb_eq_adapt;
 
     fd = open_read("cfg.txt");
     for (int k = 0; k < n_cfg; k++) begin
-      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5],
-                   v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13]);
-      if (ok != 14) $fatal(1, "cfg.txt line %0d", k);
+      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4],
+                   v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13], v[14], v[15]);
+      if (ok != 16) $fatal(1, "cfg.txt line %0d", k);
       cfg_mem[k]              = '0;
       cfg_mem[k].freeze       = v[0];
       cfg_mem[k].load_taps    = v[1];
@@ -322,6 +322,8 @@ module tb_eq_adapt;
       cfg_mem[k].rde_r2[1]    = v[11];
       cfg_mem[k].rde_r2[2]    = v[12];
       cfg_mem[k].sing_thr     = v[13];
+      cfg_mem[k].est          = v[14];
+      cfg_mem[k].sep_thr      = v[15];
     end
     $fclose(fd);
 
@@ -353,6 +355,8 @@ module tb_eq_adapt;
     taps          = table_mem[c.win];
     acq.restart   = c.restart;
     acq.run       = c.run;
+    acq.eq_run    = c.run;
+    acq.cfo_run   = c.run;
     acq.lock      = '0;
     acq.lock_loss = c.lock_loss;
   endtask
