@@ -577,8 +577,8 @@ and 448 (1024, 1024 and 896 samples). All sums are exact, in 36 bits.
 
 Let c be the clock at which the W_EST-th word is added. The nine costs of
 the following table are then formed one per clock, cost j registered at
-clock c + 1 + j, and the first index with the smallest cost is chosen. The
-chosen start is written at clock c + 11, or at the first later clock in
+clock c + 2 + j, and the first index with the smallest cost is chosen. The
+chosen start is written at clock c + 12, or at the first later clock in
 which neither a restart nor a new epoch applies, and the estimate is then no
 longer pending. A restart before the write starts the estimate anew, and a
 new epoch that loads the tap window cancels it. The chosen start is zero at every tap except the centre tap c of each filter,
@@ -696,8 +696,9 @@ product of the energies in one more multiplier stage, and compares in a
 stage of its own, and the result of the check is registered before the
 recovery. The start estimate forms the sample products at t_k + 5, the
 Stokes components at t_k + 6, their products at t_k + 7, the lane sums at
-t_k + 8 and t_k + 9 and adds them at t_k + 10, and it forms and compares one
-cost per clock in two stages. The separation statistic forms its lane
+t_k + 8 and t_k + 9 and adds them at t_k + 10, and it selects the operands of
+one cost per clock, adds them in the next stage and compares in the one
+after. The separation statistic forms its lane
 products at t_k + 7, the lane sums at t_k + 8 and t_k + 9, the averages at
 t_k + 10, and the test in four stages, with SEP P formed from two 16 by 16
 products.

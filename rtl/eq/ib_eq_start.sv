@@ -113,9 +113,9 @@ module ib_eq_start
   // ---------------------------------------------------------------------------
   // Stokes components, t_k + 6
   // ---------------------------------------------------------------------------
-  logic signed [W_STOKES-1:0] stokes [NGRAD][3];
-  logic signed [W_STOKES-9:0] scaled [NGRAD][3];
-  logic signed [W_S-1:0]      s_r    [NGRAD][3];
+  logic signed [W_STOKES-1:0] stokes   [NGRAD][3];
+  logic signed [W_STOKES-9:0] scaled_r [NGRAD][3];
+  logic signed [W_S-1:0]      s        [NGRAD][3];
 
   always_comb begin
     for (int g = 0; g < NGRAD; g++) begin
@@ -123,9 +123,6 @@ module ib_eq_start
                    - (W_STOKES'(part_r[g][2]) + W_STOKES'(part_r[g][3]));
       stokes[g][1] = (W_STOKES'(part_r[g][4]) + W_STOKES'(part_r[g][5])) <<< 1;
       stokes[g][2] = (W_STOKES'(part_r[g][6]) - W_STOKES'(part_r[g][7])) <<< 1;
-      for (int j = 0; j < 3; j++) begin
-        scaled[g][j] = (W_STOKES - 8)'(stokes[g][j] >>> 8);
-      end
     end
   end
 
@@ -133,13 +130,22 @@ module ib_eq_start
     if (i_load[1]) begin
       for (int g = 0; g < NGRAD; g++) begin
         for (int j = 0; j < 3; j++) begin
-          if (scaled[g][j] > (W_STOKES - 8)'(S_MAX)) begin
-            s_r[g][j] <= S_MAX;
-          end else if (scaled[g][j] < (W_STOKES - 8)'(S_MIN)) begin
-            s_r[g][j] <= S_MIN;
-          end else begin
-            s_r[g][j] <= W_S'(scaled[g][j]);
-          end
+          scaled_r[g][j] <= (W_STOKES - 8)'(stokes[g][j] >>> 8);
+        end
+      end
+    end
+  end
+
+  // Saturation to 12 bits ahead of the moment products
+  always_comb begin
+    for (int g = 0; g < NGRAD; g++) begin
+      for (int j = 0; j < 3; j++) begin
+        if (scaled_r[g][j] > (W_STOKES - 8)'(S_MAX)) begin
+          s[g][j] = S_MAX;
+        end else if (scaled_r[g][j] < (W_STOKES - 8)'(S_MIN)) begin
+          s[g][j] = S_MIN;
+        end else begin
+          s[g][j] = W_S'(scaled_r[g][j]);
         end
       end
     end
@@ -161,12 +167,12 @@ module ib_eq_start
         end
       end
       for (int g = 0; g < NGRAD; g++) begin
-        moment_r[M11][g] <= W_MOM'(s_r[g][0]) * W_MOM'(s_r[g][0]);
-        moment_r[M22][g] <= W_MOM'(s_r[g][1]) * W_MOM'(s_r[g][1]);
-        moment_r[M33][g] <= W_MOM'(s_r[g][2]) * W_MOM'(s_r[g][2]);
-        moment_r[M12][g] <= W_MOM'(s_r[g][0]) * W_MOM'(s_r[g][1]);
-        moment_r[M13][g] <= W_MOM'(s_r[g][0]) * W_MOM'(s_r[g][2]);
-        moment_r[M23][g] <= W_MOM'(s_r[g][1]) * W_MOM'(s_r[g][2]);
+        moment_r[M11][g] <= W_MOM'(s[g][0]) * W_MOM'(s[g][0]);
+        moment_r[M22][g] <= W_MOM'(s[g][1]) * W_MOM'(s[g][1]);
+        moment_r[M33][g] <= W_MOM'(s[g][2]) * W_MOM'(s[g][2]);
+        moment_r[M12][g] <= W_MOM'(s[g][0]) * W_MOM'(s[g][1]);
+        moment_r[M13][g] <= W_MOM'(s[g][0]) * W_MOM'(s[g][2]);
+        moment_r[M23][g] <= W_MOM'(s[g][1]) * W_MOM'(s[g][2]);
       end
     end
   end
@@ -223,10 +229,19 @@ module ib_eq_start
   // ---------------------------------------------------------------------------
   // Costs, one per clock, and the smallest
   // ---------------------------------------------------------------------------
-  // Cost j is twice d^T M d for the direction d of start j. Ties keep the
-  // lower index.
+  // Cost j is twice d^T M d for the direction d of start j, formed from its
+  // operands registered one clock before. Ties keep the lower index.
   logic [W_INDEX-1:0] index_r;
-  cost_t              cost_nxt;
+  acc_t               first_nxt;
+  acc_t               second_nxt;
+  acc_t               mixed_nxt;
+  logic               minus_nxt;
+  acc_t               first_r;
+  acc_t               second_r;
+  acc_t               mixed_r;
+  logic               minus_r;
+  logic [W_INDEX-1:0] operand_index_r;
+  logic               operand_valid_r;
   cost_t              cost_r;
   logic [W_INDEX-1:0] cost_index_r;
   logic               cost_valid_r;
@@ -234,52 +249,80 @@ module ib_eq_start
   logic [W_INDEX-1:0] best_index_r;
   logic               ready_r;
 
-  function automatic cost_t pair(input acc_t a, input acc_t b, input acc_t mixed, input logic minus);
-    cost_t twice;
-    twice = W_COST'(mixed) <<< 1;
-    return (W_COST'(a) + W_COST'(b)) + (minus ? -twice : twice);
-  endfunction
-
   always_comb begin
+    minus_nxt = 1'b0;
+    mixed_nxt = '0;
     case (index_r)
-      4'd0:    cost_nxt = W_COST'(sum_r[M11]) <<< 1;
-      4'd1:    cost_nxt = W_COST'(sum_r[M22]) <<< 1;
-      4'd2:    cost_nxt = W_COST'(sum_r[M33]) <<< 1;
-      4'd3:    cost_nxt = pair(sum_r[M11], sum_r[M22], sum_r[M12], 1'b0);
-      4'd4:    cost_nxt = pair(sum_r[M11], sum_r[M22], sum_r[M12], 1'b1);
-      4'd5:    cost_nxt = pair(sum_r[M11], sum_r[M33], sum_r[M13], 1'b0);
-      4'd6:    cost_nxt = pair(sum_r[M11], sum_r[M33], sum_r[M13], 1'b1);
-      4'd7:    cost_nxt = pair(sum_r[M22], sum_r[M33], sum_r[M23], 1'b0);
-      default: cost_nxt = pair(sum_r[M22], sum_r[M33], sum_r[M23], 1'b1);
+      4'd0: begin
+        first_nxt  = sum_r[M11];
+        second_nxt = sum_r[M11];
+      end
+      4'd1: begin
+        first_nxt  = sum_r[M22];
+        second_nxt = sum_r[M22];
+      end
+      4'd2: begin
+        first_nxt  = sum_r[M33];
+        second_nxt = sum_r[M33];
+      end
+      4'd3, 4'd4: begin
+        first_nxt  = sum_r[M11];
+        second_nxt = sum_r[M22];
+        mixed_nxt  = sum_r[M12];
+        minus_nxt  = (index_r == 4'd4);
+      end
+      4'd5, 4'd6: begin
+        first_nxt  = sum_r[M11];
+        second_nxt = sum_r[M33];
+        mixed_nxt  = sum_r[M13];
+        minus_nxt  = (index_r == 4'd6);
+      end
+      default: begin
+        first_nxt  = sum_r[M22];
+        second_nxt = sum_r[M33];
+        mixed_nxt  = sum_r[M23];
+        minus_nxt  = (index_r == 4'd8);
+      end
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      index_r      <= '0;
-      cost_r       <= '0;
-      cost_index_r <= '0;
-      cost_valid_r <= 1'b0;
+      index_r         <= '0;
+      operand_valid_r <= 1'b0;
+      cost_valid_r    <= 1'b0;
+      ready_r         <= 1'b0;
+    end else begin
+      operand_valid_r <= 1'b0;
+      cost_valid_r    <= operand_valid_r;
+      if (full && index_r < W_INDEX'(NCAND)) begin
+        operand_valid_r <= 1'b1;
+        index_r         <= index_r + W_INDEX'(1);
+      end
+      if (cost_valid_r && cost_index_r == W_INDEX'(NCAND - 1)) begin
+        ready_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_r         <= first_nxt;
+    second_r        <= second_nxt;
+    mixed_r         <= mixed_nxt;
+    minus_r         <= minus_nxt;
+    operand_index_r <= index_r;
+    cost_r          <= (W_COST'(first_r) + W_COST'(second_r))
+                     + (minus_r ? -(W_COST'(mixed_r) <<< 1) : (W_COST'(mixed_r) <<< 1));
+    cost_index_r    <= operand_index_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
       best_r       <= '0;
       best_index_r <= '0;
-      ready_r      <= 1'b0;
-    end else begin
-      cost_valid_r <= 1'b0;
-      if (full && index_r < W_INDEX'(NCAND)) begin
-        cost_r       <= cost_nxt;
-        cost_index_r <= index_r;
-        cost_valid_r <= 1'b1;
-        index_r      <= index_r + W_INDEX'(1);
-      end
-      if (cost_valid_r) begin
-        if (cost_index_r == '0 || cost_r < best_r) begin
-          best_r       <= cost_r;
-          best_index_r <= cost_index_r;
-        end
-        if (cost_index_r == W_INDEX'(NCAND - 1)) begin
-          ready_r <= 1'b1;
-        end
-      end
+    end else if (cost_valid_r && (cost_index_r == '0 || cost_r < best_r)) begin
+      best_r       <= cost_r;
+      best_index_r <= cost_index_r;
     end
   end
 
