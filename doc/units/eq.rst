@@ -378,7 +378,7 @@ tested, 7, 15 and 21 at EQ_TAPS = 7, 15 and 21. Each lag is the squared
 normalized cross-correlation \|C(l)\|^2 / (Ex Ey) against THR^2 without a
 divide, and it is false when either row is zero. Every value is exact, and
 none needs saturation. A Y row that copies the X row d taps later gives
-\|C(-d)\|^2 = Ex Ey when no tap falls off the row. A separating solution
+\|C(d)\|^2 = Ex Ey when no tap falls off the row. A separating solution
 gives C(l) near zero at every lag, because for a unitary channel with a
 common impulse response g the sum at lag l is the inner product of the two
 rows of the unitary matrix times the autocorrelation of g.

@@ -99,8 +99,8 @@ module ib_eq_sing
     if (!i_rst_n) begin
       lags_left_r <= '0;
       valid_r     <= '0;
-      first_r <= '0;
-      last_r  <= '0;
+      first_r     <= '0;
+      last_r      <= '0;
     end else begin
       if (i_start) begin
         lags_left_r <= W_LAG'(LAGS);
