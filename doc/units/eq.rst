@@ -561,7 +561,8 @@ no recovery takes place.
 Each kept word k that entered with ``i_acq.eq_run`` at 1 adds at clock
 t_k + 10, while the estimate is pending and fewer than W_EST words have been
 added, the moments of the on-time samples u_X(2n) and u_Y(2n) of all G_LMS
-gradient lanes (the samples of section 5.11). With xr, xi, yr and yi the
+gradient lanes (the samples that the centre tap multiplies, as in section
+5.11). With xr, xi, yr and yi the
 integer parts of these two samples:
 
 .. code-block:: text
