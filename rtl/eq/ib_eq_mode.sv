@@ -19,7 +19,7 @@ module ib_eq_mode
   input  logic                          i_kept,
   input  logic                          i_update,
 
-  // Switch settings, middle RDE radius and separation level
+  // Switch settings, middle RDE radius and separation at half the threshold
   input  logic [15:0]                   i_switch_err,
   input  logic [15:0]                   i_switch_words,
   input  logic [15:0]                   i_radius_middle,
