@@ -734,8 +734,11 @@ and no unknown value leaves with a valid word. The adaptation module checks
 that the taps change only with a kept valid word, a recovery, a restart or a
 load, that the leakage never raises the magnitude of a tap, that a tap which
 leaves the range is clipped to its limit, and that the taps are stable while
-frozen or held, that no word updates the taps while a start estimate is
-pending, and that a chosen start is unitary at its centre tap. It also checks that the step gear stays 0 until the first
+frozen or held, and that no word updates the taps while a start estimate is
+pending. It also checks that the step gear stays 0 until the first
 input average is complete, that the input average stays in range, and that
 a switch on the error power comes with both signal powers at the floor. The
-tap span and the latency are checked at elaboration.
+separation checks that the switch level implies the separation level, and
+the singularity check that no check starts before the last lag product of
+the one before. The tap span, the latency and the unitary centre taps of the
+nine starts are checked at elaboration.
