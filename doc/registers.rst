@@ -357,6 +357,7 @@ Register       Bits    Field       Type  Reset       Meaning
 =============  ======  ==========  ====  ==========  =========================================
 CFO_CTRL       0       FREEZE      RW    0           hold the frequency loop
 CFO_CTRL       1       PRESET      RW    0           load CFO_FREQ into the NCO
+CFO_CTRL       2       GEAR        RW    1           gear the loop gain after the gain-1 load
 CFO_CTRL       11:8    GAIN        RW    4           loop gain shift
 CFO_CTRL       15:12   AVG         RW    4           estimator average over 2^AVG words
 CFO_CTRL       19:16   FINE        RW    6           phase-search term gain shift, 0 off
@@ -379,7 +380,8 @@ CFO_EST, CFO_EST_X, CFO_EST_Y and DM_SCALE_RD read live. CFO_EST_X and
 CFO_EST_Y hold the last complete estimate of the frequency estimator for each
 polarization and read 0 until the first one after the datapath leaves reset.
 The gain-1 load waits until these two agree within a limit that CFO_CTRL.AVG
-sets (ib_cfo: carrier frequency offset removal, section 4.5).
+sets (ib_cfo: carrier frequency offset removal, section 4.5), and is skipped
+while the phase search shows the NCO to be right (section 4.6 of the same).
 DM_SCALE_RD holds the scale that the demapper applies to each polarization,
 DM_SCALE while DM_CTRL.SCALE_OVR is set and the SNR-driven scale otherwise.
 

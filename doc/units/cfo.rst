@@ -14,12 +14,23 @@ The frequency of the NCO is set by a feed-forward estimator. For each
 polarization the estimator sums the fourth power of the differential product
 y(k) y*(k-1) over pairs of adjacent lanes and over an interval of words, and
 a CORDIC takes the angle of the sum. The angle of the sum over both
-polarizations, divided by four, is the frequency estimate. The first estimate
-after a restart on which the two polarizations agree is loaded into the NCO
-at gain 1, and a first-order loop tracks after that. Once the loop tracks,
+polarizations, divided by four, is the frequency estimate. The averaging
+starts when the sequencer reports the equalizer outputs separated
+(``i_acq.cfo_run``). The first estimate after that start is loaded into the
+NCO at gain 1, unless the phase search already shows the NCO to be right,
+and a first-order loop tracks after that. Its gain starts at 1/2 after the
+load and falls towards the tracking gain, a gear that stops as soon as the
+phase search reports the residual inside its range. Once the loop tracks,
 the phase search reports the unwrapped phase at the end of each of its
 segments, and the phase advance over each word adds a fine step to the
 frequency.
+
+The same reports decide whether the NCO is right. Over blocks of words the
+unit measures how far the reported phase departs from a straight line and
+how fast it advances. A block with a small departure and a small advance
+sets the keep level (``o_sts.keep``). At a start the load is skipped while
+the keep level is set, so a loss of lock or a singularity reinitialization
+does not throw away a right frequency.
 
 The derotation is an array of S identical lanes, one per symbol position,
 each derotating both polarizations of its symbol. The estimator is an array of
@@ -45,9 +56,9 @@ i_data       in   csym_t [NPOL-1:0][S-1:0]      symbols, index 0 earliest
 i_side       in   side_t                        sideband of the word
 i_cfg        in   cfo_cfg_t                     pending settings
 i_epoch      in   logic                         pending epoch, taken while in reset
-i_cma_met    in   logic                         pulse, equalizer first met its CMA threshold
+i_cma_met    in   logic                         not used (section 4.1)
 i_singular   in   logic                         pulse, singularity reinitialization
-i_acq        in   acq_ctl_t                     acquisition control (restart pulse, run)
+i_acq        in   acq_ctl_t                     acquisition control (restart, cfo_run, lock_loss)
 i_phase      in   cpr_phase_t                   segment-end phases of the phase search (4.4)
 o_valid      out  logic                         output word valid
 o_data       out  csym_t [NPOL-1:0][S-1:0]      derotated symbols
@@ -62,6 +73,8 @@ The status fields are listed below.
 Field           Width   Meaning
 ==============  ======  ==========================================================
 freq            32      NCO frequency, turns per symbol, signed Q0.32
+keep            1       level, the last block of phase-search reports was in range
+                        (section 4.6)
 est_valid       1       pulse, est was written in this clock
 est[p]          32      estimate of polarization p, turns per symbol, signed Q0.32
 ==============  ======  ==========================================================
@@ -107,7 +120,8 @@ Event                                               Frequency
 ==================================================  ==========================================
 Every clock while ``i_rst_n`` is low                ``i_cfg.freq`` if ``i_cfg.preset`` is 1,
                                                     else zero
-First valid word after an ``i_acq.restart`` pulse   CFO_FREQ if PRESET is 1, else zero
+First valid word after an ``i_acq.restart`` pulse   kept after a loss of lock (section 4.1),
+                                                    else CFO_FREQ if PRESET is 1, else zero
 Valid word whose epoch differs from the active      CFO_FREQ if PRESET is 1, else kept
 epoch
 Application word of the loop (section 4.2)          E(k) at a load, F plus the step in track
@@ -150,16 +164,29 @@ word sum of a polarization is the exact sum of q over its pairs.
 -------------
 
 The word sums are accumulated over intervals of L words, where L is 2^AVG
-and AVG is taken as 5 when CFO_CTRL.AVG is below 5. The minimum of 32 words
-gives the CORDIC time to finish before the result is needed (section 4.2).
-The AVG of the first word of an interval sets its length.
+and AVG is taken as AVG_MIN when CFO_CTRL.AVG is below AVG_MIN. AVG_MIN is
+the smallest value of 5 or more for which an interval holds at least 6144
+pairs over both polarizations (S 2^AVG_MIN >= 6144), as listed below. The
+floor of 5 gives the CORDIC time to finish before the result is needed
+(section 4.2). The pair floor keeps the error of the gain-1 load near
+150 MHz at every build (section 3.4). The AVG of the first word of an
+interval sets its length.
 
-After reset the first valid word starts interval 0. A restart (section 4.1)
-makes the first valid word after the clock of the restart pulse start a new
-interval 0, drops the partial sum, and numbers the following intervals 1, 2
-and so on. A word presented in the clock of the pulse still belongs to the
-old interval. A word that loads CFO_FREQ (section 2.3) starts a new
-interval 0 itself.
+The minimum interval of each build is given in the following table.
+
+=====  =====  ========  ============  =====================================
+N      S      AVG_MIN   L (words)     Pairs M per interval, both polarizations
+=====  =====  ========  ============  =====================================
+64     28     8         256           7168
+256    112    6         64            7168
+448    196    5         32            6272
+=====  =====  ========  ============  =====================================
+
+After reset the first valid word starts interval 0. A restart or a start
+(section 4.1) makes its word start a new interval 0, drops the partial sum,
+and numbers the following intervals 1, 2 and so on. A word presented in the
+clock of a restart or singularity pulse still belongs to the old interval. A
+word that loads CFO_FREQ (section 2.3) starts a new interval 0 itself.
 
 The accumulator of each polarization holds the real and imaginary sums
 Ar(p) and Ai(p) in 42-bit two's complement and saturates at the ends of that
@@ -226,35 +253,60 @@ SNR        Standard deviation of E
 25 dB      8.5 / sqrt(M) GHz
 =========  =====================================
 
+At the reset AVG and 16 dB the interval of AVG_MIN gives a load error with a
+standard deviation of 148 MHz at N = 64 and 256 and 158 MHz at N = 448,
+where intervals of 32 words gave 418 MHz at N = 64 and 209 MHz at N = 256.
+The load error is Gaussian to within the 1000 intervals of the model, so
+2Q(300 / sigma) of the loads, 4.3 % at N = 64 and 256 and 5.8 % at N = 448,
+start beyond the 300 MHz that the phase search measures with the right sign.
+The gear of section 4.2 takes these in.
+
 4 Loop
 ======
 
-4.1 Restart and modes
----------------------
+4.1 Restart, start and modes
+----------------------------
 
-The loop is in one of three modes: hold, load and track. The events that
-change the mode are given in the following table.
+The loop is in one of three modes: hold, load and track. A restart returns
+it to hold. A start begins the averaging for a gain-1 load and sets mode
+load. The events are given in the following table.
 
-=================================================  =========  ==========================================
-Event                                              New mode   Also
-=================================================  =========  ==========================================
-Datapath reset                                     hold       NCO as in section 2.3
-``i_cma_met`` pulse                                load       estimator restart
-``i_singular`` pulse                               load       estimator restart
-``i_acq.restart`` pulse                            hold       estimator restart, NCO back to its preset
-Gain-1 load made (sections 4.2 and 4.5)            track
-=================================================  =========  ==========================================
+========================================================  =========  ==========================================
+Event                                                     New mode   Also
+========================================================  =========  ==========================================
+Datapath reset                                            hold       NCO as in section 2.3, start armed
+``i_acq.restart`` pulse                                   hold       estimator restart, NCO kept after a
+                                                                     loss of lock, else back to its preset,
+                                                                     start armed
+``i_singular`` pulse                                      hold       start armed
+``i_acq.cfo_run`` low                                     kept       start armed
+Start: valid word with ``i_acq.cfo_run`` high while       load       estimator restart, keep decision
+armed                                                                restart (section 4.6), gear cleared
+Update word in mode load (section 4.2)                    track      gain-1 load, or none when kept
+========================================================  =========  ==========================================
 
-Until the first load the NCO therefore holds CFO_FREQ if CFO_CTRL.PRESET is
-set, else zero. The sequencer restart does not load, because the equalizer
-restarts with it and the polarizations are mixed until its next ``i_cma_met``
-or ``i_singular`` pulse, which arms the load.
+A pulse or a low ``i_acq.cfo_run`` arms the start in the clock after it, so
+a word presented in the clock of a pulse still belongs to the old interval.
+The start is taken by the first valid word with ``i_acq.cfo_run`` high, and
+the arming is cleared by it. The sequencer raises ``i_acq.cfo_run`` once the
+equalizer reports its outputs separated, so the averaging begins on
+separated polarizations. A singularity reinitialization and a sequencer
+restart therefore wait for ``i_acq.cfo_run``, which the sequencer holds low
+until the outputs are separated again, or start on the next word if it
+stays high. ``i_cma_met`` is not used, and frozen equalizer taps do not hold
+the load back, because the start depends only on ``i_acq.cfo_run``.
 
-A restart pulse takes effect with the first valid word after the clock in
-which it is asserted. That word starts interval 0 (section 3.2), sets the
-mode and discards any target that waits for its application word. When both
-kinds of pulse come between two valid words, the later one sets the mode,
-and a sequencer restart in the same clock as an equalizer pulse gives hold.
+A loss of lock (an ``i_acq.lock_loss`` pulse) is remembered until the first
+valid word after the next ``i_acq.restart`` pulse. That word keeps the NCO
+frequency instead of loading the preset, because the carrier has not
+changed with the loss. Every other restart loads CFO_FREQ if
+CFO_CTRL.PRESET is set and zero otherwise. Until the first load the NCO
+therefore holds that frequency.
+
+The word of a restart starts interval 0 (section 3.2) and discards any
+target that waits for its application word. When both a restart and a
+start fall on one word the restart acts first, so the word loads or keeps
+the NCO as above and then sets mode load.
 
 4.2 Update
 ----------
@@ -262,16 +314,17 @@ and a sequencer restart in the same clock as an equalizer pulse gives hold.
 The estimate E(k) of interval k is used at the last word of interval k + 1,
 which is its update word, and the target it gives is applied from the first
 word of interval k + 2, which is its application word. The update word takes
-the following action, with the settings of that word and the frequency F of
-the NCO.
+the first action of the following table whose condition holds, with the
+settings of that word and the frequency F of the NCO.
 
 ===================================================  ================================================
 Condition at the update word                         Target
 ===================================================  ================================================
-CFO_CTRL.FREEZE set, or ``i_acq.run`` low            none, the mode is kept
-mode load, guard passed (section 4.5)                E(k), and the mode becomes track
+CFO_CTRL.FREEZE set, or ``i_acq.cfo_run`` low        none, the mode is kept
+mode load, keep level set and FINE not 0             none, the mode becomes track (kept)
+mode load, guard passed (section 4.5)                E(k), the mode becomes track, the gear starts
 mode load, guard refused                             none, the mode is kept
-mode track                                           the step (E(k) - F) >>> GAIN
+mode track                                           the step (E(k) - F) >>> G
 mode hold                                            none
 ===================================================  ================================================
 
@@ -279,41 +332,63 @@ The difference is formed in 33 bits, shifted arithmetically (floor) and
 saturated to 32 bits. The application word adds the step to the frequency
 that the NCO holds then, so phase-search steps taken in between are kept.
 F is the frequency of the clock before the update word, which misses a
-phase-search step taken by the word just before it. GAIN is CFO_CTRL.GAIN
-(0 to 15), and GAIN = 0 makes the tracking step a load. A frequency held by
-FREEZE or by ``i_acq.run`` keeps the pending load for the next update word.
-A valid word that loads CFO_FREQ (section 2.3) also restarts the estimator
-and discards a waiting target, so no target formed from the old frequency
-reaches the NCO. The mode is kept.
+phase-search step taken by the word just before it. A frequency held by
+FREEZE or by ``i_acq.cfo_run`` keeps the pending load for the next update
+word. A valid word that loads CFO_FREQ (section 2.3) also restarts the
+estimator and discards a waiting target, so no target formed from the old
+frequency reaches the NCO. The mode is kept.
+
+The shift G is GAIN (CFO_CTRL.GAIN, 0 to 15) except during the gear. With
+CFO_CTRL.GEAR set and GAIN of 2 or more, a gain-1 load starts the gear with
+a count n of 0. Each tracking update word in the gear counts n up by one
+and uses the shift
+
+.. code-block:: text
+
+   G = bit length of n      (1 for n = 1, 2 for n = 2 and 3, 3 for n = 4 to 7)
+
+so the steps are 1/2 once, 1/4 twice, 1/8 four times and so on, which
+follows the running mean of the estimates since the load (a step of 1/n)
+to within 9 % of its variance up to n = 15 and within 22 % beyond. The gear ends, and G is GAIN from
+then on, at the first tracking update word at which the bit length of n
+reaches GAIN or the keep level is set with FINE not 0. The update word at
+which it ends already uses GAIN. Every start clears the gear, and a kept
+NCO (the second row of the table) tracks at GAIN without a gear. GAIN = 0
+makes every tracking step a load, and GAIN of 0 or 1 runs no gear.
 
 4.3 Pull-in and tracking
 ------------------------
 
-A restart at the start of interval 0 puts the first estimate into the NCO at
-the first word of interval 2, 2L words after the restart, when the guard of
-section 4.5 passes it. At N = 448 with AVG of 5 or less this is 64 words
-(12544 symbols per polarization). Each refusal of the guard delays the load
-by L words.
+A start at the start of interval 0 puts the first estimate into the NCO at
+the first word of interval 2, 2L words after the start, when the guard of
+section 4.5 passes it and the NCO is not kept. At the reset AVG this is 512
+words at N = 64, 128 at N = 256 and 64 at N = 448. Each refusal of the
+guard delays the load by L words.
 
-The tracking loop is a first-order low-pass of the estimates with a time
-constant of about 2^GAIN intervals, and has no steady-state error for a
-constant offset. With mu = 2^-GAIN and sigma the standard deviation of one
-estimate, the frequency error k intervals after the load has a standard
-deviation of
+After the load the gear averages the following estimates into the
+frequency. With sigma the standard deviation of one estimate, the error
+after n gear updates has a standard deviation of about sigma / sqrt(n + 1),
+so at N = 448 the 158 MHz of the load falls to 112 MHz one interval later
+and to 79 MHz after three more, 192 words after the start. The gear stops
+as soon as a block of the phase search is in range (section 4.6), so a
+converged NCO takes at most the steps that fall before the first block
+after the load. At N = 448 that is one step of 1/2, 32 words after the
+load, with a standard deviation of sigma / 2 (79 MHz) and the right mean.
+After the gear the tracking loop is a first-order low-pass of the
+estimates with a time constant of about 2^GAIN intervals and no
+steady-state error for a constant offset. With mu = 2^-GAIN, the frequency
+error k intervals after the end of the gear has a standard deviation of
 
 .. code-block:: text
 
-   sigma sqrt(mu / (2 - mu) + (1 - mu)^(2k))
+   sigma sqrt(mu / (2 - mu) + (1 - mu)^(2k) e0)
 
-Note that the first load alone does not bring the offset inside the range
-that the phase search tracks without slips (Carrier phase recovery,
-section 7, about 83 MHz). At N = 448, AVG = 5 and 16 dB the load misses it
-in about 60 % of acquisitions. With GAIN = 2 the error falls to about
-0.5 sigma (76 MHz) 4 intervals after the load, 192 words after the restart
-in all, and to 0.38 sigma (59 MHz) in steady state. A 4-sigma margin in every
-acquisition needs sigma below 21 MHz, which the fourth-power estimator cannot
-reach inside the lock-time target. The phase-search term of section 4.4
-takes the error from the load down to the noise of the phase search.
+where e0 is the error variance at the end of the gear in units of sigma^2.
+The estimator alone does not bring the offset inside the range that the
+phase search tracks without slips (Carrier phase recovery, section 7,
+about 83 MHz), because a 4-sigma margin in every acquisition needs sigma
+below 21 MHz. The phase-search term of section 4.4 takes the error from
+the load and the gear down to the noise of the phase search.
 
 4.4 Phase-search term
 ---------------------
@@ -347,7 +422,7 @@ difference. At FINE = 6 this moves the frequency by 4.2 MHz at N = 64 and by
 that the phase search tracks.
 
 The term runs only while the loop is in track, CFO_CTRL.FREEZE is clear,
-``i_acq.run`` is high and FINE is not 0. Otherwise the reports are dropped and
+``i_acq.cfo_run`` is high and FINE is not 0. Otherwise the reports are dropped and
 the pending step is cleared. A valid word that loads the NCO (the first word
 after a sequencer restart, a word that loads CFO_FREQ, and the application
 word of a gain-1 load) clears the pending step. The reports of every word
@@ -398,23 +473,25 @@ the table above. With intervals of L words the residual they leave is about
 
 with r the pole radius, which is 1.22 sigma 2^-GAIN at FINE = 6 and L = 32.
 At GAIN = 4 and AVG = 5 this is 12 MHz at N = 448 and 16 dB, and 26 MHz at
-N = 64 and 20 dB. A larger GAIN lowers it in proportion but slows the
-recovery of a load that falls outside the range of the phase search, which
-at N = 64 and AVG = 5 happens in about a third of the loads. At N = 64 an AVG
-of 8 (sigma of 118 MHz at 20 dB) keeps 99 % of the loads inside that range.
+N = 64 and 20 dB with intervals of 32 words. A larger GAIN lowers it in
+proportion but slows the recovery of a load that falls outside the range of
+the phase search. The interval of AVG_MIN (section 3.2) and the gear of
+section 4.2 bound the load error, and the gear is stopped by the keep level
+before its larger steps can disturb a converged term.
 
 4.5 Load guard
 --------------
 
-With a 45-degree launch the equalizer can meet its CMA threshold while one
-output is still mixed. The estimate of that output is then wrong and pulls
-the combined estimate E with it. The gain-1 load is therefore taken only
-when the estimates of the two polarizations agree.
+With a 45-degree launch the equalizer can report its outputs separated
+while one output is still partly mixed. The estimate of that output is then
+wrong and pulls the combined estimate E with it. The gain-1 load is
+therefore taken only when the estimates of the two polarizations agree.
 
-At an update word in mode load the gap g between est(0) and est(1) is taken
+The guard acts only when the NCO is not kept (section 4.2). At an update
+word in mode load the gap g between est(0) and est(1) is taken
 modulo 1/4 turn per symbol, the ambiguity of a fourth-power estimate, so g
 is the 30-bit two's complement of est(0) - est(1). With A the AVG of the
-interval that ends at the update word (5 at least) and P = S/2 pairs per
+interval that ends at the update word (AVG_MIN at least) and P = S/2 pairs per
 word, the limit in Q0.32 turns per symbol is
 
 .. code-block:: text
@@ -424,13 +501,13 @@ word, the limit in Q0.32 turns per symbol is
 where isqrt is the integer square root (floor). G is 53 GHz / sqrt(P 2^A),
 three standard deviations of est(0) - est(1) at 16 dB (section 3.4 with the
 pairs of one polarization). The limits of each build are given in the
-following table.
+following table, where an AVG below AVG_MIN acts as AVG_MIN.
 
 =====  ==========  ==========  ==========  ==========
 N      AVG 5       AVG 6       AVG 8       AVG 9
 =====  ==========  ==========  ==========  ==========
-64     2504 MHz    1771 MHz    885 MHz     626 MHz
-256    1252 MHz    885 MHz     443 MHz     313 MHz
+64     885 MHz     885 MHz     885 MHz     626 MHz
+256    885 MHz     885 MHz     443 MHz     313 MHz
 448    946 MHz     669 MHz     335 MHz     237 MHz
 =====  ==========  ==========  ==========  ==========
 
@@ -441,14 +518,12 @@ GUARD_WAIT = 8 refusals the next update word loads E(k) whatever the gap, so
 a signal on one polarization only, whose other estimate never agrees, still
 loads, 8L words later. Every restart of section 4.1 and every word that
 loads CFO_FREQ clears the count. An update word held by FREEZE or by
-``i_acq.run`` neither loads nor counts.
+``i_acq.cfo_run`` neither loads nor counts.
 
 Estimates of separated polarizations fall outside the limit with a
 probability of 4.8 % at 12 dB, 0.27 % at 16 dB and 0.02 % at 20 dB, each
 such refusal costing L words. At N = 448 and AVG 5 a refusal costs 32
-words of the lock-time budget and the full wait 256 words. At N = 64 an AVG
-of 5 gives a limit of 2.5 GHz, so a mixed output is caught reliably only
-with longer intervals (885 MHz at AVG 8). A gap that stays inside the limit
+words of the lock-time budget and the full wait 256 words. A gap that stays inside the limit
 by chance while an output is mixed still loads, and the singularity
 reinitialization that follows loads again. Through the chain at N = 64 with
 a 45-degree launch, 45 degrees between the polarizations and AVG 8, the
@@ -459,6 +534,73 @@ The gap and its comparison with G are registered in the two clocks after
 the estimates are written, beside the difference E - F, so they are ready
 at the update word. G is a constant table of 16 entries, indexed by the AVG
 of the running interval.
+
+4.6 Keep decision
+-----------------
+
+The keep decision tells whether the phase search tracks the residual of the
+NCO, from its reports alone. It runs in every mode of the loop and with any
+FINE. For a report with the segment differences d(p, i) of section 4.4
+(i = 0 to NSEG - 1, wrapped to -1024 to 1023), the departure of each
+segment from a straight line is
+
+.. code-block:: text
+
+   c(p, i) = min(|wrap(d(p, i) - d(p, i - 1))|, 511)
+
+where d(p, -1) is the last difference of polarization p in the previous
+accepted report and wrap takes the difference modulo 2048 to -1024 to 1023.
+The reports are taken in blocks of B words, B being the smallest power of
+two with NSEG B >= 64, so that every block holds NT = 2 NSEG B differences.
+Over a block the unit sums C, the sum of every c(p, i), and A, the sum of
+every d(p, i). At the end of the block the keep level is set when
+
+.. code-block:: text
+
+   C <= 96 NT   and   |A| <= 96 NT
+
+and cleared otherwise, and it holds until the end of the next block. A
+mean advance of 96 per segment of 28 symbols is a residual of 100 MHz. The
+constants of each build are given in the following table.
+
+=====  ====  ===  ====  ============
+N      NSEG  B    NT    Limit 96 NT
+=====  ====  ===  ====  ============
+64     1     64   128   12288
+256    4     16   128   12288
+448    7     16   224   21504
+=====  ====  ===  ====  ============
+
+A phase search that follows the residual gives small, steady segment
+differences, and its departure is the noise of its phase estimates. Beyond
+its range the reported phase jumps by a random amount in every segment, and
+the mean advance is close to zero, so the departure and not the advance
+tells the two apart. The fraction of blocks that set the keep level,
+through the bit-exact phase-search model on 16-QAM with AWGN, is given in
+the following table (``dv/tests/cfo_common/cfo_keep_study.py``, 29 to 55
+blocks per entry).
+
+=====  ======  ==============  =========  ===================
+N      SNR     0 to 83 MHz     120 MHz    160 MHz to 2 GHz
+=====  ======  ==============  =========  ===================
+64     12 dB   1.00            0.23       0.00
+64     14 dB   1.00            0.00       0.00
+256    12 dB   1.00            0.13       0.00
+448    12 dB   1.00            0.31       0.00
+=====  ======  ==============  =========  ===================
+
+A restart, a start and every NCO load of section 4.4 clear the keep level,
+drop the partial block and the previous differences, and drop the reports of
+the words in flight with the blanking of section 4.4, so the first block
+after them is formed from words derotated after them. A tracking step or a
+phase-search step does not clear the level. Note that a start that is not
+an NCO load also drops the reports in flight, because those words were
+equalized before the outputs were reported separated.
+
+With FINE not 0 the keep level skips the gain-1 load at an update word in
+mode load and ends the gear (section 4.2). With FINE at 0 it is only
+reported, because without the phase-search term a kept residual of up to
+100 MHz would be left to the slow tracking. ``o_sts.keep`` is the level.
 
 5 Derotation
 ============
@@ -526,8 +668,9 @@ Field      Bits   Meaning
 =========  =====  ==============================================================
 freeze     1      hold the loop and the phase-search term
 preset     1      load ``freq`` into the NCO (section 2.3)
+gear       1      gear the tracking step after a gain-1 load (section 4.2)
 gain       4      tracking step shift GAIN (section 4.2)
-avg        4      interval length 2^AVG words, 5 at least (section 3.2)
+avg        4      interval length 2^AVG words, AVG_MIN at least (section 3.2)
 fine       4      phase-search term shift FINE (section 4.4), 0 turns it off
 freq       32     preset frequency, turns per symbol, signed Q0.32
 =========  =====  ==============================================================
@@ -582,7 +725,13 @@ Clock      Stage
 The phase-search term takes the report in its input register, forms the
 segment differences in the next clock, their sum in the one after, the
 product with round(2^21 / S) in the fourth and the shifted sum into the
-pending step in the fifth. The NCO phase advances one clock after its word
+pending step in the fifth. The keep decision forms the departures c from
+the registered differences in the third clock, their sum over the report in
+the fourth, adds the report's sums into the block sums in the fifth and
+compares the block sums with the limit into the keep level in the sixth.
+The gear count and its shift are registered at the update word, and the
+shift of the next update word is selected from the registered shift, so
+the step path keeps its two stages. The NCO phase advances one clock after its word
 from the registered frequency, which keeps the frequency adder apart from
 the product S w.
 
@@ -594,6 +743,12 @@ update word, in time for the difference register.
 
 8 Verification
 ==============
+
+The start on ``i_acq.cfo_run``, the interval of AVG_MIN, the gear and the
+keep decision change the frequency of every word against the model of the
+earlier design, so the expected values of these tests follow sections 3.2,
+4.1, 4.2 and 4.6. The guard test keeps its cases, started by
+``i_acq.cfo_run`` in place of the CMA threshold.
 
 The unit tests are listed in the following table. Each compares the NCO
 frequency of every word and every estimate with the integer model of
@@ -668,7 +823,12 @@ estimate is ready at every update word, and that a tracking step moves the
 frequency toward the estimate and never past it. The load guard checks that a
 refused update keeps mode load and sets no target, that the refusal count
 never passes GUARD_WAIT, and that every gain-1 load follows an agreement or
-the full wait. The phase-search term
+the full wait. The loop checks that no gain-1 load is taken while the keep
+level is set with FINE not 0, that the gear shift stays below GAIN while
+the gear runs, and that the gear ends at the update word after a
+keep level. The keep decision checks that its block count stays below B and
+that the level is clear in the clock after a restart, a start or an NCO
+load. The phase-search term
 checks that no step waits while it is off or right after a load, that the
 pending step stays within the limit, that the NCO takes only a waiting step
 and that the count of words in flight stays within the loop latency. The
