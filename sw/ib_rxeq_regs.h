@@ -392,11 +392,13 @@
  * Frequency offset, carrier phase and demapper, shadowed
  * -------------------------------------------------------------------------- */
 #define IB_CFO_CTRL                     0x140u
-#define IB_CFO_CTRL_RESET               0x00064400u
+#define IB_CFO_CTRL_RESET               0x00064404u
 #define IB_CFO_CTRL_FREEZE_SHIFT        0
 #define IB_CFO_CTRL_FREEZE_MASK         0x00000001u /* RW */
 #define IB_CFO_CTRL_PRESET_SHIFT        1
 #define IB_CFO_CTRL_PRESET_MASK         0x00000002u /* RW */
+#define IB_CFO_CTRL_GEAR_SHIFT          2
+#define IB_CFO_CTRL_GEAR_MASK           0x00000004u /* RW */
 #define IB_CFO_CTRL_GAIN_SHIFT          8
 #define IB_CFO_CTRL_GAIN_MASK           0x00000F00u /* RW */
 #define IB_CFO_CTRL_AVG_SHIFT           12

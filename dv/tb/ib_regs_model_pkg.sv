@@ -89,7 +89,7 @@ package ib_regs_model_pkg;
     add("EQ_SNAP_INDEX", 12'h124, SPECIAL, 0, 32'h0000_031F, 32'h0000_0000);
     add("EQ_SNAP_DATA", 12'h128, SPECIAL, 0, '0, 32'h0000_0000);
     add("EQ_STATUS", 12'h12C, RO, 0, '0, 32'h0000_0000);
-    add("CFO_CTRL", 12'h140, STORE, 1, 32'h000F_FF03, 32'h0006_4400);
+    add("CFO_CTRL", 12'h140, STORE, 1, 32'h000F_FF07, 32'h0006_4404);
     add("CFO_FREQ", 12'h144, STORE, 1, 32'hFFFF_FFFF, 32'h0000_0000);
     add("CFO_EST", 12'h148, RO, 0, '0, 32'h0000_0000);
     add("CFO_EST_X", 12'h14C, RO, 0, '0, 32'h0000_0000);

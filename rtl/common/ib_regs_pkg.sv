@@ -269,6 +269,7 @@ package ib_regs_pkg;
   typedef struct packed {
     logic        freeze;
     logic        preset;
+    logic        gear;               // gear the loop gain after the gain-1 load
     logic [3:0]  gain;
     logic [3:0]  avg;
     logic [3:0]  fine;               // phase-search term shift, 0 off

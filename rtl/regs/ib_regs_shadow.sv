@@ -88,7 +88,7 @@ module ib_regs_shadow
     32'h0000_0007,  // DM_CTRL
     32'hFFFF_FF01,  // CPR_CTRL
     32'hFFFF_FFFF,  // CFO_FREQ
-    32'h000F_FF03,  // CFO_CTRL
+    32'h000F_FF07,  // CFO_CTRL
     32'h0000_FFFF,  // EQ_SING
     32'h0000_FFFF,  // EQ_RDE_R2
     32'hFFFF_FFFF,  // EQ_RDE_R01
@@ -119,7 +119,7 @@ module ib_regs_shadow
     32'h0000_0000,  // DM_CTRL
     32'h0000_1000,  // CPR_CTRL: slip threshold 16
     32'h0000_0000,  // CFO_FREQ
-    32'h0006_4400,  // CFO_CTRL: gain 4, average 4, fine 6
+    32'h0006_4404,  // CFO_CTRL: gear, gain 4, average 4, fine 6
     32'h0000_2000,  // EQ_SING: 0.25 in Q1.15
     32'h0000_1200,  // EQ_RDE_R2: 18
     32'h0A00_0200,  // EQ_RDE_R01: 2 and 10
@@ -234,6 +234,7 @@ module ib_regs_shadow
     // Frequency offset
     cfg.cfo.freeze              = word[SH_CFO_CTRL][0];
     cfg.cfo.preset              = word[SH_CFO_CTRL][1];
+    cfg.cfo.gear                = word[SH_CFO_CTRL][2];
     cfg.cfo.gain                = word[SH_CFO_CTRL][11:8];
     cfg.cfo.avg                 = word[SH_CFO_CTRL][15:12];
     cfg.cfo.fine                = word[SH_CFO_CTRL][19:16];
