@@ -74,6 +74,7 @@ cfo/ib_cfo_est.sv
 cfo/ib_cfo_loop.sv
 cfo/ib_cfo_lane.sv
 cfo/ib_cfo_fine.sv
+cfo/ib_cfo_keep.sv
 cfo/ib_cfo.sv
 demap/ib_demap_table_pkg.sv
 demap/ib_demap_snr_lane.sv

@@ -278,7 +278,7 @@ Datapath reset                                            hold       NCO as in s
 ``i_acq.restart`` pulse                                   hold       estimator restart, NCO kept after a
                                                                      loss of lock, else back to its preset,
                                                                      start armed
-``i_singular`` pulse                                      hold       start armed
+``i_singular`` pulse                                      kept       start armed
 ``i_acq.cfo_run`` low                                     kept       start armed
 Start: valid word with ``i_acq.cfo_run`` high while       load       estimator restart, keep decision
 armed                                                                restart (section 4.6), gear cleared
@@ -549,7 +549,7 @@ segment from a straight line is
    c(p, i) = min(|wrap(d(p, i) - d(p, i - 1))|, 511)
 
 where d(p, -1) is the last difference of polarization p in the previous
-accepted report and wrap takes the difference modulo 2048 to -1024 to 1023.
+report, blanked or not, and wrap takes the difference modulo 2048 to -1024 to 1023.
 The reports are taken in blocks of B words, B being the smallest power of
 two with NSEG B >= 64, so that every block holds NT = 2 NSEG B differences.
 Over a block the unit sums C, the sum of every c(p, i), and A, the sum of
@@ -590,7 +590,7 @@ N      SNR     0 to 83 MHz     120 MHz    160 MHz to 2 GHz
 =====  ======  ==============  =========  ===================
 
 A restart, a start and every NCO load of section 4.4 clear the keep level,
-drop the partial block and the previous differences, and drop the reports of
+drop the partial block, and drop the reports of
 the words in flight with the blanking of section 4.4, so the first block
 after them is formed from words derotated after them. A tracking step or a
 phase-search step does not clear the level. Note that a start that is not
@@ -826,8 +826,9 @@ never passes GUARD_WAIT, and that every gain-1 load follows an agreement or
 the full wait. The loop checks that no gain-1 load is taken while the keep
 level is set with FINE not 0, that the gear shift stays below GAIN while
 the gear runs, and that the gear ends at the update word after a
-keep level. The keep decision checks that its block count stays below B and
-that the level is clear in the clock after a restart, a start or an NCO
+keep level. The keep decision checks that a block ends only with its B-th
+report, that the departure sum stays within its range, and that the level
+and the block are clear in the clock after a restart, a start or an NCO
 load. The phase-search term
 checks that no step waits while it is off or right after a load, that the
 pending step stays within the limit, that the NCO takes only a waiting step

@@ -96,6 +96,9 @@ module ib_cfo
   logic   word_first;
   logic   word_last;
   logic   acq_word;
+  logic   nco_kept;
+  logic   start_word;
+  logic   keep;
   logic   apply;
   logic   apply_step;
   phase_t target;
@@ -111,11 +114,14 @@ module ib_cfo
     .i_freeze      (word_cfg.freeze),
     .i_avg         (word_cfg.avg),
     .i_gain        (word_cfg.gain),
+    .i_gear        (word_cfg.gear),
+    .i_fine_on     (word_cfg.fine != '0),
     .i_preset_word (load && i_cfg.preset),
-    .i_cma_met     (i_cma_met),
     .i_singular    (i_singular),
     .i_acq_restart (i_acq.restart),
-    .i_run         (i_acq.run),
+    .i_lock_loss   (i_acq.lock_loss),
+    .i_cfo_run     (i_acq.cfo_run),
+    .i_keep        (keep),
     .i_freq        (freq_r),
     .i_est_valid   (est_valid),
     .i_est         (est_combined),
@@ -123,15 +129,18 @@ module ib_cfo
     .o_first       (word_first),
     .o_last        (word_last),
     .o_acq_word    (acq_word),
+    .o_nco_kept    (nco_kept),
+    .o_start       (start_word),
     .o_apply       (apply),
     .o_apply_step  (apply_step),
     .o_target      (target),
     .o_track       (track)
   );
 
-  // Lock state of the sequencer is not used here
+  // The start follows the CFO run level alone, so the CMA threshold, the
+  // lock state and the other run levels are not used here
   logic unused_acq;
-  assign unused_acq = ^{i_acq.lock, i_acq.lock_loss, i_acq.eq_run, i_acq.cfo_run};
+  assign unused_acq = ^{i_cma_met, i_acq.run, i_acq.lock, i_acq.eq_run};
 
   // ---------------------------------------------------------------------------
   // Phase-search term
@@ -143,23 +152,58 @@ module ib_cfo
   logic   nco_load;
   logic   fine_taken;
 
-  assign fine_enable = track && (word_cfg.fine != '0) && !word_cfg.freeze && i_acq.run;
+  assign fine_enable = track && (word_cfg.fine != '0) && !word_cfg.freeze && i_acq.cfo_run;
   assign preset_word = load && i_cfg.preset;
   assign nco_load    = i_valid && (acq_word || preset_word || (apply && !apply_step));
   assign fine_taken  = i_valid && !acq_word && !preset_word && !apply
                     && fine_pending && fine_enable;
 
+  localparam int NSEG      = ib_cpr_pkg::NSEG;
+  localparam int W_PH      = ib_cpr_pkg::W_PHASE_CPR;
+  localparam int W_ADVANCE = W_PH + $clog2(NPOL * NSEG + 1);
+
+  logic                                   diff_valid;
+  logic [NPOL-1:0][NSEG-1:0][W_PH-1:0]    diff;
+  logic [W_ADVANCE-1:0]                   advance;
+  logic                                   accept;
+  logic                                   fresh;
+
   ib_cfo_fine u_fine (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_valid    (i_valid),
-    .i_phase    (i_phase),
-    .i_shift    (word_cfg.fine),
-    .i_enable   (fine_enable),
-    .i_nco_load (nco_load),
-    .i_taken    (fine_taken),
-    .o_pending  (fine_pending),
-    .o_step     (fine_step)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_valid      (i_valid),
+    .i_phase      (i_phase),
+    .i_shift      (word_cfg.fine),
+    .i_enable     (fine_enable),
+    .i_nco_load   (nco_load),
+    .i_start      (start_word),
+    .i_taken      (fine_taken),
+    .o_pending    (fine_pending),
+    .o_step       (fine_step),
+    .o_diff_valid (diff_valid),
+    .o_diff       (diff),
+    .o_advance    (advance),
+    .o_accept     (accept),
+    .o_fresh      (fresh)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Keep decision
+  // ---------------------------------------------------------------------------
+  ib_cfo_keep #(
+    .NSEG      (NSEG),
+    .W_PH      (W_PH),
+    .W_ADVANCE (W_ADVANCE)
+  ) u_keep (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_diff_valid (diff_valid),
+    .i_diff       (diff),
+    .i_advance    (advance),
+    .i_accept     (accept),
+    .i_fresh      (fresh),
+    .i_clear      (nco_load || start_word),
+    .o_keep       (keep)
   );
 
   // ---------------------------------------------------------------------------
@@ -187,7 +231,7 @@ module ib_cfo
 
   always_comb begin
     if (acq_word) begin
-      freq_nxt = word_cfg.preset ? word_cfg.freq : '0;
+      freq_nxt = nco_kept ? freq_r : (word_cfg.preset ? word_cfg.freq : '0);
     end else if (preset_word) begin
       freq_nxt = i_cfg.freq;
     end else if (apply && !apply_step) begin
@@ -248,7 +292,7 @@ module ib_cfo
   );
 
   assign o_sts.freq      = freq_r;
-  assign o_sts.keep      = 1'b0;
+  assign o_sts.keep      = keep;
   assign o_sts.est_valid = est_valid;
   assign o_sts.est       = est;
 

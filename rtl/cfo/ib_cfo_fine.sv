@@ -17,10 +17,18 @@ module ib_cfo_fine
   input  logic [W_FINE_SHIFT-1:0]         i_shift,
   input  logic                            i_enable,
   input  logic                            i_nco_load,
+  input  logic                            i_start,
   input  logic                            i_taken,
 
   output logic                            o_pending,
-  output logic signed [W_FREQ-1:0]        o_step
+  output logic signed [W_FREQ-1:0]        o_step,
+
+  // Report stages for the keep decision
+  output logic                            o_diff_valid,
+  output logic [NPOL-1:0][ib_cpr_pkg::NSEG-1:0][ib_cpr_pkg::W_PHASE_CPR-1:0] o_diff,
+  output logic [ib_cpr_pkg::W_PHASE_CPR + $clog2(NPOL * ib_cpr_pkg::NSEG + 1)-1:0] o_advance,
+  output logic                            o_accept,
+  output logic                            o_fresh
 );
 
   // ---------------------------------------------------------------------------
@@ -149,7 +157,8 @@ module ib_cfo_fine
   // Every word that was derotated before a load still has its phase on the
   // way back, and the first word after the load shares a window with them.
   // These reports are dropped, one per word, so no correction formed from the
-  // old frequency reaches the new one.
+  // old frequency reaches the new one. A start drops them too, for the keep
+  // decision, because they were equalized before the outputs separated.
   flight_t flight_r;
   flight_t blank_r;
   flight_t flight_nxt;
@@ -174,7 +183,7 @@ module ib_cfo_fine
       blank_r  <= '0;
     end else begin
       flight_r <= flight_nxt;
-      if (i_nco_load) begin
+      if (i_nco_load || i_start) begin
         blank_r <= flight_nxt - flight_t'(i_valid) + flight_t'(BLANK_EXTRA);
       end else if (accept && (blank_r != '0)) begin
         blank_r <= blank_r - 1'b1;
@@ -220,6 +229,12 @@ module ib_cfo_fine
 
   assign o_pending = pending_r;
   assign o_step    = step_r;
+
+  assign o_diff_valid = diff_valid_r;
+  assign o_diff       = diff_r;
+  assign o_advance    = advance_r;
+  assign o_accept     = accept;
+  assign o_fresh      = (blank_r == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

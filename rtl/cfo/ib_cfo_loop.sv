@@ -1,5 +1,5 @@
 // =============================================================================
-// ib_cfo_loop.sv : estimator intervals, gain-1 load and tracking
+// ib_cfo_loop.sv : estimator intervals, gain-1 load, gear and tracking
 // =============================================================================
 
 module ib_cfo_loop
@@ -14,13 +14,16 @@ module ib_cfo_loop
   input  logic                       i_freeze,
   input  logic [W_AVG-1:0]           i_avg,
   input  logic [3:0]                 i_gain,
+  input  logic                       i_gear,
+  input  logic                       i_fine_on,
   input  logic                       i_preset_word,
 
-  // Restart events and the sequencer run
-  input  logic                       i_cma_met,
+  // Restart events, the CFO run level and the keep decision
   input  logic                       i_singular,
   input  logic                       i_acq_restart,
-  input  logic                       i_run,
+  input  logic                       i_lock_loss,
+  input  logic                       i_cfo_run,
+  input  logic                       i_keep,
 
   // NCO frequency and the combined estimate
   input  logic signed [W_FREQ-1:0]   i_freq,
@@ -32,6 +35,8 @@ module ib_cfo_loop
   output logic                       o_first,
   output logic                       o_last,
   output logic                       o_acq_word,
+  output logic                       o_nco_kept,
+  output logic                       o_start,
   output logic                       o_apply,
   output logic                       o_apply_step,
   output logic signed [W_FREQ-1:0]   o_target,
@@ -50,33 +55,38 @@ module ib_cfo_loop
   localparam diff_t STEP_MIN = -STEP_MAX - 1'b1;
 
   // ---------------------------------------------------------------------------
-  // Restart requests
+  // Restart and start requests
   // ---------------------------------------------------------------------------
-  // A word in the clock of a pulse still belongs to the old interval, so the
-  // request waits in a register for the next word. A sequencer restart cancels
-  // an equalizer request ahead of it, so the load waits for the next one.
-  logic restart_pending_r;
+  // A word in the clock of a pulse still belongs to the old interval, so each
+  // request waits in a register for the next word. The start is armed until
+  // a word arrives with the CFO run level high. A loss of lock is held until
+  // the restart that follows it, whose word then keeps the NCO.
   logic acq_pending_r;
-  logic load_pending_r;
-  logic eq_pulse;
+  logic arm_r;
+  logic loss_r;
+  logic acq_word;
+  logic start_word;
   logic restart_word;
 
-  assign eq_pulse = i_cma_met || i_singular;
+  assign acq_word   = i_valid && acq_pending_r;
+  assign start_word = i_valid && i_cfo_run && arm_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      restart_pending_r <= 1'b0;
-      acq_pending_r     <= 1'b0;
-      load_pending_r    <= 1'b0;
+      acq_pending_r <= 1'b0;
+      arm_r         <= 1'b1;
+      loss_r        <= 1'b0;
     end else begin
-      restart_pending_r <= (restart_pending_r && !i_valid) || eq_pulse || i_acq_restart;
-      acq_pending_r     <= (acq_pending_r && !i_valid) || i_acq_restart;
-      load_pending_r    <= ((load_pending_r && !i_valid) || eq_pulse) && !i_acq_restart;
+      acq_pending_r <= (acq_pending_r && !i_valid) || i_acq_restart;
+      arm_r         <= (arm_r && !start_word) || !i_cfo_run || i_singular || i_acq_restart;
+      loss_r        <= (loss_r && !acq_word) || i_lock_loss;
     end
   end
 
-  assign restart_word = i_valid && (restart_pending_r || i_preset_word);
-  assign o_acq_word   = i_valid && acq_pending_r;
+  assign restart_word = acq_word || start_word || (i_valid && i_preset_word);
+  assign o_acq_word   = acq_word;
+  assign o_nco_kept   = acq_word && loss_r;
+  assign o_start      = start_word;
 
   // ---------------------------------------------------------------------------
   // Interval counter
@@ -133,7 +143,7 @@ module ib_cfo_loop
   logic  held;
 
   assign update = i_valid && last && has_previous_r;
-  assign held   = i_freeze || !i_run;
+  assign held   = i_freeze || !i_cfo_run;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,6 +175,8 @@ module ib_cfo_loop
   logic               agree_r;
   logic [W_GUARD-1:0] refused_r;
   loop_mode_e         mode_r;
+  logic               keep_on;
+  logic               load_kept;
   logic               fallback;
   logic               load_taken;
   logic               load_refused;
@@ -176,9 +188,15 @@ module ib_cfo_loop
     agree_r <= (gap_r <= limit) && (gap_r >= -limit);
   end
 
+  // The keep level of the phase search skips the load only while its term
+  // runs, because without it a kept residual would be left to the tracking
+  assign keep_on      = i_keep && i_fine_on;
   assign fallback     = (refused_r == W_GUARD'(GUARD_WAIT));
-  assign load_taken   = update && !held && (mode_r == LOOP_LOAD) && (agree_r || fallback);
-  assign load_refused = update && !held && (mode_r == LOOP_LOAD) && !agree_r && !fallback;
+  assign load_kept    = update && !held && (mode_r == LOOP_LOAD) && keep_on;
+  assign load_taken   = update && !held && (mode_r == LOOP_LOAD) && !keep_on
+                     && (agree_r || fallback);
+  assign load_refused = update && !held && (mode_r == LOOP_LOAD) && !keep_on
+                     && !agree_r && !fallback;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,6 +206,48 @@ module ib_cfo_loop
         refused_r <= '0;
       end else if (load_refused) begin
         refused_r <= refused_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gear
+  // ---------------------------------------------------------------------------
+  // Update n after the load steps by 2^-G with G the bit length of n, which
+  // follows the running mean of the estimates. The shift of the next update
+  // and its count are registered, so only a compare with GAIN and a select
+  // sit ahead of the step shifter.
+  typedef logic [W_GEAR-1:0] gear_count_t;
+
+  logic        gear_r;
+  gear_count_t gear_count_r;
+  logic [3:0]  gear_shift_r;
+  logic        track_update;
+  logic        gear_step;
+  logic [3:0]  shift;
+
+  assign track_update = update && !held && (mode_r == LOOP_TRACK);
+  assign gear_step    = gear_r && !keep_on && (gear_shift_r < i_gain);
+  assign shift        = gear_step ? gear_shift_r : i_gain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gear_r       <= 1'b0;
+      gear_count_r <= gear_count_t'(1);
+      gear_shift_r <= 4'd1;
+    end else if (i_valid) begin
+      if (restart_word) begin
+        gear_r <= 1'b0;
+      end else if (load_taken) begin
+        gear_r       <= i_gear && (i_gain >= 4'd2);
+        gear_count_r <= gear_count_t'(1);
+        gear_shift_r <= 4'd1;
+      end else if (track_update && gear_r) begin
+        gear_r       <= gear_step;
+        gear_count_r <= gear_count_r + 1'b1;
+        if ((gear_count_r & (gear_count_r + 1'b1)) == '0) begin
+          gear_shift_r <= gear_shift_r + 1'b1;
+        end
       end
     end
   end
@@ -204,7 +264,7 @@ module ib_cfo_loop
   diff_t      step;
   freq_t      track;
 
-  assign step  = diff_r >>> i_gain;
+  assign step  = diff_r >>> shift;
   assign track = (step > STEP_MAX) ? freq_t'(STEP_MAX)
                : (step < STEP_MIN) ? freq_t'(STEP_MIN) : freq_t'(step);
 
@@ -217,17 +277,20 @@ module ib_cfo_loop
     end else if (i_valid) begin
       if (restart_word) begin
         target_valid_r <= 1'b0;
-        if (load_pending_r) begin
+        if (start_word) begin
           mode_r <= LOOP_LOAD;
-        end else if (acq_pending_r) begin
+        end else if (acq_word) begin
           mode_r <= LOOP_HOLD;
         end
+      end else if (load_kept) begin
+        mode_r         <= LOOP_TRACK;
+        target_valid_r <= 1'b0;
       end else if (load_taken) begin
         mode_r         <= LOOP_TRACK;
         target_r       <= est_r;
         target_valid_r <= 1'b1;
         target_step_r  <= 1'b0;
-      end else if (update && !held && (mode_r == LOOP_TRACK)) begin
+      end else if (track_update) begin
         target_r       <= track;
         target_valid_r <= 1'b1;
         target_step_r  <= 1'b1;
@@ -275,10 +338,25 @@ module ib_cfo_loop
   a_guard_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     refused_r <= W_GUARD'(GUARD_WAIT));
 
-  // Every gain-1 load is taken on agreement or after the full wait
+  // Every move to track is a load on agreement or after the full wait, or a kept NCO
   a_guard_load: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && !restart_word && (mode_r == LOOP_LOAD) ##1 (mode_r == LOOP_TRACK)
-    |-> $past(agree_r) || ($past(refused_r) == W_GUARD'(GUARD_WAIT)));
+    |-> $past(agree_r) || ($past(refused_r) == W_GUARD'(GUARD_WAIT)) || $past(keep_on));
+
+  // No gain-1 load while the phase search keeps the NCO
+  a_keep_no_load: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_kept && !restart_word |=> !target_valid_r && (mode_r == LOOP_TRACK) && !gear_r);
+
+  // The gear shift stays below GAIN while it runs, and a keep level ends it
+  a_gear_shift: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    track_update && gear_step |-> (shift >= 4'd1) && (shift < i_gain));
+
+  a_gear_keep: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    track_update && keep_on && !restart_word |=> !gear_r);
+
+  // The start request is taken only by a word with the run level high
+  a_start_run: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_word |-> i_cfo_run && i_valid);
 `endif
 
 endmodule

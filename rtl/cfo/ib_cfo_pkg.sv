@@ -21,7 +21,19 @@ package ib_cfo_pkg;
   // ---------------------------------------------------------------------------
   // Intervals and loop
   // ---------------------------------------------------------------------------
-  localparam int AVG_MIN     = 5;     // the CORDIC needs 32 words per interval
+  localparam int AVG_FLOOR   = 5;     // the CORDIC needs 32 words per interval
+  localparam int LOAD_PAIRS  = 6144;  // pairs of both polarizations in the shortest interval
+
+  function automatic int avg_minimum();
+    int avg;
+    avg = AVG_FLOOR;
+    while ((S << avg) < LOAD_PAIRS) begin
+      avg++;
+    end
+    return avg;
+  endfunction
+
+  localparam int AVG_MIN     = avg_minimum();
   localparam int W_AVG       = 4;
   localparam int W_INDEX     = 15;    // word in interval, up to 2^15 words
   localparam int W_FREQ      = W_PHASE;
@@ -83,6 +95,15 @@ package ib_cfo_pkg;
   localparam int W_FLIGHT     = 7;    // words between the unit input and the phase report
   localparam int BLANK_EXTRA  = 2;    // load word and the word sharing its window
   localparam int FREQ_LIMIT   = 1 << 29;   // 1/8 turn per symbol, the estimator range
+
+  // ---------------------------------------------------------------------------
+  // Gear and keep decision
+  // ---------------------------------------------------------------------------
+  localparam int W_GEAR        = 16;   // gear updates since the load, below 2^15
+  localparam int KEEP_SEGMENTS = 64;   // segment differences of one polarization per block
+  localparam int KEEP_LIMIT    = 96;   // mean departure and advance, 1/2048 turn
+  localparam int KEEP_CLIP     = 511;
+  localparam int W_KEEP_SUM    = 22;
 
   // ---------------------------------------------------------------------------
   // CORDIC

@@ -175,6 +175,7 @@ module tb_cfo_fine;
       valid   <= 1'b1;
       data    <= data_mem[w];
       cma_met <= (w == cma_word);
+      acq.cfo_run <= (w > cma_word);
       @(posedge clk);
       valid   <= 1'b0;
       cma_met <= 1'b0;

@@ -44,6 +44,10 @@ module tb_cfo_pullin;
     $readmemh(path("check.hex"), check_mem);
   endtask
 
+  // The CFO run level stands in for the sequencer: it rises in the clock
+  // after a CMA pulse and falls in the clock after a restart
+  logic cma_seen = 1'b0;
+
   task automatic drive_unit(int cycle);
     logic [63:0] c = control_mem[cycle];
     drive_control({c[3], 1'b0, c[2:0]});
@@ -51,7 +55,10 @@ module tb_cfo_pullin;
     singular    = c[5];
     acq.restart = c[6];
     acq.run     = c[7];
+    acq.cfo_run = c[7] && cma_seen;
+    cma_seen    = (cma_seen || c[4]) && !c[6] && c[0];
     cfg.freeze  = c[8];
+    cfg.gear    = 1'b0;
     cfg.preset  = c[9];
     cfg.gain    = c[15:12];
     cfg.avg     = c[19:16];
