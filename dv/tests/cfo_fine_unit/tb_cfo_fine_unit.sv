@@ -34,16 +34,22 @@ module tb_cfo_fine_unit;
   logic                          progress = 1'b0;
 
   ib_cfo_fine u_fine (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_valid    (valid),
-    .i_phase    (phase),
-    .i_shift    (shift),
-    .i_enable   (enable),
-    .i_nco_load (nco_load),
-    .i_taken    (taken),
-    .o_pending  (pending),
-    .o_step     (step)
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_valid      (valid),
+    .i_phase      (phase),
+    .i_shift      (shift),
+    .i_enable     (enable),
+    .i_nco_load   (nco_load),
+    .i_start      (1'b0),
+    .i_taken      (taken),
+    .o_pending    (pending),
+    .o_step       (step),
+    .o_diff_valid (),
+    .o_diff       (),
+    .o_advance    (),
+    .o_accept     (),
+    .o_fresh      ()
   );
 
   ib_watchdog #(
