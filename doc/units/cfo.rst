@@ -369,7 +369,8 @@ After the load the gear averages the following estimates into the
 frequency. With sigma the standard deviation of one estimate, the error
 after n gear updates has a standard deviation of about sigma / sqrt(n + 1),
 so at N = 448 the 158 MHz of the load falls to 112 MHz one interval later
-and to 79 MHz after three more, 192 words after the start. The gear stops
+and to 79 MHz after three more, 192 words after the start, where the
+phase-search term has not already taken it in. The gear stops
 as soon as a block of the phase search is in range (section 4.6), so a
 converged NCO takes at most the steps that fall before the first block
 after the load. At N = 448 that is one step of 1/2, 32 words after the
@@ -389,6 +390,27 @@ phase search tracks without slips (Carrier phase recovery, section 7,
 about 83 MHz), because a 4-sigma margin in every acquisition needs sigma
 below 21 MHz. The phase-search term of section 4.4 takes the error from
 the load and the gear down to the noise of the phase search.
+
+The fraction of acquisitions whose error is still beyond 83 MHz at a given
+word after the start is given in the following table, with and without the
+gear, at 16 dB and full duty from a launch at 1.98 GHz. The figures come
+from a float sketch of this section and of sections 4.4 and 4.6 over 2000
+runs at N = 448 and 1000 runs at N = 64
+(``dv/tests/cfo_common/cfo_gear_study.py``), which takes the gain of the
+phase-search model against the residual and a keep level set by a block
+mean below 100 MHz. At N = 448 the gear shortens the tail by about one
+interval. At N = 64 an interval of 256 words gives the phase-search term
+time to take in most loads alone, and the gear changes little.
+
+=====  ========  ============  ==========
+N      Word      Without gear  With gear
+=====  ========  ============  ==========
+448    138       0.547         0.364
+448    192       0.185         0.052
+448    256       0.049         0.001
+64     768       0.045         0.070
+64     1024      0.005         0.001
+=====  ========  ============  ==========
 
 4.4 Phase-search term
 ---------------------
@@ -580,14 +602,14 @@ through the bit-exact phase-search model on 16-QAM with AWGN, is given in
 the following table (``dv/tests/cfo_common/cfo_keep_study.py``, 29 to 55
 blocks per entry).
 
-=====  ======  ==============  =========  ===================
-N      SNR     0 to 83 MHz     120 MHz    160 MHz to 2 GHz
-=====  ======  ==============  =========  ===================
-64     12 dB   1.00            0.23       0.00
-64     14 dB   1.00            0.00       0.00
-256    12 dB   1.00            0.13       0.00
-448    12 dB   1.00            0.31       0.00
-=====  ======  ==============  =========  ===================
+=====  ================  ==============  =========  ===================
+N      SNR               0 to 83 MHz     120 MHz    160 MHz to 2 GHz
+=====  ================  ==============  =========  ===================
+64     12 dB             1.00            0.23       0.00
+256    12 dB             1.00            0.13       0.00
+448    12 dB             1.00            0.31       0.00
+all    14, 16, 20 dB     1.00            0.00       0.00
+=====  ================  ==============  =========  ===================
 
 A restart, a start and every NCO load of section 4.4 clear the keep level,
 drop the partial block, and drop the reports of
