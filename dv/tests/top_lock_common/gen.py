@@ -93,8 +93,8 @@ WORD_SLACK = 16
 CFO_FINE_RESET = 6
 
 
-def cfo_ctrl(preset=False, freeze=False, gain=4, avg=4, fine=0):
-    return int(freeze) | (int(preset) << 1) | (gain << 8) | (avg << 12) | (fine << 16)
+def cfo_ctrl(preset=False, freeze=False, gain=4, avg=4, fine=0, gear=False):
+    return int(freeze) | (int(preset) << 1) | (int(gear) << 2) | (gain << 8) | (avg << 12) | (fine << 16)
 
 
 def lock_cfg(threshold_db=12.0, windows=8):
@@ -659,7 +659,7 @@ def scenario_locktime(sc, n=N):
         top.write_adc(sc.out / f"{tag}_adc.hex", chan["adc"])
         writes = top.register_writes(b, coef, cfg, True)[:-1]
         writes += [(top.A_FE_CTRL, FE_CTRL_RUN), (top.A_TR_CTRL, TR_CTRL_RUN), (top.A_EQ_CTRL, EQ_CTRL_RUN),
-                   (A_CFO_CTRL, cfo_ctrl(fine=CFO_FINE_RESET)), (A_CFO_FREQ, 0), (A_DM_CTRL, DM_DIFF),
+                   (A_CFO_CTRL, cfo_ctrl(fine=CFO_FINE_RESET, gear=True)), (A_CFO_FREQ, 0), (A_DM_CTRL, DM_DIFF),
                    (top.A_CTRL, CTRL_COMMIT)]
         # LOCK_CFG keeps its reset value, settle check included
         with open(sc.out / f"{tag}_regs.txt", "w") as f:
