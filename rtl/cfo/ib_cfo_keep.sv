@@ -6,9 +6,9 @@ module ib_cfo_keep
   import ib_pkg::*;
   import ib_cfo_pkg::*;
 #(
-  parameter int NSEG = 1,
-  parameter int W_PH = 11,
-  parameter int W_ADVANCE = 15
+  parameter int NSEG      = ib_cpr_pkg::NSEG,
+  parameter int W_PH      = ib_cpr_pkg::W_PHASE_CPR,
+  parameter int W_ADVANCE = W_PH + $clog2(NPOL * NSEG + 1)
 ) (
   input  logic                                  i_clk,
   input  logic                                  i_rst_n,
