@@ -254,12 +254,21 @@ SNR        Standard deviation of E
 =========  =====================================
 
 At the reset AVG and 16 dB the interval of AVG_MIN gives a load error with a
-standard deviation of 148 MHz at N = 64 and 256 and 158 MHz at N = 448,
-where intervals of 32 words gave 418 MHz at N = 64 and 209 MHz at N = 256.
-The load error is Gaussian to within the 1000 intervals of the model, so
-2Q(300 / sigma) of the loads, 4.3 % at N = 64 and 256 and 5.8 % at N = 448,
-start beyond the 300 MHz that the phase search measures with the right sign.
-The gear of section 4.2 takes these in.
+standard deviation of 148 MHz at N = 64 and 256 and 158 MHz at N = 448 by
+the table above, where intervals of 32 words gave 418 MHz at N = 64 and
+209 MHz at N = 256. The spread and the tail of the load error at N = 448
+are given in the following table (``dv/tests/cfo_common/cfo_load_study.py``,
+1000 intervals of 32 words at a 1 GHz offset). The tail follows 2Q(x / sigma)
+of a Gaussian error to within the count of the study. The loads beyond the
+300 MHz that the phase search measures with the right sign are taken in by
+the gear of section 4.2.
+
+======  ======  ==============  ==============  ==============
+SNR     Sigma   Beyond 160 MHz  Beyond 300 MHz  Largest
+======  ======  ==============  ==============  ==============
+13 dB   200     0.422           0.119           868 MHz
+16 dB   153     0.284           0.055           479 MHz
+======  ======  ==============  ==============  ==============
 
 4 Loop
 ======
@@ -393,24 +402,28 @@ the load and the gear down to the noise of the phase search.
 
 The fraction of acquisitions whose error is still beyond 83 MHz at a given
 word after the start is given in the following table, with and without the
-gear, at 16 dB and full duty from a launch at 1.98 GHz. The figures come
+gear, at full duty from a launch at 1.98 GHz. At 13 dB the load has a
+standard deviation of 200 MHz (table of section 3.4). The figures come
 from a float sketch of this section and of sections 4.4 and 4.6 over 2000
 runs at N = 448 and 1000 runs at N = 64
 (``dv/tests/cfo_common/cfo_gear_study.py``), which takes the gain of the
-phase-search model against the residual and a keep level set by a block
-mean below 100 MHz. At N = 448 the gear shortens the tail by about one
+phase-search model against the residual at 16 dB for every SNR and a keep
+level set by a block mean below 100 MHz. At N = 448 the gear shortens the tail by about one
 interval. At N = 64 an interval of 256 words gives the phase-search term
 time to take in most loads alone, and the gear changes little.
 
-=====  ========  ============  ==========
-N      Word      Without gear  With gear
-=====  ========  ============  ==========
-448    138       0.547         0.364
-448    192       0.185         0.052
-448    256       0.049         0.001
-64     768       0.045         0.070
-64     1024      0.005         0.001
-=====  ========  ============  ==========
+=====  ======  ========  ============  ==========
+N      SNR     Word      Without gear  With gear
+=====  ======  ========  ============  ==========
+448    16 dB   138       0.547         0.364
+448    16 dB   192       0.185         0.052
+448    16 dB   256       0.049         0.001
+448    13 dB   138       0.644         0.482
+448    13 dB   192       0.290         0.144
+448    13 dB   256       0.123         0.011
+64     16 dB   768       0.045         0.070
+64     16 dB   1024      0.005         0.001
+=====  ======  ========  ============  ==========
 
 4.4 Phase-search term
 ---------------------

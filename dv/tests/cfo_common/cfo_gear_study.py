@@ -25,7 +25,7 @@ GAIN = 4
 FINE = 6
 DELAY = 38
 KEEP_MHZ = 100.0
-SIGMA_SQRT_M_GHZ = {12.0: 19.0, 16.0: 12.5, 20.0: 10.0}
+SIGMA_SQRT_M_GHZ = {12.0: 19.0, 13.0: 15.8, 16.0: 12.5, 20.0: 10.0}
 
 
 def build(n):
