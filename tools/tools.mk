@@ -1,5 +1,5 @@
 # =============================================================================
-# tools.mk : command lines of the simulator and synthesis
+# tools.mk : command lines of the simulator, synthesis and layout
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -28,6 +28,23 @@ ELAB_RUN   = gatesyn lint --top $(1) --rules chip --no-latches \
 # -----------------------------------------------------------------------------
 # $(1) top, $(2) defines, $(3) output folder
 SYNTH_RUN  = mkdir -p $(3) && TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(3) $(2) 2>&1 | tee $(3)/synth.log; test $${PIPESTATUS[0]} -eq 0
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Synthesis for the layout: netlist, reference and stages for the equivalence
+# check. $(1) top, $(2) defines, $(3) output folder
+PNR_SYNTH_RUN = mkdir -p $(3) && TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(1) $(3) $(2)
+
+# OpenROAD flow scripts with the router in place of OpenROAD. $(1) top,
+# $(2) netlist, $(3) work folder, $(4) flow target, $(5) cores
+PNR_FLOW_RUN  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C $(3) -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(2) \
+                WORK_HOME=$(3) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(5) $(4)
+
+# Routed netlist against the RTL. $(1) top, $(2) synthesis folder, $(3) netlist,
+# $(4) work folder, $(5) wall-clock budget in seconds
+EQ_RUN        = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
 
 # -----------------------------------------------------------------------------
 # Versions

@@ -1,0 +1,72 @@
+# =============================================================================
+# pnr_synth.tcl : gatesyn netlist and reference for the layout
+# =============================================================================
+# gatesyn tools/pnr_synth.tcl TOP OUT_DIR [NAME=VALUE ..]
+
+set top     [lindex $argv 0]
+set out     [lindex $argv 1]
+set defines [lrange $argv 2 end]
+
+set file_list rtl/ib_rxeq.f
+set sdc       syn/ib_rxeq.sdc
+set lib_dir   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Cells the layout flow bars on this platform
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+file mkdir $out
+
+# -----------------------------------------------------------------------------
+# Slow corner, regular threshold
+# -----------------------------------------------------------------------------
+set libs {}
+foreach pattern {AO_RVT_SS_nldm_*.lib* INVBUF_RVT_SS_nldm_*.lib* OA_RVT_SS_nldm_*.lib*
+                 SEQ_RVT_SS_nldm_*.lib* SIMPLE_RVT_SS_nldm_*.lib*} {
+  set hits [glob -nocomplain $lib_dir/asap7sc7p5t_$pattern]
+  if {[llength $hits] != 1} {
+    error "expected one Liberty file for $pattern in $lib_dir, found [llength $hits]"
+  }
+  lappend libs [lindex $hits 0]
+}
+read_liberty -dont_use $dont_use $libs
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+set sources {}
+set list_dir [file dirname $file_list]
+set fh [open $file_list r]
+foreach line [split [read $fh] "\n"] {
+  regsub {//.*$} $line {} line
+  set line [string trim $line]
+  if {$line ne "" && ![string match {[-+]*} $line]} {
+    lappend sources $list_dir/$line
+  }
+}
+close $fh
+
+set define_args {}
+foreach define $defines {
+  lappend define_args -define $define
+}
+set_design_rules -same_polarity
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L} -per_port
+set_thread_count 2
+read_rtl -top $top {*}$define_args {*}$sources
+read_sdc $sdc
+
+# -----------------------------------------------------------------------------
+# Build, reference and reports
+# -----------------------------------------------------------------------------
+file delete -force $out/stages
+synthesize -stages $out/stages
+
+write_netlist -flat $out/$top.v
+file mkdir $out/ref
+write_reference -findings $out/ref/findings.txt $out/ref/$top.ref.v
+
+report_design_area
+stat -flat
+report_wns -max
+report_wns -min
+report_checks -path_delay max -path_count 3
