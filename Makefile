@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration, mutants and synthesis
+# Makefile : lint, tests, elaboration, mutants, synthesis and layout
 # =============================================================================
 
 SHELL  := bash
@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study ber-point clean FORCE
+.PHONY: all ci lint lint-full test long slips elab mutants synth pnr loop-study cd-accuracy we-study sym-study ber-point clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -355,12 +355,53 @@ synth:
 synth-%:
 	$(call SYNTH_RUN,$*,IB_N=$(SYNTH_N) $(if $(SYNTH_KEEP_$*),keep=$(SYNTH_KEEP_$*)),$(BUILD)/synth/$*)
 
+# -----------------------------------------------------------------------------
+# Layout, outside CI
+# -----------------------------------------------------------------------------
+# The top and its units are far past what one layout on this flow can take, so
+# each block below is laid out alone at N = 64: the lane modules that
+# synthesis keeps, and the small units. One layout runs at a time.
+PNR_N        ?= 64
+PNR_BLOCKS   ?= ib_tr_loop ib_tr_angle ib_cfo_lane ib_demap_lane ib_ifo_lane ib_cmul_lane ib_regs
+PNR_CORES    ?= 2
+PNR_TIMEOUT  ?= 3600
+EQ_BUDGET    ?= 1800
+PNR_DIR      := $(abspath $(BUILD))/pnr
+PNR_FLOW_DIR  = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+
+pnr:
+	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block; done
+	@$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) | tee $(PNR_DIR)/figures.md; \
+	 figures=$${PIPESTATUS[0]}; \
+	 $(CHECK) report $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/synth.result $(PNR_DIR)/$(b)/layout.result \
+	   $(PNR_DIR)/$(b)/figures.result $(PNR_DIR)/$(b)/equivalence.result) && test $$figures -eq 0
+
+# Synthesis, layout, figures and equivalence of one block
+pnr-%: FORCE
+	@rm -rf $(PNR_DIR)/$*
+	@TIMEOUT=$(PNR_TIMEOUT) $(CHECK) cmd $(PNR_DIR)/$*/synth.result pnr:$*:synth $(PNR_DIR)/$*/synth.log -- \
+	  $(call PNR_SYNTH_RUN,$*,IB_N=$(PNR_N),$(PNR_DIR)/$*/synth)
+	@if grep -q ' PASS' $(PNR_DIR)/$*/synth.result; then \
+	   TIMEOUT=$(PNR_TIMEOUT) $(CHECK) cmd $(PNR_DIR)/$*/layout.result pnr:$*:layout $(PNR_DIR)/$*/flow.log -- \
+	     $(call PNR_FLOW_RUN,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*,finish,$(PNR_CORES)); \
+	 else echo "pnr:$*:layout FAIL no netlist" > $(PNR_DIR)/$*/layout.result; fi
+	@TIMEOUT=60 $(CHECK) cmd $(PNR_DIR)/$*/figures.result pnr:$*:figures $(PNR_DIR)/$*/figures.md -- \
+	  $(PYTHON) syn/pnr_report.py $(PNR_DIR)/$*
+	@if grep -q ' PASS' $(PNR_DIR)/$*/layout.result; then \
+	   TIMEOUT=$$(( $(EQ_BUDGET) + 300 )) $(CHECK) cmd $(PNR_DIR)/$*/equivalence.result pnr:$*:equivalence \
+	     $(PNR_DIR)/$*/equivalence.log -- \
+	     $(call EQ_RUN,$*,$(PNR_DIR)/$*/synth,$(call PNR_FLOW_DIR,$*)/6_final.v,$(PNR_DIR)/$*/equivalence,$(EQ_BUDGET)); \
+	 else echo "pnr:$*:equivalence FAIL no routed netlist" > $(PNR_DIR)/$*/equivalence.result; fi
+	@cat $(PNR_DIR)/$*/figures.md
+	@$(CHECK) report $(PNR_DIR)/$*/synth.result $(PNR_DIR)/$*/layout.result $(PNR_DIR)/$*/figures.result \
+	   $(PNR_DIR)/$*/equivalence.result
+
 # Float chain convergence over rotations, DGD and clock offset
 loop-study:
 	$(PYTHON) dv/model/ib_loop_model.py --study $(BUILD)/loop_study
 
 clean:
-	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth
+	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
 
 FORCE:
 

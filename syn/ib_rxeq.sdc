@@ -27,9 +27,11 @@ set_input_delay  -clock i_clk -min $input_min  $input_ports
 set_output_delay -clock i_clk -max $output_max [all_outputs]
 set_output_delay -clock i_clk -min $output_min [all_outputs]
 
-# Before placement the reset net has no buffer tree and its fanout is in the
-# thousands, so synthesis times data pins only. The layout sets time_reset
-# to 1 once the tree is built.
-if {![info exists time_reset] || !$time_reset} {
-  set_false_path -from [get_ports i_rst_n]
+# Before placement a reset net has no buffer tree and its fanout is in the
+# thousands, so synthesis and placement time data pins only. The layout takes
+# this exception off once the clock tree is built (ib_rxeq_cts.tcl), and a
+# caller may set time_reset to 1 to time the resets from the start.
+set reset_ports [get_ports -quiet *rst_n]
+if {[llength $reset_ports] > 0 && (![info exists time_reset] || !$time_reset)} {
+  set_false_path -from $reset_ports
 }
