@@ -32,15 +32,27 @@ SYNTH_RUN  = mkdir -p $(3) && TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(3) $(2)
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
+# The commands below are single commands, so that the check runner can time
+# and log them whole.
+
+# Synthesis of a netlist for the gate-level test. $(1) top, $(2) defines and
+# keep=MODULE,.., $(3) output folder
+GATE_SYNTH_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(3) $(2)
+
 # Synthesis for the layout: netlist, reference and stages for the equivalence
 # check. $(1) top, $(2) defines, $(3) output folder
-PNR_SYNTH_RUN = mkdir -p $(3) && TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(1) $(3) $(2)
+PNR_SYNTH_RUN = TMPDIR=/tmp gatesyn tools/pnr_synth.tcl $(1) $(3) $(2)
 
 # OpenROAD flow scripts with the router in place of OpenROAD. $(1) top,
 # $(2) netlist, $(3) work folder, $(4) flow target, $(5) cores
 PNR_FLOW_RUN  = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C $(3) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(ROOT)/syn/config.mk DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(2) \
                 WORK_HOME=$(3) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(5) $(4)
+
+# Gate-level run of a netlist with the cell models, from unknown register
+# values, timing checks and paths off. $(1) top, $(2) sources and defines,
+# $(3) seed, $(4) plusargs
+GATE_SIM_RUN  = poppy sim --timescale 1ns/1ps -nospecify --top $(1) --seed $(3) $(2) $(4)
 
 # Routed netlist against the RTL. $(1) top, $(2) synthesis folder, $(3) netlist,
 # $(4) work folder, $(5) wall-clock budget in seconds
