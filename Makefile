@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab mutants synth pnr loop-study cd-accuracy we-study sym-study ber-point clean FORCE
+.PHONY: all ci lint lint-full test long slips elab mutants synth pnr gate loop-study cd-accuracy we-study sym-study ber-point clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -396,12 +396,43 @@ pnr-%: FORCE
 	@$(CHECK) report $(PNR_DIR)/$*/synth.result $(PNR_DIR)/$*/layout.result $(PNR_DIR)/$*/figures.result \
 	   $(PNR_DIR)/$*/equivalence.result
 
+# -----------------------------------------------------------------------------
+# Gate-level test, outside CI
+# -----------------------------------------------------------------------------
+# The top is synthesized at N = 64 with its lane modules kept, so each is built
+# once, and the chain test runs on that netlist with the cell models of the
+# PDK from unknown register values.
+GATE_N       ?= 64
+GATE_KEEP    := ib_fft_r4_lane,ib_cmul_lane,ib_ifo_lane,ib_tr_lane,ib_eq_lane,ib_cfo_lane,ib_cpr_pol,ib_cpr_metric,ib_demap_lane
+GATE_DIR     := $(abspath $(BUILD))/gate
+GATE_TIMEOUT ?= 7200
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_PKGS    := $(addprefix $(ROOT)/rtl/common/,ib_pkg.sv ib_regs_pkg.sv ib_const_pkg.sv)
+GATE_TB      := $(addprefix $(ROOT)/,dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv \
+                  dv/tb/ib_llr_mon.sv dv/tests/top_gate/tb_top_gate.sv)
+GATE_SRCS     = -DIB_N=$(GATE_N) -I$(ROOT)/dv/tb $(GATE_PKGS) $(GATE_DIR)/synth/$(TOP).v $(GATE_CELLS) $(GATE_TB)
+
+$(GATE_DIR)/synth.result: FORCE
+	@TIMEOUT=$(GATE_TIMEOUT) $(CHECK) cmd $@ gate:synth:n$(GATE_N) $(GATE_DIR)/synth.log -- \
+	  $(call GATE_SYNTH_RUN,$(TOP),IB_N=$(GATE_N) keep=$(GATE_KEEP),$(GATE_DIR)/synth)
+
+$(GATE_DIR)/top_gate/sim.result: $(GATE_DIR)/synth.result FORCE
+	@if grep -q ' PASS' $<; then \
+	   GEN='$(PYTHON) $(ROOT)/dv/tests/top_gate/gen.py $(GATE_DIR)/top_gate/sim' SEEDS='1' TIMEOUT=$(GATE_TIMEOUT) BUILD='' \
+	   RUN='$(call GATE_SIM_RUN,tb_top_gate,$(GATE_SRCS),@SEED@,+builddir=$(GATE_DIR)/top_gate/sim +seed=@SEED@)' \
+	   $(CHECK) test top_gate sim $(GATE_DIR)/top_gate/sim $@; \
+	 else mkdir -p $(dir $@); echo "test:top_gate:sim FAIL no netlist" > $@; fi
+
+gate: $(GATE_DIR)/top_gate/sim.result
+	@$(CHECK) report $(GATE_DIR)/synth.result $<
+
 # Float chain convergence over rotations, DGD and clock offset
 loop-study:
 	$(PYTHON) dv/model/ib_loop_model.py --study $(BUILD)/loop_study
 
 clean:
-	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr
+	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gate
 
 FORCE:
 
