@@ -367,6 +367,9 @@ PNR_CORES    ?= 2
 PNR_TIMEOUT  ?= 3600
 EQ_BUDGET    ?= 1800
 PNR_DIR      := $(abspath $(BUILD))/pnr
+
+# Reduced sizes of blocks past 40,000 cells at the default build
+PNR_DEFINES_ib_eq_lane := IB_EQ_TAPS=7
 PNR_FLOW_DIR  = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 
 pnr:
@@ -380,7 +383,7 @@ pnr:
 pnr-%: FORCE
 	@rm -rf $(PNR_DIR)/$*
 	@TIMEOUT=$(PNR_TIMEOUT) $(CHECK) cmd $(PNR_DIR)/$*/synth.result pnr:$*:synth $(PNR_DIR)/$*/synth.log -- \
-	  $(call PNR_SYNTH_RUN,$*,IB_N=$(PNR_N),$(PNR_DIR)/$*/synth)
+	  $(call PNR_SYNTH_RUN,$*,IB_N=$(PNR_N) $(PNR_DEFINES_$*),$(PNR_DIR)/$*/synth)
 	@if grep -q ' PASS' $(PNR_DIR)/$*/synth.result; then \
 	   TIMEOUT=$(PNR_TIMEOUT) $(CHECK) cmd $(PNR_DIR)/$*/layout.result pnr:$*:layout $(PNR_DIR)/$*/flow.log -- \
 	     $(call PNR_FLOW_RUN,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*,finish,$(PNR_CORES)); \
