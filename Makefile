@@ -360,9 +360,14 @@ synth-%:
 # -----------------------------------------------------------------------------
 # The top and its units are far past what one layout on this flow can take, so
 # each block below is laid out alone at N = 64: the lane modules that
-# synthesis keeps, and the small units. One layout runs at a time.
+# synthesis keeps, ib_regs, and the modules of the other units that stay below
+# 40,000 cells. One layout runs at a time.
 PNR_N        ?= 64
-PNR_BLOCKS   ?= ib_tr_loop ib_tr_angle ib_cfo_lane ib_demap_lane ib_ifo_lane ib_cmul_lane ib_regs
+PNR_LANES    ?= ib_ifo_lane ib_cmul_lane ib_demap_lane ib_cfo_lane ib_fft_r4_lane ib_cpr_metric \
+                ib_tr_lane ib_eq_lane
+PNR_MODULES  ?= ib_cpr_argmin ib_cfo_fine ib_cfo_loop ib_tr_angle ib_tr_loop ib_cpr_unwrap ib_osc \
+                ib_regs ib_tr_nco ib_tr_gearbox ib_demap_snr
+PNR_BLOCKS   ?= $(PNR_LANES) $(PNR_MODULES)
 PNR_CORES    ?= 2
 PNR_TIMEOUT  ?= 3600
 EQ_BUDGET    ?= 1800
