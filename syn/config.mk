@@ -6,33 +6,34 @@
 # (DESIGN_NAME, SYNTH_NETLIST_FILES, WORK_HOME).
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
-export PLATFORM        = asap7
-export DESIGN_NICKNAME = $(DESIGN_NAME)
-export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
-export SDC_FILE        = $(SYN_DIR)/ib_rxeq.sdc
+export PLATFORM              = asap7
+export DESIGN_NICKNAME       = $(DESIGN_NAME)
+export VERILOG_FILES         = $(SYNTH_NETLIST_FILES)
+export SDC_FILE              = $(SYN_DIR)/ib_rxeq.sdc
 export POST_CTS_TCL          = $(SYN_DIR)/ib_rxeq_cts.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/ib_rxeq_report.tcl
 
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
-export CORNER          = WC
-export CORNERS         = WC BC
-export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export GDS_ALLOW_EMPTY = fake.*
+export CORNER                = WC
+export CORNERS               = WC BC
+export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY       = fake.*
 
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION ?= 45
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
+export CORE_UTILIZATION     ?= 45
+export CORE_ASPECT_RATIO     = 1
+export CORE_MARGIN           = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
-export TNS_END_PERCENT   = 100
-export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN  = 0
+# Setup and hold are repaired to zero slack with no margin, over every path
+export TNS_END_PERCENT       = 100
+export SETUP_SLACK_MARGIN    = 0
+export HOLD_SLACK_MARGIN     = 0
