@@ -30,6 +30,13 @@ export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# ib_regs has about 6,800 ports, more than the edges of its core hold at every
+# second track, so it gets a larger core and pins on every track
+ifeq ($(DESIGN_NAME),ib_regs)
+export CORE_UTILIZATION      = 35
+export PLACE_PINS_ARGS       = -min_distance 1 -min_distance_in_tracks
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------

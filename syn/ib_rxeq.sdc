@@ -31,7 +31,7 @@ set_output_delay -clock i_clk -min $output_min [all_outputs]
 # thousands, so synthesis and placement time data pins only. The layout takes
 # this exception off once the clock tree is built (ib_rxeq_cts.tcl), and a
 # caller may set time_reset to 1 to time the resets from the start.
-set reset_ports [get_ports -quiet *rst_n]
+set reset_ports [get_ports -quiet i_*rst_n]
 if {[llength $reset_ports] > 0 && (![info exists time_reset] || !$time_reset)} {
   set_false_path -from $reset_ports
 }
