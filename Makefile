@@ -379,12 +379,13 @@ PNR_FLOW_DIR  = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 
 pnr:
 	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block; done
+	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory eq-$$block; done
 	@$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) | tee $(PNR_DIR)/figures.md; \
 	 figures=$${PIPESTATUS[0]}; \
 	 $(CHECK) report $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/synth.result $(PNR_DIR)/$(b)/layout.result \
 	   $(PNR_DIR)/$(b)/figures.result $(PNR_DIR)/$(b)/equivalence.result) && test $$figures -eq 0
 
-# Synthesis, layout, figures and equivalence of one block
+# Synthesis, layout and figures of one block
 pnr-%: FORCE
 	@rm -rf $(PNR_DIR)/$*
 	@TIMEOUT=$(PNR_TIMEOUT) $(CHECK) cmd $(PNR_DIR)/$*/synth.result pnr:$*:synth $(PNR_DIR)/$*/synth.log -- \
@@ -395,14 +396,19 @@ pnr-%: FORCE
 	 else echo "pnr:$*:layout FAIL no netlist" > $(PNR_DIR)/$*/layout.result; fi
 	@TIMEOUT=60 $(CHECK) cmd $(PNR_DIR)/$*/figures.result pnr:$*:figures $(PNR_DIR)/$*/figures.md -- \
 	  $(PYTHON) syn/pnr_report.py $(PNR_DIR)/$*
-	@if grep -q ' PASS' $(PNR_DIR)/$*/layout.result; then \
+	@cat $(PNR_DIR)/$*/figures.md
+	@$(CHECK) report $(PNR_DIR)/$*/synth.result $(PNR_DIR)/$*/layout.result $(PNR_DIR)/$*/figures.result
+
+# Routed netlist of one block against its RTL. It needs no layout tool, so it
+# may run beside the layout of the next block.
+eq-%: FORCE
+	@rm -rf $(PNR_DIR)/$*/equivalence $(PNR_DIR)/$*/equivalence.result
+	@if grep -q ' PASS' $(PNR_DIR)/$*/layout.result 2>/dev/null; then \
 	   TIMEOUT=$$(( $(EQ_BUDGET) + 300 )) $(CHECK) cmd $(PNR_DIR)/$*/equivalence.result pnr:$*:equivalence \
 	     $(PNR_DIR)/$*/equivalence.log -- \
 	     $(call EQ_RUN,$*,$(PNR_DIR)/$*/synth,$(call PNR_FLOW_DIR,$*)/6_final.v,$(PNR_DIR)/$*/equivalence,$(EQ_BUDGET)); \
-	 else echo "pnr:$*:equivalence FAIL no routed netlist" > $(PNR_DIR)/$*/equivalence.result; fi
-	@cat $(PNR_DIR)/$*/figures.md
-	@$(CHECK) report $(PNR_DIR)/$*/synth.result $(PNR_DIR)/$*/layout.result $(PNR_DIR)/$*/figures.result \
-	   $(PNR_DIR)/$*/equivalence.result
+	 else mkdir -p $(PNR_DIR)/$*; echo "pnr:$*:equivalence FAIL no routed netlist" > $(PNR_DIR)/$*/equivalence.result; fi
+	@$(CHECK) report $(PNR_DIR)/$*/equivalence.result
 
 # -----------------------------------------------------------------------------
 # Gate-level test, outside CI
