@@ -30,9 +30,10 @@ export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
-# ib_regs has about 6,800 ports, more than the edges of its core hold at every
-# second track, so it gets a larger core and pins on every track
-ifeq ($(DESIGN_NAME),ib_regs)
+# ib_regs (about 6,800 ports) and ib_osc (about 4,200) have more ports than the
+# edges of their cores hold at every second track, so they get larger cores
+# and pins on every track
+ifneq ($(filter $(DESIGN_NAME),ib_regs ib_osc),)
 export CORE_UTILIZATION      = 35
 export PLACE_PINS_ARGS       = -min_distance 1 -min_distance_in_tracks
 endif
