@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration, mutants and synthesis
+# Makefile : lint, tests, elaboration, mutants, synthesis and layout
 # =============================================================================
 
 SHELL  := bash
@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study ber-point snr-calibration lock-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab mutants synth pnr gate loop-study cd-accuracy we-study sym-study ber-point snr-calibration lock-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -410,12 +410,98 @@ synth:
 synth-%:
 	$(call SYNTH_RUN,$*,IB_N=$(SYNTH_N) $(if $(SYNTH_KEEP_$*),keep=$(SYNTH_KEEP_$*)),$(BUILD)/synth/$*)
 
+# -----------------------------------------------------------------------------
+# Layout, outside CI
+# -----------------------------------------------------------------------------
+# The top and its units are far past what one layout on this flow can take, so
+# each block below is laid out alone at N = 64: the lane modules that
+# synthesis keeps, ib_regs, and the modules of the other units that stay below
+# 40,000 cells. One layout runs at a time.
+PNR_N        ?= 64
+PNR_LANES    ?= ib_ifo_lane ib_cmul_lane ib_demap_lane ib_cfo_lane ib_fft_r4_lane ib_cpr_metric \
+                ib_tr_lane ib_eq_lane
+PNR_MODULES  ?= ib_cpr_argmin ib_cfo_fine ib_cfo_loop ib_tr_angle ib_tr_loop ib_cpr_unwrap ib_osc \
+                ib_regs ib_tr_nco ib_tr_gearbox ib_demap_snr
+PNR_BLOCKS   ?= $(PNR_LANES) $(PNR_MODULES)
+PNR_CORES    ?= 2
+PNR_TIMEOUT  ?= 3600
+EQ_BUDGET    ?= 1800
+PNR_DIR      := $(abspath $(BUILD))/pnr
+
+# Reduced sizes of blocks past 40,000 cells at the default build
+PNR_DEFINES_ib_eq_lane := IB_EQ_TAPS=7
+PNR_FLOW_DIR  = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+
+pnr:
+	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block; done
+	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory eq-$$block; done
+	@$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) | tee $(PNR_DIR)/figures.md; \
+	 figures=$${PIPESTATUS[0]}; \
+	 $(CHECK) report $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/synth.result $(PNR_DIR)/$(b)/layout.result \
+	   $(PNR_DIR)/$(b)/figures.result $(PNR_DIR)/$(b)/equivalence.result) && test $$figures -eq 0
+
+# Synthesis, layout and figures of one block
+pnr-%: FORCE
+	@rm -rf $(PNR_DIR)/$*
+	@TIMEOUT=$(PNR_TIMEOUT) $(CHECK) cmd $(PNR_DIR)/$*/synth.result pnr:$*:synth $(PNR_DIR)/$*/synth.log -- \
+	  $(call PNR_SYNTH_RUN,$*,IB_N=$(PNR_N) $(PNR_DEFINES_$*),$(PNR_DIR)/$*/synth)
+	@if grep -q ' PASS' $(PNR_DIR)/$*/synth.result; then \
+	   TIMEOUT=$(PNR_TIMEOUT) $(CHECK) cmd $(PNR_DIR)/$*/layout.result pnr:$*:layout $(PNR_DIR)/$*/flow.log -- \
+	     $(call PNR_FLOW_RUN,$*,$(PNR_DIR)/$*/synth/$*.v,$(PNR_DIR)/$*,finish,$(PNR_CORES)); \
+	 else echo "pnr:$*:layout FAIL no netlist" > $(PNR_DIR)/$*/layout.result; fi
+	@TIMEOUT=60 $(CHECK) cmd $(PNR_DIR)/$*/figures.result pnr:$*:figures $(PNR_DIR)/$*/figures.md -- \
+	  $(PYTHON) syn/pnr_report.py $(PNR_DIR)/$*
+	@cat $(PNR_DIR)/$*/figures.md
+	@$(CHECK) report $(PNR_DIR)/$*/synth.result $(PNR_DIR)/$*/layout.result $(PNR_DIR)/$*/figures.result
+
+# Routed netlist of one block against its RTL. It needs no layout tool, so it
+# may run beside the layout of the next block.
+eq-%: FORCE
+	@rm -rf $(PNR_DIR)/$*/equivalence $(PNR_DIR)/$*/equivalence.result
+	@if grep -q ' PASS' $(PNR_DIR)/$*/layout.result 2>/dev/null; then \
+	   TIMEOUT=$$(( $(EQ_BUDGET) + 300 )) $(CHECK) cmd $(PNR_DIR)/$*/equivalence.result pnr:$*:equivalence \
+	     $(PNR_DIR)/$*/equivalence.log -- \
+	     $(call EQ_RUN,$*,$(PNR_DIR)/$*/synth,$(call PNR_FLOW_DIR,$*)/6_final.v,$(PNR_DIR)/$*/equivalence,$(EQ_BUDGET)); \
+	 else mkdir -p $(PNR_DIR)/$*; echo "pnr:$*:equivalence FAIL no routed netlist" > $(PNR_DIR)/$*/equivalence.result; fi
+	@$(CHECK) report $(PNR_DIR)/$*/equivalence.result
+
+# -----------------------------------------------------------------------------
+# Gate-level test, outside CI
+# -----------------------------------------------------------------------------
+# The top is synthesized at N = 64 with its lane modules kept, so each is built
+# once, and the chain test runs on that netlist with the cell models of the
+# PDK from unknown register values.
+GATE_N       ?= 64
+GATE_KEEP    := ib_fft_r4_lane,ib_cmul_lane,ib_ifo_lane,ib_tr_lane,ib_eq_lane,ib_cfo_lane,ib_cpr_pol,ib_cpr_metric,ib_demap_lane
+GATE_DIR     := $(abspath $(BUILD))/gate
+GATE_TIMEOUT ?= 7200
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_PKGS    := $(addprefix $(ROOT)/rtl/common/,ib_pkg.sv ib_regs_pkg.sv ib_const_pkg.sv)
+GATE_TB      := $(addprefix $(ROOT)/,dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv \
+                  dv/tb/ib_llr_mon.sv dv/tests/top_gate/tb_top_gate.sv)
+GATE_SRCS     = -DIB_N=$(GATE_N) -I$(ROOT)/dv/tb $(GATE_PKGS) $(GATE_DIR)/synth/$(TOP).v $(GATE_CELLS) $(GATE_TB)
+
+$(GATE_DIR)/synth.result: FORCE
+	@TIMEOUT=$(GATE_TIMEOUT) $(CHECK) cmd $@ gate:synth:n$(GATE_N) $(GATE_DIR)/synth.log -- \
+	  $(call GATE_SYNTH_RUN,$(TOP),IB_N=$(GATE_N) keep=$(GATE_KEEP),$(GATE_DIR)/synth)
+
+$(GATE_DIR)/top_gate/sim.result: $(GATE_DIR)/synth.result FORCE
+	@if grep -q ' PASS' $<; then \
+	   GEN='$(PYTHON) $(ROOT)/dv/tests/top_gate/gen.py $(GATE_DIR)/top_gate/sim' SEEDS='1' TIMEOUT=$(GATE_TIMEOUT) BUILD='' \
+	   RUN='$(call GATE_SIM_RUN,tb_top_gate,$(GATE_SRCS),@SEED@,+builddir=$(GATE_DIR)/top_gate/sim +seed=@SEED@)' \
+	   $(CHECK) test top_gate sim $(GATE_DIR)/top_gate/sim $@; \
+	 else mkdir -p $(dir $@); echo "test:top_gate:sim FAIL no netlist" > $@; fi
+
+gate: $(GATE_DIR)/top_gate/sim.result
+	@$(CHECK) report $(GATE_DIR)/synth.result $<
+
 # Float chain convergence over rotations, DGD and clock offset
 loop-study:
 	$(PYTHON) dv/model/ib_loop_model.py --study $(BUILD)/loop_study
 
 clean:
-	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth
+	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth $(BUILD)/pnr $(BUILD)/gate
 
 FORCE:
 
