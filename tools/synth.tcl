@@ -62,6 +62,62 @@ read_rtl -top $top {*}$define_args {*}$sources
 read_sdc $sdc
 
 # -----------------------------------------------------------------------------
+# Unit outputs
+# -----------------------------------------------------------------------------
+# Every output must be the output of one flip-flop, through buffers and
+# inverters at most, so that unit-by-unit timing covers each path between
+# units. Outputs driven by logic or straight from an input are listed, and
+# constant outputs are listed apart.
+proc single_input {cell} {
+  set count 0
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    incr count
+  }
+  return [expr {$count == 1}]
+}
+
+proc check_outputs {file} {
+  set registers {}
+  foreach cell [all_registers -cells] {
+    dict set registers [get_full_name $cell] 1
+  }
+  set outputs [all_outputs]
+  if {[llength $outputs] == 0} {
+    error "output check: the design has no outputs"
+  }
+  set fh [open $file w]
+  set failed 0
+  foreach port $outputs {
+    set name [get_full_name $port]
+    set starts [get_fanin -to $port -startpoints_only]
+    set from_input 0
+    foreach start $starts {
+      if {[get_property $start is_port]} {
+        set from_input 1
+      }
+    }
+    set gates 0
+    foreach cell [get_fanin -to $port -only_cells] {
+      if {![dict exists $registers [get_full_name $cell]] && ![single_input $cell]} {
+        incr gates
+      }
+    }
+    if {$from_input} {
+      puts $fh "$name\tfrom an input"
+      incr failed
+    } elseif {[llength $starts] == 0 && $gates == 0} {
+      puts $fh "$name\tconstant"
+    } elseif {$gates > 0 || [llength $starts] != 1} {
+      puts $fh "$name\tlogic: [llength $starts] registers, $gates gates"
+      incr failed
+    }
+  }
+  close $fh
+  puts "Outputs: [llength $outputs] checked, $failed not driven by a flip-flop alone (listed in $file)"
+  return $failed
+}
+
+# -----------------------------------------------------------------------------
 # Build and report
 # -----------------------------------------------------------------------------
 synthesize
@@ -76,3 +132,4 @@ report_wns -min
 report_tns -max
 report_checks -path_delay max -path_count 5
 report_checks -path_delay min -path_count 2
+check_outputs $out/outputs.txt
