@@ -13,8 +13,9 @@ module ib_cpr_metric
   // Stage loads: products, rotate, distance, metric
   input  logic [3:0]          i_load,
 
-  input  csym_t               i_data,
-  input  test_t [NPH-1:0]     i_phasor,
+  // Symbol and test phasors as they stand on the next clock
+  input  csym_t               i_data_nxt,
+  input  test_t [NPH-1:0]     i_phasor_nxt,
   output met_t  [NPH-1:0]     o_metric
 );
 
@@ -52,6 +53,21 @@ module ib_cpr_metric
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Operand copy
+  // ---------------------------------------------------------------------------
+  // The lane keeps its own copy of the symbol and phasors, loaded on the same
+  // clock as the registers of the parent. A symbol register then drives one
+  // register input in each lane instead of the multipliers of several lanes,
+  // and the whole period is left to the products.
+  csym_t           data_r;
+  test_t [NPH-1:0] phasor_r;
+
+  always_ff @(posedge i_clk) begin
+    data_r   <= i_data_nxt;
+    phasor_r <= i_phasor_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
   product_t [NPH-1:0] product_rc_r;
@@ -62,10 +78,10 @@ module ib_cpr_metric
   always_ff @(posedge i_clk) begin
     if (i_load[LOAD_PRODUCT]) begin
       for (int p = 0; p < NPH; p++) begin
-        product_rc_r[p] <= W_TEST_PRODUCT'(i_data.re) * W_TEST_PRODUCT'(i_phasor[p].cos);
-        product_is_r[p] <= W_TEST_PRODUCT'(i_data.im) * W_TEST_PRODUCT'(i_phasor[p].sin);
-        product_ic_r[p] <= W_TEST_PRODUCT'(i_data.im) * W_TEST_PRODUCT'(i_phasor[p].cos);
-        product_rs_r[p] <= W_TEST_PRODUCT'(i_data.re) * W_TEST_PRODUCT'(i_phasor[p].sin);
+        product_rc_r[p] <= W_TEST_PRODUCT'(data_r.re) * W_TEST_PRODUCT'(phasor_r[p].cos);
+        product_is_r[p] <= W_TEST_PRODUCT'(data_r.im) * W_TEST_PRODUCT'(phasor_r[p].sin);
+        product_ic_r[p] <= W_TEST_PRODUCT'(data_r.im) * W_TEST_PRODUCT'(phasor_r[p].cos);
+        product_rs_r[p] <= W_TEST_PRODUCT'(data_r.re) * W_TEST_PRODUCT'(phasor_r[p].sin);
       end
     end
   end

@@ -38,19 +38,14 @@ module ib_cpr_pol
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
-  // The registers that drive metric lanes hold the complement. The flip-flops
-  // of the library have an inverted output only, so the lane ports are then
-  // driven without an inverter, which the lane timing has no room for.
-  csym_t [S-1:0] in_n_r;
-  csym_t [S-1:0] in_data;
+  csym_t [S-1:0] in_data_r;
+  csym_t [S-1:0] in_data_nxt;
+
+  assign in_data_nxt = i_load[ST_IN] ? i_data : in_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_load[ST_IN]) begin
-      in_n_r <= ~i_data;
-    end
+    in_data_r <= in_data_nxt;
   end
-
-  assign in_data = ~in_n_r;
 
   // ---------------------------------------------------------------------------
   // Coarse metrics of the new word
@@ -69,8 +64,8 @@ module ib_cpr_pol
     ) u_metric (
       .i_clk    (i_clk),
       .i_load   (i_load[ST_CPROD+:4]),
-      .i_data   (in_data[s]),
-      .i_phasor (coarse_phasor),
+      .i_data_nxt   (in_data_nxt[s]),
+      .i_phasor_nxt (coarse_phasor),
       .o_metric (coarse_metric[s])
     );
   end
@@ -123,64 +118,85 @@ module ib_cpr_pol
   // ---------------------------------------------------------------------------
   // Symbol delay to the fine search
   // ---------------------------------------------------------------------------
-  // Held as the complement throughout, as the input register
-  csym_t [SYM_DELAY-1:0][S-1:0] sym_pipe_n_r;
+  csym_t [SYM_DELAY-1:0][S-1:0] sym_pipe_r;
+  csym_t [SYM_DELAY-1:0][S-1:0] sym_pipe_nxt;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int d = 0; d < SYM_DELAY; d++) begin
+      sym_pipe_nxt[d] = sym_pipe_r[d];
       if (i_load[ST_IN+1+d]) begin
-        sym_pipe_n_r[d] <= (d == 0) ? in_n_r : sym_pipe_n_r[(d+SYM_DELAY-1)%SYM_DELAY];
+        sym_pipe_nxt[d] = (d == 0) ? in_data_r : sym_pipe_r[(d+SYM_DELAY-1)%SYM_DELAY];
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sym_pipe_r <= sym_pipe_nxt;
   end
 
   // ---------------------------------------------------------------------------
   // Fine symbol window and phasors
   // ---------------------------------------------------------------------------
   // The window holds the last TAIL symbols of earlier valid words and the
-  // current word. At N = 64 the tail reaches two words back. The history and
-  // the fine phasors hold the complement, as the input register, and the
-  // history starts from zero symbols, so its reset value is all ones.
-  csym_t [TAIL-1:0]                   sym_hist_n_r;
+  // current word. At N = 64 the tail reaches two words back. The history
+  // starts from zero symbols. The window and phasors of the next clock feed
+  // the operand copies in the fine lanes.
+  csym_t [TAIL-1:0]                   sym_hist_r;
+  csym_t [TAIL-1:0]                   sym_hist_nxt;
   csym_t [FBUF-1:0]                   sym_buf;
+  csym_t [FBUF-1:0]                   sym_buf_nxt;
   coarse_t [NSEG-1:0]                 coarse_fine_r;
-  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor_n_r;
-  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor;
+  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor_r;
+  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor_nxt;
 
   always_comb begin
     for (int b = 0; b < TAIL; b++) begin
-      sym_buf[b] = ~sym_hist_n_r[b];
+      sym_buf[b] = sym_hist_r[b];
     end
     for (int s = 0; s < S; s++) begin
-      sym_buf[TAIL+s] = ~sym_pipe_n_r[SYM_DELAY-1][s];
+      sym_buf[TAIL+s] = sym_pipe_r[SYM_DELAY-1][s];
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    sym_hist_nxt = sym_hist_r;
     if (!i_rst_n) begin
-      sym_hist_n_r <= '1;
+      sym_hist_nxt = '0;
     end else if (i_load[ST_FWIN+1]) begin
       for (int b = 0; b < TAIL; b++) begin
-        sym_hist_n_r[b] <= ~sym_buf[S+b];
+        sym_hist_nxt[b] = sym_buf[S+b];
       end
+    end
+    for (int b = 0; b < TAIL; b++) begin
+      sym_buf_nxt[b] = sym_hist_nxt[b];
+    end
+    for (int s = 0; s < S; s++) begin
+      sym_buf_nxt[TAIL+s] = sym_pipe_nxt[SYM_DELAY-1][s];
     end
   end
 
   always_ff @(posedge i_clk) begin
+    sym_hist_r <= sym_hist_nxt;
+  end
+
+  always_comb begin
+    fine_phasor_nxt = fine_phasor_r;
     if (i_load[ST_FWIN]) begin
-      coarse_fine_r <= coarse;
       for (int i = 0; i < NSEG; i++) begin
         for (int j = 0; j < BPS_FINE; j++) begin
-          fine_phasor_n_r[i][j].cos <=
-            ~W_TEST'(ib_cpr_table_pkg::TEST_FINE_COS[{coarse[i], fine_t'(j)}]);
-          fine_phasor_n_r[i][j].sin <=
-            ~W_TEST'(ib_cpr_table_pkg::TEST_FINE_SIN[{coarse[i], fine_t'(j)}]);
+          fine_phasor_nxt[i][j].cos = W_TEST'(ib_cpr_table_pkg::TEST_FINE_COS[{coarse[i], fine_t'(j)}]);
+          fine_phasor_nxt[i][j].sin = W_TEST'(ib_cpr_table_pkg::TEST_FINE_SIN[{coarse[i], fine_t'(j)}]);
         end
       end
     end
   end
 
-  assign fine_phasor = ~fine_phasor_n_r;
+  always_ff @(posedge i_clk) begin
+    fine_phasor_r <= fine_phasor_nxt;
+    if (i_load[ST_FWIN]) begin
+      coarse_fine_r <= coarse;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Fine metrics and window sums per segment
@@ -196,8 +212,8 @@ module ib_cpr_pol
       ) u_metric (
         .i_clk    (i_clk),
         .i_load   (i_load[ST_FPROD+:4]),
-        .i_data   (sym_buf[i*SEG+b]),
-        .i_phasor (fine_phasor[i]),
+        .i_data_nxt   (sym_buf_nxt[i*SEG+b]),
+        .i_phasor_nxt (fine_phasor_nxt[i]),
         .o_metric (fine_metric[b])
       );
     end
@@ -343,16 +359,16 @@ module ib_cpr_pol
 
   // Histories move only with a valid word and start from zero symbols
   a_sym_hist_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_load[ST_FWIN+1]) |-> $stable(sym_hist_n_r));
+    $past(i_rst_n) && !$past(i_load[ST_FWIN+1]) |-> $stable(sym_hist_r));
 
   a_coarse_hist_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && !$past(i_load[ST_CMET+1]) |-> $stable(coarse_hist_r));
 
   a_sym_hist_reset: assert property (@(posedge i_clk)
-    !i_rst_n ##1 i_rst_n |-> (&sym_hist_n_r));
+    !i_rst_n ##1 i_rst_n |-> !(|sym_hist_r));
 
   a_hist_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({sym_hist_n_r, coarse_hist_r}));
+    !$isunknown({sym_hist_r, coarse_hist_r}));
 
   // Segment-end phases move only with a word
   a_phase_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
