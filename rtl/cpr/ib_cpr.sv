@@ -209,9 +209,11 @@ module ib_cpr
     if (!i_rst_n) begin
       out_sat_r  <= '0;
       out_slip_r <= '0;
-    end else if (load[ST_OUT]) begin
-      out_sat_r  <= clip_count;
-      out_slip_r <= slip;
+    end else begin
+      if (load[ST_OUT]) begin
+        out_sat_r <= clip_count;
+      end
+      out_slip_r <= load[ST_OUT] ? slip : '0;
     end
   end
 
@@ -222,7 +224,7 @@ module ib_cpr
 
   always_comb begin
     o_sts      = '0;
-    o_sts.slip = o_valid ? out_slip_r : '0;
+    o_sts.slip = out_slip_r;
   end
 
   // The phases are registered in the select stage and read one clock later
