@@ -182,6 +182,34 @@ module ib_cdc
   );
 
   // ---------------------------------------------------------------------------
+  // Saturation sums of both polarizations
+  // ---------------------------------------------------------------------------
+  // Registered, so that the unit outputs leave flip-flops. An FFT counts at
+  // most 2N(M + 1) per block, so the sum of two cannot wrap.
+  logic     sat_fft_valid_r;
+  logic     sat_ifft_valid_r;
+  satword_t sat_fft_r;
+  satword_t sat_ifft_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_fft_valid_r  <= 1'b0;
+      sat_ifft_valid_r <= 1'b0;
+      sat_fft_r        <= '0;
+      sat_ifft_r       <= '0;
+    end else begin
+      sat_fft_valid_r  <= spec_valid[X];
+      sat_ifft_valid_r <= time_valid[X];
+      if (spec_valid[X]) begin
+        sat_fft_r <= spec_sat[X] + spec_sat[Y];
+      end
+      if (time_valid[X]) begin
+        sat_ifft_r <= time_sat[X] + time_sat[Y];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Taps and saturation words
   // ---------------------------------------------------------------------------
   assign o_spec_valid     = spec_valid[X];
@@ -191,13 +219,12 @@ module ib_cdc
   assign o_wspec          = wspec;
   assign o_wspec_side     = wspec_side;
 
-  // An FFT counts at most 2N(M + 1) per block, so the sum of two cannot wrap
-  assign o_sat_fft_valid  = spec_valid[X];
-  assign o_sat_fft        = spec_sat[X] + spec_sat[Y];
+  assign o_sat_fft_valid  = sat_fft_valid_r;
+  assign o_sat_fft        = sat_fft_r;
   assign o_sat_cmul_valid = wspec_valid;
   assign o_sat_cmul       = wspec_sat;
-  assign o_sat_ifft_valid = time_valid[X];
-  assign o_sat_ifft       = time_sat[X] + time_sat[Y];
+  assign o_sat_ifft_valid = sat_ifft_valid_r;
+  assign o_sat_ifft       = sat_ifft_r;
   assign o_sat_ifo_valid  = o_valid;
   assign o_sat_ifo        = out_sat;
 
