@@ -67,13 +67,13 @@ read_sdc $sdc
 # Every output must be the output of one flip-flop, through buffers and
 # inverters at most, so that unit-by-unit timing covers each path between
 # units. Outputs driven by logic or straight from an input are listed, and
-# constant outputs are listed apart.
-proc single_input {cell} {
+# constant outputs (tie cells) are listed apart.
+proc input_count {cell} {
   set count 0
   foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
     incr count
   }
-  return [expr {$count == 1}]
+  return $count
 }
 
 proc check_outputs {file} {
@@ -98,7 +98,7 @@ proc check_outputs {file} {
     }
     set gates 0
     foreach cell [get_fanin -to $port -only_cells] {
-      if {![dict exists $registers [get_full_name $cell]] && ![single_input $cell]} {
+      if {![dict exists $registers [get_full_name $cell]] && [input_count $cell] > 1} {
         incr gates
       }
     }
