@@ -87,10 +87,12 @@ module ib_eq
   // Sample window
   // ---------------------------------------------------------------------------
   // Window sample 0 is the oldest. The current word fills TAIL onwards and the
-  // history keeps the last TAIL samples of earlier valid words.
-  ce_t current_r [NPOL][WORD];
-  ce_t history_r [NPOL][TAIL];
-  ce_t window    [NPOL][WINDOW];
+  // history keeps the last TAIL samples of earlier valid words. The window of
+  // the next clock also feeds the sample copies in the lanes.
+  ce_t current_r  [NPOL][WORD];
+  ce_t history_r  [NPOL][TAIL];
+  ce_t window     [NPOL][WINDOW];
+  ce_t window_nxt [NPOL][WINDOW];
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -103,25 +105,34 @@ module ib_eq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int p = 0; p < NPOL; p++) begin
-        for (int j = 0; j < WORD; j++) begin
-          current_r[p][j] <= '0;
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      for (int j = 0; j < WINDOW; j++) begin
+        window_nxt[p][j] = window[p][j];
+      end
+      if (!i_rst_n) begin
+        for (int j = 0; j < WINDOW; j++) begin
+          window_nxt[p][j] = '0;
         end
+      end else if (i_valid) begin
         for (int j = 0; j < TAIL; j++) begin
-          history_r[p][j] <= '0;
+          window_nxt[p][j] = window[p][WORD+j];
+        end
+        for (int s = 0; s < S; s++) begin
+          window_nxt[p][TAIL+2*s]   = i_data[p][s][0];
+          window_nxt[p][TAIL+2*s+1] = i_data[p][s][1];
         end
       end
-    end else if (i_valid) begin
-      for (int p = 0; p < NPOL; p++) begin
-        for (int s = 0; s < S; s++) begin
-          current_r[p][2*s]   <= i_data[p][s][0];
-          current_r[p][2*s+1] <= i_data[p][s][1];
-        end
-        for (int j = 0; j < TAIL; j++) begin
-          history_r[p][j] <= window[p][WORD+j];
-        end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NPOL; p++) begin
+      for (int j = 0; j < TAIL; j++) begin
+        history_r[p][j] <= window_nxt[p][j];
+      end
+      for (int j = 0; j < WORD; j++) begin
+        current_r[p][j] <= window_nxt[p][TAIL+j];
       end
     end
   end
@@ -132,19 +143,21 @@ module ib_eq
   // Lane s forms symbol s - DELAY of the word, whose on-time sample sits at
   // window index TAIL + 2 (s - DELAY). Tap t multiplies the sample CENTRE - t
   // half-symbols after it.
+  csym_t [NPOL-1:0][S-1:0]      lane_result;
+  logic  [S-1:0][NPOL-1:0][1:0] lane_clip;
   csym_t [NPOL-1:0][S-1:0]      result;
   logic  [S-1:0][NPOL-1:0][1:0] clip;
   logic  [1:0][W_TAP-1:0]       lane_taps [2*NPOL][EQ_TAPS];
 
   for (genvar s = 0; s < S; s++) begin : g_lane
-    ce_t              samples [NPOL][EQ_TAPS];
+    ce_t              samples_nxt [NPOL][EQ_TAPS];
     csym_t [NPOL-1:0] lane_data;
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
       for (genvar t = 0; t < EQ_TAPS; t++) begin : g_tap
-        assign samples[p][t] = window[p][TAIL+2*(s-DELAY)+CENTRE-t];
+        assign samples_nxt[p][t] = window_nxt[p][TAIL+2*(s-DELAY)+CENTRE-t];
       end
-      assign result[p][s] = lane_data[p];
+      assign lane_result[p][s] = lane_data[p];
     end
 
     ib_eq_lane u_lane (
@@ -152,12 +165,19 @@ module ib_eq
       .i_load_product (valid_r[0]),
       .i_load_group   (valid_r[1]),
       .i_load_block   (valid_r[2]),
-      .i_load_result  (valid_r[3]),
-      .i_samples      (samples),
+      .i_samples_nxt  (samples_nxt),
       .i_taps         (lane_taps),
       .o_data         (lane_data),
-      .o_clip         (clip[s])
+      .o_clip         (lane_clip[s])
     );
+  end
+
+  // Lane results
+  always_ff @(posedge i_clk) begin
+    if (valid_r[3]) begin
+      result <= lane_result;
+      clip   <= lane_clip;
+    end
   end
 
   // ---------------------------------------------------------------------------

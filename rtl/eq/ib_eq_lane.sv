@@ -11,10 +11,10 @@ module ib_eq_lane
   input  logic                  i_load_product,
   input  logic                  i_load_group,
   input  logic                  i_load_block,
-  input  logic                  i_load_result,
 
-  // Sample under tap t of each input polarization, and the taps
-  input  ce_t                   i_samples [NPOL][EQ_TAPS],
+  // Sample under tap t of each input polarization on the next clock, and
+  // the taps
+  input  ce_t                   i_samples_nxt [NPOL][EQ_TAPS],
   input  logic [1:0][W_TAP-1:0] i_taps    [2*NPOL][EQ_TAPS],
 
   output csym_t [NPOL-1:0]      o_data,
@@ -53,6 +53,19 @@ module ib_eq_lane
   typedef logic signed [W_ACC-1:0]  acc_t;
 
   // ---------------------------------------------------------------------------
+  // Sample copy
+  // ---------------------------------------------------------------------------
+  // The lane keeps its own copy of the samples under its taps, loaded on the
+  // same clock as the window of the parent. A window register then drives
+  // one register input in each lane instead of the multipliers of up to
+  // eight lanes, and the whole period is left to the products.
+  ce_t samples_r [NPOL][EQ_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    samples_r <= i_samples_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
   prod_t prod_nxt [NFILTER][TAPS][NPART];
@@ -61,10 +74,10 @@ module ib_eq_lane
   always_comb begin
     for (int f = 0; f < NFILTER; f++) begin
       for (int t = 0; t < TAPS; t++) begin
-        prod_nxt[f][t][PART_RR] = W_PROD'(i_samples[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][0]));
-        prod_nxt[f][t][PART_II] = W_PROD'(i_samples[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][1]));
-        prod_nxt[f][t][PART_RI] = W_PROD'(i_samples[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][1]));
-        prod_nxt[f][t][PART_IR] = W_PROD'(i_samples[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][0]));
+        prod_nxt[f][t][PART_RR] = W_PROD'(samples_r[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][0]));
+        prod_nxt[f][t][PART_II] = W_PROD'(samples_r[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][1]));
+        prod_nxt[f][t][PART_RI] = W_PROD'(samples_r[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][1]));
+        prod_nxt[f][t][PART_IR] = W_PROD'(samples_r[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][0]));
       end
     end
   end
@@ -174,21 +187,10 @@ module ib_eq_lane
     end
   end
 
-  // The result registers hold the complement. The flip-flops have an
-  // inverted output only, so the ports are then driven with no inverter,
-  // which leaves the gradient lanes the time that their budget assumes.
-  csym_t [NPOL-1:0]      data_n_r;
-  logic  [NPOL-1:0][1:0] clip_n_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_load_result) begin
-      data_n_r <= ~result;
-      clip_n_r <= ~clip;
-    end
-  end
-
-  assign o_data = ~data_n_r;
-  assign o_clip = ~clip_n_r;
+  // The parent registers the result, so that the lane border lies in front
+  // of a register of the parent and not behind one of the lane.
+  assign o_data = result;
+  assign o_clip = clip;
 
   // ---------------------------------------------------------------------------
   // Assertions
