@@ -108,9 +108,24 @@ module ib_cmul
   end
 
   // ---------------------------------------------------------------------------
+  // Bin register
+  // ---------------------------------------------------------------------------
+  // Held here rather than in the lanes, so that the wire from the transform
+  // output ends at a register of this module and the lane border lies in
+  // front of the multiplier, where the lane leaves the wire its share.
+  cd_t [NPOL-1:0][N-1:0] data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      data_r <= i_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
   logic [NPOL-1:0][N-1:0][1:0][2*WF-1:0] coef;
+  cd_t  [NPOL-1:0][N-1:0]                lane_result;
   cd_t  [NPOL-1:0][N-1:0]                result;
   logic [NPOL-1:0][N-1:0][1:0]           clip;
 
@@ -133,12 +148,18 @@ module ib_cmul
         .o_coef        (coef[pol][k]),
         .i_load_select (i_valid),
         .i_load_product(select_valid_r),
-        .i_load_result (product_valid_r),
         .i_bank        (i_side.bank),
-        .i_data        (i_data[pol][k]),
-        .o_data        (result[pol][k]),
+        .i_data        (data_r[pol][k]),
+        .o_data        (lane_result[pol][k]),
         .o_clip        (clip[pol][k])
       );
+    end
+  end
+
+  // Lane results
+  always_ff @(posedge i_clk) begin
+    if (product_valid_r) begin
+      result <= lane_result;
     end
   end
 

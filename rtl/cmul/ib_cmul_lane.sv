@@ -13,10 +13,9 @@ module ib_cmul_lane
   input  logic [2*WF-1:0]           i_wr_coef,
   output logic [     1:0][2*WF-1:0] o_coef,
 
-  // Datapath
+  // Datapath, with the bin registered by the parent on the select load
   input  logic       i_load_select,
   input  logic       i_load_product,
-  input  logic       i_load_result,
   input  logic       i_bank,
   input  cd_t        i_data,
   output cd_t        o_data,
@@ -64,12 +63,10 @@ module ib_cmul_lane
   // The block tag fans out to every lane, so the selected coefficient is
   // registered before the multiplier rather than muxed in front of it.
   coef_t coef_r;
-  cd_t   data_r;
 
   always_ff @(posedge i_clk) begin
     if (i_load_select) begin
       coef_r <= bank_r[i_bank];
-      data_r <= i_data;
     end
   end
 
@@ -82,8 +79,8 @@ module ib_cmul_lane
   logic signed [W_SUM-1:0] sum_im_r;
 
   always_comb begin
-    sum_re_nxt = W_SUM'(data_r.re) * W_SUM'(coef_r.re) - W_SUM'(data_r.im) * W_SUM'(coef_r.im) + HALF;
-    sum_im_nxt = W_SUM'(data_r.re) * W_SUM'(coef_r.im) + W_SUM'(data_r.im) * W_SUM'(coef_r.re) + HALF;
+    sum_re_nxt = W_SUM'(i_data.re) * W_SUM'(coef_r.re) - W_SUM'(i_data.im) * W_SUM'(coef_r.im) + HALF;
+    sum_im_nxt = W_SUM'(i_data.re) * W_SUM'(coef_r.im) + W_SUM'(i_data.im) * W_SUM'(coef_r.re) + HALF;
   end
 
   always_ff @(posedge i_clk) begin
@@ -117,21 +114,12 @@ module ib_cmul_lane
     result.im = over_im ? D_MAX : under_im ? D_MIN : shift_im[WD-1:0];
   end
 
-  // Clip flags leave before the result register, for the count beside it
+  // Clip flags leave beside the result, for the count in the parent
   assign o_clip = {over_im | under_im, over_re | under_re};
 
-  // The result register holds the complement. The flip-flops have an
-  // inverted output only, so the port is then driven with no inverter, which
-  // the inverse-FFT lanes' input budget assumes.
-  cd_t data_n_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_load_result) begin
-      data_n_r <= ~result;
-    end
-  end
-
-  assign o_data = ~data_n_r;
+  // The parent registers the result, so that the lane border lies in front
+  // of a register of the parent and not behind one of the lane.
+  assign o_data = result;
 
   // ---------------------------------------------------------------------------
   // Assertions
