@@ -188,21 +188,18 @@ module ib_fft
   // position, and waits for the count of the last stage
   block_t natural;
   block_t natural_r;
-  block_t natural_n_r;
+  block_t out_r;
 
   for (genvar k = 0; k < N; k++) begin : g_out
     assign natural[k] = point[k%N7][M][ib_pkg::digit_rev4(k%N2, M)];
   end
 
-  // The last register holds the complement. The flip-flops have an inverted
-  // output only, so the bins then reach the multiplier lanes with no inverter
-  // between register and lane port, which the lanes' input budget assumes.
   always_ff @(posedge i_clk) begin
     if (valid[LATENCY-2]) natural_r <= natural;
-    if (valid[LATENCY-1]) natural_n_r <= ~natural_r;
+    if (valid[LATENCY-1]) out_r <= natural_r;
   end
 
-  assign o_data = ~natural_n_r;
+  assign o_data = out_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -226,19 +226,17 @@ module ib_fft_dft7
     for (int i = 0; i < LANE_CLIPS_DFT7; i++) clip_count += W_LANE_COUNT'(clip[i/2][i%2]);
   end
 
-  // The data register holds the complement. The flip-flops have an inverted
-  // output only, so the radix-4 lanes are then driven with no inverter
-  // between register and lane port, which their input budget assumes.
-  logic [6:0][2*WD-1:0] data_n_r;
+  // Output register
+  logic [6:0][2*WD-1:0] data_r;
 
   always_ff @(posedge i_clk) begin
     if (i_enable[3]) begin
-      data_n_r <= ~requant;
-      o_count  <= clip_count;
+      data_r  <= requant;
+      o_count <= clip_count;
     end
   end
 
-  assign o_data = ~data_n_r;
+  assign o_data = data_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

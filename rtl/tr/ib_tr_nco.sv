@@ -261,29 +261,27 @@ module ib_tr_nco
     end
   end
 
-  // The lane registers hold the complement. The flip-flops have an inverted
-  // output only, so each lane port is then driven with no inverter between
-  // register and port, which the lanes' input budget assumes.
-  logic [LANES-1:0][  RANGE-1:0] sel_n_r;
-  logic [LANES-1:0][  RANGE-1:0] sel_half_n_r;
-  logic [LANES-1:0][MU_BITS-1:0] mu_n_r;
-  logic [LANES-1:0][MU_BITS-1:0] mu_half_n_r;
+  // Lane registers
+  logic [LANES-1:0][  RANGE-1:0] sel_r;
+  logic [LANES-1:0][  RANGE-1:0] sel_half_r;
+  logic [LANES-1:0][MU_BITS-1:0] mu_r;
+  logic [LANES-1:0][MU_BITS-1:0] mu_half_r;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && i_valid) begin
       for (int i = 0; i < LANES; i++) begin
-        sel_n_r[i]      <= ~sel_hot[i];
-        sel_half_n_r[i] <= ~sel_half_hot[i];
-        mu_n_r[i]       <= ~instant[i][W_FRAC-1-:MU_BITS];
-        mu_half_n_r[i]  <= ~instant_half[i][W_FRAC-1-:MU_BITS];
+        sel_r[i]      <= sel_hot[i];
+        sel_half_r[i] <= sel_half_hot[i];
+        mu_r[i]       <= instant[i][W_FRAC-1-:MU_BITS];
+        mu_half_r[i]  <= instant_half[i][W_FRAC-1-:MU_BITS];
       end
     end
   end
 
-  assign o_sel      = ~sel_n_r;
-  assign o_sel_half = ~sel_half_n_r;
-  assign o_mu       = ~mu_n_r;
-  assign o_mu_half  = ~mu_half_n_r;
+  assign o_sel      = sel_r;
+  assign o_sel_half = sel_half_r;
+  assign o_mu       = mu_r;
+  assign o_mu_half  = mu_half_r;
 
   // Period shown: the base period plus the offset in use
   always_ff @(posedge i_clk) begin
