@@ -20,6 +20,22 @@ set input_min   [expr {0.02 * $clock_period}]
 set output_max  [expr {0.30 * $clock_period}]
 set output_min  [expr {-0.02 * $clock_period}]
 
+# A lane module that a unit keeps and builds once is timed alone with the
+# budget of its place in the unit. Inputs that reach logic of the lane are
+# mostly driven by flip-flops of the unit that hold the true value, so they
+# arrive after the clock-to-output time, an inverter and the feed wire.
+# Outputs that leave logic of the lane end at flip-flops of the unit over one
+# wire. Both are given 0.15 of the period. Inputs that end at a flip-flop of
+# the lane, such as the operand copies, have room to spare.
+set kept_lanes {ib_fft_r4_lane ib_cmul_lane ib_ifo_lane ib_tr_lane ib_eq_lane
+                ib_cfo_lane ib_cpr_metric ib_demap_lane}
+set design_name {}
+catch {set design_name [get_name [current_design]]}
+if {[lsearch -exact $kept_lanes $design_name] >= 0} {
+  set input_max  [expr {0.15 * $clock_period}]
+  set output_max [expr {0.15 * $clock_period}]
+}
+
 set input_ports [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 
 set_input_delay  -clock i_clk -max $input_max  $input_ports
