@@ -384,8 +384,20 @@ Loop (LMS, timing, CFO, unwrap carry)        closed through a register, with
                                              specification
 ===========================================  ==================================
 
-No path crosses a unit boundary without a register, and every port of the
-top level has separate minimum and maximum delay constraints.
+Every output of a unit is the output of a flip-flop, with no logic between
+the flip-flop and the port, and the top level holds only wires between the
+units. A path between two units therefore starts at a flip-flop of one and
+ends in the other, and it is timed in the synthesis of the receiving unit,
+where the input delay of the constraint file (0.3 of the period) stands in
+for the clock-to-output time and the wire. The full size is synthesized unit
+by unit, and these two rules make that cover every path of the top. The
+synthesis script lists each unit output that is driven by logic or straight
+from an input, and lists constant outputs apart. In the register file the
+APB read data, ready and error answer the access phase from the bus inputs,
+as APB4 allows, and the datapath reset and the interrupt are gated by the
+chip reset. These outputs end at pins of the top or at resets, which are not
+timed before placement. Every port of the top level has separate minimum
+and maximum delay constraints.
 
 8 Implementation structure
 ===========================
@@ -408,8 +420,21 @@ ib_cpr       test-phase distances for one symbol (S)       window sums, unwrap s
 ib_demap     slicer and LLRs for one symbol (S)            scale and differential history
 ===========  ===========================================  ==================================
 
-``make synth`` synthesizes and times the full size hierarchically. The
-layout target, which is not part of the Makefile yet, is to lay out the
+``make synth`` synthesizes and times the full size hierarchically. A lane
+module is built once for all its instances, and the estimate of synthesis
+times each side of its border against a share of the period that it sets
+for that border. Behind a flip-flop of the lane that share is little more
+than the clock-to-output time, so a lane output leaves a register only where
+its load is one nearby flip-flop. The equalizer lane and the multiply lane
+therefore hand their saturated result to a register of the parent. Where an
+operand of a lane fans out to many lanes (the equalizer window, the phase
+search window and test phasors), the lane keeps its own copy, loaded on the
+same clock as the register of the parent, so that the border lies in front of
+a register input and the lane has the whole period for its multipliers. At
+N = 448 the copies add about 118,000 flip-flops to the equalizer and 148,000
+to the phase search.
+
+The layout target, which is not part of the Makefile yet, is to lay out the
 N = 64 build unit by unit, and a unit past about 150,000 cells as its lane
 module and its shared module, all from one configuration and one constraint
 file. The README will state which units are split.
