@@ -227,8 +227,11 @@ module ib_cpr
     o_sts.slip = out_slip_r;
   end
 
-  // The phases are registered in the select stage and read one clock later
-  assign o_phase.valid = load[ST_MUL];
+  // The phases are registered in the select stage and read one clock later.
+  // The valid comes straight from its stage flag, without the reset gate of
+  // the load, so it can still be set in the first clock of a reset, when the
+  // frequency loop that reads it is held in the same reset.
+  assign o_phase.valid = valid_r[ST_MUL-1];
   assign o_phase.phase = seg_phase;
 
   logic unused_cfg;
