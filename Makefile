@@ -344,7 +344,7 @@ ci: $(CI_ORDER)
 SYNTH_UNITS        ?= ib_regs ib_fe ib_cdest ib_cdc ib_tr ib_eq ib_cfo ib_cpr ib_demap
 SYNTH_KEEP_ib_cdc  := ib_fft_r4_lane,ib_cmul_lane,ib_ifo_lane
 SYNTH_KEEP_ib_tr   := ib_tr_lane
-SYNTH_KEEP_ib_eq   := ib_eq_lane
+SYNTH_KEEP_ib_eq   := ib_eq_lane,ib_eq_grad_lane
 SYNTH_KEEP_ib_cfo  := ib_cfo_lane
 SYNTH_KEEP_ib_cpr  := ib_cpr_pol,ib_cpr_metric
 SYNTH_KEEP_ib_demap := ib_demap_lane
