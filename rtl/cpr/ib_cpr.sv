@@ -163,6 +163,8 @@ module ib_cpr
   // ---------------------------------------------------------------------------
   // Polarizations
   // ---------------------------------------------------------------------------
+  csym_t [NPOL-1:0][S-1:0]      pol_result;
+  logic  [NPOL-1:0][S-1:0][1:0] pol_clip;
   csym_t [NPOL-1:0][S-1:0]      result;
   logic  [NPOL-1:0][S-1:0][1:0] clip;
   logic  [NPOL-1:0]             slip;
@@ -177,11 +179,19 @@ module ib_cpr
       .i_slip_thr      (cfg_raw.slip_thr),
       .i_bypass        (cfg_carry.bypass),
       .i_bypass_phasor (bypass_phasor_r),
-      .o_data          (result[p]),
-      .o_clip          (clip[p]),
+      .o_data          (pol_result[p]),
+      .o_clip          (pol_clip[p]),
       .o_slip          (slip[p]),
       .o_phase         (seg_phase[p])
     );
+  end
+
+  // Derotated symbols and clip flags
+  always_ff @(posedge i_clk) begin
+    if (load[ST_RES]) begin
+      result <= pol_result;
+      clip   <= pol_clip;
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -8,8 +8,8 @@ module ib_cpr_derotate
 (
   input  logic         i_clk,
 
-  // Stage loads: phasor select, products, result
-  input  logic [2:0]   i_load,
+  // Stage loads: phasor select, products
+  input  logic [1:0]   i_load,
 
   input  csym_t        i_data,
   input  index_t       i_index,
@@ -26,7 +26,6 @@ module ib_cpr_derotate
   // ---------------------------------------------------------------------------
   localparam int LOAD_SELECT  = 0;
   localparam int LOAD_PRODUCT = 1;
-  localparam int LOAD_RESULT  = 2;
   localparam int W_SHIFT      = W_PRODUCT - DEROT_FRAC;
 
   localparam logic signed [W_PRODUCT-1:0] HALF    = W_PRODUCT'(1) <<< (DEROT_FRAC - 1);
@@ -109,8 +108,6 @@ module ib_cpr_derotate
   logic   under_re;
   logic   under_im;
   csym_t  result;
-  csym_t  data_out_r;
-  logic [1:0] clip_r;
 
   assign shift_re = shift_t'(sum_re >>> DEROT_FRAC);
   assign shift_im = shift_t'(sum_im >>> DEROT_FRAC);
@@ -125,15 +122,10 @@ module ib_cpr_derotate
     result.im = over_im ? SYM_MAX : under_im ? SYM_MIN : shift_im[W_SYM-1:0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_load[LOAD_RESULT]) begin
-      data_out_r <= result;
-      clip_r     <= {over_im | under_im, over_re | under_re};
-    end
-  end
-
-  assign o_data = data_out_r;
-  assign o_clip = clip_r;
+  // The unit registers the result, so that the border of the polarization
+  // lies in front of a flip-flop of the unit and not behind one of its own.
+  assign o_data = result;
+  assign o_clip = {over_im | under_im, over_re | under_re};
 
   // ---------------------------------------------------------------------------
   // Assertions

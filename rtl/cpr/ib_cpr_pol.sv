@@ -298,7 +298,7 @@ module ib_cpr_pol
   for (genvar s = 0; s < S; s++) begin : g_derotate
     ib_cpr_derotate u_derotate (
       .i_clk           (i_clk),
-      .i_load          (i_load[ST_SEL+:3]),
+      .i_load          (i_load[ST_SEL+:2]),
       .i_data          (centre_pipe_r[CENTRE_DELAY-1][s]),
       .i_index         (index[s]),
       .i_quadrant      (quadrant[s]),
