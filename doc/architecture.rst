@@ -425,8 +425,9 @@ module is built once for all its instances, and the estimate of synthesis
 times each side of its border against a share of the period that it sets
 for that border. Behind a flip-flop of the lane that share is little more
 than the clock-to-output time, so a lane output leaves a register only where
-its load is one nearby flip-flop. The equalizer lane and the multiply lane
-therefore hand their saturated result to a register of the parent. Where an
+its load is one nearby flip-flop. The equalizer lane, the multiply lane and
+the polarization module of the phase search therefore hand their saturated
+result to a register of the parent. Where an
 operand of a lane fans out to many lanes (the equalizer window, the phase
 search window and test phasors), the lane keeps its own copy, loaded on the
 same clock as the register of the parent, so that the border lies in front of
