@@ -163,6 +163,8 @@ module ib_cpr
   // ---------------------------------------------------------------------------
   // Polarizations
   // ---------------------------------------------------------------------------
+  csym_t [NPOL-1:0][S-1:0]      pol_result;
+  logic  [NPOL-1:0][S-1:0][1:0] pol_clip;
   csym_t [NPOL-1:0][S-1:0]      result;
   logic  [NPOL-1:0][S-1:0][1:0] clip;
   logic  [NPOL-1:0]             slip;
@@ -177,11 +179,19 @@ module ib_cpr
       .i_slip_thr      (cfg_raw.slip_thr),
       .i_bypass        (cfg_carry.bypass),
       .i_bypass_phasor (bypass_phasor_r),
-      .o_data          (result[p]),
-      .o_clip          (clip[p]),
+      .o_data          (pol_result[p]),
+      .o_clip          (pol_clip[p]),
       .o_slip          (slip[p]),
       .o_phase         (seg_phase[p])
     );
+  end
+
+  // Derotated symbols and clip flags
+  always_ff @(posedge i_clk) begin
+    if (load[ST_RES]) begin
+      result <= pol_result;
+      clip   <= pol_clip;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -209,9 +219,11 @@ module ib_cpr
     if (!i_rst_n) begin
       out_sat_r  <= '0;
       out_slip_r <= '0;
-    end else if (load[ST_OUT]) begin
-      out_sat_r  <= clip_count;
-      out_slip_r <= slip;
+    end else begin
+      if (load[ST_OUT]) begin
+        out_sat_r <= clip_count;
+      end
+      out_slip_r <= load[ST_OUT] ? slip : '0;
     end
   end
 
@@ -222,11 +234,14 @@ module ib_cpr
 
   always_comb begin
     o_sts      = '0;
-    o_sts.slip = o_valid ? out_slip_r : '0;
+    o_sts.slip = out_slip_r;
   end
 
-  // The phases are registered in the select stage and read one clock later
-  assign o_phase.valid = load[ST_MUL];
+  // The phases are registered in the select stage and read one clock later.
+  // The valid comes straight from its stage flag, without the reset gate of
+  // the load, so it can still be set in the first clock of a reset, when the
+  // frequency loop that reads it is held in the same reset.
+  assign o_phase.valid = valid_r[ST_MUL-1];
   assign o_phase.phase = seg_phase;
 
   logic unused_cfg;
