@@ -323,6 +323,8 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   else echo "mutant:$(1) ERROR waived without a reason in dv/mutants/waivers.tsv" > $$@; fi; \
 	 elif [ '$(2)' != eqy ] && [ -z '$(filter formal-%,$(2))' ] && ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) is not registered" > $$@; \
+	 elif grep -q '^$(2)[[:space:]]' dv/tests/known_failing.txt; then \
+	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) fails on the design itself" > $$@; \
 	 elif ! $(PYTHON) dv/mutants/draw.py apply --table $(MUTANT_TABLE) --id $(1) --out $(BUILD)/mutants/$(1) \
 	        > $(BUILD)/mutants/$(1).apply.log 2>&1; then \
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \

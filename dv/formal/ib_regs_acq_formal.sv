@@ -12,7 +12,12 @@ module ib_regs_acq_formal
   input acq_ctrl_t            i_cfg,
   input logic                 i_scan_sel,
   input logic                 i_src_gen,
-  input logic                 i_fe_word,
+  input logic                 i_cdc_word,
+  input logic                 i_tone_valid,
+  input logic                 i_sep,
+  input logic                 i_singular,
+  input logic                 i_eq_word,
+  input logic                 i_snr_word,
   input logic                 i_restart,
   input logic                 i_auto_reacq,
   input logic      [NPOL-1:0] i_loss,
@@ -65,7 +70,12 @@ module ib_regs_acq_formal
     .i_cfg          (i_cfg),
     .i_scan_sel     (i_scan_sel),
     .i_src_gen      (i_src_gen),
-    .i_fe_word      (i_fe_word),
+    .i_cdc_word     (i_cdc_word),
+    .i_tone_valid   (i_tone_valid),
+    .i_sep          (i_sep),
+    .i_singular     (i_singular),
+    .i_eq_word      (i_eq_word),
+    .i_snr_word     (i_snr_word),
     .i_restart      (i_restart),
     .i_auto_reacq   (i_auto_reacq),
     .i_loss         (i_loss),
@@ -80,17 +90,19 @@ module ib_regs_acq_formal
     .o_detect       (),
     .o_gen_start    (),
     .o_scan_start   (scan_start),
+    .o_window_ok    (),
+    .o_run          (),
     .o_acq_ctl      ()
   );
 
   // ---------------------------------------------------------------------------
   // Assumptions
   // ---------------------------------------------------------------------------
-  // A small settle count held, a front-end word in every second clock at least, the
+  // A small settle count held, a compensator output word in every second clock at least, the
   // generator free in every second clock at least, and a swap that completes
   // in the third clock of BANK at the latest
   logic       started_r = 1'b0;
-  logic       fe_word_r;
+  logic       cdc_word_r;
   logic       gen_free_r;
   logic [3:0] clocks_r;
   logic [3:0] clocks;
@@ -99,7 +111,7 @@ module ib_regs_acq_formal
   always_ff @(posedge i_clk) begin
     started_r  <= 1'b1;
     settle_r   <= i_cfg.settle;
-    fe_word_r  <= i_fe_word;
+    cdc_word_r  <= i_cdc_word;
     gen_free_r <= i_gen_free;
   end
 
@@ -107,7 +119,7 @@ module ib_regs_acq_formal
     if (!started_r) assume (!i_rst_n);
     assume (i_cfg.settle <= 8'd3);
     if (started_r) assume (i_cfg.settle == settle_r);
-    if (started_r) assume (i_fe_word || fe_word_r);
+    if (started_r) assume (i_cdc_word || cdc_word_r);
     if (started_r) assume (i_gen_free || gen_free_r);
     if (state == ACQ_BANK && clocks >= 4'd2) assume (i_swap_done);
   end
@@ -121,7 +133,7 @@ module ib_regs_acq_formal
   logic       [3:0] words;
   logic       [3:0] words_r;
 
-  // Clocks and front-end words since the entry, before the present clock
+  // Clocks and compensator words since the entry, before the present clock
   assign entered = state != state_r || start_r;
   assign clocks  = entered ? 4'd0 : clocks_r + 4'(clocks_r != 4'hF);
   assign words   = entered ? 4'd0 : words_r;
@@ -136,7 +148,7 @@ module ib_regs_acq_formal
       state_r  <= state;
       start_r  <= start;
       clocks_r <= clocks;
-      words_r  <= words + 4'(i_fe_word && words != 4'hF);
+      words_r  <= words + 4'(i_cdc_word && words != 4'hF);
     end
   end
 
