@@ -287,11 +287,20 @@ def orthogonal_row(w):
 
 
 def row_correlation(w):
-    """Squared normalized cross-correlation of the X and Y tap rows."""
-    cross = np.vdot(w[2], w[0]) + np.vdot(w[3], w[1])
+    """Largest squared normalized cross-correlation of the X and Y tap rows
+    over the lags -L to L, L = (EQ_TAPS - 1) / 2, so that a Y row copying the
+    X row some taps later is found as well."""
+    taps = w.shape[1]
+    half = (taps - 1) // 2
     ex = np.vdot(w[0], w[0]).real + np.vdot(w[1], w[1]).real
     ey = np.vdot(w[2], w[2]).real + np.vdot(w[3], w[3]).real
-    return abs(cross) ** 2 / max(ex * ey, 1e-30)
+    best = 0.0
+    for lag in range(-half, half + 1):
+        x = slice(max(0, -lag), taps - max(0, lag))
+        y = slice(max(0, lag), taps - max(0, -lag))
+        cross = np.vdot(w[2, y], w[0, x]) + np.vdot(w[3, y], w[1, x])
+        best = max(best, abs(cross) ** 2)
+    return best / max(ex * ey, 1e-30)
 
 
 def radius_error(y, r2):

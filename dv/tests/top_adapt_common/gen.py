@@ -617,26 +617,32 @@ def scenario_rotation(sc):
         drop_zero(sc)
 
 
+SINGULAR_DELAYS = (0, 1, 2, 4)
+
+
 def scenario_singular(sc):
-    """Singular start: both rows take the X input. The first check must find
-    it, the recovery rewrites the Y row and both outputs then converge."""
+    """Singular starts: the Y row copies the X row, delayed by 0 to 4 taps, so
+    both outputs carry the X input. The first check must find each one, the
+    recovery rewrites the Y row and both outputs then converge."""
     c = (EQ_TAPS - 1) // 2
-    window = np.zeros((4, EQ_TAPS, 2), dtype=np.int64)
-    window[0, c, 0] = 16384
-    window[2, c, 0] = 16384
     loop = spec_loop()
-    case = channel_case(sc, "sing", 2000, loop=loop, taps=window, theta=30.0, phi=20.0, seed=20)
-    recoveries = case["float"]["singular"]
-    if recoveries < 1:
-        raise SystemExit("sing: the float chain finds no singularity to bound the design with")
-    eq = eq_ctrl(load=1, mu_cma=loop["mu_cma"], mu_rde=loop["mu_rde"], sing_k=loop["sing_k"])
-    sc.line("rst 8")
-    converge_run(sc, "sing", case, loop=loop, window=window, eq=eq)
-    sc.line("snap")
-    sc.line("snaprows 0.1")
-    stats_range(sc, A_SING_COUNT, 1, recoveries + 1)
-    sc.line(f"r {A_IRQ_STATUS:03x} {IRQ_SINGULAR:08x} {IRQ_SINGULAR:08x}")
-    drop_zero(sc)
+    for delay in SINGULAR_DELAYS:
+        tag = f"sing{delay}"
+        window = np.zeros((4, EQ_TAPS, 2), dtype=np.int64)
+        window[0, c, 0] = 16384
+        window[2, c + delay, 0] = 16384
+        case = channel_case(sc, tag, 2000, loop=loop, taps=window, theta=30.0, phi=20.0, seed=20 + delay)
+        recoveries = case["float"]["singular"]
+        if recoveries < 1:
+            raise SystemExit(f"{tag}: the float chain finds no singularity to bound the design with")
+        eq = eq_ctrl(load=1, mu_cma=loop["mu_cma"], mu_rde=loop["mu_rde"], sing_k=loop["sing_k"])
+        sc.line("rst 8")
+        converge_run(sc, tag, case, loop=loop, window=window, eq=eq)
+        sc.line("snap")
+        sc.line("snaprows 0.1")
+        stats_range(sc, A_SING_COUNT, 1, recoveries + 1)
+        sc.line(f"r {A_IRQ_STATUS:03x} {IRQ_SINGULAR:08x} {IRQ_SINGULAR:08x}")
+        drop_zero(sc)
 
 
 def scenario_dgd(sc):

@@ -161,24 +161,41 @@ module tb_top_adapt;
     check(energy <= maximum, $sformatf("tap energy %0.4f above %0.4f", energy, maximum));
   endtask
 
+  // Largest row correlation over the lags -L to L, as the singularity check
+  // forms it, so that a Y row copying the X row at a delay counts too
   task automatic check_rows(real maximum);
-    real cr = 0.0;
-    real ci = 0.0;
     real ex = 0.0;
     real ey = 0.0;
-    real corr;
+    real corr = 0.0;
+    int  half = (EQ_TAPS - 1) / 2;
     for (int i = 0; i < 2 * EQ_TAPS; i++) begin
-      real xr = real'(snap_re[i]);
-      real xi = real'(snap_im[i]);
-      real yr = real'(snap_re[i+2*EQ_TAPS]);
-      real yi = real'(snap_im[i+2*EQ_TAPS]);
-      cr += xr * yr + xi * yi;
-      ci += xi * yr - xr * yi;
-      ex += xr * xr + xi * xi;
-      ey += yr * yr + yi * yi;
+      ex += real'(snap_re[i]) * real'(snap_re[i]) + real'(snap_im[i]) * real'(snap_im[i]);
+      ey += real'(snap_re[i+2*EQ_TAPS]) * real'(snap_re[i+2*EQ_TAPS]) +
+            real'(snap_im[i+2*EQ_TAPS]) * real'(snap_im[i+2*EQ_TAPS]);
     end
-    corr = (ex * ey > 0.0) ? (cr * cr + ci * ci) / (ex * ey) : 1.0;
-    $display("tb_top_adapt: snapshot row correlation %0.4f", corr);
+    for (int lag = -half; lag <= half; lag++) begin
+      real cr = 0.0;
+      real ci = 0.0;
+      for (int f = 0; f < 2; f++) begin
+        for (int t = 0; t < EQ_TAPS; t++) begin
+          int  u = t + lag;
+          real xr;
+          real xi;
+          real yr;
+          real yi;
+          if (u < 0 || u >= EQ_TAPS) continue;
+          xr = real'(snap_re[f*EQ_TAPS+t]);
+          xi = real'(snap_im[f*EQ_TAPS+t]);
+          yr = real'(snap_re[(f+2)*EQ_TAPS+u]);
+          yi = real'(snap_im[(f+2)*EQ_TAPS+u]);
+          cr += xr * yr + xi * yi;
+          ci += xi * yr - xr * yi;
+        end
+      end
+      if (ex * ey > 0.0 && (cr * cr + ci * ci) / (ex * ey) > corr) corr = (cr * cr + ci * ci) / (ex * ey);
+    end
+    if (ex * ey <= 0.0) corr = 1.0;
+    $display("tb_top_adapt: snapshot row correlation %0.4f, largest over lags", corr);
     check(corr <= maximum, $sformatf("rows correlated %0.4f, at most %0.4f", corr, maximum));
   endtask
 

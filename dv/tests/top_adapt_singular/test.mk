@@ -1,5 +1,5 @@
 # =============================================================================
-# test.mk : singular start, detected and recovered
+# test.mk : singular starts at four delays, detected and recovered
 # =============================================================================
 
 top_adapt_singular_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
