@@ -48,6 +48,7 @@ A_SNR_EST = 0x260
 A_SNR_X = 0x244
 A_SNR_Y = 0x248
 A_SING_COUNT = 0x254
+A_CD_SCAN_DISP = 0x0A0
 
 CTRL_ENABLE = 0x001
 CTRL_AUTO_REACQ = 0x004
@@ -63,6 +64,8 @@ DM_SCALE_OVR = 0x1
 DM_DIFF = 0x4
 STATE_SETTLE = 1
 ACQ_SETTLE = 16
+# Reset value of ACQ_CTRL.SETTLE, words at the compensator output
+ACQ_SETTLE_RESET = 24
 STATE_TRACK = 5
 STATE_LOCKED = 6
 
@@ -294,11 +297,11 @@ class Script:
         hi = int(math.ceil((centre + half) * 2**32))
         self(f"field {addr:03x} 0 32 1 {lo} {hi} {name}")
 
-    def start(self, tag, acq_run=0, ctrl=CTRL_ENABLE):
+    def start(self, tag, acq_run=0, ctrl=CTRL_ENABLE, settle=ACQ_SETTLE):
         self("rst 8")
         self(f"load {tag}_adc.hex")
         self(f"prog {tag}_regs.txt")
-        self(f"w {A_ACQ_CTRL:03x} {acq_run | (ACQ_SETTLE << 8):08x}")
+        self(f"w {A_ACQ_CTRL:03x} {acq_run | (settle << 8):08x}")
         self("clear")
         self(f"w {A_CTRL:03x} {ctrl:08x}")
 
@@ -632,62 +635,231 @@ def scenario_slips(sc, words=37500):
 # Lock time from reset, every loop adapting
 # -----------------------------------------------------------------------------
 TARGET_SYMBOLS = 2**17
-FINAL_WORDS = {64: 2500, 256: 1000, 448: 600}
 LOCK_TIME_GAIN = 4
-ROTATIONS = ((0.0, 0.0), (45.0, 45.0), (30.0, 60.0))
-EDGE_CFOS = (0.0, 1.98e9, -1.98e9)
+LOCK_TOLERANCE_DB = 0.5
+FINAL_BUDGETS = 4
+MARK_WINDOWS = 2
+FINAL_WINDOWS = 8
+LOCK_LINEWIDTH = 100e3
+LAUNCHES = ((0.0, 0.0), (30.0, 60.0), (45.0, 45.0))
+LOCK_CFOS = (0.0, 1.0e9, -1.0e9, 1.98e9, -1.98e9)
+# Channel SNR of BER 1e-3 in the float chain (make ber-point), and a higher one
+LOCK_SNRS = (16.94, 20.0)
+# Residual skew between the polarizations and polarization-dependent loss
+IMPAIRED = dict(theta=30.0, phi=60.0, cfo=1.0e9, snr=16.94, skew=0.25, pdl=1.0)
+LOCK_BLOCK_SYMBOLS = 7 * 2**13
 FE_CTRL_RUN = (8 << 8) | (8 << 12) | (6 << 16)
 TR_CTRL_RUN = 0x2 | (4 << 8) | (10 << 12)
 EQ_CTRL_RUN = (10 << 8) | (12 << 12) | (6 << 20)
 
 
-def scenario_locktime(sc, n=N):
-    """Acquisition from reset over rotations and offsets, lock inside 2^17 symbols."""
+def impaired_channel(words, disp, seed, snr, cfo, linewidth, theta, phi, phase, carrier_deg, backoff, diff,
+                     skew=0.0, pdl=0.0):
+    """ADC codes as top.make_channel, with Y sampled skew symbols late and
+    attenuated by pdl dB after the rotation.
+
+    The symbol block repeats every LOCK_BLOCK_SYMBOLS, a whole number of ADC
+    samples, which keeps its transform short.
+
+    The noise is set against the mean power of both polarizations, so that
+    the loss lowers the SNR of Y.
+    """
+    rng = np.random.default_rng(seed)
+    p = top.N // 2
+    samples = words * p
+    count = min(2 * (int(math.ceil(samples / top.SPS)) // 2 + 8), LOCK_BLOCK_SYMBOLS)
+    bits = top.channel.random_bits(rng, count)
+    points = sm.differential_points(bits) if diff else top.channel.qam16_gray(bits)
+    field = top.channel.jones(theta, phi) @ points.T
+    field[1] = field[1] * 10 ** (-pdl / 20)
+    fine = top.channel.shape_fine(field, 0.1, disp)
+    times = (np.arange(samples) + phase) / top.SPS
+    rx = np.stack([top.channel.sample_periodic(fine[:1], times)[0],
+                   top.channel.sample_periodic(fine[1:], times - skew)[0]])
+    rx = rx * top.channel.carrier(samples, cfo, linewidth, rng) * np.exp(1j * np.deg2rad(carrier_deg))
+    power = np.mean(np.abs(rx) ** 2)
+    variance = power * top.SPS / 10 ** (snr / 10)
+    noise = rng.normal(size=rx.shape) + 1j * rng.normal(size=rx.shape)
+    rx = rx + noise * np.sqrt(variance / 2)
+    lanes = np.stack([rx[0].real, rx[0].imag, rx[1].real, rx[1].imag])
+    codes, _ = top.channel.quantize(lanes, backoff)
+    adc = codes.reshape(4, words, p).transpose(1, 0, 2)
+    return dict(adc=adc, bits=bits, points=points, count=count)
+
+
+HEX_PAIRS = np.array([f"{v:03x}" for v in range(4096)])
+
+
+def write_adc_fast(path, adc):
+    """ADC file of top.write_adc, two 6-bit samples to three hexadecimal digits."""
+    words, lanes, p = adc.shape
+    codes = (adc.reshape(words, lanes * p) & 0x3F).astype(np.int64)
+    pairs = codes[:, 0::2] | (codes[:, 1::2] << 6)
+    text = HEX_PAIRS[pairs[:, ::-1]]
+    with open(path, "w") as f:
+        f.write("\n".join("".join(row) for row in text) + "\n")
+
+
+CD_CTRL_SRC = 0x001
+CD_CTRL_SCAN = 0x004
+CD_CTRL_SWAP = 0x200
+
+
+def locktime_regs(path, b, coef, scan=False):
+    """Programmed bank, or the scan and the generator in acquisition, and
+    differential decoding; every loop register at its reset value, LOCK_CFG
+    included."""
+    writes = [(top.A_CTRL, 0)]
+    if scan:
+        writes.append((top.A_CD_CTRL, CD_CTRL_SRC | CD_CTRL_SCAN))
+    else:
+        writes.append((top.A_CD_WIN_INDEX, 0))
+        for pol in range(2):
+            for k in range(b.n):
+                writes.append((top.A_CD_WIN_DATA, (top.u16(coef[pol, k, 1]) << 16) | top.u16(coef[pol, k, 0])))
+        writes.append((top.A_CD_CTRL, CD_CTRL_SWAP))
+    writes += [(A_DM_CTRL, DM_DIFF), (top.A_CTRL, CTRL_COMMIT)]
+    with open(path, "w") as f:
+        for addr, data in writes:
+            f.write(f"{addr:03x} {data & 0xFFFFFFFF:08x}\n")
+
+
+# Grids shorter than the full one, for builds whose full grid runs too long
+# for continuous integration: (theta, phi, cfo, snr) of each case
+REDUCED_GRIDS = {
+    "reduced": [(theta, phi, cfo, LOCK_SNRS[0]) for theta, phi in LAUNCHES for cfo in (1.98e9, -1.98e9)]
+               + [(45.0, 45.0, 0.0, LOCK_SNRS[1])],
+    "short": [(0.0, 0.0, -1.98e9, LOCK_SNRS[0]), (30.0, 60.0, 1.98e9, LOCK_SNRS[0]),
+              (45.0, 45.0, 1.98e9, LOCK_SNRS[0]), (45.0, 45.0, -1.98e9, LOCK_SNRS[1])],
+    "scan": [(theta, phi, 1.98e9, LOCK_SNRS[0]) for theta, phi in LAUNCHES],
+}
+
+
+def locktime_cases(grid):
+    """(group, theta, phi, cfo, snr, skew, pdl) of each case of a grid; the
+    impaired case ends every grid."""
+    if grid == "full":
+        plain = [(theta, phi, cfo, snr) for theta, phi in LAUNCHES for snr in LOCK_SNRS for cfo in LOCK_CFOS]
+    else:
+        plain = REDUCED_GRIDS[grid]
+    cases = [(f"launch{theta:.0f}_{phi:.0f}", theta, phi, cfo, snr, 0.0, 0.0) for theta, phi, cfo, snr in plain]
+    if grid == "scan":
+        return cases
+    i = IMPAIRED
+    cases.append(("skew_pdl", i["theta"], i["phi"], i["cfo"], i["snr"], i["skew"], i["pdl"]))
+    return cases
+
+
+def scenario_locktime(sc, n=N, grid="full"):
+    """Acquisition from reset over launches, offsets and SNRs.
+
+    Both LOCK bits must be set inside 2^17 symbols, the SNR estimate at that
+    mark must be within 0.5 dB of its value after four times the budget,
+    SING_COUNT must stay 0 and the NCO must track the channel's offset. The
+    scan grid runs the dispersion scan and the generator in acquisition,
+    which the target does not budget, so its lock time is only reported and
+    held to four times the target.
+    """
+    scan = grid == "scan"
     top.N = n
     b = ib_model.Build(n=n)
     target = -(-TARGET_SYMBOLS // b.s)
-    final = FINAL_WORDS[n]
+    final = FINAL_BUDGETS * target
+    words = final + (FINAL_WINDOWS + 2) * cm.SNR_WINDOW_WORDS + 16
     coef = ib_model.cd_bank(b, 400.0)
-    period, _, _ = top.timing_preset(b, 0.3)
-    cfg = sm.ChainConfig(period=period, phase=0, diff=True, taps=sm.spike_taps(EQ_TAPS))
-    words = target + final + 16 * cm.SNR_WINDOW_WORDS
+    backoff = 12.0
     sc.log["target_words"] = target
-    for index, ((theta, phi), cfo) in enumerate((r, c) for r in ROTATIONS for c in EDGE_CFOS):
+    sc.log["final_words"] = final
+    sc.log["grid"] = grid
+    lock_mask = STATUS_LOCK_X | STATUS_LOCK_Y
+    sigma = sigma_turns_pairs(2 * (b.s // 2) * 2**cm.AVG_MIN, 16.0)
+    for index, (group, theta, phi, cfo, snr, skew, pdl) in enumerate(locktime_cases(grid)):
         tag = f"acq{index}"
-        chan = top.make_channel(words, 400.0, 40 + index, 20.0, cfo, 100e3, theta, phi, 0.3, 0.0,
-                                27.0, 12.0, True)
-        top.write_adc(sc.out / f"{tag}_adc.hex", chan["adc"])
-        writes = top.register_writes(b, coef, cfg, True)[:-1]
-        writes += [(top.A_FE_CTRL, FE_CTRL_RUN), (top.A_TR_CTRL, TR_CTRL_RUN), (top.A_EQ_CTRL, EQ_CTRL_RUN),
-                   (A_CFO_CTRL, cfo_ctrl(fine=CFO_FINE_RESET)), (A_CFO_FREQ, 0), (A_DM_CTRL, DM_DIFF),
-                   (top.A_CTRL, CTRL_COMMIT)]
-        # LOCK_CFG keeps its reset value, settle check included
-        with open(sc.out / f"{tag}_regs.txt", "w") as f:
-            for addr, data in writes:
-                f.write(f"{addr:03x} {data & 0xFFFFFFFF:08x}\n")
-        sc.log[f"{tag}.channel"] = dict(theta=theta, phi=phi, cfo_hz=cfo)
-        lock_mask = STATUS_LOCK_X | STATUS_LOCK_Y
-        sc.start(tag, acq_run=1)
+        chan = impaired_channel(words, 400.0, 40 + index, snr, cfo, LOCK_LINEWIDTH, theta, phi, 0.3, 27.0,
+                                backoff, True, skew=skew, pdl=pdl)
+        write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
+        locktime_regs(sc.out / f"{tag}_regs.txt", b, coef, scan=scan)
+        sc.log[f"{tag}.channel"] = dict(theta=theta, phi=phi, cfo_hz=cfo, snr_db=snr, skew_symbols=skew,
+                                        pdl_db=pdl)
+        sc(f"group {group}")
+        sc.start(tag, acq_run=1, settle=ACQ_SETTLE_RESET)
         sc(f"playbg {words}")
-        sc(f"poll {A_STATUS:03x} {lock_mask:08x} {lock_mask:08x} {target} {tag}_lock 0")
-        sc(f"waitw {target}")
-        sc("snrmark 2")
-        sc(f"waitw {target + final}")
-        sc(f"snrcmp 8 {cm.q88(0.5)}")
+        sc(f"polllock {A_STATUS:03x} {lock_mask:08x} {lock_mask:08x} {final if scan else target} {tag}_lock")
+        if scan:
+            sc(f"waitw {final}")
+            sc(f"show {A_CD_SCAN_DISP:03x} {tag}_cd_scan_disp")
+        else:
+            sc(f"waitw {target}")
+            sc(f"snrmark {MARK_WINDOWS}")
+            sc(f"waitw {final}")
+            sc(f"snrcmp {FINAL_WINDOWS} {cm.q88(LOCK_TOLERANCE_DB)}")
         sc(f"w {A_STATS_CTRL:03x} 00000001")
-        for addr, name in ((A_ACQ_STATUS, "acq_status"), (A_CFO_EST_X, "cfo_est_x"),
-                           (A_CFO_EST_Y, "cfo_est_y"), (A_SNR_X, "snr_x"), (A_SNR_Y, "snr_y"),
-                           (A_SING_COUNT, "sing_count"), (A_SLIP_X, "slip_x"), (A_SLIP_Y, "slip_y")):
+        sc(f"field {A_SING_COUNT:03x} 0 32 0 0 0 {tag}_sing_count")
+        for addr, name in ((A_ACQ_STATUS, "acq_status"), (A_CFO_EST_X, "cfo_est_x"), (A_CFO_EST_Y, "cfo_est_y"),
+                           (A_SNR_X, "snr_x"), (A_SNR_Y, "snr_y"), (A_LOSS_COUNT, "loss_count"),
+                           (A_SLIP_X, "slip_x"), (A_SLIP_Y, "slip_y")):
             sc(f"show {addr:03x} {tag}_{name}")
-        sigma = sigma_turns_pairs(2 * (b.s // 2) * 2**cm.AVG_MIN, 16.0)
         sc.freq_range(A_CFO_EST, cm.turns(cfo), 4 * sigma / math.sqrt(2 ** (LOCK_TIME_GAIN + 1)),
                       f"{tag}_cfo_tracked")
+        sc("waitdone")
+    sc("locksummary")
+
+
+# -----------------------------------------------------------------------------
+# No lock below the threshold or with a wrong dispersion
+# -----------------------------------------------------------------------------
+# Reset WINDOWS and RISE of LOCK_CFG per build (Interface specification,
+# section 3.4)
+LOCK_RESET = {64: (16, 192), 256: (10, 115), 448: (8, 90)}
+NO_LOCK_TARGETS = 10
+# The estimate is specified within 0.5 dB of the demapper-input SNR, which is
+# below the channel SNR, so a threshold this far above the channel SNR keeps
+# the estimate at least 1 dB below it.
+ABOVE_CHANNEL_DB = 1.5
+WRONG_DISPERSION = -400.0
+
+
+def scenario_nolock(sc, n=N):
+    """From reset, every loop at its reset settings: an estimate held 1 dB or
+    more below THRESHOLD, and a bank of the wrong dispersion, must not lock
+    in ten times the lock-time target."""
+    top.N = n
+    b = ib_model.Build(n=n)
+    target = -(-TARGET_SYMBOLS // b.s)
+    limit = NO_LOCK_TARGETS * target
+    words = limit + 32
+    windows, rise = LOCK_RESET[n]
+    snr = LOCK_SNRS[0]
+    lock_mask = STATUS_LOCK_X | STATUS_LOCK_Y
+    cases = (("below", 400.0, snr + ABOVE_CHANNEL_DB), ("wrongcd", WRONG_DISPERSION, 12.0))
+    sc.log["limit_words"] = limit
+    for index, (tag, bank, threshold) in enumerate(cases):
+        chan = impaired_channel(words, 400.0, 60 + index, snr, 1.0e9, LOCK_LINEWIDTH, 30.0, 60.0, 0.3, 27.0,
+                                12.0, True)
+        write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
+        locktime_regs(sc.out / f"{tag}_regs.txt", b, ib_model.cd_bank(b, bank))
+        cfg = (cm.q88(threshold) & 0xFFFF) | (windows << 16) | (rise << 24)
+        sc.log[f"{tag}.bank_ps_nm"] = bank
+        sc.log[f"{tag}.threshold_db"] = threshold
+        sc.start(tag, acq_run=1, settle=ACQ_SETTLE_RESET)
+        sc(f"w {A_LOCK_CFG:03x} {cfg:08x}")
+        sc(f"w {A_IRQ_STATUS:03x} ffffffff")
+        sc(f"playbg {words}")
+        sc(f"nolock {A_STATUS:03x} {lock_mask:08x} {limit} {tag}_no_lock")
+        sc(f"r {A_IRQ_STATUS:03x} 00000000 {IRQ_LOCK_X | IRQ_LOCK_Y:08x}")
+        sc(f"show {A_SNR_EST:03x} {tag}_snr_est")
+        sc(f"show {A_ACQ_STATUS:03x} {tag}_acq_status")
         sc("waitdone")
 
 
 SCENARIOS = dict(pull=scenario_pull, edge=scenario_edge, lock=scenario_lock, slips=scenario_slips,
-                 locktime=scenario_locktime, locktime256=lambda sc: scenario_locktime(sc, 256),
-                 locktime448=lambda sc: scenario_locktime(sc, 448))
+                 locktime=scenario_locktime,
+                 locktime256=lambda sc: scenario_locktime(sc, 256, "reduced"),
+                 locktime256full=lambda sc: scenario_locktime(sc, 256),
+                 locktime448=lambda sc: scenario_locktime(sc, 448, "short"),
+                 locktime448full=lambda sc: scenario_locktime(sc, 448),
+                 lockscan448=lambda sc: scenario_locktime(sc, 448, "scan"),
+                 nolock=scenario_nolock, nolock448=lambda sc: scenario_nolock(sc, 448))
 
 
 def run(scenarios, description):

@@ -144,6 +144,115 @@ module tb_top_lock;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Lock times and SNR shortfall per group of cases
+  // ---------------------------------------------------------------------------
+  // A case that does not lock is kept one word past its limit and counted
+  // as not locked
+  string group_now = "all";
+  string lock_group[$];
+  int    lock_words[$];
+  bit    lock_missed[$];
+  string short_group[$];
+  real   short_db[$];
+
+  task automatic poll_lock(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, int limit,
+                           string name);
+    logic [31:0] data;
+    int          seen;
+    forever begin
+      u_apb.read(AW'(addr), data);
+      if ((data & mask) == (expected & mask)) break;
+      if (words_played() > limit || !u_adc.busy) break;
+    end
+    seen = words_played();
+    $display("tb_top_lock: %s after %0d words (0x%08h), allowed 0 to %0d", name, seen, data, limit);
+    check((data & mask) == (expected & mask), $sformatf(
+          "%s not reached within %0d words: 0x%08h", name, limit, data));
+    lock_group.push_back(group_now);
+    lock_missed.push_back((data & mask) != (expected & mask));
+    lock_words.push_back(((data & mask) == (expected & mask)) ? seen : limit + 1);
+  endtask
+
+  // Read until LIMIT words of the play; every read must show the masked bits clear
+  task automatic no_lock(logic [11:0] addr, logic [31:0] mask, int limit, string name);
+    logic [31:0] data;
+    int          reads = 0;
+    int          seen = -1;
+    while (words_played() <= limit && u_adc.busy) begin
+      u_apb.read(AW'(addr), data);
+      reads++;
+      if ((data & mask) != 0 && seen < 0) seen = words_played();
+    end
+    $display("tb_top_lock: %s: %0d reads up to word %0d, first set at %0d (-1 never)", name, reads,
+             words_played(), seen);
+    check(reads > 0 && words_played() > limit, $sformatf("%s: play ended at word %0d, before %0d",
+                                                         name, words_played(), limit));
+    check(seen < 0, $sformatf("%s: set at word %0d", name, seen));
+  endtask
+
+  function automatic int median_of(int values[$]);
+    int sorted[$] = values;
+    for (int i = 1; i < sorted.size(); i++) begin
+      int v = sorted[i];
+      int j = i - 1;
+      while (j >= 0 && sorted[j] > v) begin
+        sorted[j+1] = sorted[j];
+        j--;
+      end
+      sorted[j+1] = v;
+    end
+    if (sorted.size() == 0) return -1;
+    return sorted[(sorted.size() - 1) / 2];
+  endfunction
+
+  // Worst and median lock time, and worst SNR shortfall at the mark, of one
+  // group. A case that did not lock counts past its limit, marked ">".
+  task automatic summary_of(string group);
+    int  times[$];
+    int  missed = 0;
+    int  worst = -1;
+    bit  worst_missed = 1'b0;
+    int  median;
+    bit  median_missed = 1'b0;
+    real short_worst = 0.0;
+    int  shorts = 0;
+    for (int i = 0; i < lock_words.size(); i++) begin
+      if (group != "" && lock_group[i] != group) continue;
+      times.push_back(lock_words[i]);
+      if (lock_missed[i]) missed++;
+      if (lock_words[i] > worst) begin
+        worst = lock_words[i];
+        worst_missed = lock_missed[i];
+      end
+    end
+    median = median_of(times);
+    for (int i = 0; i < lock_words.size(); i++)
+      if ((group == "" || lock_group[i] == group) && lock_words[i] == median && lock_missed[i])
+        median_missed = 1'b1;
+    for (int i = 0; i < short_db.size(); i++) begin
+      if (group != "" && short_group[i] != group) continue;
+      shorts++;
+      if (short_db[i] > short_worst) short_worst = short_db[i];
+    end
+    $display("tb_top_lock: summary %s: %0d cases, %0d not locked, worst %s%0d words, median %s%0d words, SNR at the mark at most %0.2f dB from final over %0d reads",
+             (group == "") ? "of the build" : group, times.size(), missed, worst_missed ? ">" : "",
+             worst_missed ? worst - 1 : worst, median_missed ? ">" : "",
+             median_missed ? median - 1 : median, short_worst, shorts);
+  endtask
+
+  task automatic lock_summary();
+    string seen[$];
+    for (int i = 0; i < lock_group.size(); i++) begin
+      bit known = 1'b0;
+      foreach (seen[k]) if (seen[k] == lock_group[i]) known = 1'b1;
+      if (!known) seen.push_back(lock_group[i]);
+    end
+    foreach (seen[k]) summary_of(seen[k]);
+    summary_of("");
+    check(lock_words.size() > 0, "no lock time to summarize");
+  endtask
+
   // SNR_EST now against the value stored by snrmark, within tolerance in Q8.8
   real snr_marked[NPOL];
 
@@ -154,6 +263,8 @@ module tb_top_lock;
       real diff = snr_marked[p] - means[p];
       $display("tb_top_lock: SNR_EST pol %0d %0.2f dB at the mark, %0.2f dB now", p,
                snr_marked[p] / 256.0, means[p] / 256.0);
+      short_group.push_back(group_now);
+      short_db.push_back((diff < 0.0 ? -diff : diff) / 256.0);
       check(diff <= tolerance && -diff <= tolerance, $sformatf(
             "pol %0d: SNR at the mark %0.2f dB, final %0.2f dB", p, snr_marked[p] / 256.0,
             means[p] / 256.0));
@@ -372,6 +483,11 @@ module tb_top_lock;
   //                                    read until the masked value differs from DATA
   //   irq LEVEL                        o_irq at LEVEL
   //   rstacc CYCLES ADDR DATA MASK     chip reset with a read held across its release
+  //   group NAME                       group of the lock times and SNR reads that follow
+  //   polllock ADDR DATA MASK LIMIT NAME
+  //                                    poll within LIMIT words of the play, lock time kept
+  //   locksummary                      worst and median lock time per group and in all
+  //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
   initial begin
     int          fd;
     string       command;
@@ -479,6 +595,21 @@ module tb_top_lock;
         "rstacc": begin
           void'($fscanf(fd, "%d %h %h %h\n", a, b, c, d));
           reset_with_access(a, 12'(b), c, d);
+        end
+        "group": begin
+          void'($fscanf(fd, "%s\n", name));
+          group_now = name;
+        end
+        "polllock": begin
+          void'($fscanf(fd, "%h %h %h %d %s\n", a, b, c, d, name));
+          poll_lock(12'(a), b, c, d, name);
+        end
+        "nolock": begin
+          void'($fscanf(fd, "%h %h %d %s\n", a, b, c, name));
+          no_lock(12'(a), b, c, name);
+        end
+        "locksummary": begin
+          lock_summary();
         end
         "show": begin
           logic [31:0] data;

@@ -1,5 +1,5 @@
 # =============================================================================
-# test.mk : lock time from reset over rotations and offsets
+# test.mk : lock time from reset over launches, offsets and SNRs
 # =============================================================================
 
 top_lock_time_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \

@@ -1,5 +1,5 @@
 # =============================================================================
-# test.mk : lock time from reset at N = 256
+# test.mk : lock time from reset at N = 256, reduced grid
 # =============================================================================
 
 top_lock_time_n256_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \

@@ -1,0 +1,14 @@
+# =============================================================================
+# test.mk : lock time from reset at N = 448, full grid
+# =============================================================================
+
+top_lock_time_n448_full_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
+                                dv/tests/top_lock_common/tb_top_lock.sv
+top_lock_time_n448_full_TOP     := tb_top_lock
+top_lock_time_n448_full_DEFINES := IB_N=448
+top_lock_time_n448_full_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py locktime448full
+top_lock_time_n448_full_SIMS    := sim
+top_lock_time_n448_full_DUT     := ib_rxeq_top
+top_lock_time_n448_full_TIMEOUT := 7200
+# The whole chain runs in the simulator only, because its Verilator build
+# takes well over the time limit of a test
