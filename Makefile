@@ -169,7 +169,8 @@ TESTS           := $(patsubst dv/tests/%/test.mk,%,$(TEST_FRAGMENTS))
 include $(TEST_FRAGMENTS)
 
 # Tests too long for continuous integration, run by make long
-LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_time_n448 top_adapt_sco_n256 top_adapt_sco_n448
+LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_slips_n448 top_lock_time_n256_full top_lock_time_n448_full \
+                   top_lock_scan_n448 top_lock_nolock_n448 top_adapt_sco_n256 top_adapt_sco_n448
 
 # The models are compiled without C++ optimization. A test runs for seconds
 # and its build for minutes, and most of the build is the optimizer on the
@@ -258,7 +259,7 @@ long: $(LONG_RESULTS)
 	@$(CHECK) report $^
 
 # Cycle slips over 2^20 symbols at the SNR of BER 1e-3
-slips: test-top_lock_slips test-top_lock_slips_acq
+slips: test-top_lock_slips test-top_lock_slips_acq test-top_lock_slips_n448
 
 # -----------------------------------------------------------------------------
 # Elaboration by synthesis lint

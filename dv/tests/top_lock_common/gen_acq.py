@@ -699,7 +699,9 @@ SLIP_COUNT_SYMBOLS = 2**20
 SLIP_SHIFT = 4
 
 
-def scenario_slipsacq(sc):
+def scenario_slipsacq(sc, n=None):
+    if n is not None:
+        top.N = n
     b = ib_model.Build(n=top.N)
     target = -(-lock.TARGET_SYMBOLS // b.s)
     settle = target + 4 * WINDOW
@@ -743,7 +745,7 @@ def scenario_slipsacq(sc):
 
 SCENARIOS = dict(cfostep=scenario_cfostep, cfoedge=scenario_cfoedge, launch45=scenario_launch45,
                  snr=scenario_snr, snrlow=scenario_snrlow, loss=scenario_loss, restart=scenario_restart,
-                 slipsacq=scenario_slipsacq)
+                 slipsacq=scenario_slipsacq, slipsacq448=lambda sc: scenario_slipsacq(sc, 448))
 
 
 def main():

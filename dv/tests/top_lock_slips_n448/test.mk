@@ -1,0 +1,14 @@
+# =============================================================================
+# test.mk : cycle slips over 2^20 symbols after acquisition from reset at N = 448
+# =============================================================================
+
+top_lock_slips_n448_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
+                              dv/tests/top_lock_common/tb_top_lock.sv
+top_lock_slips_n448_TOP     := tb_top_lock
+top_lock_slips_n448_DEFINES := IB_N=448
+top_lock_slips_n448_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_acq.py slipsacq448
+top_lock_slips_n448_SIMS    := sim
+top_lock_slips_n448_DUT     := ib_rxeq_top
+top_lock_slips_n448_TIMEOUT := 5400
+# The whole chain runs in the simulator only, because its Verilator build
+# takes well over the time limit of a test
