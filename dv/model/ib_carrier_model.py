@@ -19,6 +19,7 @@ import ib_sym_model as sm
 NPOL = 2
 BAUD = 60e9
 AVG_MIN = 5
+PAIR_FLOOR = 6144           # pairs of both polarizations in the shortest interval
 FREQ_LIMIT = 0.125          # NCO sums saturate here, turns per symbol
 FINE_BLANK = 2              # load word and the word after it
 SNR_WINDOW_WORDS = 16
@@ -69,28 +70,48 @@ def estimate(total):
     return math.atan2(total.imag, total.real) / (2 * math.pi) / 4
 
 
+def avg_floor(s):
+    """AVG_MIN of a build: the smallest AVG of 5 or more whose interval holds
+    PAIR_FLOOR pairs over both polarizations."""
+    avg = AVG_MIN
+    while s * 2**avg < PAIR_FLOOR:
+        avg += 1
+    return avg
+
+
 class FrequencyLoop:
     """ib_cfo estimator, modes and NCO frequency, word by word.
 
-    With fine set, the phase-search term of the unit specification adds
-    advance / S / 2^fine to the frequency for every phase report of a word
-    that the NCO derotated after its last load (and not the load word or the
-    word after it). The caller delivers the reports with the loop delay.
+    A start (the first word with run, the CFO run bit, high while armed)
+    restarts the estimator and sets mode load. The reset, a sequencer
+    restart, a singularity pulse and a word with run low arm it. A sequencer
+    restart returns the NCO to its preset, unless a loss of lock came before
+    it, which keeps the frequency.
 
     The gain-1 load is taken at an update word only when the estimates of the
     two polarizations agree within GUARD_HZ / sqrt(pairs) modulo 1/4 turn, or
-    after GUARD_WAIT refusals. Otherwise the load stays armed.
+    after GUARD_WAIT refusals. Otherwise the load stays pending. With keep set
+    (the caller drives it from the phase-search reports) and fine not 0 the
+    load is skipped and the loop tracks the NCO as it is. With gear set and
+    gain of 2 or more the tracking shift after a load is the bit length of
+    the update count until it reaches gain or keep is set.
+
+    With fine set, the phase-search term adds advance / S / 2^fine to the
+    frequency for every phase report of a word that the NCO derotated after
+    its last load (and not the load word or the word after it). The caller
+    delivers the reports with the loop delay.
     """
 
     HOLD, LOAD, TRACK = "hold", "load", "track"
 
-    def __init__(self, avg=4, gain=4, preset=False, freq=0.0, fine=0, s=28):
-        self.length = 2 ** max(avg, AVG_MIN)
+    def __init__(self, avg=4, gain=4, preset=False, freq=0.0, fine=0, s=28, gear=True):
+        self.length = 2 ** max(avg, avg_floor(s))
         self.gain = gain
         self.preset = preset
         self.preset_freq = freq
         self.fine = fine
         self.s = s
+        self.gear = gear
         self.reset()
 
     def reset(self):
@@ -103,6 +124,11 @@ class FrequencyLoop:
         self.fine_from = 0
         self.fine_pending = 0.0
         self.fine_on = False
+        self.armed = True
+        self.loss = False
+        self.keep = False
+        self.gear_count = None
+        self.loads = []
 
     def start_interval(self):
         self.interval = 0
@@ -113,17 +139,21 @@ class FrequencyLoop:
         self.refused = 0
 
     def restart(self, nco=False):
-        """i_cma_met or i_singular, or with nco the sequencer restart."""
-        # The sequencer restart holds and only the next equalizer pulse arms
-        # the gain-1 load (ib_cfo datasheet, section 4.1)
+        """Sequencer restart with nco, else a singularity pulse. Both hold and
+        arm the start."""
         if nco:
-            self.mode = self.HOLD
-            self.freq = self.preset_freq if self.preset else 0.0
-            self.fine_from = self.words + FINE_BLANK
-        else:
-            self.mode = self.LOAD
+            if not self.loss:
+                self.freq = self.preset_freq if self.preset else 0.0
+                self.fine_from = self.words + FINE_BLANK
+            self.loss = False
+            self.start_interval()
+        self.mode = self.HOLD
+        self.armed = True
         self.fine_pending = 0.0
-        self.start_interval()
+
+    def lock_loss(self):
+        """Loss of lock: the next sequencer restart keeps the NCO."""
+        self.loss = True
 
     def preset_load(self, freq):
         """Next word loads CFO_FREQ: the NCO takes it and the intervals restart."""
@@ -140,8 +170,26 @@ class FrequencyLoop:
             step = advance / self.s / 2**self.fine
             self.fine_pending = min(max(self.fine_pending + step, -FREQ_LIMIT), FREQ_LIMIT)
 
+    def tracking_shift(self):
+        """Shift of one tracking update, counting the gear."""
+        if self.gear_count is None:
+            return self.gain
+        self.gear_count += 1
+        shift = self.gear_count.bit_length()
+        if shift >= self.gain or (self.keep and self.fine):
+            self.gear_count = None
+            return self.gain
+        return shift
+
     def word(self, y, freeze=False, run=True):
         """One valid word of CFO input symbols; returns the frequency it used."""
+        if not run:
+            self.armed = True
+        elif self.armed:
+            self.armed = False
+            self.mode = self.LOAD
+            self.gear_count = None
+            self.start_interval()
         if self.position == 0 and self.target is not None and self.target[0] == self.interval:
             if self.target[2]:
                 self.freq = min(max(self.freq + self.target[1], -FREQ_LIMIT), FREQ_LIMIT)
@@ -166,13 +214,18 @@ class FrequencyLoop:
         if self.ready is not None and not freeze and run:
             limit = turns(GUARD_HZ) / math.sqrt(self.s // 2 * self.length)
             agree = abs(guard_gap(self.est[0], self.est[1])) <= limit
-            if self.mode == self.LOAD and (agree or self.refused == GUARD_WAIT):
+            if self.mode == self.LOAD and self.keep and self.fine:
+                self.mode = self.TRACK
+                self.loads.append((self.words - 1, None))
+            elif self.mode == self.LOAD and (agree or self.refused == GUARD_WAIT):
                 self.target = (self.interval + 1, self.ready, False)
                 self.mode = self.TRACK
+                self.gear_count = 0 if self.gear and self.gain >= 2 else None
+                self.loads.append((self.words - 1, self.ready))
             elif self.mode == self.LOAD:
                 self.refused += 1
             elif self.mode == self.TRACK:
-                step = (self.ready - self.freq) / 2**self.gain
+                step = (self.ready - self.freq) / 2**self.tracking_shift()
                 self.target = (self.interval + 1, step, True)
         self.est = [estimate(self.acc[p]) for p in range(NPOL)]
         self.ready = estimate(self.acc.sum())

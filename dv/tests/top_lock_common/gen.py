@@ -179,19 +179,22 @@ class Case:
     def run_loop(self, avg, gain, preset=False, freq=0.0, restart=None, cma=(), freeze=False):
         """Frequency loop over every word.
 
-        restart is the CFO word of a sequencer restart and cma the CFO words of
-        equalizer cma_met pulses.
+        restart is the CFO word of a sequencer restart and cma the CFO words at
+        which the CFO run bit rises, taken at the equalizer's switch. The run
+        bit is low from the reset and from a restart until the next of them.
         """
         loop = cm.FrequencyLoop(avg, gain, preset, freq)
         freqs = []
         estimates = []
+        running = False
         for w in range(self.words):
             if w in cma:
-                loop.restart()
+                running = True
             if restart is not None and w == restart:
                 loop.restart(nco=True)
+                running = w in cma
             before = len(loop.history)
-            freqs.append(loop.word(self.cfo_input(w), freeze=freeze))
+            freqs.append(loop.word(self.cfo_input(w), freeze=freeze, run=running))
             if len(loop.history) > before:
                 estimates.append((w, loop.ready, list(loop.est)))
         return np.array(freqs), estimates
@@ -318,7 +321,7 @@ def sigma_turns_pairs(pairs, snr_db):
 
 def sigma_turns(case, avg, snr_db):
     """Standard deviation of one combined estimate, turns per symbol."""
-    pairs = 2 * (case.b.s // 2) * 2 ** max(avg, cm.AVG_MIN)
+    pairs = 2 * (case.b.s // 2) * 2 ** max(avg, cm.avg_floor(case.b.s))
     return cm.turns(cm.estimator_sigma_hz(pairs, min(snr_db, 16.0)))
 
 
@@ -772,7 +775,7 @@ def scenario_locktime(sc, n=N, grid="full"):
     sc.log["final_words"] = final
     sc.log["grid"] = grid
     lock_mask = STATUS_LOCK_X | STATUS_LOCK_Y
-    sigma = sigma_turns_pairs(2 * (b.s // 2) * 2**cm.AVG_MIN, 16.0)
+    sigma = sigma_turns_pairs(2 * (b.s // 2) * 2**cm.avg_floor(b.s), 16.0)
     for index, (group, theta, phi, cfo, snr, skew, pdl) in enumerate(locktime_cases(grid)):
         tag = f"acq{index}"
         chan = impaired_channel(words, 400.0, 40 + index, snr, cfo, LOCK_LINEWIDTH, theta, phi, 0.3, 27.0,

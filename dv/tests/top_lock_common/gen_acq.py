@@ -163,12 +163,12 @@ def tone_word(freq, s):
 
 def ideal_loop(truth, s, avg, gain, preset, freq, cma):
     """NCO frequency per CFO input word of the loop fed with exact estimates."""
-    loop = cm.FrequencyLoop(avg, gain, preset, freq)
+    loop = cm.FrequencyLoop(avg, gain, preset, freq, s=s)
     out = []
+    running = False
     for w, value in enumerate(truth):
-        if w in cma:
-            loop.restart()
-        out.append(loop.word(tone_word(value, s)))
+        running = running or w in cma
+        out.append(loop.word(tone_word(value, s), run=running))
     return np.array(out)
 
 
