@@ -6,8 +6,9 @@
 The model follows the equalizer datasheet: filtering and rounding (section
 3), the tap write priority (4.2), gradient lanes, error factors, error mode,
 tap update with rounding, leakage and saturation, discarded words,
-singularity check and recovery, error and signal power, mode switch,
-freezing and the step gear (5.1 to 5.11), and the status fields (7).
+singularity check over the tap lags and recovery, error and signal power,
+mode switch, freezing, the step gear, the polarization start and the
+separation level (5.1 to 5.13), and the status fields (7).
 
 Every call of step() is one rising edge. Its inputs are the values held at
 that edge, and its result is what the outputs show in the following clock,
@@ -25,13 +26,28 @@ W_SYM = 12
 W_TAP = 16
 LATENCY = 6
 UPDATE_AT = 10
-RECOVER_AT = 8
 POWER_AT = 9
 MODE_AT = 6
 AGE_MAX = 64
 IN_WORDS = 16
 GEAR_LOW = (0x0600, 0x0300)
 CMA, RDE = 1, 2
+EST_LOG = {64: 8, 256: 6, 448: 5}
+SEP_STAGES = 3
+COST_CLOCKS = 11
+
+# Centre taps of the nine polarization starts in Q2.14, xx, xy, yx, yy
+STARTS = (
+    (16384, 0, 0, 16384),
+    (11585, 11585, -11585, 11585),
+    (11585, -11585j, -11585j, 11585),
+    (15137, 6270, -6270, 15137),
+    (15137, -6270, 6270, 15137),
+    (15137, -6270j, -6270j, 15137),
+    (15137, 6270j, 6270j, 15137),
+    (11585, 8192 - 8192j, -8192 - 8192j, 11585),
+    (11585, 8192 + 8192j, -8192 + 8192j, 11585),
+)
 
 
 def round_shift(x, k):
@@ -63,6 +79,8 @@ class EqConfig:
     cma_r2: int = 0x0D33
     rde_r2: tuple = (0x0200, 0x0A00, 0x1200)
     sing_thr: int = 0x4000
+    sing_sep: int = 0x1000
+    est: int = 0
 
 
 @dataclass
@@ -88,6 +106,7 @@ class Word:
     uq: np.ndarray                 # (NPOL in, G, T) complex samples of the gradient lanes
     lanes: np.ndarray
     check: bool
+    run: int = 1
     singular: bool = False
     discarded: bool = False
     mode: int = CMA
@@ -107,6 +126,9 @@ class EqAdapt:
         self.c = (eq_taps - 1) // 2
         self.dly = (eq_taps - 1) // 4
         self.shift_lms = 13 + math.ceil(math.ceil(math.log2(self.g)) / 2)
+        self.nlag = eq_taps
+        self.sing_lat = 9 + self.nlag
+        self.w_est = 2 ** EST_LOG[n]
         self.clock = 0
         self.reset_state(EqInputs(rst_n=0))
 
@@ -144,6 +166,44 @@ class EqAdapt:
         self.singular_pulse = 0
         self.cma_met_pulse = 0
         self.outputs = {}
+        self.checks = []               # [t_k, singular, cancelled]
+        self.last_check = None
+        self.est_reset(bool(inp.cfg.est) and not inp.cfg.load_taps)
+        self.sep_reset()
+        self.sep_pipe = [0] * SEP_STAGES
+
+    def est_reset(self, pending):
+        self.est_pending = pending
+        self.est_words = 0
+        self.est_m = np.zeros((3, 3), dtype=np.int64)
+        self.est_done = None           # clock c of the last word added
+
+    def sep_reset(self):
+        self.sep_acc = np.zeros(3, dtype=np.int64)
+        self.sep_words = 0
+
+    def sep_level(self):
+        """Separation test on the averages held now."""
+        if self.sep_words < self.w_est:
+            return 0
+        xm, ym, zm = (int(v) // self.w_est for v in self.sep_acc)
+        prod = xm * ym
+        diff = self.g * zm - prod
+        limit = int(self.cfg.sing_sep) * (prod >> 16)
+        return int(abs(diff) < 2 * limit)
+
+    def start_choice(self):
+        """First start of the smallest cost."""
+        m = self.est_m
+        costs = (2 * m[0, 0], 2 * m[1, 1], 2 * m[2, 2],
+                 m[0, 0] + m[1, 1] + 2 * m[0, 1], m[0, 0] + m[1, 1] - 2 * m[0, 1],
+                 m[0, 0] + m[2, 2] + 2 * m[0, 2], m[0, 0] + m[2, 2] - 2 * m[0, 2],
+                 m[1, 1] + m[2, 2] + 2 * m[1, 2], m[1, 1] + m[2, 2] - 2 * m[1, 2])
+        best = int(np.argmin(np.array([int(v) for v in costs], dtype=object)))
+        w = np.zeros((4, self.taps_n), dtype=complex)
+        for f in range(4):
+            w[f, self.c] = STARTS[best][f]
+        return best, w
 
     def set_taps(self, w):
         self.wr = np.rint(np.real(w)).astype(np.int64)
@@ -242,20 +302,27 @@ class EqAdapt:
         return out_r, out_i
 
     def singular_test(self):
-        wr, wi = self.wr, self.wi
-        # C = sum wx conj(wy)
-        cr_full = np.sum(wr[0] * wr[2] + wi[0] * wi[2] + wr[1] * wr[3] + wi[1] * wi[3])
-        ci_full = np.sum(wi[0] * wr[2] - wr[0] * wi[2] + wi[1] * wr[3] - wr[1] * wi[3])
-        ex_full = np.sum(wr[0] ** 2 + wi[0] ** 2 + wr[1] ** 2 + wi[1] ** 2)
-        ey_full = np.sum(wr[2] ** 2 + wi[2] ** 2 + wr[3] ** 2 + wi[3] ** 2)
-        cr = round_shift(int(cr_full), 14)
-        ci = round_shift(int(ci_full), 14)
-        ex = round_shift(int(ex_full), 14)
-        ey = round_shift(int(ey_full), 14)
+        """Cross-correlation of the X and Y rows at every lag -L to L."""
+        wr, wi, n = self.wr, self.wi, self.taps_n
+        half = (n - 1) // 2
+        ex = round_shift(int(np.sum(wr[0] ** 2 + wi[0] ** 2 + wr[1] ** 2 + wi[1] ** 2)), 14)
+        ey = round_shift(int(np.sum(wr[2] ** 2 + wi[2] ** 2 + wr[3] ** 2 + wi[3] ** 2)), 14)
         thr = int(self.cfg.sing_thr)
         ax = round_shift(thr * ex, 15)
         ay = round_shift(thr * ey, 15)
-        return cr * cr + ci * ci > ax * ay
+        for lag in range(-half, half + 1):
+            x = slice(max(0, -lag), n - max(0, lag))
+            y = slice(max(0, lag), n - max(0, -lag))
+            cr_full = 0
+            ci_full = 0
+            for a, b in ((0, 2), (1, 3)):
+                cr_full += int(np.sum(wr[a, x] * wr[b, y] + wi[a, x] * wi[b, y]))
+                ci_full += int(np.sum(wi[a, x] * wr[b, y] - wr[a, x] * wi[b, y]))
+            cr = round_shift(cr_full, 14)
+            ci = round_shift(ci_full, 14)
+            if cr * cr + ci * ci > ax * ay:
+                return True
+        return False
 
     def recover(self):
         neg = lambda v: np.minimum(-v, (1 << (W_TAP - 1)) - 1)
@@ -283,12 +350,12 @@ class EqAdapt:
         restart = bool(inp.restart)
         start = restart or bool(inp.lock_loss)
         w6 = self.words.get(t - MODE_AT)
-        w8 = self.words.get(t - RECOVER_AT)
         w9 = self.words.get(t - POWER_AT)
         w10 = self.words.get(t - UPDATE_AT)
         held_pow = self.powers()
         held_state = self.state
         held_gear = self.gear()
+        held_sep = self.sep_pipe[0]
 
         # Error mode and factors, fixed at t_k + 6
         if w6 is not None:
@@ -301,21 +368,35 @@ class EqAdapt:
             w6.gear = held_gear
             w6.d, w6.d_rde, w6.p = self.error_factors(w6.y[:, w6.lanes], w6.mode)
 
-        # Recovery due at t_k + 8
-        recovery = (w8 is not None and w8.check and w8.singular and not w8.discarded
-                    and not restart and not new_epoch and not cfg.freeze and inp.run)
+        # Chosen start due at c + 11
+        choice = (self.est_pending and self.est_done is not None and t == self.est_done + COST_CLOCKS)
+        new_load = new_epoch and bool(inp.cfg.load_taps)
+        write_start = choice and not restart and not new_load
+        if choice:
+            self.est_pending = False
+
+        # Recovery due at t_k + SING_LAT
+        due = [ch for ch in self.checks if ch[0] + self.sing_lat == t]
+        recovery = (bool(due) and due[0][1] and not due[0][2] and not restart and not new_epoch
+                    and not write_start and not cfg.freeze and inp.run and not self.est_pending)
 
         # Update due at t_k + 10
         update = (w10 is not None and not w10.discarded and not restart and not new_epoch
-                  and not recovery and not cfg.freeze and inp.run)
+                  and not write_start and not recovery and not cfg.freeze and inp.run
+                  and not self.est_pending)
 
         # Tap writes by priority
         if restart:
             load = inp.cfg.load_taps if new_epoch else cfg.load_taps
             self.set_taps(self.window_or_spike(load, inp.window))
+            est = inp.cfg.est if new_epoch else cfg.est
+            self.est_reset(bool(est) and not load)
         elif new_epoch:
             if inp.cfg.load_taps:
                 self.set_taps(np.array(inp.window, dtype=complex))
+                self.est_reset(False)
+        elif write_start:
+            self.set_taps(self.start_choice()[1])
         elif recovery:
             self.recover()
             self.singular_pulse = 1
@@ -326,11 +407,46 @@ class EqAdapt:
             self.wr = saturate(self.wr - leak_r - dr, W_TAP)
             self.wi = saturate(self.wi - leak_i - di, W_TAP)
 
-        # Words discarded by an event of this clock add nothing from this clock on
-        if restart or new_epoch or recovery:
+        # Words and checks discarded by an event of this clock add nothing from
+        # this clock on
+        event = restart or new_epoch or write_start or recovery
+        if event:
             for tw, word in self.words.items():
                 if t - UPDATE_AT <= tw <= t - 1:
                     word.discarded = True
+            for ch in self.checks:
+                if ch[0] + 1 <= t <= ch[0] + self.sing_lat - 1:
+                    ch[2] = True
+        kept10 = w10 is not None and not w10.discarded and not event
+
+        # Start estimate at t_k + 10
+        if kept10 and w10.run and self.est_pending and self.est_words < self.w_est:
+            on_time = w10.uq[:, :, self.c]
+            xr = np.real(on_time[0]).astype(np.int64)
+            xi = np.imag(on_time[0]).astype(np.int64)
+            yr = np.real(on_time[1]).astype(np.int64)
+            yi = np.imag(on_time[1]).astype(np.int64)
+            stokes = np.stack([xr * xr + xi * xi - yr * yr - yi * yi, 2 * (xr * yr + xi * yi),
+                               2 * (xr * yi - xi * yr)])
+            sv = saturate(stokes >> 8, 12)
+            self.est_m += sv @ sv.T
+            self.est_words += 1
+            if self.est_words == self.w_est:
+                self.est_done = t
+
+        # Separation averages at t_k + 10. The pipe holds the tests of the
+        # averages of the last three clocks, and its head is the level shown.
+        self.sep_pipe = self.sep_pipe[1:] + [self.sep_level()]
+        if start or new_load or write_start or recovery:
+            self.sep_reset()
+        elif kept10:
+            q = w10.p >> 12
+            x = np.array([np.sum(q[0]), np.sum(q[1]), np.sum(q[0] * q[1])], dtype=np.int64)
+            if self.sep_words < self.w_est:
+                self.sep_acc += x
+                self.sep_words += 1
+            else:
+                self.sep_acc += x - self.sep_acc // self.w_est
 
         # Power averages at t_k + 9
         if w9 is not None and not w9.discarded and not start:
@@ -340,8 +456,9 @@ class EqAdapt:
             self.acc[0] = self.acc[0] + x_sig - (self.acc[0] >> 4)
             self.acc[1] = self.acc[1] + x_err - (self.acc[1] >> 4)
 
-        # Input power at t_k + 9 from every valid word, discarded or not
-        if w9 is not None:
+        # Input power at t_k + 9 from every valid word that entered with the
+        # run bit set, discarded or not
+        if w9 is not None and w9.run:
             on_time = w9.uq[:, :4, self.c]
             x_in = int(np.sum(np.real(on_time).astype(np.int64) ** 2 + np.imag(on_time).astype(np.int64) ** 2)) >> 7
             if self.in_words < IN_WORDS:
@@ -351,12 +468,12 @@ class EqAdapt:
                 self.acc_in += x_in - (self.acc_in >> 4)
 
         # Counters and switch at t_k + 10
-        if w10 is not None and not w10.discarded and not start and not restart and not new_epoch \
-                and not recovery:
+        if kept10 and not start:
             self.age = min(self.age + 1, AGE_MAX)
             if update and self.state == CMA:
                 self.cma_words = min(self.cma_words + 1, 0xFFFF)
-            met = self.age == AGE_MAX and all(held_pow[1] < cfg.switch_err) and all(held_pow[0] >= self.sig_floor())
+            low_err = all(held_pow[1] < cfg.switch_err) or held_sep
+            met = self.age == AGE_MAX and low_err and all(held_pow[0] >= self.sig_floor())
             if self.state == CMA and (met or self.cma_words >= cfg.switch_words):
                 self.state = RDE
                 self.cma_met_pulse = 1
@@ -378,19 +495,24 @@ class EqAdapt:
             k = self.count
             yr, yi, clips, lanes, uq = self.filter_word(k, inp.data)
             mask = (1 << self.cfg.sing_k) - 1
-            check = ((k % (1 << 15)) & mask) == mask
-            word = Word(k=k, t=t, y=yr + 1j * yi, uq=uq, lanes=lanes, check=check)
+            due_check = ((k % (1 << 15)) & mask) == mask
+            check = due_check and (self.last_check is None or self.last_check <= t - self.nlag)
+            word = Word(k=k, t=t, y=yr + 1j * yi, uq=uq, lanes=lanes, check=check, run=int(inp.run))
             if check:
                 word.singular = bool(self.singular_test())
+                self.last_check = t
+                self.checks.append([t, word.singular, False])
             self.words[t] = word
             self.outputs[t + LATENCY] = (yr, yi, clips, inp.side_epoch, inp.side_bank)
             self.count += 1
         for tw in [tw for tw in self.words if tw < t - UPDATE_AT]:
             del self.words[tw]
+        self.checks = [ch for ch in self.checks if ch[0] + self.sing_lat > t]
         out = self.outputs.pop(t + 1, None)
         return self.snapshot(out)
 
     def snapshot(self, out):
         pw = self.powers()
         return dict(taps=self.taps(), out=out, mode=self.status_mode(), singular=self.singular_pulse,
-                    cma_met=self.cma_met_pulse, sig_pow=pw[0].copy(), err_pow=pw[1].copy())
+                    cma_met=self.cma_met_pulse, sep=self.sep_pipe[0], sig_pow=pw[0].copy(),
+                    err_pow=pw[1].copy())
