@@ -850,7 +850,14 @@ def scenario_nolock(sc, n=N):
         sc(f"playbg {words}")
         sc(f"nolock {A_STATUS:03x} {lock_mask:08x} {limit} {tag}_no_lock")
         sc(f"r {A_IRQ_STATUS:03x} 00000000 {IRQ_LOCK_X | IRQ_LOCK_Y:08x}")
-        sc(f"show {A_SNR_EST:03x} {tag}_snr_est")
+        sc(f"w {A_STATS_CTRL:03x} 00000001")
+        if tag == "below":
+            # The chain has acquired: the estimate lies above the reset
+            # threshold and at least 1 dB below the raised one
+            for p, shift in enumerate((0, 16)):
+                sc(f"field {A_SNR_EST:03x} {shift} 16 1 {cm.q88(12.0)} {cm.q88(threshold - 1.0)} {tag}_snr_est{p}")
+        else:
+            sc(f"show {A_SNR_EST:03x} {tag}_snr_est")
         sc(f"show {A_ACQ_STATUS:03x} {tag}_acq_status")
         sc("waitdone")
 
