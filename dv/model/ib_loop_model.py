@@ -139,6 +139,12 @@ class LoopConfig:
     # on the error power needs (R1 - R1 / 4)
     step_gear: bool = True
     sig_floor: float = 7.5
+    # Frequency loop: off, or the CFO_CTRL fields (AVG below the build's
+    # floor acts as the floor) with the gear after the load
+    cfo_loop: bool = False
+    cfo_avg: int = 4
+    cfo_gain: int = 4
+    cfo_gear: bool = True
 
     @property
     def p(self):
@@ -433,6 +439,69 @@ def blind_phase(z, window=32, phases=64):
     return z * np.exp(-1j * est)
 
 
+def frequency_loop(y, cfg, start_word):
+    """Feed-forward frequency loop on the equalizer output, word by word.
+
+    From start_word on, the fourth power of the differential product of
+    adjacent symbols is summed over intervals of 2^AVG words, and a quarter of
+    its angle is the estimate. The first estimate is loaded at gain 1 and the
+    later ones are tracked with the shift GAIN, or during the gear with the
+    bit length of the update count, each applied from the second interval
+    after it was formed. Returns the derotated stream and the frequency of
+    every word in turns per symbol.
+    """
+    s = cfg.s
+    words = y.shape[1] // s
+    avg = cfg.cfo_avg
+    while avg < 5 or s * 2**avg < 6144:
+        avg += 1
+    length = 2**avg
+    out = y.copy()
+    freqs = np.zeros(words)
+    freq = 0.0
+    phase = 0.0
+    mode = "hold"
+    acc = 0.0
+    position = 0
+    ready = None
+    target = None
+    count = None
+    k_sym = np.arange(s)
+    for k in range(words):
+        part = slice(k * s, (k + 1) * s)
+        if k == start_word:
+            mode, acc, position, ready, target, count = "load", 0.0, 0, None, None, None
+        if position == 0 and target is not None:
+            freq = target(freq)
+            target = None
+        out[:, part] = y[:, part] * np.exp(-2j * np.pi * (phase + freq * k_sym))
+        phase = (phase + freq * s) % 1.0
+        freqs[k] = freq
+        if mode == "hold":
+            continue
+        seg = y[:, part]
+        acc += np.sum((seg[:, 1:] * np.conj(seg[:, :-1])) ** 4)
+        position += 1
+        if position < length:
+            continue
+        if ready is not None and mode == "load":
+            target = (lambda value: lambda f: value)(ready)
+            mode = "track"
+            count = 0 if cfg.cfo_gear and cfg.cfo_gain >= 2 else None
+        elif ready is not None:
+            shift = cfg.cfo_gain
+            if count is not None:
+                count += 1
+                shift = min(count.bit_length(), cfg.cfo_gain)
+                if shift >= cfg.cfo_gain:
+                    count = None
+            target = (lambda step: lambda f: f + step)((ready - freq) / 2**shift)
+        ready = np.angle(acc) / (2 * np.pi) / 4
+        acc = 0.0
+        position = 0
+    return out, freqs
+
+
 def normalize_gain(z):
     """Scale a stream so that its mean power is that of 16-QAM."""
     return z * np.sqrt(ES_16QAM / max(np.mean(np.abs(z) ** 2), 1e-30))
@@ -493,11 +562,16 @@ def run(x, cfg, window_words=32, start_phase=0.0, timing=True, input_power=ES_16
     pos = np.stack([instants, instants + SPS / 2], axis=-1).reshape(-1)
     u = sinc_interpolate(x, pos)
     y, eq = equalizer(u, cfg, taps=taps)
+    freqs = None
+    if cfg.cfo_loop:
+        # The averaging starts with separated outputs, taken at the switch
+        start = eq["cma_met"] if eq["cma_met"] >= 0 else y.shape[1] // cfg.s
+        y, freqs = frequency_loop(y, cfg, start)
     z = np.stack([blind_phase(normalize_gain(y[p])) for p in range(NPOL)])
     snr_trace = windowed_snr(z, cfg.s, window_words)
     final, words = convergence(snr_trace, window_words)
     return dict(z=z, y=y, tr=tr, eq=eq, snr_trace=snr_trace, snr_final=final,
-                converge_words=words, instants=instants)
+                converge_words=words, instants=instants, freqs=freqs)
 
 
 def summary(result, s=28):
@@ -505,6 +579,8 @@ def summary(result, s=28):
     out = dict(snr_final_db=round(result["snr_final"], 2), converge_words=int(result["converge_words"]),
                singular=len(eq["singular"]), final_corr=round(float(eq["corr"][-1]), 4),
                tap_energy=round(float(eq["energy"][-1]), 3))
+    if result.get("freqs") is not None:
+        out["cfo_final_hz"] = round(float(result["freqs"][-1]) * BAUD)
     if result["tr"]:
         out["tr_drift_ppm"] = round(float(result["tr"]["drift"][-1]) / s * 1e6, 1)
         out["tr_error_rms"] = round(float(np.sqrt(np.mean(result["tr"]["error"][-200:] ** 2))), 4)

@@ -307,31 +307,37 @@ def converge_run(sc, tag, case, snapshots=(), held=True, loop=None, window=None,
 # -----------------------------------------------------------------------------
 # Scenarios
 # -----------------------------------------------------------------------------
+CONVERGE_CFO = 1.0e9
+
+
 def scenario_converge(sc):
     """45-degree launch with 45 degrees between the polarizations, every loop
     at its reset settings.
 
     No loop register is written. The float chain runs at the reset values
     of the register specification on the output of the bit-exact front end
-    at the reset FE_CTRL. It has no frequency loop, while the design holds
-    its NCO at zero until the switch and then loads it at gain 1.
+    at the reset FE_CTRL, with its frequency loop from the switch. The second
+    case adds a frequency offset, which the float chain's loop pulls in
+    without the phase-search term of the design.
     """
-    case = channel_case(sc, "conv", 2400, loop=spec_loop(), fe=FE_RESET, theta=45.0, phi=45.0, seed=1)
-    sc.line("rst 8")
-    sc.line("load conv_adc.hex")
-    sc.line(f"gap 2 7 {DUTY_PPM}")
-    sc.regs("conv", program_reset(sc.build))
-    sc.enable()
-    sc.line(f"playbg {case['words']}")
-    for word in (300, 900, 2000):
-        sc.line(f"waitllr {word}")
-        sc.line("snap")
-    sc.line("waitdone")
-    sc.line("flush 400")
-    measure(sc, case)
-    sc.line("snapne")
-    sc.line("snaprows 0.1")
-    drop_zero(sc)
+    for tag, cfo, words in (("conv", 0.0, 2400), ("convcfo", CONVERGE_CFO, 3200)):
+        case = channel_case(sc, tag, words, loop=spec_loop(cfo_loop=True), fe=FE_RESET, theta=45.0, phi=45.0,
+                            seed=1, cfo=cfo)
+        sc.line("rst 8")
+        sc.line(f"load {tag}_adc.hex")
+        sc.line(f"gap 2 7 {DUTY_PPM}")
+        sc.regs(tag, program_reset(sc.build))
+        sc.enable()
+        sc.line(f"playbg {case['words']}")
+        for word in (300, 900, 2000):
+            sc.line(f"waitllr {word}")
+            sc.line("snap")
+        sc.line("waitdone")
+        sc.line("flush 400")
+        measure(sc, case)
+        sc.line("snapne")
+        sc.line("snaprows 0.1")
+        drop_zero(sc)
 
 
 def scenario_sco(sc):

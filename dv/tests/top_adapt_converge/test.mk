@@ -1,5 +1,5 @@
 # =============================================================================
-# test.mk : 45-degree launch, every loop at its reset settings
+# test.mk : 45-degree launch, every loop at its reset settings, with and without CFO
 # =============================================================================
 
 top_adapt_converge_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
