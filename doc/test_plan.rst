@@ -31,8 +31,10 @@ from their presets, and the SNR taken from the LLR words must stay within
 0.6 dB of the floating-point chain on the same ADC words at the same loop
 settings. ``top_adapt_converge`` writes no loop register, so every loop runs
 at its reset settings, and its floating-point chain takes the output of the
-bit-exact front end at the reset FE_CTRL. The other three hold the front-end
-gain loop and the frequency loop. ``top_adapt_rotation``,
+bit-exact front end at the reset FE_CTRL and runs a frequency loop from the
+equalizer's switch (a gain-1 load and first-order tracking with the gear,
+without the phase-search term). It has a case at 0 and one at 1 GHz. The
+other three hold the front-end gain loop and the frequency loop. ``top_adapt_rotation``,
 ``top_adapt_singular``, ``top_adapt_dgd``, ``top_adapt_switch``,
 ``top_adapt_leak``, ``top_adapt_freeze``, ``top_adapt_sco_sj``,
 ``top_adapt_sco_n256`` and ``top_adapt_sco_n448`` are held to the same
@@ -53,17 +55,53 @@ two runs. ``top_lock_snr``, ``top_lock_snr_low``, ``top_lock_loss`` and
 every loop preset and the frequency loop held. ``top_cfo_loop_pull`` and
 ``top_cfo_loop_edge`` close the frequency loop, and ``top_lock_cfo_step`` and
 ``top_lock_cfo_edge`` close it with the taps and the timing NCO preset.
-``top_lock_time``, ``top_lock_time_n256`` and ``top_lock_time_n448``
-acquire from reset with every loop adapting and the sequencer running.
-``top_lock_launch45`` and ``top_lock_slips_acq`` also acquire from reset
-with every loop adapting.
+The lock-time tests acquire from reset with the sequencer running and every
+loop register, LOCK_CFG included, at its reset value. The host loads the
+bank of the channel's 400 ps/nm and sets differential decoding. Each case
+launches at 0/0, 30/60 or 45/45 degrees (rotation and phase between the
+polarizations) with a linewidth of 100 kHz (Architecture, section 11), and
+must set both LOCK bits inside 2^17 symbols per polarization, with the mean
+SNR_EST of two windows read at that mark within 0.5 dB of the mean of eight
+windows read after four times the target. SING_COUNT must stay 0 and the NCO
+must track the channel's offset. The full grid is every launch at 0, +/-1
+and +/-1.98 GHz, at 16.94 dB (the SNR of BER 1e-3, ``make ber-point``) and
+at 20 dB, and a case at 30/60 degrees, +1 GHz and 16.94 dB with a skew of a
+quarter symbol between the polarizations and 1 dB of polarization-dependent
+loss, 31 cases. ``top_lock_time`` runs the full grid at N = 64.
+``top_lock_time_n256`` runs each launch at +/-1.98 GHz and 16.94 dB, the
+45/45 launch at 0 GHz and 20 dB and the impaired case, and
+``top_lock_time_n448`` the launches 0/0 at -1.98 GHz, 30/60 at +1.98 GHz
+and 45/45 at +/-1.98 GHz with the impaired case, because the full grids
+take about 22 and 42 minutes there. ``top_lock_time_n256_full`` and
+``top_lock_time_n448_full`` run the full grid. Each prints the worst and
+the median lock time and the largest SNR shortfall at the mark per launch
+and over the build. ``top_lock_scan_n448`` runs the three launches at
++1.98 GHz with the dispersion scan and the generator in acquisition and no
+host bank. It reports the lock time, which the target does not budget, and
+holds it to four times the target. ``top_lock_launch45`` and
+``top_lock_slips_acq`` also acquire from reset with every loop adapting, and
+``top_lock_slips_n448`` does so at N = 448.
 
-``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_time_n448``,
-``top_adapt_sco_n256`` and ``top_adapt_sco_n448`` run for longer than
-continuous integration allows. They are listed in LONG_TESTS of the
-Makefile, so ``make test`` leaves them out, and they run with ``make long``.
-``top_lock_slips`` also runs with ``make slips``. The simulation of
-``top_adapt_sco_n448`` holds about 3 GB.
+``top_lock_nolock`` (N = 64) and ``top_lock_nolock_n448`` acquire from
+reset at 16.94 dB, and no LOCK bit may be set in ten times the target in
+two cases: LOCK_CFG.THRESHOLD 1.5 dB above the channel SNR, with the
+estimate read between 12 dB and 1 dB below the threshold at the end, and a
+bank of -400 ps/nm against the channel's 400 ps/nm.
+``top_lock_early`` holds every loop preset and raises the channel SNR from
+15 to 20 dB with a time constant of 58 words, the slowest loop that the
+lock sizing allows for. No LOCK bit may be set before the estimate of the
+last block of LOCK_CFG.WINDOWS / 2 windows whose demapper-input SNR in the
+bit-exact model is 0.5 dB or more below its final value (less one window
+for the window grid), and both must be set before the end.
+
+``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_slips_n448``,
+``top_lock_time_n256_full``, ``top_lock_time_n448_full``,
+``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``
+and ``top_adapt_sco_n448`` run for longer than continuous integration
+allows. They are listed in LONG_TESTS of the Makefile, so ``make test``
+leaves them out, and they run with ``make long``. ``top_lock_slips``,
+``top_lock_slips_acq`` and ``top_lock_slips_n448`` also run with ``make
+slips``. The simulation of ``top_adapt_sco_n448`` holds about 3 GB.
 
 A test listed in ``dv/tests/known_failing.txt`` fails today and covers
 nothing until it passes. The tables name it as failing, with its reason. A
@@ -157,9 +195,13 @@ table.
        45/45, 60/-30, 90/0 and 20/70 degrees, 18.75 to 18.93 dB against
        bounds of 18.16 to 18.31 dB, converged in 864 to 1,248 words against
        bounds of 1,024 to 1,704, snapshot row correlation at most 0.0001),
-       ``make test-top_adapt_singular`` (both rows loaded on the X input,
-       one reinitialization in SING_COUNT, IRQ_STATUS.SINGULAR set, then
-       18.73 and 18.79 dB against 18.22 dB) and
+       ``make test-top_adapt_singular`` (the Y row loaded as a copy of the
+       X row delayed by 0, 1, 2 and 4 taps, each a reinitialization in
+       SING_COUNT, IRQ_STATUS.SINGULAR set, the rows of the snapshot
+       uncorrelated at every lag, and the chain SNR within 0.6 dB of the
+       floating-point chain, whose check also spans every lag), the
+       lock-time tests (SING_COUNT at 0 in every case of the launch grid)
+       and
        ``make test-top_adapt_converge`` (the 45-degree launch with every
        loop at its reset settings, 18.83 and 18.96 dB against 18.25 dB).
        ``make test-top_lock_launch45`` (theta and phi of 45 degrees at
@@ -172,8 +214,9 @@ table.
        18.99 dB against bounds of 16.45 to 18.25 dB) and
        ``make test-eq_adapt_singular`` (singular start, one recovery, then
        18.72 and 18.97 dB against 18.16 dB), and ``cfo_launch45`` and
-       ``cfo_guard`` for the CFO load. ``top_lock_time`` fails (the
-       45-degree and 30/60-degree launches do not lock).
+       ``cfo_guard`` for the CFO load. The lock-time tests run the
+       45/45 launch beside the 0/0 and 30/60 launches and print the lock
+       time of each launch (section 3).
    * - CFO at the range edge with phase noise, with a quadrant decision at a
        word seam
      - unwrap continuous across the seam, no extra slip, LLRs against the
@@ -252,19 +295,20 @@ changed to fit a result.
        fixed, and ``top_rate`` (LLR limit at exactly 8/7)
    * - Lock within 0.5 dB of the final SNR inside 2^17 symbols
      - N = 448 over a grid of rotations and CFOs, scan on and off
-     - ``make test-top_lock_time_n448`` (a long test) runs the grid of
-       ``top_lock_time`` at N = 448 from reset, scan off, and fails. The
-       launches on the axes lock in 401 to 593 words against 669, within
-       0.2 dB of the final SNR, the 30/60-degree launches lock after word
-       669 (1.4 to 4.5 dB below the final SNR there), and the 45-degree
-       launches do not lock. ``top_lock_time`` (N = 64) and
-       ``top_lock_time_n256`` fail for the same launches, the latter also at
-       -1.98 GHz. The scan on is not built yet.
+     - ``make test-top_lock_time``, ``-n256`` and ``-n448`` and the long
+       ``-n256_full`` and ``-n448_full`` run the grids of the introduction,
+       scan off, and ``make test-top_lock_scan_n448`` (a long test) measures
+       the lock time with the scan on. ``top_lock_nolock``,
+       ``top_lock_nolock_n448`` and ``top_lock_early`` cover the false
+       locks. The measured lock times are given in the README.
    * - At most one cycle slip in 2^20 symbols at the SNR of BER 1e-3 in the
        floating-point chain
      - N = 448
-     - Not covered at N = 448. At N = 64 the floating-point chain gives BER
-       1e-3 at 16.94 dB (eight draws, ``dv/model/ber_point.py``).
+     - ``make test-top_lock_slips_n448`` (a long test, also in
+       ``make slips``) acquires from reset at N = 448, 16.94 dB and 1 GHz
+       and counts slips over 2^20 symbols per polarization as below. At
+       N = 64 the floating-point chain gives BER 1e-3 at 16.94 dB (eight
+       draws, ``dv/model/ber_point.py``).
        ``make test-top_lock_slips_acq`` (a long test) acquires from reset
        with every loop adapting at 16.94 dB and 1 GHz, locks in 2,601 words
        and counts no slip in 1,048,656 symbols per polarization against the
@@ -297,18 +341,18 @@ table.
        ``cdc_snr_n256``, ``cdc_latency_n256``, ``cdc_scan_n256``,
        ``eq_adapt_n256``, ``top_chain_n256``, ``top_reset_n256``,
        ``top_fullscale_n256``, ``top_adapt_sco_n256`` (timing loop and
-       equalizer adapting), and ``top_lock_time_n256``, which fails (lock
-       inside 2^17 symbols missed for the 45-degree and 30/60-degree launches
-       and at -1.98 GHz)
+       equalizer adapting), ``top_lock_time_n256`` and
+       ``top_lock_time_n256_full`` (a long test)
    * - N = 448
      - ``fft_n448``, ``cdest_n448``, ``cdest_scan_n448``, ``cdc_snr_n448``,
        ``cdc_scan_n448``, ``cfo_pullin_n448``, ``demap_snr_n448``,
        ``top_chain_n448``, ``top_reset_n448``, ``top_fullscale_n448``,
        ``top_adapt_sco_n448`` (a long test), in which the timing loop and the
        equalizer adapt together with the frequency loop and the front-end
-       gain loop held, and ``top_lock_time_n448`` (a long test), which
-       acquires from reset with every loop adapting and fails (figures of
-       both in section 3)
+       gain loop held, ``top_lock_time_n448``, and the long
+       ``top_lock_time_n448_full``, ``top_lock_scan_n448``,
+       ``top_lock_slips_n448`` and ``top_lock_nolock_n448``, which acquire
+       from reset with every loop adapting (section 3)
    * - WD = 9 and 14
      - ``cdc_host_n64_wd9``, ``cdc_host_n64_wd14``, ``cdc_host_n256_wd9``,
        ``cdc_host_n256_wd14``, ``cdc_wd10``, ``cdc_wd12`` and ``cdc_wd13``
@@ -372,9 +416,9 @@ table.
        saturation counters at N = 448
    * - DR-06
      - lock time at N = 448
-     - ``top_lock_time_n448`` fails, and so do ``top_lock_time`` (N = 64)
-       and ``top_lock_time_n256``, as section 3 states. The generator now
-       takes 223 clocks per bank at N = 448 (``make test-cdest_n448``).
+     - ``top_lock_time_n448`` and ``top_lock_time_n448_full``, as section 3
+       states. The generator takes 223 clocks per bank at N = 448
+       (``make test-cdest_n448``).
    * - DR-07
      - full-size synthesis and layout of the N = 64 build
      - Not covered (full-size synthesis and layout not run).

@@ -498,6 +498,68 @@ def scenario_snr(sc):
 
 
 # -----------------------------------------------------------------------------
+# No early lock while the SNR still rises
+# -----------------------------------------------------------------------------
+# The channel SNR approaches its final value with the slowest time constant
+# that the lock detector is sized for (Interface specification, section 3.4)
+RAMP_TAU = 58
+RAMP_FIRST = 160
+RAMP_DEPTH = 5.0
+RAMP_FINAL = 20.0
+RAMP_WORDS = 1800
+RAMP_STEP = 2
+EARLY_DB = 0.5
+
+
+def scenario_earlylock(sc):
+    """Loops preset and held, the channel SNR rising exponentially to 20 dB.
+
+    No polarization may lock while a block of the detector's length, in
+    windows of demapper-input SNR from the model, is 0.5 dB or more below
+    the final value, and both must lock before the end.
+    """
+    windows, rise = lock.LOCK_RESET[top.N]
+    block = windows // 2
+    tag = "ramp"
+    steps = [(w, RAMP_FINAL - RAMP_DEPTH * math.exp(-(w - RAMP_FIRST) / RAMP_TAU))
+             for w in range(RAMP_FIRST, RAMP_WORDS, RAMP_STEP)]
+    case = ProfileCase(sc.out, tag, RAMP_WORDS + 8, seed=95, snr=RAMP_FINAL - RAMP_DEPTH, snr_steps=steps)
+    cfg = (cm.q88(12.0) & 0xFFFF) | (windows << 16) | (rise << 24)
+    case.regs([(lock.A_CFO_CTRL, lock.cfo_ctrl(preset=True, freeze=True)), (lock.A_CFO_FREQ, 0),
+               (lock.A_DM_CTRL, lock.DM_DIFF), (lock.A_LOCK_CFG, cfg)], f"{tag}_regs.txt")
+    cpr, _, _ = case.downstream(np.zeros(case.words))
+
+    # Demapper-input SNR of the words of each window, in ADC words
+    truth = []
+    for w in range(0, RAMP_WORDS - 2 * WINDOW, WINDOW):
+        first, last = case.symbol_range(w, w + WINDOW)
+        if last > cpr.re.shape[1]:
+            break
+        truth.append(block_truth(case, cpr, first, last))
+    truth = np.array(truth)
+    final = truth[-8:].mean(axis=0)
+    means = np.array([truth[j - block + 1:j + 1].mean(axis=0) for j in range(block - 1, len(truth))])
+    short = [j + block - 1 for j in range(len(means)) if np.any(means[j] <= final - EARLY_DB)]
+    if not short:
+        raise SystemExit(f"{tag}: no block of the ramp is {EARLY_DB} dB short")
+    last_short = max(short)
+
+    # A lock on the last short block comes when its last window's estimate
+    # arrives. The window grid of the detector is not that of the ADC words,
+    # so one window is given away.
+    earliest = (last_short + 1) * WINDOW + lock.SNR_DELAY - WINDOW
+    sc.log[f"{tag}.final_db"] = [round(float(v), 2) for v in final]
+    sc.log[f"{tag}.last_short_window"] = int(last_short)
+    sc.log[f"{tag}.no_lock_before_word"] = int(earliest)
+    sc.start(tag)
+    sc(f"w {lock.A_IRQ_STATUS:03x} ffffffff")
+    sc(f"playbg {RAMP_WORDS}")
+    sc(f"nolock {lock.A_STATUS:03x} {hexw(LOCK_MASK)} {earliest} {tag}_early")
+    sc(f"poll {lock.A_STATUS:03x} {hexw(LOCK_MASK)} {hexw(LOCK_MASK)} {RAMP_WORDS - 40} {tag}_lock {earliest}")
+    sc("waitdone")
+
+
+# -----------------------------------------------------------------------------
 # Loss of lock on a dropout and on a gearbox overflow
 # -----------------------------------------------------------------------------
 DROP_FIRST = 700
@@ -745,7 +807,8 @@ def scenario_slipsacq(sc, n=None):
 
 SCENARIOS = dict(cfostep=scenario_cfostep, cfoedge=scenario_cfoedge, launch45=scenario_launch45,
                  snr=scenario_snr, snrlow=scenario_snrlow, loss=scenario_loss, restart=scenario_restart,
-                 slipsacq=scenario_slipsacq, slipsacq448=lambda sc: scenario_slipsacq(sc, 448))
+                 slipsacq=scenario_slipsacq, slipsacq448=lambda sc: scenario_slipsacq(sc, 448),
+                 earlylock=scenario_earlylock)
 
 
 def main():
