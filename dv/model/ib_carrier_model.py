@@ -298,8 +298,53 @@ def decide(v):
     return np.select([v >= 2, v >= 0, v >= -2], [3.0, 1.0, -1.0], -3.0)
 
 
+# Bias calibration of the demapper (ib_demap, section 4.4): channel SNR, then
+# the uncorrected estimate and the demapper-input SNR at N = 64, 256 and 448
+SNR_CALIBRATION = (
+    (10.9, 12.309, 9.423, 12.303, 9.406, 12.275, 9.386),
+    (11.2, 12.485, 10.188, 12.472, 10.041, 12.440, 9.907),
+    (11.5, 12.633, 10.565, 12.652, 10.613, 12.617, 10.382),
+    (11.8, 12.820, 11.234, 12.834, 11.076, 12.782, 10.898),
+    (12.1, 13.010, 11.675, 13.010, 11.635, 12.942, 11.350),
+    (12.4, 13.187, 11.994, 13.199, 12.009, 13.144, 11.858),
+    (12.8, 13.464, 12.587, 13.474, 12.613, 13.387, 12.466),
+    (13.5, 13.931, 13.400, 13.944, 13.376, 13.833, 13.227),
+    (14.5, 14.692, 14.423, 14.721, 14.455, 14.565, 14.266),
+    (16.0, 15.862, 15.773, 15.942, 15.855, 15.702, 15.597),
+    (18.0, 17.605, 17.593, 17.707, 17.698, 17.287, 17.268),
+    (20.0, 19.278, 19.278, 19.437, 19.437, 18.789, 18.786),
+    (22.0, 20.850, 20.850, 21.068, 21.068, 20.175, 20.175),
+    (24.0, 22.297, 22.296, 22.542, 22.542, 21.348, 21.348),
+)
+BIAS_BASE = 10880
+BIAS_STEP = 64
+BIAS_SIZE = 256
+
+
+def bias_tables():
+    """CR (Q8.8 dB) and CF (Q1.15) per step of the logarithm difference."""
+    est = np.array([np.mean(row[1::2]) for row in SNR_CALIBRATION])
+    corr = est - np.array([np.mean(row[2::2]) for row in SNR_CALIBRATION])
+    order = np.argsort(est)
+    est, corr = est[order], corr[order]
+    cr = []
+    for j in range(BIAS_SIZE):
+        middle = 10 * math.log10(2) * (BIAS_BASE + BIAS_STEP * j + BIAS_STEP // 2) / 4096
+        cr.append(math.floor(256 * max(float(np.interp(middle, est, corr)), 0.0) + 0.5))
+    cf = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in cr]
+    return np.array(cr), np.array(cf)
+
+
+BIAS_CR, BIAS_CF = bias_tables()
+
+
 class SnrEstimator:
-    """Windows of 16 words at the demapper input, per polarization."""
+    """Windows of 16 words at the demapper input, per polarization.
+
+    snr holds the reported estimate, the uncorrected value less the bias of
+    its step of the table, and scale the SNR scale times the factor of that
+    step. raw holds the uncorrected value.
+    """
 
     def __init__(self):
         self.esum = np.zeros(NPOL)
@@ -307,6 +352,7 @@ class SnrEstimator:
         self.position = 0
         self.window = 0
         self.snr = []              # per window, (NPOL,) dB
+        self.raw = []              # per window, (NPOL,) dB, uncorrected
         self.scale = []            # per window, (NPOL,) Q4.12
 
     def word(self, x):
@@ -318,9 +364,15 @@ class SnrEstimator:
         if self.position < SNR_WINDOW_WORDS:
             return False
         k = SNR_WINDOW_WORDS * x.shape[-1]
-        with np.errstate(divide="ignore"):
-            snr = np.where(self.esum > 0, 10 * np.log10(self.psum / self.esum), 127.996)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            raw = np.where(self.esum > 0, 10 * np.log10(self.psum / self.esum), 127.996)
             scale = np.where(self.esum > 0, 2.0 * k / self.esum * SCALE_ONE, SCALE_MAX)
+            step = np.where(self.esum > 0, np.floor((4096 * np.log2(self.psum / self.esum) - BIAS_BASE)
+                                                    / BIAS_STEP), BIAS_SIZE - 1)
+        step = np.clip(np.nan_to_num(step, nan=0.0), 0, BIAS_SIZE - 1).astype(np.int64)
+        snr = np.where(self.esum > 0, raw - BIAS_CR[step] / 256.0, raw)
+        scale = np.minimum(np.round(scale), SCALE_MAX) * BIAS_CF[step] / 32768.0
+        self.raw.append(raw)
         self.snr.append(snr)
         self.scale.append(np.minimum(np.round(scale), SCALE_MAX).astype(np.int64))
         self.esum[:] = 0
