@@ -20,6 +20,9 @@ NPOL = 2
 BAUD = 60e9
 AVG_MIN = 5
 PAIR_FLOOR = 6144           # pairs of both polarizations in the shortest interval
+SEGMENT = 28                # symbols per phase-search segment
+KEEP_LIMIT = 96             # per difference, 1/2048 turn
+PHASE_UNIT = 2048
 FREQ_LIMIT = 0.125          # NCO sums saturate here, turns per symbol
 FINE_BLANK = 2              # load word and the word after it
 SNR_WINDOW_WORDS = 16
@@ -129,6 +132,19 @@ class FrequencyLoop:
         self.keep = False
         self.gear_count = None
         self.loads = []
+        self.nseg = self.s // SEGMENT
+        self.block = 1
+        while self.nseg * self.block < 64:
+            self.block *= 2
+        self.last_diff = np.zeros(NPOL, dtype=np.int64)
+        self.keep_clear()
+
+    def keep_clear(self):
+        """Keep level cleared and the partial block dropped."""
+        self.keep = False
+        self.keep_sum_c = 0
+        self.keep_sum_a = 0
+        self.keep_words = 0
 
     def start_interval(self):
         self.interval = 0
@@ -144,9 +160,10 @@ class FrequencyLoop:
         if nco:
             if not self.loss:
                 self.freq = self.preset_freq if self.preset else 0.0
-                self.fine_from = self.words + FINE_BLANK
+            self.fine_from = self.words + FINE_BLANK
             self.loss = False
             self.start_interval()
+            self.keep_clear()
         self.mode = self.HOLD
         self.armed = True
         self.fine_pending = 0.0
@@ -161,14 +178,40 @@ class FrequencyLoop:
         self.fine_from = self.words + FINE_BLANK
         self.fine_pending = 0.0
         self.start_interval()
+        self.keep_clear()
 
-    def phase_report(self, word, advance):
-        """Phase advance of word (turns over its S symbols, mean of both polarizations)."""
+    def phase_report(self, word, advance, diffs=None):
+        """Phase advance of word (turns over its S symbols, mean of both
+        polarizations), and its segment differences (NPOL, NSEG) in 1/2048
+        turn for the keep decision. Without diffs every segment takes an
+        equal share of the advance, as a phase search that tracks reports."""
+        if diffs is None:
+            share = int(round(advance * PHASE_UNIT / self.nseg))
+            diffs = np.full((NPOL, self.nseg), share, dtype=np.int64)
+        self.keep_report(word, np.asarray(diffs, dtype=np.int64))
         if not self.fine_on:
             self.fine_pending = 0.0
         elif word >= self.fine_from:
             step = advance / self.s / 2**self.fine
             self.fine_pending = min(max(self.fine_pending + step, -FREQ_LIMIT), FREQ_LIMIT)
+
+    def keep_report(self, word, diffs):
+        """Keep decision on one report (ib_cfo, section 4.6)."""
+        diffs = (diffs + PHASE_UNIT // 2) % PHASE_UNIT - PHASE_UNIT // 2
+        before = np.concatenate([self.last_diff[:, None], diffs[:, :-1]], axis=1)
+        self.last_diff = diffs[:, -1].copy()
+        if word < self.fine_from:
+            return
+        bend = (diffs - before + PHASE_UNIT // 2) % PHASE_UNIT - PHASE_UNIT // 2
+        self.keep_sum_c += int(np.sum(np.minimum(np.abs(bend), 511)))
+        self.keep_sum_a += int(np.sum(diffs))
+        self.keep_words += 1
+        if self.keep_words == self.block:
+            limit = KEEP_LIMIT * 2 * self.nseg * self.block
+            self.keep = self.keep_sum_c <= limit and abs(self.keep_sum_a) <= limit
+            self.keep_sum_c = 0
+            self.keep_sum_a = 0
+            self.keep_words = 0
 
     def tracking_shift(self):
         """Shift of one tracking update, counting the gear."""
@@ -190,6 +233,8 @@ class FrequencyLoop:
             self.mode = self.LOAD
             self.gear_count = None
             self.start_interval()
+            self.keep_clear()
+            self.fine_from = self.words + FINE_BLANK
         if self.position == 0 and self.target is not None and self.target[0] == self.interval:
             if self.target[2]:
                 self.freq = min(max(self.freq + self.target[1], -FREQ_LIMIT), FREQ_LIMIT)
@@ -197,6 +242,7 @@ class FrequencyLoop:
                 self.freq = self.target[1]
                 self.fine_from = self.words + FINE_BLANK
                 self.fine_pending = 0.0
+                self.keep_clear()
             self.target = None
         elif self.fine_on and self.fine_pending != 0.0:
             self.freq = min(max(self.freq + self.fine_pending, -FREQ_LIMIT), FREQ_LIMIT)
