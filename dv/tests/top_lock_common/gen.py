@@ -708,7 +708,7 @@ CD_CTRL_SCAN = 0x004
 CD_CTRL_SWAP = 0x200
 
 
-def locktime_regs(path, b, coef, scan=False):
+def locktime_regs(path, b, coef, scan=False, dm_ctrl=DM_DIFF):
     """Programmed bank, or the scan and the generator in acquisition, and
     differential decoding; every loop register at its reset value, LOCK_CFG
     included."""
@@ -721,7 +721,7 @@ def locktime_regs(path, b, coef, scan=False):
             for k in range(b.n):
                 writes.append((top.A_CD_WIN_DATA, (top.u16(coef[pol, k, 1]) << 16) | top.u16(coef[pol, k, 0])))
         writes.append((top.A_CD_CTRL, CD_CTRL_SWAP))
-    writes += [(A_DM_CTRL, DM_DIFF), (top.A_CTRL, CTRL_COMMIT)]
+    writes += [(A_DM_CTRL, dm_ctrl), (top.A_CTRL, CTRL_COMMIT)]
     with open(path, "w") as f:
         for addr, data in writes:
             f.write(f"{addr:03x} {data & 0xFFFFFFFF:08x}\n")

@@ -771,8 +771,8 @@ def scenario_slipsacq(sc, n=None):
     words = settle + count_words + 100
     tag = "slipacq"
     case = ProfileCase(sc.out, tag, words + 8, seed=33, snr=SLIP_SNR, cfo=SLIP_CFO, diff=False, taps="spike")
-    ctrl = lock.cfo_ctrl(gain=lock.SLIP_GAIN, avg=lock.SLIP_AVG, fine=lock.CFO_FINE_RESET)
-    acquisition_regs(sc, tag, b, ctrl, dm_ctrl=0)
+    # Every loop register at its reset value, plain mapping
+    lock.locktime_regs(sc.out / f"{tag}_regs.txt", b, ib_model.cd_bank(b, 400.0), dm_ctrl=0)
     # Transmitted quadrants on the nominal alignment of the preset timing
     count = words * b.s
     delay = sm.CPR_H + sm.eq_delay(lock.EQ_TAPS)
@@ -787,7 +787,7 @@ def scenario_slipsacq(sc, n=None):
     sc.log["count_first_word"] = settle
     sc.log["symbols_per_pol"] = count_words * b.s
 
-    sc.start(tag, acq_run=1)
+    sc.start(tag, acq_run=1, settle=lock.ACQ_SETTLE_RESET)
     sc(f"playbg {words}")
     sc(f"poll {lock.A_STATUS:03x} {hexw(LOCK_MASK)} {hexw(LOCK_MASK)} {target} {tag}_lock 0")
     sc(f"waitw {settle}")
