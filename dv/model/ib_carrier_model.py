@@ -107,7 +107,7 @@ class FrequencyLoop:
 
     HOLD, LOAD, TRACK = "hold", "load", "track"
 
-    def __init__(self, avg=4, gain=4, preset=False, freq=0.0, fine=0, s=28, gear=True):
+    def __init__(self, avg=4, gain=4, preset=False, freq=0.0, fine=0, s=28, gear=False):
         self.length = 2 ** max(avg, avg_floor(s))
         self.gain = gain
         self.preset = preset

@@ -33,8 +33,8 @@ IN_WORDS = 16
 GEAR_LOW = (0x0600, 0x0300)
 CMA, RDE = 1, 2
 EST_LOG = {64: 8, 256: 6, 448: 5}
-SEP_STAGES = 3
-COST_CLOCKS = 11
+SEP_STAGES = 4
+COST_CLOCKS = 12
 
 # Centre taps of the nine polarization starts in Q2.14, xx, xy, yx, yy
 STARTS = (
@@ -79,7 +79,7 @@ class EqConfig:
     cma_r2: int = 0x0D33
     rde_r2: tuple = (0x0200, 0x0A00, 0x1200)
     sing_thr: int = 0x4000
-    sing_sep: int = 0x1000
+    sep_thr: int = 0x1000
     est: int = 0
 
 
@@ -189,8 +189,7 @@ class EqAdapt:
         xm, ym, zm = (int(v) // self.w_est for v in self.sep_acc)
         prod = xm * ym
         diff = self.g * zm - prod
-        limit = int(self.cfg.sing_sep) * (prod >> 16)
-        return int(abs(diff) < 2 * limit)
+        return int(abs(diff) * 2**15 < int(self.cfg.sep_thr) * prod)
 
     def start_choice(self):
         """First start of the smallest cost."""
@@ -355,7 +354,7 @@ class EqAdapt:
         held_pow = self.powers()
         held_state = self.state
         held_gear = self.gear()
-        held_sep = self.sep_pipe[0]
+        held_sep = 0 if self.est_pending else self.sep_pipe[0]
 
         # Error mode and factors, fixed at t_k + 6
         if w6 is not None:
@@ -368,11 +367,12 @@ class EqAdapt:
             w6.gear = held_gear
             w6.d, w6.d_rde, w6.p = self.error_factors(w6.y[:, w6.lanes], w6.mode)
 
-        # Chosen start due at c + 11
-        choice = (self.est_pending and self.est_done is not None and t == self.est_done + COST_CLOCKS)
+        # Chosen start due from c + 12, at the first clock without a restart
+        # or a new epoch
         new_load = new_epoch and bool(inp.cfg.load_taps)
-        write_start = choice and not restart and not new_load
-        if choice:
+        write_start = (self.est_pending and self.est_done is not None and t >= self.est_done + COST_CLOCKS
+                       and not restart and not new_epoch)
+        if write_start:
             self.est_pending = False
 
         # Recovery due at t_k + SING_LAT
@@ -435,7 +435,7 @@ class EqAdapt:
                 self.est_done = t
 
         # Separation averages at t_k + 10. The pipe holds the tests of the
-        # averages of the last three clocks, and its head is the level shown.
+        # averages of the last four clocks, and its head is the level shown.
         self.sep_pipe = self.sep_pipe[1:] + [self.sep_level()]
         if start or new_load or write_start or recovery:
             self.sep_reset()
@@ -514,5 +514,5 @@ class EqAdapt:
     def snapshot(self, out):
         pw = self.powers()
         return dict(taps=self.taps(), out=out, mode=self.status_mode(), singular=self.singular_pulse,
-                    cma_met=self.cma_met_pulse, sep=self.sep_pipe[0], sig_pow=pw[0].copy(),
+                    cma_met=self.cma_met_pulse, sep=0 if self.est_pending else self.sep_pipe[0], sig_pow=pw[0].copy(),
                     err_pow=pw[1].copy())

@@ -96,8 +96,8 @@ WORD_SLACK = 16
 CFO_FINE_RESET = 6
 
 
-def cfo_ctrl(preset=False, freeze=False, gain=4, avg=4, fine=0):
-    return int(freeze) | (int(preset) << 1) | (gain << 8) | (avg << 12) | (fine << 16)
+def cfo_ctrl(preset=False, freeze=False, gain=4, avg=4, fine=0, gear=False):
+    return int(freeze) | (int(preset) << 1) | (int(gear) << 2) | (gain << 8) | (avg << 12) | (fine << 16)
 
 
 def lock_cfg(threshold_db=12.0, windows=8):
