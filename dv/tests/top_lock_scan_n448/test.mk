@@ -3,7 +3,7 @@
 # =============================================================================
 
 top_lock_scan_n448_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
-                                dv/tests/top_lock_common/tb_top_lock.sv
+                              dv/tests/top_lock_common/tb_top_lock.sv
 top_lock_scan_n448_TOP     := tb_top_lock
 top_lock_scan_n448_DEFINES := IB_N=448
 top_lock_scan_n448_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py lockscan448
