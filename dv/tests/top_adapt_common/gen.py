@@ -484,7 +484,10 @@ def model_taps(build, adc, phase, words, eq_cfg, gain=0x1000):
     return model.taps(), count, model.gear()
 
 
-def exact_case(sc, tag, gain=0x1000):
+EQ_CTRL_EST = 1 << 24
+
+
+def exact_case(sc, tag, gain=0x1000, est=False, theta=30.0, phi=20.0):
     """Snapshot after a stopped stream against the clock-exact model.
 
     The front-end loops are frozen at their presets, the timing NCO is preset
@@ -492,15 +495,16 @@ def exact_case(sc, tag, gain=0x1000):
     bit-exact chain model's. Once the stream stops
     every update in flight completes, so the snapshot must equal the model's
     taps after the same words, tap for tap. gain is the front-end gain preset
-    of every lane in Q4.12.
+    of every lane in Q4.12. With est the taps start from the polarization
+    estimate instead of the centre spike.
     """
     b = sc.build
     words = 400
     phase = 0xBF800000
-    chan = lm.make_channel(n=N, words=words, backoff=12.0, phase=0.3, snr=20.0, theta=30.0, phi=20.0, seed=6)
+    chan = lm.make_channel(n=N, words=words, backoff=12.0, phase=0.3, snr=20.0, theta=theta, phi=phi, seed=6)
     write_adc(sc.out / f"{tag}_adc.hex", chan["adc"])
     eq_cfg = em.EqConfig(mu_cma=LOOP["mu_cma"], mu_rde=LOOP["mu_rde"], switch_words=LOOP["switch_words"],
-                         switch_err=0)
+                         switch_err=0, est=int(est))
     taps, count, gear = model_taps(b, chan["adc"], phase, words, eq_cfg, gain)
     sc.log[f"{tag}.eq_words"] = count
     if gain != 0x1000:
@@ -512,6 +516,8 @@ def exact_case(sc, tag, gain=0x1000):
     writes = program(b, fe=FE_CTRL_FROZEN, cfo_hold=True)
     writes = [(A_TR_CTRL, tr_ctrl(freeze=1)) if a == A_TR_CTRL else (a, d) for a, d in writes]
     writes = [(A_TR_PHASE, phase) if a == A_TR_PHASE else (a, d) for a, d in writes]
+    if est:
+        writes = [(a, d | EQ_CTRL_EST) if a == A_EQ_CTRL else (a, d) for a, d in writes]
     if gain != 0x1000:
         writes = writes[:-1] + [(A_FE_AGC_PRE_X, gain | gain << 16), (A_FE_AGC_PRE_Y, gain | gain << 16)] + writes[-1:]
     sc.line("rst 8")
@@ -528,6 +534,7 @@ def exact_case(sc, tag, gain=0x1000):
 
 def scenario_exact(sc):
     exact_case(sc, "exact")
+    exact_case(sc, "exactest", est=True, theta=45.0, phi=45.0)
 
 
 def scenario_exact_gear(sc):
