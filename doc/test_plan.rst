@@ -302,13 +302,29 @@ changed to fit a result.
        scan off, and ``make test-top_lock_scan_n448`` (a long test) measures
        the lock time with the scan on. ``top_lock_nolock``,
        ``top_lock_nolock_n448`` and ``top_lock_early`` cover the false
-       locks. The measured lock times are given in the README.
+       locks. At N = 64 all 31 cases lock in 697 to 1,881 words (median
+       1,433) against 4,681, but the test fails, because in seven cases the
+       SNR at the mark is 0.51 to 1.51 dB off its final value (0/0 at
+       +/-1.98 GHz at both SNRs, 0/0 at +1 GHz and 45/45 at +1.98 GHz at
+       20 dB, and the skew and PDL case). At N = 256 the eight cases lock
+       in 559 to 783 words (median 575) against 1,170, within 0.30 dB.
+       At N = 448 the five cases lock in 465 to 609 words (median 513)
+       against 669, and the test fails on the skew and PDL case, 0.55 dB
+       short at the mark. With the scan in acquisition the three launches
+       lock in 785 to 865 words, each scan winning at 400 ps/nm.
+       ``top_lock_nolock`` sets no LOCK bit in 46,810 words in either case
+       (estimate 16.3 dB against a threshold of 18.44 dB), and in
+       ``top_lock_early`` the first lock comes at word 633, after the
+       earliest allowed word 453. The full grids at N = 256 and 448 and
+       ``top_lock_nolock_n448`` have not been run.
    * - At most one cycle slip in 2^20 symbols at the SNR of BER 1e-3 in the
        floating-point chain
      - N = 448
      - ``make test-top_lock_slips_n448`` (a long test, also in
        ``make slips``) acquires from reset at N = 448, 16.94 dB and 1 GHz
-       and counts slips over 2^20 symbols per polarization as below. At
+       with every register at its reset value, locks in 545 words and
+       counts no slip in 16,696 blocks of 64 symbols (1,068,544 symbols)
+       per polarization, with SLIP_X and SLIP_Y at zero. At
        N = 64 the floating-point chain gives BER 1e-3 at 16.94 dB (eight
        draws, ``dv/model/ber_point.py``).
        ``make test-top_lock_slips_acq`` (a long test) acquires from reset
