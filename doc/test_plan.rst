@@ -205,7 +205,8 @@ table.
        lock-time tests (SING_COUNT at 0 in every case of the launch grid)
        and
        ``make test-top_adapt_converge`` (the 45-degree launch with every
-       loop at its reset settings, 18.83 and 18.96 dB against 18.25 dB).
+       loop at its reset settings, 18.82 and 18.95 dB against 18.23 dB,
+       and 18.85 and 18.89 dB against 18.27 dB at 1 GHz).
        ``make test-top_lock_launch45`` (theta and phi of 45 degrees at
        +1.98, -1.98 and 0 GHz from reset, and a launch on the axes at
        +1.98 GHz as a reference) locks in 3,017 to 3,481 words against
@@ -285,8 +286,10 @@ changed to fit a result.
        ``make test-top_adapt_snapshot`` (18.86 and 18.85 dB against
        19.01 dB), ``make test-top_adapt_reset`` (18.76 to 18.84 dB after
        each of four starts, against 18.88 dB), and with every loop at its
-       reset settings ``make test-top_adapt_converge`` (18.83 and 18.96 dB
-       against 18.25 dB, converged in 1,184 words against 1,624).
+       reset settings ``make test-top_adapt_converge`` (18.82 and 18.95 dB
+       against 18.23 dB, converged in 1,184 words against 1,624, and at
+       1 GHz with the floating-point chain's frequency loop 18.85 and
+       18.89 dB against 18.27 dB, converged in 960 words against 1,504).
    * - Latency at most 96 clocks to the CDC output and 320 to the LLR output
        at full duty
      - every tested size
