@@ -318,8 +318,9 @@ changed to fit a result.
        ``top_lock_nolock`` sets no LOCK bit in 46,810 words in either case
        (estimate 16.3 dB against a threshold of 18.44 dB), and in
        ``top_lock_early`` the first lock comes at word 633, after the
-       earliest allowed word 453. The full grids at N = 256 and 448 and
-       ``top_lock_nolock_n448`` have not been run.
+       earliest allowed word 453. ``top_lock_nolock_n448`` sets no LOCK
+       bit in 6,690 words in either case. The full grids at N = 256 and 448
+       have not been run.
    * - At most one cycle slip in 2^20 symbols at the SNR of BER 1e-3 in the
        floating-point chain
      - N = 448
