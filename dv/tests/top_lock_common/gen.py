@@ -347,17 +347,18 @@ def pull_case(sc, tag, cfo, seed, linewidth=100e3):
     truth = cm.turns(cfo)
     sigma = sigma_turns(case, avg, PULL_SNR)
 
-    # The cma_met pulse after reset restarts the estimator and arms the load,
-    # so interval 0 starts there and not at the first word (section 4.1)
-    first_cma = case.cma_word()
+    # In IDLE the CFO run bit is high from the release, so the first word
+    # starts interval 0 and the word of a restart starts it again (ib_cfo
+    # datasheet, section 4.1)
+    first_cma = 0
     est_read = case.cfo_arrival(first_cma + length - 1) + 40
     restart_words = est_read + 20
 
-    # A sequencer restart holds until the next cma_met. Both alignments are
-    # known to a few words, so the model runs each.
+    # The restart word is known to a few words, so the model runs each
+    # alignment.
     restart = case.cfo_word_at(restart_words + RESTART_CLOCKS)
-    cma = case.cma_word(restart_words + RESTART_CLOCKS)
-    runs = {d: case.run_loop(avg, PULL_GAIN, restart=restart + d, cma=(first_cma + d, cma + d))
+    cma = restart
+    runs = {d: case.run_loop(avg, PULL_GAIN, restart=restart + d, cma=(first_cma, cma + d))
             for d in range(-2, 3)}
     freqs, _ = runs[0]
     _, estimates = case.run_loop(avg, PULL_GAIN, cma=(first_cma,))
