@@ -19,6 +19,10 @@ import ib_sym_model as sm
 NPOL = 2
 BAUD = 60e9
 AVG_MIN = 5
+PAIR_FLOOR = 6144           # pairs of both polarizations in the shortest interval
+SEGMENT = 28                # symbols per phase-search segment
+KEEP_LIMIT = 96             # per difference, 1/2048 turn
+PHASE_UNIT = 2048
 FREQ_LIMIT = 0.125          # NCO sums saturate here, turns per symbol
 FINE_BLANK = 2              # load word and the word after it
 SNR_WINDOW_WORDS = 16
@@ -69,28 +73,48 @@ def estimate(total):
     return math.atan2(total.imag, total.real) / (2 * math.pi) / 4
 
 
+def avg_floor(s):
+    """AVG_MIN of a build: the smallest AVG of 5 or more whose interval holds
+    PAIR_FLOOR pairs over both polarizations."""
+    avg = AVG_MIN
+    while s * 2**avg < PAIR_FLOOR:
+        avg += 1
+    return avg
+
+
 class FrequencyLoop:
     """ib_cfo estimator, modes and NCO frequency, word by word.
 
-    With fine set, the phase-search term of the unit specification adds
-    advance / S / 2^fine to the frequency for every phase report of a word
-    that the NCO derotated after its last load (and not the load word or the
-    word after it). The caller delivers the reports with the loop delay.
+    A start (the first word with run, the CFO run bit, high while armed)
+    restarts the estimator and sets mode load. The reset, a sequencer
+    restart, a singularity pulse and a word with run low arm it. A sequencer
+    restart returns the NCO to its preset, unless a loss of lock came before
+    it, which keeps the frequency.
 
     The gain-1 load is taken at an update word only when the estimates of the
     two polarizations agree within GUARD_HZ / sqrt(pairs) modulo 1/4 turn, or
-    after GUARD_WAIT refusals. Otherwise the load stays armed.
+    after GUARD_WAIT refusals. Otherwise the load stays pending. With keep set
+    (the caller drives it from the phase-search reports) and fine not 0 the
+    load is skipped and the loop tracks the NCO as it is. With gear set and
+    gain of 2 or more the tracking shift after a load is the bit length of
+    the update count until it reaches gain or keep is set.
+
+    With fine set, the phase-search term adds advance / S / 2^fine to the
+    frequency for every phase report of a word that the NCO derotated after
+    its last load (and not the load word or the word after it). The caller
+    delivers the reports with the loop delay.
     """
 
     HOLD, LOAD, TRACK = "hold", "load", "track"
 
-    def __init__(self, avg=4, gain=4, preset=False, freq=0.0, fine=0, s=28):
-        self.length = 2 ** max(avg, AVG_MIN)
+    def __init__(self, avg=4, gain=4, preset=False, freq=0.0, fine=0, s=28, gear=False):
+        self.length = 2 ** max(avg, avg_floor(s))
         self.gain = gain
         self.preset = preset
         self.preset_freq = freq
         self.fine = fine
         self.s = s
+        self.gear = gear
         self.reset()
 
     def reset(self):
@@ -103,6 +127,24 @@ class FrequencyLoop:
         self.fine_from = 0
         self.fine_pending = 0.0
         self.fine_on = False
+        self.armed = True
+        self.loss = False
+        self.keep = False
+        self.gear_count = None
+        self.loads = []
+        self.nseg = self.s // SEGMENT
+        self.block = 1
+        while self.nseg * self.block < 64:
+            self.block *= 2
+        self.last_diff = np.zeros(NPOL, dtype=np.int64)
+        self.keep_clear()
+
+    def keep_clear(self):
+        """Keep level cleared and the partial block dropped."""
+        self.keep = False
+        self.keep_sum_c = 0
+        self.keep_sum_a = 0
+        self.keep_words = 0
 
     def start_interval(self):
         self.interval = 0
@@ -113,17 +155,22 @@ class FrequencyLoop:
         self.refused = 0
 
     def restart(self, nco=False):
-        """i_cma_met or i_singular, or with nco the sequencer restart."""
-        # The sequencer restart holds and only the next equalizer pulse arms
-        # the gain-1 load (ib_cfo datasheet, section 4.1)
+        """Sequencer restart with nco, else a singularity pulse. Both hold and
+        arm the start."""
         if nco:
-            self.mode = self.HOLD
-            self.freq = self.preset_freq if self.preset else 0.0
+            if not self.loss:
+                self.freq = self.preset_freq if self.preset else 0.0
             self.fine_from = self.words + FINE_BLANK
-        else:
-            self.mode = self.LOAD
+            self.loss = False
+            self.start_interval()
+            self.keep_clear()
+        self.mode = self.HOLD
+        self.armed = True
         self.fine_pending = 0.0
-        self.start_interval()
+
+    def lock_loss(self):
+        """Loss of lock: the next sequencer restart keeps the NCO."""
+        self.loss = True
 
     def preset_load(self, freq):
         """Next word loads CFO_FREQ: the NCO takes it and the intervals restart."""
@@ -131,17 +178,63 @@ class FrequencyLoop:
         self.fine_from = self.words + FINE_BLANK
         self.fine_pending = 0.0
         self.start_interval()
+        self.keep_clear()
 
-    def phase_report(self, word, advance):
-        """Phase advance of word (turns over its S symbols, mean of both polarizations)."""
+    def phase_report(self, word, advance, diffs=None):
+        """Phase advance of word (turns over its S symbols, mean of both
+        polarizations), and its segment differences (NPOL, NSEG) in 1/2048
+        turn for the keep decision. Without diffs every segment takes an
+        equal share of the advance, as a phase search that tracks reports."""
+        if diffs is None:
+            share = int(round(advance * PHASE_UNIT / self.nseg))
+            diffs = np.full((NPOL, self.nseg), share, dtype=np.int64)
+        self.keep_report(word, np.asarray(diffs, dtype=np.int64))
         if not self.fine_on:
             self.fine_pending = 0.0
         elif word >= self.fine_from:
             step = advance / self.s / 2**self.fine
             self.fine_pending = min(max(self.fine_pending + step, -FREQ_LIMIT), FREQ_LIMIT)
 
+    def keep_report(self, word, diffs):
+        """Keep decision on one report (ib_cfo, section 4.6)."""
+        diffs = (diffs + PHASE_UNIT // 2) % PHASE_UNIT - PHASE_UNIT // 2
+        before = np.concatenate([self.last_diff[:, None], diffs[:, :-1]], axis=1)
+        self.last_diff = diffs[:, -1].copy()
+        if word < self.fine_from:
+            return
+        bend = (diffs - before + PHASE_UNIT // 2) % PHASE_UNIT - PHASE_UNIT // 2
+        self.keep_sum_c += int(np.sum(np.minimum(np.abs(bend), 511)))
+        self.keep_sum_a += int(np.sum(diffs))
+        self.keep_words += 1
+        if self.keep_words == self.block:
+            limit = KEEP_LIMIT * 2 * self.nseg * self.block
+            self.keep = self.keep_sum_c <= limit and abs(self.keep_sum_a) <= limit
+            self.keep_sum_c = 0
+            self.keep_sum_a = 0
+            self.keep_words = 0
+
+    def tracking_shift(self):
+        """Shift of one tracking update, counting the gear."""
+        if self.gear_count is None:
+            return self.gain
+        self.gear_count += 1
+        shift = self.gear_count.bit_length()
+        if shift >= self.gain or (self.keep and self.fine):
+            self.gear_count = None
+            return self.gain
+        return shift
+
     def word(self, y, freeze=False, run=True):
         """One valid word of CFO input symbols; returns the frequency it used."""
+        if not run:
+            self.armed = True
+        elif self.armed:
+            self.armed = False
+            self.mode = self.LOAD
+            self.gear_count = None
+            self.start_interval()
+            self.keep_clear()
+            self.fine_from = self.words + FINE_BLANK
         if self.position == 0 and self.target is not None and self.target[0] == self.interval:
             if self.target[2]:
                 self.freq = min(max(self.freq + self.target[1], -FREQ_LIMIT), FREQ_LIMIT)
@@ -149,6 +242,7 @@ class FrequencyLoop:
                 self.freq = self.target[1]
                 self.fine_from = self.words + FINE_BLANK
                 self.fine_pending = 0.0
+                self.keep_clear()
             self.target = None
         elif self.fine_on and self.fine_pending != 0.0:
             self.freq = min(max(self.freq + self.fine_pending, -FREQ_LIMIT), FREQ_LIMIT)
@@ -166,13 +260,18 @@ class FrequencyLoop:
         if self.ready is not None and not freeze and run:
             limit = turns(GUARD_HZ) / math.sqrt(self.s // 2 * self.length)
             agree = abs(guard_gap(self.est[0], self.est[1])) <= limit
-            if self.mode == self.LOAD and (agree or self.refused == GUARD_WAIT):
+            if self.mode == self.LOAD and self.keep and self.fine:
+                self.mode = self.TRACK
+                self.loads.append((self.words - 1, None))
+            elif self.mode == self.LOAD and (agree or self.refused == GUARD_WAIT):
                 self.target = (self.interval + 1, self.ready, False)
                 self.mode = self.TRACK
+                self.gear_count = 0 if self.gear and self.gain >= 2 else None
+                self.loads.append((self.words - 1, self.ready))
             elif self.mode == self.LOAD:
                 self.refused += 1
             elif self.mode == self.TRACK:
-                step = (self.ready - self.freq) / 2**self.gain
+                step = (self.ready - self.freq) / 2**self.tracking_shift()
                 self.target = (self.interval + 1, step, True)
         self.est = [estimate(self.acc[p]) for p in range(NPOL)]
         self.ready = estimate(self.acc.sum())
@@ -245,8 +344,53 @@ def decide(v):
     return np.select([v >= 2, v >= 0, v >= -2], [3.0, 1.0, -1.0], -3.0)
 
 
+# Bias calibration of the demapper (ib_demap, section 4.4): channel SNR, then
+# the uncorrected estimate and the demapper-input SNR at N = 64, 256 and 448
+SNR_CALIBRATION = (
+    (10.9, 12.309, 9.423, 12.303, 9.406, 12.275, 9.386),
+    (11.2, 12.485, 10.188, 12.472, 10.041, 12.440, 9.907),
+    (11.5, 12.633, 10.565, 12.652, 10.613, 12.617, 10.382),
+    (11.8, 12.820, 11.234, 12.834, 11.076, 12.782, 10.898),
+    (12.1, 13.010, 11.675, 13.010, 11.635, 12.942, 11.350),
+    (12.4, 13.187, 11.994, 13.199, 12.009, 13.144, 11.858),
+    (12.8, 13.464, 12.587, 13.474, 12.613, 13.387, 12.466),
+    (13.5, 13.931, 13.400, 13.944, 13.376, 13.833, 13.227),
+    (14.5, 14.692, 14.423, 14.721, 14.455, 14.565, 14.266),
+    (16.0, 15.862, 15.773, 15.942, 15.855, 15.702, 15.597),
+    (18.0, 17.605, 17.593, 17.707, 17.698, 17.287, 17.268),
+    (20.0, 19.278, 19.278, 19.437, 19.437, 18.789, 18.786),
+    (22.0, 20.850, 20.850, 21.068, 21.068, 20.175, 20.175),
+    (24.0, 22.297, 22.296, 22.542, 22.542, 21.348, 21.348),
+)
+BIAS_BASE = 10880
+BIAS_STEP = 64
+BIAS_SIZE = 256
+
+
+def bias_tables():
+    """CR (Q8.8 dB) and CF (Q1.15) per step of the logarithm difference."""
+    est = np.array([np.mean(row[1::2]) for row in SNR_CALIBRATION])
+    corr = est - np.array([np.mean(row[2::2]) for row in SNR_CALIBRATION])
+    order = np.argsort(est)
+    est, corr = est[order], corr[order]
+    cr = []
+    for j in range(BIAS_SIZE):
+        middle = 10 * math.log10(2) * (BIAS_BASE + BIAS_STEP * j + BIAS_STEP // 2) / 4096
+        cr.append(math.floor(256 * max(float(np.interp(middle, est, corr)), 0.0) + 0.5))
+    cf = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in cr]
+    return np.array(cr), np.array(cf)
+
+
+BIAS_CR, BIAS_CF = bias_tables()
+
+
 class SnrEstimator:
-    """Windows of 16 words at the demapper input, per polarization."""
+    """Windows of 16 words at the demapper input, per polarization.
+
+    snr holds the reported estimate, the uncorrected value less the bias of
+    its step of the table, and scale the SNR scale times the factor of that
+    step. raw holds the uncorrected value.
+    """
 
     def __init__(self):
         self.esum = np.zeros(NPOL)
@@ -254,6 +398,7 @@ class SnrEstimator:
         self.position = 0
         self.window = 0
         self.snr = []              # per window, (NPOL,) dB
+        self.raw = []              # per window, (NPOL,) dB, uncorrected
         self.scale = []            # per window, (NPOL,) Q4.12
 
     def word(self, x):
@@ -265,9 +410,15 @@ class SnrEstimator:
         if self.position < SNR_WINDOW_WORDS:
             return False
         k = SNR_WINDOW_WORDS * x.shape[-1]
-        with np.errstate(divide="ignore"):
-            snr = np.where(self.esum > 0, 10 * np.log10(self.psum / self.esum), 127.996)
+        with np.errstate(divide="ignore", invalid="ignore"):
+            raw = np.where(self.esum > 0, 10 * np.log10(self.psum / self.esum), 127.996)
             scale = np.where(self.esum > 0, 2.0 * k / self.esum * SCALE_ONE, SCALE_MAX)
+            step = np.where(self.esum > 0, np.floor((4096 * np.log2(self.psum / self.esum) - BIAS_BASE)
+                                                    / BIAS_STEP), BIAS_SIZE - 1)
+        step = np.clip(np.nan_to_num(step, nan=0.0), 0, BIAS_SIZE - 1).astype(np.int64)
+        snr = np.where(self.esum > 0, raw - BIAS_CR[step] / 256.0, raw)
+        scale = np.minimum(np.round(scale), SCALE_MAX) * BIAS_CF[step] / 32768.0
+        self.raw.append(raw)
         self.snr.append(snr)
         self.scale.append(np.minimum(np.round(scale), SCALE_MAX).astype(np.int64))
         self.esum[:] = 0

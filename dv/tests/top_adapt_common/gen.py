@@ -307,31 +307,37 @@ def converge_run(sc, tag, case, snapshots=(), held=True, loop=None, window=None,
 # -----------------------------------------------------------------------------
 # Scenarios
 # -----------------------------------------------------------------------------
+CONVERGE_CFO = 1.0e9
+
+
 def scenario_converge(sc):
     """45-degree launch with 45 degrees between the polarizations, every loop
     at its reset settings.
 
     No loop register is written. The float chain runs at the reset values
     of the register specification on the output of the bit-exact front end
-    at the reset FE_CTRL. It has no frequency loop, while the design holds
-    its NCO at zero until the switch and then loads it at gain 1.
+    at the reset FE_CTRL, with its frequency loop from the switch. The second
+    case adds a frequency offset, which the float chain's loop pulls in
+    without the phase-search term of the design.
     """
-    case = channel_case(sc, "conv", 2400, loop=spec_loop(), fe=FE_RESET, theta=45.0, phi=45.0, seed=1)
-    sc.line("rst 8")
-    sc.line("load conv_adc.hex")
-    sc.line(f"gap 2 7 {DUTY_PPM}")
-    sc.regs("conv", program_reset(sc.build))
-    sc.enable()
-    sc.line(f"playbg {case['words']}")
-    for word in (300, 900, 2000):
-        sc.line(f"waitllr {word}")
-        sc.line("snap")
-    sc.line("waitdone")
-    sc.line("flush 400")
-    measure(sc, case)
-    sc.line("snapne")
-    sc.line("snaprows 0.1")
-    drop_zero(sc)
+    for tag, cfo, words in (("conv", 0.0, 2400), ("convcfo", CONVERGE_CFO, 3200)):
+        case = channel_case(sc, tag, words, loop=spec_loop(cfo_loop=True), fe=FE_RESET, theta=45.0, phi=45.0,
+                            seed=1, cfo=cfo)
+        sc.line("rst 8")
+        sc.line(f"load {tag}_adc.hex")
+        sc.line(f"gap 2 7 {DUTY_PPM}")
+        sc.regs(tag, program_reset(sc.build))
+        sc.enable()
+        sc.line(f"playbg {case['words']}")
+        for word in (300, 900, 2000):
+            sc.line(f"waitllr {word}")
+            sc.line("snap")
+        sc.line("waitdone")
+        sc.line("flush 400")
+        measure(sc, case)
+        sc.line("snapne")
+        sc.line("snaprows 0.1")
+        drop_zero(sc)
 
 
 def scenario_sco(sc):
@@ -478,7 +484,10 @@ def model_taps(build, adc, phase, words, eq_cfg, gain=0x1000):
     return model.taps(), count, model.gear()
 
 
-def exact_case(sc, tag, gain=0x1000):
+EQ_CTRL_EST = 1 << 24
+
+
+def exact_case(sc, tag, gain=0x1000, est=False, theta=30.0, phi=20.0):
     """Snapshot after a stopped stream against the clock-exact model.
 
     The front-end loops are frozen at their presets, the timing NCO is preset
@@ -486,15 +495,16 @@ def exact_case(sc, tag, gain=0x1000):
     bit-exact chain model's. Once the stream stops
     every update in flight completes, so the snapshot must equal the model's
     taps after the same words, tap for tap. gain is the front-end gain preset
-    of every lane in Q4.12.
+    of every lane in Q4.12. With est the taps start from the polarization
+    estimate instead of the centre spike.
     """
     b = sc.build
     words = 400
     phase = 0xBF800000
-    chan = lm.make_channel(n=N, words=words, backoff=12.0, phase=0.3, snr=20.0, theta=30.0, phi=20.0, seed=6)
+    chan = lm.make_channel(n=N, words=words, backoff=12.0, phase=0.3, snr=20.0, theta=theta, phi=phi, seed=6)
     write_adc(sc.out / f"{tag}_adc.hex", chan["adc"])
     eq_cfg = em.EqConfig(mu_cma=LOOP["mu_cma"], mu_rde=LOOP["mu_rde"], switch_words=LOOP["switch_words"],
-                         switch_err=0)
+                         switch_err=0, est=int(est))
     taps, count, gear = model_taps(b, chan["adc"], phase, words, eq_cfg, gain)
     sc.log[f"{tag}.eq_words"] = count
     if gain != 0x1000:
@@ -506,6 +516,8 @@ def exact_case(sc, tag, gain=0x1000):
     writes = program(b, fe=FE_CTRL_FROZEN, cfo_hold=True)
     writes = [(A_TR_CTRL, tr_ctrl(freeze=1)) if a == A_TR_CTRL else (a, d) for a, d in writes]
     writes = [(A_TR_PHASE, phase) if a == A_TR_PHASE else (a, d) for a, d in writes]
+    if est:
+        writes = [(a, d | EQ_CTRL_EST) if a == A_EQ_CTRL else (a, d) for a, d in writes]
     if gain != 0x1000:
         writes = writes[:-1] + [(A_FE_AGC_PRE_X, gain | gain << 16), (A_FE_AGC_PRE_Y, gain | gain << 16)] + writes[-1:]
     sc.line("rst 8")
@@ -522,6 +534,7 @@ def exact_case(sc, tag, gain=0x1000):
 
 def scenario_exact(sc):
     exact_case(sc, "exact")
+    exact_case(sc, "exactest", est=True, theta=45.0, phi=45.0)
 
 
 def scenario_exact_gear(sc):
@@ -617,26 +630,32 @@ def scenario_rotation(sc):
         drop_zero(sc)
 
 
+SINGULAR_DELAYS = (0, 1, 2, 4)
+
+
 def scenario_singular(sc):
-    """Singular start: both rows take the X input. The first check must find
-    it, the recovery rewrites the Y row and both outputs then converge."""
+    """Singular starts: the Y row copies the X row, delayed by 0 to 4 taps, so
+    both outputs carry the X input. The first check must find each one, the
+    recovery rewrites the Y row and both outputs then converge."""
     c = (EQ_TAPS - 1) // 2
-    window = np.zeros((4, EQ_TAPS, 2), dtype=np.int64)
-    window[0, c, 0] = 16384
-    window[2, c, 0] = 16384
     loop = spec_loop()
-    case = channel_case(sc, "sing", 2000, loop=loop, taps=window, theta=30.0, phi=20.0, seed=20)
-    recoveries = case["float"]["singular"]
-    if recoveries < 1:
-        raise SystemExit("sing: the float chain finds no singularity to bound the design with")
-    eq = eq_ctrl(load=1, mu_cma=loop["mu_cma"], mu_rde=loop["mu_rde"], sing_k=loop["sing_k"])
-    sc.line("rst 8")
-    converge_run(sc, "sing", case, loop=loop, window=window, eq=eq)
-    sc.line("snap")
-    sc.line("snaprows 0.1")
-    stats_range(sc, A_SING_COUNT, 1, recoveries + 1)
-    sc.line(f"r {A_IRQ_STATUS:03x} {IRQ_SINGULAR:08x} {IRQ_SINGULAR:08x}")
-    drop_zero(sc)
+    for delay in SINGULAR_DELAYS:
+        tag = f"sing{delay}"
+        window = np.zeros((4, EQ_TAPS, 2), dtype=np.int64)
+        window[0, c, 0] = 16384
+        window[2, c + delay, 0] = 16384
+        case = channel_case(sc, tag, 2000, loop=loop, taps=window, theta=30.0, phi=20.0, seed=20 + delay)
+        recoveries = case["float"]["singular"]
+        if recoveries < 1:
+            raise SystemExit(f"{tag}: the float chain finds no singularity to bound the design with")
+        eq = eq_ctrl(load=1, mu_cma=loop["mu_cma"], mu_rde=loop["mu_rde"], sing_k=loop["sing_k"])
+        sc.line("rst 8")
+        converge_run(sc, tag, case, loop=loop, window=window, eq=eq)
+        sc.line("snap")
+        sc.line("snaprows 0.1")
+        stats_range(sc, A_SING_COUNT, 1, recoveries + 1)
+        sc.line(f"r {A_IRQ_STATUS:03x} {IRQ_SINGULAR:08x} {IRQ_SINGULAR:08x}")
+        drop_zero(sc)
 
 
 def scenario_dgd(sc):
