@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab mutants synth loop-study cd-accuracy we-study sym-study ber-point clean FORCE
+.PHONY: all ci lint lint-full test long slips elab coverage mutants synth loop-study cd-accuracy we-study sym-study ber-point clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -161,8 +161,13 @@ lint-full: $(LINT_FULL)
 TB_DIR          ?= $(BUILD)/tests
 TEST_TIMEOUT    ?= 1200
 VERILATOR_JOBS  ?= 2
-# Top-level models in Verilator build each lane module once, as a hierarchical block
-TOP_VERILATOR_FLAGS := --hierarchical $(ROOT)/dv/tests/top_common/hier.vlt
+# Every Verilator model counts coverage unless COVERAGE is 0 (see Coverage)
+COVERAGE            ?= 1
+
+# Top-level models in Verilator build each lane module once, as a hierarchical
+# block, unless they count coverage: a model with hierarchical blocks crashes
+# when it writes its counts, so a coverage model is built flat.
+TOP_VERILATOR_FLAGS := $(if $(filter 1,$(COVERAGE)),,--hierarchical $(ROOT)/dv/tests/top_common/hier.vlt)
 
 TEST_FRAGMENTS  := $(sort $(wildcard dv/tests/*/test.mk))
 TESTS           := $(patsubst dv/tests/%/test.mk,%,$(TEST_FRAGMENTS))
@@ -175,8 +180,16 @@ LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_time_n448 top_adap
 # and its build for minutes, and most of the build is the optimizer on the
 # generated evaluation functions.
 VERILATOR_CXX  ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# Each run of a coverage model writes its line, branch and cover property
+# counts next to its log for make coverage. The cover
+# properties are bound into the design from the testbench side.
+COVER_SRCS     := dv/cover/ib_cover_top.sv dv/cover/ib_cover_osc.sv dv/cover/ib_cover_regs.sv \
+                  dv/cover/ib_cover_acq.sv dv/cover/ib_cover_cfo.sv dv/cover/ib_cover_bind.sv
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVER_FILES     = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVER_SRCS)))
+coverage_file   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+coverage_seed@SEED@.dat)
 VERILATOR_TEST := verilator --binary -j $(VERILATOR_JOBS) --assert --x-initial unique --x-assign unique \
-                  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_CXX) --Mdir obj -o sim
+                  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_FLAGS) $(VERILATOR_CXX) --Mdir obj -o sim
 
 # Defaults of each fragment
 define TEST_DEFAULTS
@@ -192,7 +205,7 @@ $(foreach t,$(TESTS),$(eval $(call TEST_DEFAULTS,$(t))))
 test_srcs = $(foreach d,$($(1)_DEFINES),-D$(d)) -I$(ROOT)/dv/tb $(foreach d,$($(1)_INCDIRS),-I$(ROOT)/$(d)) -F $(abspath $(RTL_F)) $(abspath $($(1)_FILES))
 test_args = +builddir=$(abspath $(2)) +seed=@SEED@ $($(1)_ARGS)
 test_env  = GEN='$(if $($(1)_GEN),$($(1)_GEN) $(abspath $(2)))' SEEDS='$($(1)_SEEDS)' TIMEOUT=$($(1)_TIMEOUT)
-verilator_build = $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) --top-module $($(1)_TOP) $(call test_srcs,$(1))
+verilator_build = $(VERILATOR_TEST) $($(1)_VERILATOR_FLAGS) --top-module $($(1)_TOP) $(call test_srcs,$(1)) $(COVER_FILES)
 
 # Verilator tests with the same top, defines, sources and options share one
 # model, named after the top and a digest of the rest, unless a fragment names
@@ -228,7 +241,7 @@ define TEST_RULES
 $(TB_DIR)/$(1)/verilator.result: $(if $($(1)_VERILATOR_BUILD),$(TB_DIR)/shared/$($(1)_VERILATOR_BUILD)/build.result) FORCE
 	@$(call test_env,$(1),$(TB_DIR)/$(1)/verilator) SEEDS='$($(1)_VERILATOR_SEEDS)' \
 	 BUILD='$(call verilator_step,$(1))' \
-	 RUN='obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ $(call test_args,$(1),$(TB_DIR)/$(1)/verilator)' \
+	 RUN='obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ $(coverage_file) $(call test_args,$(1),$(TB_DIR)/$(1)/verilator)' \
 	 $(CHECK) test $(1) verilator $(abspath $(TB_DIR)/$(1)/verilator) $$@
 
 $(TB_DIR)/$(1)/sim.result: FORCE
@@ -317,6 +330,30 @@ mutants: $(MUTANT_RESULTS)
 	@$(CHECK) report $^
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Line, branch and cover point counts of the Verilator runs that make test
+# makes, merged and held against the limit of the specification. Exclusions
+# are applied to the report, each with its reason.
+COVERAGE_DIR        := $(BUILD)/coverage
+COVERAGE_MIN        ?= 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_TESTS      := $(filter-out $(LONG_TESTS),$(VERILATOR_TESTS))
+COVERAGE_DATA       := $(foreach t,$(COVERAGE_TESTS),$(foreach s,$($(t)_VERILATOR_SEEDS),$(TB_DIR)/$(t)/verilator/coverage_seed$(s).dat))
+COVERAGE_RESULTS    := $(BUILD)/results/coverage/coverage.txt
+
+$(COVERAGE_RESULTS): $(foreach t,$(COVERAGE_TESTS),$(TB_DIR)/$(t)/verilator.result) FORCE
+	@$(if $(filter 1,$(COVERAGE)),,echo "coverage FAIL models built with COVERAGE=$(COVERAGE)" > $@; exit 0;) \
+	 TIMEOUT=900 $(CHECK) cmd $@ coverage $(COVERAGE_DIR)/coverage.log -- \
+	   $(PYTHON) dv/coverage/report.py --root $(ROOT) --exclusions $(COVERAGE_EXCLUSIONS) \
+	   --minimum $(COVERAGE_MIN) --out $(COVERAGE_DIR) --cover $(COVER_SRCS) \
+	   --sources $(filter %.sv,$(RTL_SRCS)) -- $(COVERAGE_DATA)
+
+coverage: $(COVERAGE_RESULTS)
+	@cat $(COVERAGE_DIR)/summary.txt 2>/dev/null || true
+	@$(CHECK) report $^
+
+# -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
 # Jobs start in the order of the prerequisites, so the longest go first: the
@@ -360,7 +397,7 @@ loop-study:
 	$(PYTHON) dv/model/ib_loop_model.py --study $(BUILD)/loop_study
 
 clean:
-	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/mutants $(BUILD)/synth
+	rm -rf $(BUILD)/tests $(BUILD)/results $(BUILD)/lint $(BUILD)/elab $(BUILD)/coverage $(BUILD)/mutants $(BUILD)/synth
 
 FORCE:
 
