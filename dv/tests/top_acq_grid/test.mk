@@ -10,5 +10,6 @@ top_acq_grid_GEN      = $(PYTHON) dv/tests/top_acq_grid/gen.py --n 64
 top_acq_grid_SIMS    := sim
 top_acq_grid_DUT     := ib_rxeq_top
 top_acq_grid_TIMEOUT := 3600
-# The whole chain runs in the simulator only, because its Verilator build
-# takes well over the time limit of a test
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.

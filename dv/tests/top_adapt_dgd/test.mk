@@ -10,5 +10,6 @@ top_adapt_dgd_GEN      = $(PYTHON) dv/tests/top_adapt_common/gen.py dgd
 top_adapt_dgd_SIMS    := sim
 top_adapt_dgd_DUT     := ib_rxeq_top
 top_adapt_dgd_TIMEOUT := 900
-# The whole chain runs in the simulator only, because its Verilator build
-# takes well over the time limit of a test
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.

@@ -10,5 +10,6 @@ top_adapt_sco_n256_GEN      = $(PYTHON) dv/tests/top_adapt_common/gen.py sco_dgd
 top_adapt_sco_n256_SIMS    := sim
 top_adapt_sco_n256_DUT     := ib_rxeq_top
 top_adapt_sco_n256_TIMEOUT := 1800
-# The whole chain runs in the simulator only, because its Verilator build
-# takes well over the time limit of a test
+# The whole chain runs in the simulator only, because a Verilator model of
+# the whole chain at this build would not fit the time of continuous
+# integration.

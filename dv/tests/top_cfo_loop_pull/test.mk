@@ -10,5 +10,6 @@ top_cfo_loop_pull_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py pull
 top_cfo_loop_pull_SIMS    := sim
 top_cfo_loop_pull_DUT     := ib_rxeq_top
 top_cfo_loop_pull_TIMEOUT := 900
-# The whole chain runs in the simulator only, because its Verilator build
-# takes well over the time limit of a test
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.

@@ -10,5 +10,6 @@ top_lock_slips_acq_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_acq.py slip
 top_lock_slips_acq_SIMS    := sim
 top_lock_slips_acq_DUT     := ib_rxeq_top
 top_lock_slips_acq_TIMEOUT := 3600
-# The whole chain runs in the simulator only, because its Verilator build
-# takes well over the time limit of a test
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.

@@ -10,5 +10,6 @@ top_lock_time_n448_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py locktime
 top_lock_time_n448_SIMS    := sim
 top_lock_time_n448_DUT     := ib_rxeq_top
 top_lock_time_n448_TIMEOUT := 3600
-# The whole chain runs in the simulator only, because its Verilator build
-# takes well over the time limit of a test
+# The whole chain runs in the simulator only, because a Verilator model of
+# the whole chain at this build would not fit the time of continuous
+# integration.
