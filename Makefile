@@ -361,7 +361,9 @@ coverage: $(COVERAGE_RESULTS)
 # CI_FIRST_DUTS, the other Verilator models, then everything else.
 CI_FIRST_BLOCKS ?= ib_cdc ib_cpr_pol ib_eq ib_cpr ib_tr ib_fe ib_cdest
 CI_FIRST_DUTS   ?= ib_rxeq_top ib_cdc ib_cpr ib_eq ib_tr ib_cdest
-CI_RESULTS      := $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(MUTANT_RESULTS)
+# The formal results are defined with the formal proofs, and empty without them
+FORMAL_RESULTS  ?=
+CI_RESULTS      := $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(COVERAGE_RESULTS) $(FORMAL_RESULTS) $(MUTANT_RESULTS)
 CI_VERILATOR    := $(filter-out $(LONG_TESTS),$(VERILATOR_TESTS))
 ci_model         = $(if $($(1)_VERILATOR_BUILD),$(TB_DIR)/shared/$($(1)_VERILATOR_BUILD)/build.result) $(TB_DIR)/$(1)/verilator.result
 CI_ORDER        := $(foreach n,$(LINT_BLOCK_BUILDS),$(foreach b,$(filter $(LINT_BLOCKS),$(CI_FIRST_BLOCKS)),$(LINT_BLOCK_DIR)/n$(n)/$(b).txt)) \
