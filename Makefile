@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration, mutants and synthesis
+# Makefile : lint, tests, elaboration, coverage, mutants and synthesis
 # =============================================================================
 
 SHELL  := bash
