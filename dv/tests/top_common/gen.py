@@ -546,6 +546,25 @@ def scenario_reset(sc):
         sc.line(f"r {A_STATUS:03x} {STATUS_BANK | STATUS_DP_ACTIVE:08x} {STATUS_BANK | STATUS_DP_ACTIVE:08x}")
         finish_case(sc, "rs", case, words)
 
+    # ADC words running into each release. The play starts one clock before
+    # the write to CTRL, whose access phase ends two clocks later, so words 0
+    # and 1 fall in reset and word 2 is taken in the first clock after it.
+    dropped = 2
+    b = sc.build
+    first = sm.run_fixed(b, case["chan"]["adc"][dropped:], case["coef"], case["cfg"], eq_taps=EQ_TAPS)
+    with open(sc.out / "rs_release_llr.hex", "w") as f:
+        for word in first["words"]:
+            f.write(f"{word:0{2 * b.s * 4 * 6 // 4}x}\n")
+    for hold in (CTRL_ENABLE | CTRL_DP_RESET, 0):
+        sc.line(f"w {A_CTRL:03x} {hold:08x}")
+        sc.line("wait 300")
+        sc.line("clear")
+        sc.line(f"playbg {words}")
+        sc.line(f"w {A_CTRL:03x} {CTRL_ENABLE:08x}")
+        sc.line("waitdone")
+        sc.line("flush 800")
+        sc.line(f"llr rs_release_llr.hex {len(first['words'])}")
+
 
 def scenario_timing(sc):
     """Small codes, a pure-delay bank, centre spike, CFO zero and the phase
