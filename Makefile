@@ -165,9 +165,10 @@ VERILATOR_JOBS  ?= 2
 COVERAGE            ?= 1
 
 # Top-level models in Verilator build each lane module once, as a hierarchical
-# block, unless they count coverage: a model with hierarchical blocks crashes
-# when it writes its counts, so a coverage model is built flat.
-TOP_VERILATOR_FLAGS := $(if $(filter 1,$(COVERAGE)),,--hierarchical $(ROOT)/dv/tests/top_common/hier.vlt)
+# block. With coverage, the files of the blocks count nothing there (see
+# dv/coverage/hier_off.vlt).
+TOP_VERILATOR_FLAGS := --hierarchical $(ROOT)/dv/tests/top_common/hier.vlt \
+                       $(if $(filter 1,$(COVERAGE)),$(ROOT)/dv/coverage/hier_off.vlt)
 
 TEST_FRAGMENTS  := $(sort $(wildcard dv/tests/*/test.mk))
 TESTS           := $(patsubst dv/tests/%/test.mk,%,$(TEST_FRAGMENTS))
