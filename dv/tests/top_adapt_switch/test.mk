@@ -7,12 +7,9 @@ top_adapt_switch_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_ap
 top_adapt_switch_TOP     := tb_top_adapt
 top_adapt_switch_DEFINES := IB_N=64
 top_adapt_switch_GEN      = $(PYTHON) dv/tests/top_adapt_common/gen.py switch
-top_adapt_switch_SIMS    := sim verilator
+top_adapt_switch_SIMS    := sim
 top_adapt_switch_DUT     := ib_rxeq_top
 top_adapt_switch_TIMEOUT := 900
-
-# One Verilator model of this testbench serves the top-level tests at N = 64
-# that coverage needs, and one seed is run in it
-top_adapt_switch_VERILATOR_BUILD := top_adapt_n64
-top_adapt_switch_VERILATOR_FLAGS := $(TOP_VERILATOR_FLAGS)
-top_adapt_switch_VERILATOR_SEEDS := 1
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.

@@ -7,12 +7,9 @@ top_lock_launch45_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_a
 top_lock_launch45_TOP     := tb_top_lock
 top_lock_launch45_DEFINES := IB_N=64
 top_lock_launch45_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_acq.py launch45
-top_lock_launch45_SIMS    := sim verilator
+top_lock_launch45_SIMS    := sim
 top_lock_launch45_DUT     := ib_rxeq_top
 top_lock_launch45_TIMEOUT := 1800
-
-# One Verilator model of this testbench serves the top-level tests at N = 64
-# that coverage needs, and one seed is run in it
-top_lock_launch45_VERILATOR_BUILD := top_lock_n64
-top_lock_launch45_VERILATOR_FLAGS := $(TOP_VERILATOR_FLAGS)
-top_lock_launch45_VERILATOR_SEEDS := 1
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.

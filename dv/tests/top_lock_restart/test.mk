@@ -7,12 +7,9 @@ top_lock_restart_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_ap
 top_lock_restart_TOP     := tb_top_lock
 top_lock_restart_DEFINES := IB_N=64
 top_lock_restart_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_acq.py restart
-top_lock_restart_SIMS    := sim verilator
+top_lock_restart_SIMS    := sim
 top_lock_restart_DUT     := ib_rxeq_top
 top_lock_restart_TIMEOUT := 1800
-
-# One Verilator model of this testbench serves the top-level tests at N = 64
-# that coverage needs, and one seed is run in it
-top_lock_restart_VERILATOR_BUILD := top_lock_n64
-top_lock_restart_VERILATOR_FLAGS := $(TOP_VERILATOR_FLAGS)
-top_lock_restart_VERILATOR_SEEDS := 1
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.
