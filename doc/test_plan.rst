@@ -58,6 +58,13 @@ acquire from reset with every loop adapting and the sequencer running.
 ``top_lock_launch45`` and ``top_lock_slips_acq`` also acquire from reset
 with every loop adapting.
 
+For coverage (section 8), ``top_adapt_singular`` also runs one seed in
+Verilator from a second model, and ``top_lock_loss``, ``top_lock_cfo_step``
+and ``top_cfo_loop_edge`` from a third, because no other Verilator run
+reaches a singularity, a loss of lock, a slip in both polarizations or the
+CFO range edge. The other top tests at N = 64 run in the simulator only, to
+keep continuous integration inside its time.
+
 ``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_time_n448``,
 ``top_adapt_sco_n256`` and ``top_adapt_sco_n448`` run for longer than
 continuous integration allows. They are listed in LONG_TESTS of the
@@ -518,8 +525,10 @@ covered on the register side only, and so is a lock in progress
        ``top_lock_restart`` (an ACQ_STATUS read in the first cycle after
        each of the three releases, in mid-acquisition), ``fe_unit``,
        ``cdc_reset_dp`` and ``cdc_reset_chip`` (a word in the first cycle
-       after release). An ADC word in that cycle through the ports is not
-       built yet.
+       after release), ``top_reset``, ``top_reset_n256`` and
+       ``top_reset_n448`` (ADC words running into the release of DP_RESET
+       and of ENABLE, the word of the first cycle after it processed first:
+       the LLR words equal the model run from that word with zero history)
    * - ADC words while the datapath is in reset
      - dropped, and the output after release equals the model run from the
        first word after release with zero history
@@ -626,13 +635,165 @@ table.
        ``top_fullscale_n448`` (counters and IRQ_STATUS.SAT through the
        ports)
 
-8 Cover points
-==============
+8 Cover points and coverage
+===========================
 
-The cover points are listed in the following table with the directed tests
-that aim at their bins. No cover point is collected yet, because coverage is
-not run, so a bin counts as reached only through the check of the test named
-for it.
+8.1 Line and branch coverage
+----------------------------
+
+Every Verilator model of a test is built with line and branch coverage and
+with the cover properties of section 8.2, and each run writes its counts in
+its own build folder. ``make coverage`` takes the counts of the runs that
+``make test`` makes in Verilator, merges them and reports the lines and
+branch arms of the files under ``rtl/``. A line or an arm is reached when
+any instance in any run reached it, at any build. The target fails when the
+lines or the branch arms reached fall below 90 %, when a cover point of
+section 8.2 is not hit, when a run wrote no counts, when a design file has
+no count from any run, and on any line of the counts or of the exclusion
+file that it cannot read. Exclusions stand in ``dv/coverage/exclusions.txt``,
+one a line with its reason, and are applied to the report, not to the
+design. An exclusion that matches nothing fails the target too.
+
+The top-level models keep their hierarchical blocks. The files compiled
+into a block (the lane modules, the modules below them and the packages)
+count nothing in these models, because a model whose blocks count coverage
+crashes when it writes its counts, so only their unit tests count them. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 30 30
+
+   * - Measure
+     - Limit
+     - Measured
+     - Make target
+   * - Lines of ``rtl/``
+     - 90 %
+     - 98.7 % (3,675 of 3,724)
+     - ``make coverage``, partial run
+   * - Branch arms of ``rtl/``
+     - 90 %
+     - 95.7 % (1,480 of 1,547)
+     - ``make coverage``, partial run
+   * - Cover properties of section 8.2
+     - every one hit
+     - 48 of 51: not met
+     - ``make coverage``, partial run
+
+These figures come from the report of ``make coverage`` over the runs of
+``cdc_fullscale``, ``cdc_gaps``, ``cdc_impulse``, ``cdest_n64``,
+``cdest_scan_n64``, ``cfo_fine_unit``, ``cfo_guard``, ``cfo_launch45``,
+``cfo_loop``, ``cfo_pullin``, ``cfo_unit``, ``cpr_n64``, ``demap_snr``,
+``demap_unit``, ``eq_adapt_exact``, ``eq_t15``, ``fe_unit``,
+``osc_edges_n256``, ``osc_edges_n448``, ``regs_access``, ``regs_control``,
+``regs_header``, ``regs_lock``, ``regs_stats``, ``top_cfo_seam``,
+``top_chain``, ``top_fullscale``, ``top_lock_loss``, ``top_rate``,
+``top_reset``, ``top_timing``, ``tr_loop`` and ``tr_unit`` only. The other
+Verilator tests of ``make test`` (fourteen) have not been run with coverage
+yet, so the target fails on their missing counts, and on the three cover
+properties not hit. The lines and arms not reached are listed in
+``build/coverage/missed.txt`` and the counts per file in
+``build/coverage/files.txt``.
+
+Coverage makes the models slower to build and to run. Stimulus, build and
+run of ``osc_edges_n256`` took 45.7 CPU seconds without coverage and 56.9
+with it, and the three runs of ``regs_lock`` 0.11 to 0.14 CPU seconds each
+against 0.19 to 0.20 (``make test-osc_edges_n256`` and
+``make test-regs_lock``, with ``COVERAGE=0`` and with the default). ``make
+coverage`` itself took 4.7 CPU seconds over the runs above.
+
+8.2 Cover properties
+--------------------
+
+The cover properties are bound into the design from ``dv/cover/`` and counted
+in every Verilator run. They are listed in the following table with the
+tests that hit them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover properties
+     - Event
+     - Hit by
+   * - ``cp_impulse_first_n64``, ``cp_impulse_last_n64``
+     - impulse on the first and on the last sample of a block at N = 64 (one
+       non-zero sample in the block of a polarization)
+     - ``cdc_impulse``
+   * - ``cp_impulse_first_n256``, ``cp_impulse_last_n256``
+     - the same at N = 256
+     - ``osc_edges_n256``
+   * - ``cp_impulse_first_n448``, ``cp_impulse_last_n448``
+     - the same at N = 448
+     - ``osc_edges_n448``
+   * - ``cp_swap_before_gap``
+     - bank changed with the last valid word before a gap
+     - ``osc_edges_n256``, ``osc_edges_n448``
+   * - ``cp_adc_full_scale``
+     - a full-scale code on each of the four lanes in one word
+     - ``top_fullscale``
+   * - ``cp_cfo_load_refused``
+     - gain-1 CFO load refused because the polarizations disagree, as a
+       45-degree launch makes them
+     - ``cfo_guard``
+   * - ``cp_cfo_edge_seam``
+     - quadrant change of the unwrapped phase across a word seam while the
+       CFO NCO is at 1.9 GHz or more
+     - ``top_cfo_seam``
+   * - ``cp_acq_idle`` to ``cp_acq_locked``
+     - every state of ACQ_STATUS.STATE
+     - ``regs_access``, ``regs_control``, ``regs_lock``, ``top_cfo_seam``,
+       ``top_chain``, ``top_fullscale``, ``top_lock_loss``, ``top_rate``,
+       ``top_reset``, ``top_timing``
+   * - ``cp_acq_idle_settle`` to ``cp_acq_locked_track``
+     - every transition of the state table of the interface specification
+       (section 3.4)
+     - ``regs_lock``, ``top_lock_loss``; not hit: ``cp_acq_gen_track`` (no
+       test clears CD_CTRL.SRC in GEN yet)
+   * - ``cp_acq_restart_settle``, ``cp_acq_track_settle``,
+       ``cp_acq_locked_settle``, ``cp_acq_run_cleared``
+     - a start in SETTLE, TRACK and LOCKED, and ACQ_CTRL.RUN cleared during
+       acquisition
+     - ``regs_lock``, ``top_lock_loss``
+   * - ``cp_eq_cma_to_rde``
+     - EQ_STATUS.MODE from CMA to RDE
+     - ``top_cfo_seam``, ``top_chain``, ``top_lock_loss``, ``top_rate``,
+       ``top_reset``
+   * - ``cp_eq_singular``
+     - singularity reinitialization
+     - ``top_lock_loss``
+   * - ``cp_slip_x``, ``cp_slip_y``
+     - cycle slip in each polarization
+     - ``top_fullscale``, ``top_lock_loss``, ``top_rate``
+   * - ``cp_lock_loss``
+     - loss of lock
+     - ``top_lock_loss``
+   * - ``cp_gearbox_overflow``
+     - gearbox overflow (symbols dropped)
+     - ``top_lock_loss``, ``top_rate``
+   * - ``cp_sat_fe`` to ``cp_sat_demap``
+     - an increment of each of the ten saturation counters
+     - ``top_cfo_seam``, ``top_chain``, ``top_fullscale``,
+       ``top_lock_loss``, ``top_rate``, ``top_reset``, ``top_timing``; not
+       hit: ``cp_sat_fe``, ``cp_sat_cfo`` (no top-level run in Verilator
+       saturates the front end or the CFO derotator)
+   * - ``cp_commit_on_word``
+     - epoch change in the clock of a valid ADC word
+     - ``top_lock_loss``
+   * - ``cp_apb_after_chip_reset``, ``cp_apb_after_dp_reset``
+     - an APB transfer in the first clock after the chip reset and after the
+       datapath reset
+     - ``regs_access``, ``regs_control``, ``regs_lock``, ``top_cfo_seam``,
+       ``top_chain``, ``top_fullscale``, ``top_lock_loss``, ``top_rate``,
+       ``top_reset``, ``top_timing``
+
+8.3 Bins reached by directed tests
+----------------------------------
+
+The further bins are listed in the following table with the directed tests
+that aim at them. They are not collected as cover properties, so a bin
+counts as reached only through the check of the test named for it.
 
 .. list-table::
    :header-rows: 1
