@@ -699,7 +699,7 @@ properties not hit. The lines and arms not reached are listed in
 Coverage makes the models slower to build and to run. Stimulus, build and
 run of ``osc_edges_n256`` took 45.7 CPU seconds without coverage and 56.9
 with it, and the three runs of ``regs_lock`` 0.11 to 0.14 CPU seconds each
-against 0.19 to 0.20 (``make test-osc_edges_n256`` and
+against 0.19 to 0.20 (the Verilator half of ``make test-osc_edges_n256`` and
 ``make test-regs_lock``, with ``COVERAGE=0`` and with the default). ``make
 coverage`` itself took 4.7 CPU seconds over the runs above.
 
