@@ -245,7 +245,6 @@ module ib_eq_start
   cost_t              cost_r;
   logic [W_INDEX-1:0] cost_index_r;
   logic               cost_valid_r;
-  logic               last_r;
   cost_t              best_r;
   logic [W_INDEX-1:0] best_index_r;
   logic               ready_r;
@@ -292,7 +291,6 @@ module ib_eq_start
       index_r         <= '0;
       operand_valid_r <= 1'b0;
       cost_valid_r    <= 1'b0;
-      last_r          <= 1'b0;
       ready_r         <= 1'b0;
     end else begin
       operand_valid_r <= 1'b0;
@@ -301,8 +299,7 @@ module ib_eq_start
         operand_valid_r <= 1'b1;
         index_r         <= index_r + W_INDEX'(1);
       end
-      last_r <= cost_valid_r && cost_index_r == W_INDEX'(NCAND - 1);
-      if (last_r) begin
+      if (cost_valid_r && cost_index_r == W_INDEX'(NCAND - 1)) begin
         ready_r <= 1'b1;
       end
     end

@@ -534,6 +534,9 @@ def exact_case(sc, tag, gain=0x1000, est=False, theta=30.0, phi=20.0):
 
 def scenario_exact(sc):
     exact_case(sc, "exact")
+
+
+def scenario_exact_est(sc):
     exact_case(sc, "exactest", est=True, theta=45.0, phi=45.0)
 
 
@@ -801,7 +804,7 @@ def scenario_freeze(sc):
     drop_zero(sc)
 
 
-SCENARIOS = dict(exact=scenario_exact, converge=scenario_converge, sco=scenario_sco, snapshot=scenario_snapshot,
+SCENARIOS = dict(exact=scenario_exact, exact_est=scenario_exact_est, converge=scenario_converge, sco=scenario_sco, snapshot=scenario_snapshot,
                  reset=scenario_reset, sco_dgd=scenario_sco_dgd, rotation=scenario_rotation,
                  singular=scenario_singular, dgd=scenario_dgd, switch=scenario_switch, leak=scenario_leak,
                  freeze=scenario_freeze, exact_gear=scenario_exact_gear)
