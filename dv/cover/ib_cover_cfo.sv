@@ -3,9 +3,9 @@
 // =============================================================================
 
 module ib_cover_cfo (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_load_refused
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_load_refused
 );
 
   default clocking cb @(posedge i_clk);
@@ -14,6 +14,7 @@ module ib_cover_cfo (
 
   // The polarizations disagree on the first estimate, as a 45-degree launch
   // makes them
-  cp_cfo_load_refused: cover property (i_load_refused);
+  cp_cfo_load_refused :
+  cover property (i_load_refused);
 
 endmodule

@@ -6,19 +6,19 @@ module ib_cover_top
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input logic                               i_clk,
-    input logic                               i_rst_n,
-    input logic                               i_adc_valid,
-    input logic [NLANE-1:0][P-1:0][W_ADC-1:0] i_adc,
-    input logic                               i_epoch,
-    input satword_t [NSAT-1:0]                i_sat,
-    input logic     [NSAT-1:0]                i_sat_valid,
-    input tr_sts_t                            i_tr_sts,
-    input eq_sts_t                            i_eq_sts,
-    input cfo_sts_t                           i_cfo_sts,
-    input cpr_sts_t                           i_cpr_sts,
-    input ib_cpr_pkg::cpr_phase_t             i_cpr_phase,
-    input acq_ctl_t                           i_acq_ctl
+  input logic                                                 i_clk,
+  input logic                                                 i_rst_n,
+  input logic                                                 i_adc_valid,
+  input logic                   [NLANE-1:0][P-1:0][W_ADC-1:0] i_adc,
+  input logic                                                 i_epoch,
+  input satword_t               [ NSAT-1:0]                   i_sat,
+  input logic                   [ NSAT-1:0]                   i_sat_valid,
+  input tr_sts_t                                              i_tr_sts,
+  input eq_sts_t                                              i_eq_sts,
+  input cfo_sts_t                                             i_cfo_sts,
+  input cpr_sts_t                                             i_cpr_sts,
+  input ib_cpr_pkg::cpr_phase_t                               i_cpr_phase,
+  input acq_ctl_t                                             i_acq_ctl
 );
 
   // ---------------------------------------------------------------------------
@@ -54,11 +54,11 @@ module ib_cover_top
   // ---------------------------------------------------------------------------
   // The unwrapped phase of the first segment of a word is compared with the
   // last segment of the word before.
-  logic [NPOL-1:0][1:0] last_quadrant_r;
-  logic                 last_seen_r;
-  logic [NPOL-1:0]      seam_step;
-  logic signed [31:0]   cfo_freq;
-  longint               cfo_magnitude;
+  logic        [NPOL-1:0][1:0] last_quadrant_r;
+  logic                        last_seen_r;
+  logic        [NPOL-1:0]      seam_step;
+  logic signed [    31:0]      cfo_freq;
+  longint                      cfo_magnitude;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,29 +86,46 @@ module ib_cover_top
   // ---------------------------------------------------------------------------
   default clocking cb @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
+  default disable iff (!i_rst_n); cp_adc_full_scale :
+  cover property (i_adc_valid && &lane_full);
+  cp_cfo_edge_seam :
+  cover property (|seam_step && cfo_magnitude >= CFO_EDGE);
+  cp_commit_on_word :
+  cover property (i_adc_valid && i_epoch != $past(i_epoch));
 
-  cp_adc_full_scale:    cover property (i_adc_valid && &lane_full);
-  cp_cfo_edge_seam:     cover property (|seam_step && cfo_magnitude >= CFO_EDGE);
-  cp_commit_on_word:    cover property (i_adc_valid && i_epoch != $past(i_epoch));
-
-  cp_eq_cma_to_rde:     cover property (i_eq_sts.mode == MODE_CMA ##1 i_eq_sts.mode == MODE_RDE);
-  cp_eq_singular:       cover property (i_eq_sts.singular);
-  cp_slip_x:            cover property (i_cpr_sts.slip[0]);
-  cp_slip_y:            cover property (i_cpr_sts.slip[1]);
-  cp_lock_loss:         cover property (i_acq_ctl.lock_loss);
-  cp_gearbox_overflow:  cover property (i_tr_sts.drop);
+  cp_eq_cma_to_rde :
+  cover property (i_eq_sts.mode == MODE_CMA ##1 i_eq_sts.mode == MODE_RDE);
+  cp_eq_singular :
+  cover property (i_eq_sts.singular);
+  cp_slip_x :
+  cover property (i_cpr_sts.slip[0]);
+  cp_slip_y :
+  cover property (i_cpr_sts.slip[1]);
+  cp_lock_loss :
+  cover property (i_acq_ctl.lock_loss);
+  cp_gearbox_overflow :
+  cover property (i_tr_sts.drop);
 
   // Saturation counters in the stage order
-  cp_sat_fe:            cover property (i_sat_valid[SAT_FE] && i_sat[SAT_FE] != '0);
-  cp_sat_fft:           cover property (i_sat_valid[SAT_FFT] && i_sat[SAT_FFT] != '0);
-  cp_sat_cmul:          cover property (i_sat_valid[SAT_CMUL] && i_sat[SAT_CMUL] != '0);
-  cp_sat_ifft:          cover property (i_sat_valid[SAT_IFFT] && i_sat[SAT_IFFT] != '0);
-  cp_sat_ifo:           cover property (i_sat_valid[SAT_IFO] && i_sat[SAT_IFO] != '0);
-  cp_sat_tr:            cover property (i_sat_valid[SAT_TR] && i_sat[SAT_TR] != '0);
-  cp_sat_eq:            cover property (i_sat_valid[SAT_EQ] && i_sat[SAT_EQ] != '0);
-  cp_sat_cfo:           cover property (i_sat_valid[SAT_CFO] && i_sat[SAT_CFO] != '0);
-  cp_sat_cpr:           cover property (i_sat_valid[SAT_CPR] && i_sat[SAT_CPR] != '0);
-  cp_sat_demap:         cover property (i_sat_valid[SAT_DEMAP] && i_sat[SAT_DEMAP] != '0);
+  cp_sat_fe :
+  cover property (i_sat_valid[SAT_FE] && i_sat[SAT_FE] != '0);
+  cp_sat_fft :
+  cover property (i_sat_valid[SAT_FFT] && i_sat[SAT_FFT] != '0);
+  cp_sat_cmul :
+  cover property (i_sat_valid[SAT_CMUL] && i_sat[SAT_CMUL] != '0);
+  cp_sat_ifft :
+  cover property (i_sat_valid[SAT_IFFT] && i_sat[SAT_IFFT] != '0);
+  cp_sat_ifo :
+  cover property (i_sat_valid[SAT_IFO] && i_sat[SAT_IFO] != '0);
+  cp_sat_tr :
+  cover property (i_sat_valid[SAT_TR] && i_sat[SAT_TR] != '0);
+  cp_sat_eq :
+  cover property (i_sat_valid[SAT_EQ] && i_sat[SAT_EQ] != '0);
+  cp_sat_cfo :
+  cover property (i_sat_valid[SAT_CFO] && i_sat[SAT_CFO] != '0);
+  cp_sat_cpr :
+  cover property (i_sat_valid[SAT_CPR] && i_sat[SAT_CPR] != '0);
+  cp_sat_demap :
+  cover property (i_sat_valid[SAT_DEMAP] && i_sat[SAT_DEMAP] != '0);
 
 endmodule

@@ -111,7 +111,7 @@ module ib_regs_acq_formal
   always_ff @(posedge i_clk) begin
     started_r  <= 1'b1;
     settle_r   <= i_cfg.settle;
-    cdc_word_r  <= i_cdc_word;
+    cdc_word_r <= i_cdc_word;
     gen_free_r <= i_gen_free;
   end
 

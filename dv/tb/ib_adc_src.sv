@@ -23,18 +23,18 @@ module ib_adc_src
     GAP_LIST
   } gap_e;
 
-  logic [WORD_BITS-1:0] words[$];
-  gap_e                 gap_mode       = GAP_NONE;
-  int                   gap_on         = 1;
-  int                   gap_period     = 1;
-  int unsigned          gap_state      = 1;
-  int                   gap_duty_ppm   = 1000000;
-  bit                   gap_cycles[int];
-  bit                   repeat_file    = 1'b0;
-  bit                   busy           = 1'b0;
-  int                   cycle          = 0;
-  int                   words_sent     = 0;
-  int unsigned          filler_state   = 32'h1234_5678;
+  logic        [WORD_BITS-1:0] words                        [$];
+  gap_e                        gap_mode = GAP_NONE;
+  int                          gap_on = 1;
+  int                          gap_period = 1;
+  int unsigned                 gap_state = 1;
+  int                          gap_duty_ppm = 1000000;
+  bit                          gap_cycles                   [int];
+  bit                          repeat_file = 1'b0;
+  bit                          busy = 1'b0;
+  int                          cycle = 0;
+  int                          words_sent = 0;
+  int unsigned                 filler_state = 32'h1234_5678;
 
   initial begin
     o_valid = 1'b0;
@@ -56,8 +56,8 @@ module ib_adc_src
         gap_state = xorshift(gap_state);
         return (gap_state % 1000000) < gap_duty_ppm;
       end
-      GAP_LIST: return !gap_cycles.exists(cycle);
-      default: return 1'b1;
+      GAP_LIST:                return !gap_cycles.exists(cycle);
+      default:                 return 1'b1;
     endcase
   endfunction
 
@@ -65,13 +65,15 @@ module ib_adc_src
   // Control
   // ---------------------------------------------------------------------------
   task automatic load(string path);
-    int                   fd;
-    string                line;
-    logic [WORD_BITS-1:0] word;
+    int                    fd;
+    string                 line;
+    logic  [WORD_BITS-1:0] word;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "adc_src: cannot open %s", path);
     words.delete();
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() < 2 || line[0] == "#") continue;
       if ($sscanf(line, "%h", word) != 1) $fatal(1, "adc_src: bad line in %s: %s", path, line);
       words.push_back(word);

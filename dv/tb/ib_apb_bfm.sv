@@ -7,22 +7,22 @@
 // each other without an idle() in between give back-to-back transfers, with
 // the next setup phase in the clock after the previous access phase.
 module ib_apb_bfm #(
-    parameter int  AW        = 12,
-    parameter int  MAX_WAITS = 1000,
-    parameter real SKEW      = 0.4
+  parameter int  AW        = 12,
+  parameter int  MAX_WAITS = 1000,
+  parameter real SKEW      = 0.4
 ) (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    output logic          o_psel,
-    output logic          o_penable,
-    output logic          o_pwrite,
-    output logic [AW-1:0] o_paddr,
-    output logic [  31:0] o_pwdata,
-    output logic [   3:0] o_pstrb,
-    output logic [   2:0] o_pprot,
-    input  logic [  31:0] i_prdata,
-    input  logic          i_pready,
-    input  logic          i_pslverr
+  input  logic          i_clk,
+  input  logic          i_rst_n,
+  output logic          o_psel,
+  output logic          o_penable,
+  output logic          o_pwrite,
+  output logic [AW-1:0] o_paddr,
+  output logic [  31:0] o_pwdata,
+  output logic [   3:0] o_pstrb,
+  output logic [   2:0] o_pprot,
+  input  logic [  31:0] i_prdata,
+  input  logic          i_pready,
+  input  logic          i_pslverr
 );
 
   int checks = 0;

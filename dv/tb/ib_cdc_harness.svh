@@ -12,22 +12,22 @@ import ib_regs_pkg::*;
 // Sizes
 // -----------------------------------------------------------------------------
 localparam real CLK_PERIOD_NS = 3.125;
-localparam int  ADC_BITS      = NLANE * P * W_ADC;
-localparam int  FE_BITS       = NPOL * P * 2 * WD;
-localparam int  SPEC_BITS     = NPOL * N * 2 * WD;
-localparam int  OUT_BITS      = NPOL * P * 2 * WE;
-localparam int  SEEN_TIMEOUT  = 4000;
+localparam int ADC_BITS = NLANE * P * W_ADC;
+localparam int FE_BITS = NPOL * P * 2 * WD;
+localparam int SPEC_BITS = NPOL * N * 2 * WD;
+localparam int OUT_BITS = NPOL * P * 2 * WE;
+localparam int SEEN_TIMEOUT = 4000;
 
 // Checked streams
-localparam int STREAM_FE       = 0;
-localparam int STREAM_SPEC     = 1;
-localparam int STREAM_WSPEC    = 2;
-localparam int STREAM_OUT      = 3;
-localparam int STREAM_SAT_FFT  = 4;
+localparam int STREAM_FE = 0;
+localparam int STREAM_SPEC = 1;
+localparam int STREAM_WSPEC = 2;
+localparam int STREAM_OUT = 3;
+localparam int STREAM_SAT_FFT = 4;
 localparam int STREAM_SAT_CMUL = 5;
 localparam int STREAM_SAT_IFFT = 6;
-localparam int STREAM_SAT_IFO  = 7;
-localparam int NSTREAM         = 8;
+localparam int STREAM_SAT_IFO = 7;
+localparam int NSTREAM = 8;
 
 // -----------------------------------------------------------------------------
 // Clock and stimulus
@@ -35,27 +35,27 @@ localparam int NSTREAM         = 8;
 logic clk = 1'b0;
 always #(CLK_PERIOD_NS / 2) clk = ~clk;
 
-string builddir;
-int    seed;
+string                                     builddir;
+int                                        seed;
 
-logic                                dp_rst_n = 1'b0;
-logic                                cfg_rst_n = 1'b0;
-logic                                drv_valid = 1'b0;
-logic [ADC_BITS-1:0]                 drv_adc = '0;
-logic                                src_valid;
-logic [ADC_BITS-1:0]                 src_adc;
-logic                                use_src = 1'b0;
-logic                                adc_valid;
-logic [NLANE-1:0][P-1:0][W_ADC-1:0]  adc;
-fe_cfg_t                             fe_cfg = '0;
-logic                                epoch = 1'b0;
-logic                                bank = 1'b0;
-coef_wr_t                            host_wr = '0;
-coef_wr_t [G_COEF-1:0]               gen_wr;
-logic                                rd_pol = 1'b0;
-logic [LOG2N-1:0]                    rd_index = '0;
-cd_cfg_t                             cd_cfg = '0;
-logic                                gen_start = 1'b0;
+logic                                      dp_rst_n = 1'b0;
+logic                                      cfg_rst_n = 1'b0;
+logic                                      drv_valid = 1'b0;
+logic     [ADC_BITS-1:0]                   drv_adc = '0;
+logic                                      src_valid;
+logic     [ADC_BITS-1:0]                   src_adc;
+logic                                      use_src = 1'b0;
+logic                                      adc_valid;
+logic     [   NLANE-1:0][P-1:0][W_ADC-1:0] adc;
+fe_cfg_t                                   fe_cfg = '0;
+logic                                      epoch = 1'b0;
+logic                                      bank = 1'b0;
+coef_wr_t                                  host_wr = '0;
+coef_wr_t [  G_COEF-1:0]                   gen_wr;
+logic                                      rd_pol = 1'b0;
+logic     [   LOG2N-1:0]                   rd_index = '0;
+cd_cfg_t                                   cd_cfg = '0;
+logic                                      gen_start = 1'b0;
 
 assign adc_valid = use_src ? src_valid : drv_valid;
 assign adc       = use_src ? src_adc : drv_adc;
@@ -63,30 +63,30 @@ assign adc       = use_src ? src_adc : drv_adc;
 // -----------------------------------------------------------------------------
 // Device under test
 // -----------------------------------------------------------------------------
-logic                        fe_valid;
-cd_t [NPOL-1:0][P-1:0]       fe_data;
-satword_t                    fe_sat;
-fe_sts_t                     fe_sts;
+logic                       fe_valid;
+cd_t      [NPOL-1:0][P-1:0] fe_data;
+satword_t                   fe_sat;
+fe_sts_t                    fe_sts;
 
-logic [2*WF-1:0]             rd_data;
-logic                        bank_seen;
-logic                        out_valid;
-ce_t [NPOL-1:0][P-1:0]       out_data;
-side_t                       out_side;
-logic                        spec_valid;
-cd_t [NPOL-1:0][N-1:0]       spec;
-side_t                       spec_side;
-logic                        wspec_valid;
-cd_t [NPOL-1:0][N-1:0]       wspec;
-side_t                       wspec_side;
-logic                        sat_fft_valid;
-satword_t                    sat_fft;
-logic                        sat_cmul_valid;
-satword_t                    sat_cmul;
-logic                        sat_ifft_valid;
-satword_t                    sat_ifft;
-logic                        sat_ifo_valid;
-satword_t                    sat_ifo;
+logic     [2*WF-1:0]        rd_data;
+logic                       bank_seen;
+logic                       out_valid;
+ce_t      [NPOL-1:0][P-1:0] out_data;
+side_t                      out_side;
+logic                       spec_valid;
+cd_t      [NPOL-1:0][N-1:0] spec;
+side_t                      spec_side;
+logic                       wspec_valid;
+cd_t      [NPOL-1:0][N-1:0] wspec;
+side_t                      wspec_side;
+logic                       sat_fft_valid;
+satword_t                   sat_fft;
+logic                       sat_cmul_valid;
+satword_t                   sat_cmul;
+logic                       sat_ifft_valid;
+satword_t                   sat_ifft;
+logic                       sat_ifo_valid;
+satword_t                   sat_ifo;
 
 ib_fe u_fe (
   .i_clk  (clk),
@@ -190,15 +190,15 @@ endfunction
 // -----------------------------------------------------------------------------
 // Expected words
 // -----------------------------------------------------------------------------
-logic [FE_BITS-1:0]   exp_fe[int];
-int                   exp_fe_sat[int];
-logic [SPEC_BITS-1:0] exp_spec[int];
-logic [SPEC_BITS-1:0] exp_wspec[int];
-logic [OUT_BITS-1:0]  exp_out[int];
-int                   exp_side[int];
-int                   exp_sat[int][4];
+logic [  FE_BITS-1:0] exp_fe            [int];
+int                   exp_fe_sat        [int];
+logic [SPEC_BITS-1:0] exp_spec          [int];
+logic [SPEC_BITS-1:0] exp_wspec         [int];
+logic [ OUT_BITS-1:0] exp_out           [int];
+int                   exp_side          [int];
+int                   exp_sat           [int] [4];
 bit                   check_spec = 1'b1;
-bit                   check_sat  = 1'b1;
+bit                   check_sat = 1'b1;
 
 function automatic int open_file(string name, string mode = "r");
   int fd;
@@ -211,13 +211,15 @@ task automatic load_expected();
   int                   fd;
   int                   index;
   int                   side;
-  int                   sat[4];
-  logic [FE_BITS-1:0]   fe_word;
+  int                   sat       [4];
+  logic [  FE_BITS-1:0] fe_word;
   logic [SPEC_BITS-1:0] spec_word;
-  logic [OUT_BITS-1:0]  out_word;
+  logic [ OUT_BITS-1:0] out_word;
 
   fd = open_file("exp_fe.txt");
-  while ($fscanf(fd, "%d %h %d", index, fe_word, sat[0]) == 3) begin
+  while ($fscanf(
+      fd, "%d %h %d", index, fe_word, sat[0]
+  ) == 3) begin
     exp_fe[index]     = fe_word;
     exp_fe_sat[index] = sat[0];
   end
@@ -232,8 +234,9 @@ task automatic load_expected();
   $fclose(fd);
 
   fd = open_file("exp_out.txt");
-  while ($fscanf(fd, "%d %d %h %d %d %d %d", index, side, out_word, sat[0], sat[1], sat[2], sat[3])
-         == 7) begin
+  while ($fscanf(
+      fd, "%d %d %h %d %d %d %d", index, side, out_word, sat[0], sat[1], sat[2], sat[3]
+  ) == 7) begin
     exp_out[index]  = out_word;
     exp_side[index] = side;
     for (int i = 0; i < 4; i++) exp_sat[index][i] = sat[i];
@@ -249,21 +252,29 @@ endtask
 // Every accepted ADC word gets an index and enters the queue of each stream.
 // A datapath reset loses the words still in flight, so the queues are cleared
 // on every edge that samples the reset low.
-longint      cycle = 0;
-int          presented = 0;
-int          accepted = 0;
-int          in_flight_index[NSTREAM][$];
-longint      in_flight_cycle[NSTREAM][$];
-int          latency[NSTREAM];
-int          seen_words[NSTREAM];
-int          lost_words = 0;
-int          swap_at[$];
-bit          swap_now = 1'b0;
-int          dump_fd = 0;
-bit          lost[int];
+longint cycle = 0;
+int presented = 0;
+int accepted = 0;
+int in_flight_index[NSTREAM][$];
+longint in_flight_cycle[NSTREAM][$];
+int latency[NSTREAM];
+int seen_words[NSTREAM];
+int lost_words = 0;
+int swap_at[$];
+bit swap_now = 1'b0;
+int dump_fd = 0;
+bit lost[int];
 logic [OUT_BITS-1:0] got_out[int];
-string       stream_name[NSTREAM] = '{"fe", "spec", "wspec", "out", "sat_fft", "sat_cmul",
-                                      "sat_ifft", "sat_ifo"};
+string stream_name[NSTREAM] = '{
+    "fe",
+    "spec",
+    "wspec",
+    "out",
+    "sat_fft",
+    "sat_cmul",
+    "sat_ifft",
+    "sat_ifo"
+};
 
 initial begin
   for (int s = 0; s < NSTREAM; s++) begin
@@ -284,8 +295,13 @@ function automatic int take(int stream);
   checks++;
   if (latency[stream] < 0) latency[stream] = int'(cycle - taken);
   else if (latency[stream] != int'(cycle - taken))
-    fail($sformatf("%s: word %0d latency %0d, earlier words %0d", stream_name[stream], index,
-                   cycle - taken, latency[stream]));
+    fail($sformatf(
+         "%s: word %0d latency %0d, earlier words %0d",
+         stream_name[stream],
+         index,
+         cycle - taken,
+         latency[stream]
+         ));
   seen_words[stream]++;
   return index;
 endfunction
@@ -325,110 +341,109 @@ always @(posedge clk) begin
     if (!cfg_rst_n) bank <= 1'b0;
   end else begin
 
-  // Front end output, and swaps tied to its words
-  if (fe_valid) begin
-    index = take(STREAM_FE);
-    if (index >= 0) begin
-      if (!exp_fe.exists(index)) fail($sformatf("fe: no expected word %0d", index));
-      else begin
-        compare_wide("fe", index, SPEC_BITS'(fe_data), SPEC_BITS'(exp_fe[index]), FE_BITS);
-        check_int($sformatf("fe saturation, word %0d", index), fe_sat, exp_fe_sat[index]);
+    // Front end output, and swaps tied to its words
+    if (fe_valid) begin
+      index = take(STREAM_FE);
+      if (index >= 0) begin
+        if (!exp_fe.exists(index)) fail($sformatf("fe: no expected word %0d", index));
+        else begin
+          compare_wide("fe", index, SPEC_BITS'(fe_data), SPEC_BITS'(exp_fe[index]), FE_BITS);
+          check_int($sformatf("fe saturation, word %0d", index), fe_sat, exp_fe_sat[index]);
+        end
+        if (dump_fd != 0) $fdisplay(dump_fd, "fe %0d %h %0d", index, fe_data, fe_sat);
+        if (swap_at.size() > 0 && swap_at[0] == index) begin
+          void'(swap_at.pop_front());
+          bank <= ~bank;
+        end
       end
-      if (dump_fd != 0) $fdisplay(dump_fd, "fe %0d %h %0d", index, fe_data, fe_sat);
-      if (swap_at.size() > 0 && swap_at[0] == index) begin
-        void'(swap_at.pop_front());
-        bank <= ~bank;
+    end
+    if (swap_now) begin
+      swap_now = 1'b0;
+      bank <= ~bank;
+    end
+    if (gen_sts.swap_req) bank <= ~bank;
+    if (!cfg_rst_n) bank <= 1'b0;
+
+    // Spectra
+    if (spec_valid) begin
+      index = take(STREAM_SPEC);
+      if (index >= 0 && check_spec) begin
+        compare_wide("spectrum", index, SPEC_BITS'(spec), exp_spec[index], SPEC_BITS);
+        check_int($sformatf("spectrum side, word %0d", index), spec_side, exp_side[index]);
       end
     end
-  end
-  if (swap_now) begin
-    swap_now = 1'b0;
-    bank <= ~bank;
-  end
-  if (gen_sts.swap_req) bank <= ~bank;
-  if (!cfg_rst_n) bank <= 1'b0;
-
-  // Spectra
-  if (spec_valid) begin
-    index = take(STREAM_SPEC);
-    if (index >= 0 && check_spec) begin
-      compare_wide("spectrum", index, SPEC_BITS'(spec), exp_spec[index], SPEC_BITS);
-      check_int($sformatf("spectrum side, word %0d", index), spec_side, exp_side[index]);
-    end
-  end
-  if (wspec_valid) begin
-    index = take(STREAM_WSPEC);
-    if (index >= 0 && check_spec) begin
-      compare_wide("weighted spectrum", index, SPEC_BITS'(wspec), exp_wspec[index], SPEC_BITS);
-      check_int($sformatf("weighted spectrum side, word %0d", index), wspec_side,
-                exp_side[index]);
-    end
-  end
-
-  // Saturation counts
-  if (sat_fft_valid) begin
-    index = take(STREAM_SAT_FFT);
-    if (index >= 0 && check_sat)
-      check_int($sformatf("fft saturation, word %0d", index), sat_fft, exp_sat[index][0]);
-  end
-  if (sat_cmul_valid) begin
-    index = take(STREAM_SAT_CMUL);
-    if (index >= 0 && check_sat)
-      check_int($sformatf("cmul saturation, word %0d", index), sat_cmul, exp_sat[index][1]);
-  end
-  if (sat_ifft_valid) begin
-    index = take(STREAM_SAT_IFFT);
-    if (index >= 0 && check_sat)
-      check_int($sformatf("ifft saturation, word %0d", index), sat_ifft, exp_sat[index][2]);
-  end
-  if (sat_ifo_valid) begin
-    index = take(STREAM_SAT_IFO);
-    if (index >= 0 && check_sat)
-      check_int($sformatf("ifo saturation, word %0d", index), sat_ifo, exp_sat[index][3]);
-  end
-
-  // Compensated output
-  if (out_valid) begin
-    index = take(STREAM_OUT);
-    if (index >= 0) begin
-      if (!exp_out.exists(index)) fail($sformatf("out: no expected word %0d", index));
-      else begin
-        compare_wide("output", index, SPEC_BITS'(out_data), SPEC_BITS'(exp_out[index]),
-                     OUT_BITS);
-        check_int($sformatf("output side, word %0d", index), out_side, exp_side[index]);
+    if (wspec_valid) begin
+      index = take(STREAM_WSPEC);
+      if (index >= 0 && check_spec) begin
+        compare_wide("weighted spectrum", index, SPEC_BITS'(wspec), exp_wspec[index], SPEC_BITS);
+        check_int($sformatf("weighted spectrum side, word %0d", index), wspec_side,
+                  exp_side[index]);
       end
-      got_out[index] = out_data;
-      if (dump_fd != 0) $fdisplay(dump_fd, "out %0d %h", index, out_data);
     end
-  end
 
-  // Words accepted on this edge
-  if (dp_rst_n && adc_valid) begin
-    for (int s = 0; s < NSTREAM; s++) begin
-      in_flight_index[s].push_back(accepted);
-      in_flight_cycle[s].push_back(cycle);
+    // Saturation counts
+    if (sat_fft_valid) begin
+      index = take(STREAM_SAT_FFT);
+      if (index >= 0 && check_sat)
+        check_int($sformatf("fft saturation, word %0d", index), sat_fft, exp_sat[index][0]);
     end
-    accepted++;
-  end
-  if (adc_valid) presented++;
+    if (sat_cmul_valid) begin
+      index = take(STREAM_SAT_CMUL);
+      if (index >= 0 && check_sat)
+        check_int($sformatf("cmul saturation, word %0d", index), sat_cmul, exp_sat[index][1]);
+    end
+    if (sat_ifft_valid) begin
+      index = take(STREAM_SAT_IFFT);
+      if (index >= 0 && check_sat)
+        check_int($sformatf("ifft saturation, word %0d", index), sat_ifft, exp_sat[index][2]);
+    end
+    if (sat_ifo_valid) begin
+      index = take(STREAM_SAT_IFO);
+      if (index >= 0 && check_sat)
+        check_int($sformatf("ifo saturation, word %0d", index), sat_ifo, exp_sat[index][3]);
+    end
 
-  // Words lost to a datapath reset
-  if (!dp_rst_n) begin
-    lost_words += in_flight_index[STREAM_OUT].size();
-    foreach (in_flight_index[STREAM_OUT][i]) lost[in_flight_index[STREAM_OUT][i]] = 1'b1;
-    for (int s = 0; s < NSTREAM; s++) begin
-      in_flight_index[s].delete();
-      in_flight_cycle[s].delete();
+    // Compensated output
+    if (out_valid) begin
+      index = take(STREAM_OUT);
+      if (index >= 0) begin
+        if (!exp_out.exists(index)) fail($sformatf("out: no expected word %0d", index));
+        else begin
+          compare_wide("output", index, SPEC_BITS'(out_data), SPEC_BITS'(exp_out[index]), OUT_BITS);
+          check_int($sformatf("output side, word %0d", index), out_side, exp_side[index]);
+        end
+        got_out[index] = out_data;
+        if (dump_fd != 0) $fdisplay(dump_fd, "out %0d %h", index, out_data);
+      end
     end
-  end
+
+    // Words accepted on this edge
+    if (dp_rst_n && adc_valid) begin
+      for (int s = 0; s < NSTREAM; s++) begin
+        in_flight_index[s].push_back(accepted);
+        in_flight_cycle[s].push_back(cycle);
+      end
+      accepted++;
+    end
+    if (adc_valid) presented++;
+
+    // Words lost to a datapath reset
+    if (!dp_rst_n) begin
+      lost_words += in_flight_index[STREAM_OUT].size();
+      foreach (in_flight_index[STREAM_OUT][i]) lost[in_flight_index[STREAM_OUT][i]] = 1'b1;
+      for (int s = 0; s < NSTREAM; s++) begin
+        in_flight_index[s].delete();
+        in_flight_cycle[s].delete();
+      end
+    end
   end
 end
 
 // Generator status since the last start
-int gen_clamps = 0;
-int gen_requests = 0;
-int gen_done = 0;
-int gen_busy_clocks = 0;
+int     gen_clamps = 0;
+int     gen_requests = 0;
+int     gen_done = 0;
+int     gen_busy_clocks = 0;
 longint gen_start_cycle = 0;
 longint gen_request_cycle = 0;
 
@@ -480,21 +495,23 @@ task automatic next_clock();
 endtask
 
 task automatic run_script(string name);
-  int                  fd;
-  int                  code;
-  string               line;
-  string               command;
-  string               text;
-  int                  a;
-  int                  b;
-  int                  c;
-  int                  d;
-  int                  gaps[$];
-  logic [ADC_BITS-1:0] word;
-  logic [1023:0]       wide;
+  int                   fd;
+  int                   code;
+  string                line;
+  string                command;
+  string                text;
+  int                   a;
+  int                   b;
+  int                   c;
+  int                   d;
+  int                   gaps    [$];
+  logic  [ADC_BITS-1:0] word;
+  logic  [      1023:0] wide;
 
   fd = open_file(name);
-  while ($fgets(line, fd) > 0) begin
+  while ($fgets(
+      line, fd
+  ) > 0) begin
     if (line.len() < 2 || line[0] == "#") continue;
     code = $sscanf(line, "%s", command);
     case (command)
@@ -537,7 +554,7 @@ task automatic run_script(string name);
         void'($sscanf(line, "%s %d", command, a));
         swap_at.push_back(a);
       end
-      "B": swap_now = 1'b1;
+      "B":     swap_now = 1'b1;
       "Q": begin
         a = 0;
         next_clock();
@@ -561,7 +578,7 @@ task automatic run_script(string name);
       "M": begin
         void'($sscanf(line, "%s %s", command, text));
         case (text)
-          "none": u_src.set_gaps_none();
+          "none":  u_src.set_gaps_none();
           "periodic": begin
             void'($sscanf(line, "%s %s %d %d", command, text, a, b));
             u_src.set_gaps_periodic(a, b);
@@ -596,10 +613,10 @@ task automatic run_script(string name);
         rd_index = LOG2N'(b);
         next_clock();
         next_clock();
-        check_int($sformatf("bank read back, pol %0d index %0d, real", a, b),
-                  longint'($signed(rd_data[WF-1:0])), c);
-        check_int($sformatf("bank read back, pol %0d index %0d, imaginary", a, b),
-                  longint'($signed(rd_data[2*WF-1:WF])), d);
+        check_int($sformatf("bank read back, pol %0d index %0d, real", a, b), longint'($signed(
+                  rd_data[WF-1:0])), c);
+        check_int($sformatf("bank read back, pol %0d index %0d, imaginary", a, b), longint'($signed(
+                  rd_data[2*WF-1:WF])), d);
       end
       "O": begin
         void'($sscanf(line, "%s %d %d %d", command, a, b, c));
@@ -639,7 +656,7 @@ task automatic run_script(string name);
           checks++;
           if (gen_sts.gen_busy || gen_sts.swap_req) fail("generator ran on an ignored start");
           for (int g = 0; g < G_COEF; g++)
-            if (gen_wr[g].valid) fail("generator wrote on an ignored start");
+          if (gen_wr[g].valid) fail("generator wrote on an ignored start");
           next_clock();
         end
       end
@@ -661,8 +678,7 @@ task automatic drain();
       break;
   end
   for (int s = 0; s < NSTREAM; s++) begin
-    check_int($sformatf("%s: words left in flight", stream_name[s]),
-              in_flight_index[s].size(), 0);
+    check_int($sformatf("%s: words left in flight", stream_name[s]), in_flight_index[s].size(), 0);
   end
 endtask
 
@@ -692,20 +708,22 @@ endtask
 
 // Output samples against the independent convolution, within a tolerance
 task automatic check_conv();
-  int  fd;
-  int  index;
-  int  pol;
-  int  k;
-  int  lines;
-  real want_re;
-  real want_im;
-  real tol;
-  real got_re;
-  real got_im;
+  int                    fd;
+  int                    index;
+  int                    pol;
+  int                    k;
+  int                    lines;
+  real                   want_re;
+  real                   want_im;
+  real                   tol;
+  real                   got_re;
+  real                   got_im;
   ce_t [NPOL-1:0][P-1:0] word;
-  fd = open_file("exp_conv.txt");
+  fd    = open_file("exp_conv.txt");
   lines = 0;
-  while ($fscanf(fd, "%d %d %d %f %f %f", index, pol, k, want_re, want_im, tol) == 6) begin
+  while ($fscanf(
+      fd, "%d %d %d %f %f %f", index, pol, k, want_re, want_im, tol
+  ) == 6) begin
     if (lost.exists(index)) continue;
     lines++;
     checks++;
@@ -718,8 +736,17 @@ task automatic check_conv();
     got_im = real'(word[pol][k].im);
     if (got_re - want_re > tol || want_re - got_re > tol || got_im - want_im > tol
         || want_im - got_im > tol)
-      fail($sformatf("word %0d pol %0d sample %0d: got (%0.0f, %0.0f), convolution (%0.2f, %0.2f), tolerance %0.2f",
-                     index, pol, k, got_re, got_im, want_re, want_im, tol));
+      fail($sformatf(
+           "word %0d pol %0d sample %0d: got (%0.0f, %0.0f), convolution (%0.2f, %0.2f), tolerance %0.2f",
+           index,
+           pol,
+           k,
+           got_re,
+           got_im,
+           want_re,
+           want_im,
+           tol
+           ));
   end
   $fclose(fd);
   check_int("convolution samples compared", lines > 0, 1);
@@ -729,28 +756,28 @@ endtask
 // SNR of the output and of the double-precision filter against the ideal
 // output, each after its best complex gain, per polarization
 task automatic check_snr(real limit_db);
-  int  fd;
-  int  index;
-  int  pol;
-  int  k;
-  int  samples[NPOL];
-  real ref_re;
-  real ref_im;
-  real flt_re;
-  real flt_im;
-  real y_re;
-  real y_im;
-  real ref_power[NPOL];
-  real out_power[NPOL];
-  real out_cross_re[NPOL];
-  real out_cross_im[NPOL];
-  real flt_power[NPOL];
-  real flt_cross_re[NPOL];
-  real flt_cross_im[NPOL];
-  real out_err;
-  real flt_err;
-  real out_snr;
-  real flt_snr;
+  int                    fd;
+  int                    index;
+  int                    pol;
+  int                    k;
+  int                    samples     [NPOL];
+  real                   ref_re;
+  real                   ref_im;
+  real                   flt_re;
+  real                   flt_im;
+  real                   y_re;
+  real                   y_im;
+  real                   ref_power   [NPOL];
+  real                   out_power   [NPOL];
+  real                   out_cross_re[NPOL];
+  real                   out_cross_im[NPOL];
+  real                   flt_power   [NPOL];
+  real                   flt_cross_re[NPOL];
+  real                   flt_cross_im[NPOL];
+  real                   out_err;
+  real                   flt_err;
+  real                   out_snr;
+  real                   flt_snr;
   ce_t [NPOL-1:0][P-1:0] word;
 
   for (int i = 0; i < NPOL; i++) begin
@@ -764,8 +791,9 @@ task automatic check_snr(real limit_db);
     flt_cross_im[i] = 0.0;
   end
   fd = open_file("exp_snr.txt");
-  while ($fscanf(fd, "%d %d %d %f %f %f %f", index, pol, k, ref_re, ref_im, flt_re, flt_im) == 7)
-  begin
+  while ($fscanf(
+      fd, "%d %d %d %f %f %f %f", index, pol, k, ref_re, ref_im, flt_re, flt_im
+  ) == 7) begin
     if (lost.exists(index)) continue;
     if (!got_out.exists(index)) begin
       fail($sformatf("SNR: output word %0d never seen", index));
@@ -775,11 +803,11 @@ task automatic check_snr(real limit_db);
     y_re = real'(word[pol][k].re);
     y_im = real'(word[pol][k].im);
     samples[pol]++;
-    ref_power[pol]    += ref_re * ref_re + ref_im * ref_im;
-    out_power[pol]    += y_re * y_re + y_im * y_im;
+    ref_power[pol] += ref_re * ref_re + ref_im * ref_im;
+    out_power[pol] += y_re * y_re + y_im * y_im;
     out_cross_re[pol] += y_re * ref_re + y_im * ref_im;
     out_cross_im[pol] += y_re * ref_im - y_im * ref_re;
-    flt_power[pol]    += flt_re * flt_re + flt_im * flt_im;
+    flt_power[pol] += flt_re * flt_re + flt_im * flt_im;
     flt_cross_re[pol] += flt_re * ref_re + flt_im * ref_im;
     flt_cross_im[pol] += flt_re * ref_im - flt_im * ref_re;
   end
@@ -797,11 +825,16 @@ task automatic check_snr(real limit_db);
               - (flt_cross_re[i] * flt_cross_re[i] + flt_cross_im[i] * flt_cross_im[i]) / flt_power[i];
     out_snr = 10.0 * $log10(ref_power[i] / out_err);
     flt_snr = 10.0 * $log10(ref_power[i] / flt_err);
-    $display("SNR polarization %0d: output %0.3f dB, double precision %0.3f dB, penalty %0.3f dB (limit %0.2f dB, %0d samples)",
-             i, out_snr, flt_snr, flt_snr - out_snr, limit_db, samples[i]);
+    $display(
+        "SNR polarization %0d: output %0.3f dB, double precision %0.3f dB, penalty %0.3f dB (limit %0.2f dB, %0d samples)",
+        i, out_snr, flt_snr, flt_snr - out_snr, limit_db, samples[i]);
     if (flt_snr - out_snr > limit_db)
-      fail($sformatf("SNR penalty %0.3f dB on polarization %0d exceeds %0.2f dB", flt_snr - out_snr, i,
-                     limit_db));
+      fail($sformatf(
+           "SNR penalty %0.3f dB on polarization %0d exceeds %0.2f dB",
+           flt_snr - out_snr,
+           i,
+           limit_db
+           ));
   end
 endtask
 

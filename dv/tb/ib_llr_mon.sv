@@ -14,12 +14,12 @@ module ib_llr_mon
   input logic [WORD_BITS-1:0] i_tdata
 );
 
-  logic [WORD_BITS-1:0] words[$];
-  longint               word_cycles[$];
-  longint               cycle = 0;
-  int                   fd    = 0;
-  int                   count = 0;
-  int                   unknown_words = 0;
+  logic   [WORD_BITS-1:0] words             [$];
+  longint                 word_cycles       [$];
+  longint                 cycle = 0;
+  int                     fd = 0;
+  int                     count = 0;
+  int                     unknown_words = 0;
 
   // ---------------------------------------------------------------------------
   // Capture
@@ -67,7 +67,7 @@ module ib_llr_mon
 
   // LLR b of symbol s of polarization p in a captured word
   function automatic logic signed [W_LLR-1:0] llr(int index, int p, int s, int b);
-    return words[index][W_LLR * (4 * (SYMBOLS * p + s) + b) +: W_LLR];
+    return words[index][W_LLR*(4*(SYMBOLS*p+s)+b)+:W_LLR];
   endfunction
 
 endmodule

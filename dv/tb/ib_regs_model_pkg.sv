@@ -72,7 +72,8 @@ package ib_regs_model_pkg;
     add("CD_TONE", 12'h09C, RO, 0, '0, 32'h0000_0000);
     add("CD_SCAN_DISP", 12'h0A0, RO, 0, '0, 32'h0000_0000);
     add("TR_CTRL", 12'h0C0, STORE, 1, 32'h0000_FF03, 32'h0000_A400);
-    add("TR_BINS", 12'h0C4, STORE, 1, 32'h03FF_03FF, (32'((77 * N) / 160) << 16) | 32'((63 * N + 159) / 160));
+    add("TR_BINS", 12'h0C4, STORE, 1, 32'h03FF_03FF,
+        (32'((77 * N) / 160) << 16) | 32'((63 * N + 159) / 160));
     add("TR_PERIOD", 12'h0C8, STORE, 1, 32'hFFFF_FFFF, 32'h1249_2492);
     add("TR_PHASE", 12'h0CC, STORE, 1, 32'hFFFF_FFFF, 32'h0000_0000);
     add("TR_PERIOD_RD", 12'h0D0, RO, 0, '0, 32'h0000_0000);
@@ -101,8 +102,11 @@ package ib_regs_model_pkg;
     add("ACQ_CTRL", 12'h200, STORE, 0, 32'h0000_FF05, 32'h0000_1800);
     add("ACQ_STATUS", 12'h204, RO, 0, '0, 32'h0000_0000);
     // WINDOWS and RISE per build, from the register map
-    add("LOCK_CFG", 12'h208, STORE, 0, 32'hFFFF_FFFF,
-        {8'((N == 64) ? 192 : (N == 256) ? 115 : 90), 8'((N == 64) ? 16 : (N == 256) ? 10 : 8), 16'h0C00});
+    add("LOCK_CFG", 12'h208, STORE, 0, 32'hFFFF_FFFF, {
+        8'((N == 64) ? 192 : (N == 256) ? 115 : 90),
+        8'((N == 64) ? 16 : (N == 256) ? 10 : 8),
+        16'h0C00
+        });
     add("STATS_CTRL", 12'h240, ACTION, 0, '0, 32'h0000_0000);
     add("SNR_X", 12'h244, RO, 0, '0, 32'h0000_0000);
     add("SNR_Y", 12'h248, RO, 0, '0, 32'h0000_0000);

@@ -7,7 +7,7 @@
 // harness of the unit declares drive_cycle.
 
 localparam real CLK_PERIOD_NS = 3.125;
-localparam int  ERROR_PRINTS  = 20;
+localparam int ERROR_PRINTS = 20;
 
 // -----------------------------------------------------------------------------
 // Clock and watchdog
@@ -17,11 +17,11 @@ logic clk = 1'b0;
 always #(CLK_PERIOD_NS / 2) clk = ~clk;
 
 ib_watchdog #(
-    .IDLE_CYCLES (0),
-    .TOTAL_CYCLES(MAX_CYCLES + 100)
+  .IDLE_CYCLES (0),
+  .TOTAL_CYCLES(MAX_CYCLES + 100)
 ) u_watchdog (
-    .i_clk     (clk),
-    .i_progress(1'b1)
+  .i_clk     (clk),
+  .i_progress(1'b1)
 );
 
 // -----------------------------------------------------------------------------
@@ -30,7 +30,7 @@ ib_watchdog #(
 string builddir = ".";
 int    checks = 0;
 int    errors = 0;
-int    sizes[$];
+int    sizes          [$];
 int    n_cycles = 0;
 
 // A failure outside a counted check

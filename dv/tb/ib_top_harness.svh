@@ -37,67 +37,67 @@ logic                irq;
 always #1.5625 clk = ~clk;
 
 ib_rxeq_top u_dut (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_adc_valid (adc_valid),
-    .i_adc_xi    (adc[0*P*W_ADC+:P*W_ADC]),
-    .i_adc_xq    (adc[1*P*W_ADC+:P*W_ADC]),
-    .i_adc_yi    (adc[2*P*W_ADC+:P*W_ADC]),
-    .i_adc_yq    (adc[3*P*W_ADC+:P*W_ADC]),
-    .i_psel      (psel),
-    .i_penable   (penable),
-    .i_pwrite    (pwrite),
-    .i_paddr     (paddr),
-    .i_pwdata    (pwdata),
-    .i_pstrb     (pstrb),
-    .i_pprot     (pprot),
-    .o_prdata    (prdata),
-    .o_pready    (pready),
-    .o_pslverr   (pslverr),
-    .o_llr_tvalid(llr_valid),
-    .o_llr_tdata (llr_data),
-    .o_irq       (irq)
+  .i_clk       (clk),
+  .i_rst_n     (rst_n),
+  .i_adc_valid (adc_valid),
+  .i_adc_xi    (adc[0*P*W_ADC+:P*W_ADC]),
+  .i_adc_xq    (adc[1*P*W_ADC+:P*W_ADC]),
+  .i_adc_yi    (adc[2*P*W_ADC+:P*W_ADC]),
+  .i_adc_yq    (adc[3*P*W_ADC+:P*W_ADC]),
+  .i_psel      (psel),
+  .i_penable   (penable),
+  .i_pwrite    (pwrite),
+  .i_paddr     (paddr),
+  .i_pwdata    (pwdata),
+  .i_pstrb     (pstrb),
+  .i_pprot     (pprot),
+  .o_prdata    (prdata),
+  .o_pready    (pready),
+  .o_pslverr   (pslverr),
+  .o_llr_tvalid(llr_valid),
+  .o_llr_tdata (llr_data),
+  .o_irq       (irq)
 );
 
 // -----------------------------------------------------------------------------
 // Stimulus and monitors
 // -----------------------------------------------------------------------------
 ib_adc_src u_adc (
-    .i_clk  (clk),
-    .o_valid(adc_valid),
-    .o_adc  (adc)
+  .i_clk  (clk),
+  .o_valid(adc_valid),
+  .o_adc  (adc)
 );
 
 ib_apb_bfm #(
-    .AW(AW)
+  .AW(AW)
 ) u_apb (
-    .i_clk    (clk),
-    .i_rst_n  (rst_n),
-    .o_psel   (psel),
-    .o_penable(penable),
-    .o_pwrite (pwrite),
-    .o_paddr  (paddr),
-    .o_pwdata (pwdata),
-    .o_pstrb  (pstrb),
-    .o_pprot  (pprot),
-    .i_prdata (prdata),
-    .i_pready (pready),
-    .i_pslverr(pslverr)
+  .i_clk    (clk),
+  .i_rst_n  (rst_n),
+  .o_psel   (psel),
+  .o_penable(penable),
+  .o_pwrite (pwrite),
+  .o_paddr  (paddr),
+  .o_pwdata (pwdata),
+  .o_pstrb  (pstrb),
+  .o_pprot  (pprot),
+  .i_prdata (prdata),
+  .i_pready (pready),
+  .i_pslverr(pslverr)
 );
 
 ib_llr_mon u_mon (
-    .i_clk   (clk),
-    .i_rst_n (rst_n),
-    .i_tvalid(llr_valid),
-    .i_tdata (llr_data)
+  .i_clk   (clk),
+  .i_rst_n (rst_n),
+  .i_tvalid(llr_valid),
+  .i_tdata (llr_data)
 );
 
 ib_watchdog #(
-    .IDLE_CYCLES (20000),
-    .TOTAL_CYCLES(WATCHDOG_CYCLES)
+  .IDLE_CYCLES (20000),
+  .TOTAL_CYCLES(WATCHDOG_CYCLES)
 ) u_watchdog (
-    .i_clk     (clk),
-    .i_progress(adc_valid | llr_valid | psel)
+  .i_clk     (clk),
+  .i_progress(adc_valid | llr_valid | psel)
 );
 
 // -----------------------------------------------------------------------------
@@ -192,10 +192,10 @@ endtask
 
 task automatic set_gaps(int mode, int a, int b);
   case (mode)
-    0: u_adc.set_gaps_none();
-    1: u_adc.set_gaps_periodic(a, b);
-    2: u_adc.set_gaps_random(a, b);
-    3: u_adc.set_gaps_burst(a, b);
+    0:       u_adc.set_gaps_none();
+    1:       u_adc.set_gaps_periodic(a, b);
+    2:       u_adc.set_gaps_random(a, b);
+    3:       u_adc.set_gaps_burst(a, b);
     default: $fatal(1, "%s: gap mode %0d", TB_NAME, mode);
   endcase
 endtask

@@ -10,7 +10,7 @@ module ib_watchdog #(
   input logic i_progress
 );
 
-  int unsigned idle_count  = 0;
+  int unsigned idle_count = 0;
   int unsigned total_count = 0;
 
   always @(posedge i_clk) begin

@@ -8,21 +8,21 @@ module ib_cdest
   import ib_cdest_pkg::*;
   import ib_cdest_table_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  cd_cfg_t                             i_cfg,
-    input  logic                                i_start,
-    input  logic                                i_bank,
-    output coef_wr_t    [G_COEF-1:0]            o_wr,
-    output cd_sts_t                             o_sts,
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  cd_cfg_t               i_cfg,
+  input  logic                  i_start,
+  input  logic                  i_bank,
+  output coef_wr_t [G_COEF-1:0] o_wr,
+  output cd_sts_t               o_sts,
 
-    // Scan
-    input  logic                                i_dp_rst_n,
-    input  logic                                i_scan_start,
-    input  logic                                i_swap_pending,
-    input  logic                                i_spec_valid,
-    input  cd_t         [NPOL-1:0][   N-1:0]    i_spec,
-    output logic signed [  W_DISP-1:0]          o_scan_disp
+  // Scan
+  input  logic                            i_dp_rst_n,
+  input  logic                            i_scan_start,
+  input  logic                            i_swap_pending,
+  input  logic                            i_spec_valid,
+  input  cd_t         [  NPOL-1:0][N-1:0] i_spec,
+  output logic signed [W_DISP-1:0]        o_scan_disp
 );
 
   localparam int QUARTER_N = N / 4;
@@ -60,8 +60,8 @@ module ib_cdest
 
   assign unused_cfg = i_cfg.scan;
 
-  assign start_ok = (i_start || scan_load) && i_cfg.src_gen && (state_r == GEN_IDLE);
-  assign disp_wide = (W_DISP + 1)'(i_cfg.disp);
+  assign start_ok   = (i_start || scan_load) && i_cfg.src_gen && (state_r == GEN_IDLE);
+  assign disp_wide  = (W_DISP + 1)'(i_cfg.disp);
 
   always_comb begin
     disp_over    = 1'b1;
@@ -167,22 +167,22 @@ module ib_cdest
   // Dispersion scan
   // ---------------------------------------------------------------------------
   ib_cdest_scan u_scan (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_dp_rst_n    (i_dp_rst_n),
-      .i_cfg         (i_cfg),
-      .i_start       (i_scan_start),
-      .i_spec_valid  (i_spec_valid),
-      .i_spec        (i_spec),
-      .i_gen_idle    (state_r == GEN_IDLE),
-      .i_gen_start   (i_start),
-      .i_swap_pending(i_swap_pending),
-      .o_busy        (scan_busy),
-      .o_done        (scan_done),
-      .o_clamp       (scan_clamp),
-      .o_load        (scan_load),
-      .o_disp        (scan_disp),
-      .o_tone        (scan_tone)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_dp_rst_n    (i_dp_rst_n),
+    .i_cfg         (i_cfg),
+    .i_start       (i_scan_start),
+    .i_spec_valid  (i_spec_valid),
+    .i_spec        (i_spec),
+    .i_gen_idle    (state_r == GEN_IDLE),
+    .i_gen_start   (i_start),
+    .i_swap_pending(i_swap_pending),
+    .o_busy        (scan_busy),
+    .o_done        (scan_done),
+    .o_clamp       (scan_clamp),
+    .o_load        (scan_load),
+    .o_disp        (scan_disp),
+    .o_tone        (scan_tone)
   );
 
   assign o_scan_disp = scan_disp;
@@ -194,12 +194,12 @@ module ib_cdest
   gen_row_t [3:0] fill_rows;
 
   ib_cdest_phasor u_phasor (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_go   (state_r == GEN_INIT),
-      .i_disp (disp_used_r),
-      .o_valid(fill_valid),
-      .o_rows (fill_rows)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_go   (state_r == GEN_INIT),
+    .i_disp (disp_used_r),
+    .o_valid(fill_valid),
+    .o_rows (fill_rows)
   );
 
   // ---------------------------------------------------------------------------
@@ -284,21 +284,21 @@ module ib_cdest
   end
 
   ib_cdest_store u_store_a (
-      .i_clk  (i_clk),
-      .i_shift(a_shift),
-      .i_rows (a_in),
-      .o_chain(a_chain),
-      .o_seg4 (a_seg4),
-      .o_seg7 (a_seg7)
+    .i_clk  (i_clk),
+    .i_shift(a_shift),
+    .i_rows (a_in),
+    .o_chain(a_chain),
+    .o_seg4 (a_seg4),
+    .o_seg7 (a_seg7)
   );
 
   ib_cdest_store u_store_b (
-      .i_clk  (i_clk),
-      .i_shift(b_shift),
-      .i_rows (b_in),
-      .o_chain(b_chain),
-      .o_seg4 (b_seg4),
-      .o_seg7 (b_seg7)
+    .i_clk  (i_clk),
+    .i_shift(b_shift),
+    .i_rows (b_in),
+    .o_chain(b_chain),
+    .o_seg4 (b_seg4),
+    .o_seg7 (b_seg7)
   );
 
   // ---------------------------------------------------------------------------
@@ -330,9 +330,9 @@ module ib_cdest
   // is delayed by three and the factor registered once.
   localparam int W_READ = $clog2(NROW + 1);
 
-  logic [2:0][W_READ-1:0] read_count_r;
-  factor_t [ROW-1:0][RMAX-1:0] factor_r;
-  factor_t [ROW-1:0][RMAX-1:0] factor_nxt;
+  logic    [    2:0][W_READ-1:0] read_count_r;
+  factor_t [ROW-1:0][  RMAX-1:0] factor_r;
+  factor_t [ROW-1:0][  RMAX-1:0] factor_nxt;
 
   always_ff @(posedge i_clk) begin
     read_count_r <= {read_count_r[1:0], W_READ'(count_r)};
@@ -349,8 +349,8 @@ module ib_cdest
 
     // Exponents past one turn only occur on lanes whose factor is dropped
     if (offset < 0 || offset > QUARTER_N) offset = 0;
-    near     = TWIDDLE_COS[TWIDDLE_BASE+offset];
-    far      = TWIDDLE_COS[TWIDDLE_BASE+QUARTER_N-offset];
+    near = TWIDDLE_COS[TWIDDLE_BASE+offset];
+    far  = TWIDDLE_COS[TWIDDLE_BASE+QUARTER_N-offset];
     unique case (quadrant)
       0: begin
         f.re = near;
@@ -392,13 +392,14 @@ module ib_cdest
     int reversed;
     digits   = (N7 == 7) ? M : M - 1;
     reversed = 0;
-    for (int d = 0; d < digits; d++) reversed = reversed | (((c >> (2 * d)) & 3) << (2 * (digits - 1 - d)));
+    for (int d = 0; d < digits; d++)
+    reversed = reversed | (((c >> (2 * d)) & 3) << (2 * (digits - 1 - d)));
     return reversed + (p << (2 * digits));
   endfunction
 
   always_comb begin
     int t;
-    t = int'(read_count_r[2]);
+    t          = int'(read_count_r[2]);
     factor_nxt = '0;
     for (int g = 0; g < ROW; g++) begin
       for (int p = 0; p < RMAX; p++) begin
@@ -413,17 +414,17 @@ module ib_cdest
         pos        = 0;
         time_index = 0;
         if (!stage_dit && stage_last) begin
-          time_index = time_of(c, p);
+          time_index       = time_of(c, p);
           factor_nxt[g][p] = window(time_index, window_r);
         end else if (!stage_dit) begin
-          span = 1 << (2 * stage_dif);
+          span             = 1 << (2 * stage_dif);
           factor_nxt[g][p] = twiddle((c & ~(span - 1)) * p, 1'b1);
         end else if (stage_final) begin
           factor_nxt[g][p].re = W_FACTOR'(OUT_GAIN);
           factor_nxt[g][p].im = '0;
         end else begin
-          span = 1 << (2 * (stage_dif - 1));
-          pos = c + p * (stage_radix7 ? SEG7_WORDS : SEG4_WORDS);
+          span             = 1 << (2 * (stage_dif - 1));
+          pos              = c + p * (stage_radix7 ? SEG7_WORDS : SEG4_WORDS);
           factor_nxt[g][p] = twiddle(((pos >> 2) & ~(span - 1)) * (pos & 3), 1'b0);
         end
         if (p >= radix) factor_nxt[g][p] = '0;
@@ -441,17 +442,17 @@ module ib_cdest
   gen_word_t [ROW-1:0][RMAX-1:0] bfly_out;
 
   ib_cdest_bfly u_bfly (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_radix7 (stage_radix7),
-      .i_inverse(!stage_dit),
-      .i_last   (stage_final),
-      .i_drop   (stage_dit ? 2'd0 : (stage_radix7 ? 2'd3 : 2'd2)),
-      .i_valid  (reading),
-      .i_words  (bfly_in),
-      .i_factor (factor_r),
-      .o_valid  (bfly_valid),
-      .o_words  (bfly_out)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_radix7 (stage_radix7),
+    .i_inverse(!stage_dit),
+    .i_last   (stage_final),
+    .i_drop   (stage_dit ? 2'd0 : (stage_radix7 ? 2'd3 : 2'd2)),
+    .i_valid  (reading),
+    .i_words  (bfly_in),
+    .i_factor (factor_r),
+    .o_valid  (bfly_valid),
+    .o_words  (bfly_out)
   );
 
   // write rows in the order of the write shift

@@ -7,17 +7,17 @@ module ib_cdest_bfly
   import ib_cdest_pkg::*;
   import ib_cdest_table_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_radix7,
-    input  logic                          i_inverse,
-    input  logic                          i_last,
-    input  logic      [    1:0]           i_drop,
-    input  logic                          i_valid,
-    input  gen_word_t [ROW-1:0][RMAX-1:0] i_words,
-    input  factor_t   [ROW-1:0][RMAX-1:0] i_factor,
-    output logic                          o_valid,
-    output gen_word_t [ROW-1:0][RMAX-1:0] o_words
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic                          i_radix7,
+  input  logic                          i_inverse,
+  input  logic                          i_last,
+  input  logic      [    1:0]           i_drop,
+  input  logic                          i_valid,
+  input  gen_word_t [ROW-1:0][RMAX-1:0] i_words,
+  input  factor_t   [ROW-1:0][RMAX-1:0] i_factor,
+  output logic                          o_valid,
+  output gen_word_t [ROW-1:0][RMAX-1:0] o_words
 );
 
   typedef logic signed [W_SUM-1:0] sum_t;
@@ -45,7 +45,7 @@ module ib_cdest_bfly
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
-  logic [4:0] valid_r;
+  logic      [    4:0]           valid_r;
   gen_word_t [ROW-1:0][RMAX-1:0] in_r;
 
   always_ff @(posedge i_clk) begin
@@ -77,17 +77,17 @@ module ib_cdest_bfly
       sum_word_t even_diff;
       sum_word_t odd_sum;
       sum_word_t odd_diff_j;
-      u0 = widen(in_r[g][0]);
-      u1 = widen(in_r[g][1]);
-      u2 = widen(in_r[g][2]);
-      u3 = widen(in_r[g][3]);
-      even_sum.re = u0.re + u2.re;
-      even_sum.im = u0.im + u2.im;
+      u0           = widen(in_r[g][0]);
+      u1           = widen(in_r[g][1]);
+      u2           = widen(in_r[g][2]);
+      u3           = widen(in_r[g][3]);
+      even_sum.re  = u0.re + u2.re;
+      even_sum.im  = u0.im + u2.im;
       even_diff.re = u0.re - u2.re;
       even_diff.im = u0.im - u2.im;
-      odd_sum.re = u1.re + u3.re;
-      odd_sum.im = u1.im + u3.im;
-      odd_diff_j = times_j('{im: u1.im - u3.im, re: u1.re - u3.re}, !i_inverse);
+      odd_sum.re   = u1.re + u3.re;
+      odd_sum.im   = u1.im + u3.im;
+      odd_diff_j   = times_j('{im: u1.im - u3.im, re: u1.re - u3.re}, !i_inverse);
       r4_r[g][0].re <= even_sum.re + odd_sum.re;
       r4_r[g][0].im <= even_sum.im + odd_sum.im;
       r4_r[g][1].re <= even_diff.re + odd_diff_j.re;

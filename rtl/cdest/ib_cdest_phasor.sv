@@ -7,12 +7,12 @@ module ib_cdest_phasor
   import ib_cdest_pkg::*;
   import ib_cdest_table_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_go,
-    input  logic signed [W_DISP-1:0] i_disp,
-    output logic                     o_valid,
-    output gen_row_t    [       3:0] o_rows
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  logic                     i_go,
+  input  logic signed [W_DISP-1:0] i_disp,
+  output logic                     o_valid,
+  output gen_row_t    [       3:0] o_rows
 );
 
   localparam int STEPS = N / FILL;
@@ -33,7 +33,7 @@ module ib_cdest_phasor
   phase_t              curv_product;
 
   assign curv_product = phase_t'(PHASE_STEP) * phase_t'(i_disp);
-  assign backward = (step_count_r >= W_STEP'(HALF));
+  assign backward     = (step_count_r >= W_STEP'(HALF));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -105,7 +105,7 @@ package ib_cdest_pkg;
     logic chunk_first;
     logic chunk_last;
     logic block_first;  // first block of the group
-    logic block_last;  // last block of the group
+    logic block_last;   // last block of the group
   } scan_flags_t;
 
   typedef enum logic [2:0] {

@@ -7,22 +7,22 @@ module ib_cdest_scan
   import ib_regs_pkg::*;
   import ib_cdest_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_dp_rst_n,
-    input  cd_cfg_t                       i_cfg,
-    input  logic                          i_start,
-    input  logic                          i_spec_valid,
-    input  cd_t         [NPOL-1:0][N-1:0] i_spec,
-    input  logic                          i_gen_idle,
-    input  logic                          i_gen_start,
-    input  logic                          i_swap_pending,
-    output logic                          o_busy,
-    output logic                          o_done,
-    output logic                          o_clamp,
-    output logic                          o_load,
-    output logic signed [   W_DISP-1:0]   o_disp,
-    output logic        [         31:0]   o_tone
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
+  input  logic                            i_dp_rst_n,
+  input  cd_cfg_t                         i_cfg,
+  input  logic                            i_start,
+  input  logic                            i_spec_valid,
+  input  cd_t         [  NPOL-1:0][N-1:0] i_spec,
+  input  logic                            i_gen_idle,
+  input  logic                            i_gen_start,
+  input  logic                            i_swap_pending,
+  output logic                            o_busy,
+  output logic                            o_done,
+  output logic                            o_clamp,
+  output logic                            o_load,
+  output logic signed [W_DISP-1:0]        o_disp,
+  output logic        [      31:0]        o_tone
 );
 
   localparam int LAST_CHUNK = SCAN_CHUNKS - 1;
@@ -50,30 +50,30 @@ module ib_cdest_scan
   // ---------------------------------------------------------------------------
   // Control state
   // ---------------------------------------------------------------------------
-  scan_state_e                     state_r;
-  logic        [      W_TIMER-1:0] timer_r;
-  logic        [             15:0] step_r;
-  logic        [ W_SCAN_COUNT-1:0] count_r;
-  logic        [              7:0] blocks_r;
-  logic signed [       W_CAND-1:0] group_base_r;
-  logic        [ W_SCAN_COUNT-1:0] group_first_r;
-  logic        [              7:0] taken_r;
-  logic                            streaming_r;
-  logic        [ W_SCAN_CHUNK-1:0] chunk_r;
-  logic                            block_first_r;
-  logic                            block_last_r;
+  scan_state_e                    state_r;
+  logic        [     W_TIMER-1:0] timer_r;
+  logic        [            15:0] step_r;
+  logic        [W_SCAN_COUNT-1:0] count_r;
+  logic        [             7:0] blocks_r;
+  logic signed [      W_CAND-1:0] group_base_r;
+  logic        [W_SCAN_COUNT-1:0] group_first_r;
+  logic        [             7:0] taken_r;
+  logic                           streaming_r;
+  logic        [W_SCAN_CHUNK-1:0] chunk_r;
+  logic                           block_first_r;
+  logic                           block_last_r;
 
-  logic                            start_ok;
-  logic                            all_taken;
-  logic                            chunk_end;
-  logic                            take;
-  logic                            more_groups;
-  logic                            finish;
+  logic                           start_ok;
+  logic                           all_taken;
+  logic                           chunk_end;
+  logic                           take;
+  logic                           more_groups;
+  logic                           finish;
 
-  assign start_ok    = i_start && i_dp_rst_n && (state_r == SCAN_IDLE);
-  assign all_taken   = (taken_r == blocks_r);
-  assign chunk_end   = streaming_r && (int'(chunk_r) == LAST_CHUNK);
-  assign take        = (state_r == SCAN_RUN) && !all_taken && i_spec_valid && (!streaming_r || chunk_end);
+  assign start_ok = i_start && i_dp_rst_n && (state_r == SCAN_IDLE);
+  assign all_taken = (taken_r == blocks_r);
+  assign chunk_end = streaming_r && (int'(chunk_r) == LAST_CHUNK);
+  assign take = (state_r == SCAN_RUN) && !all_taken && i_spec_valid && (!streaming_r || chunk_end);
   assign more_groups = (int'(group_first_r) + SCAN_LANES < int'(count_r));
   assign finish      = (state_r == SCAN_LOAD) && (!i_cfg.src_gen || (i_gen_idle && !i_swap_pending && !i_gen_start));
 
@@ -108,14 +108,14 @@ module ib_cdest_scan
       unique case (state_r)
         SCAN_IDLE: begin
           if (start_ok) begin
-            state_r       <= SCAN_SET;
-            timer_r       <= '0;
-            step_r        <= i_cfg.scan_step;
+            state_r <= SCAN_SET;
+            timer_r <= '0;
+            step_r <= i_cfg.scan_step;
             count_r       <= (i_cfg.scan_count == 8'd0) ? W_SCAN_COUNT'(1) : W_SCAN_COUNT'(i_cfg.scan_count);
-            blocks_r      <= (i_cfg.scan_blocks == 8'd0) ? 8'd1 : i_cfg.scan_blocks;
-            group_base_r  <= W_CAND'(i_cfg.scan_base);
+            blocks_r <= (i_cfg.scan_blocks == 8'd0) ? 8'd1 : i_cfg.scan_blocks;
+            group_base_r <= W_CAND'(i_cfg.scan_base);
             group_first_r <= '0;
-            taken_r       <= '0;
+            taken_r <= '0;
           end
         end
         SCAN_SET: begin
@@ -184,7 +184,7 @@ module ib_cdest_scan
   // ---------------------------------------------------------------------------
   // Tone products
   // ---------------------------------------------------------------------------
-  scan_flags_t read_flags;
+  scan_flags_t       read_flags;
   scan_flags_t [2:0] flags_r;
 
   always_comb begin
@@ -254,19 +254,19 @@ module ib_cdest_scan
 
   for (genvar g = 0; g < SCAN_LANES; g++) begin : g_lane
     ib_cdest_scan_lane #(
-        .LANE(g)
+      .LANE(g)
     ) u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (run_rst_n),
-        .i_group_base (group_base_r),
-        .i_step       (step_r),
-        .i_read       (read_flags),
-        .i_prod_flags (flags_r[2]),
-        .i_prod       (prod_r),
-        .o_score_valid(lane_valid[g]),
-        .o_score      (lane_score[g]),
-        .o_disp       (lane_disp[g]),
-        .o_over       (lane_over[g])
+      .i_clk        (i_clk),
+      .i_rst_n      (run_rst_n),
+      .i_group_base (group_base_r),
+      .i_step       (step_r),
+      .i_read       (read_flags),
+      .i_prod_flags (flags_r[2]),
+      .i_prod       (prod_r),
+      .o_score_valid(lane_valid[g]),
+      .o_score      (lane_score[g]),
+      .o_disp       (lane_disp[g]),
+      .o_over       (lane_over[g])
     );
   end
 
@@ -288,9 +288,9 @@ module ib_cdest_scan
     return a;
   endfunction
 
-  entry_t [LEVELS:1][SCAN_LANES/2-1:0] tree_r;
-  logic   [LEVELS:1]                   tree_valid_r;
-  entry_t [SCAN_LANES-1:0]             leaves;
+  entry_t [      LEVELS:1][SCAN_LANES/2-1:0] tree_r;
+  logic   [      LEVELS:1]                   tree_valid_r;
+  entry_t [SCAN_LANES-1:0]                   leaves;
 
   always_comb begin
     for (int g = 0; g < SCAN_LANES; g++) begin
@@ -313,7 +313,8 @@ module ib_cdest_scan
     for (int i = 0; i < SCAN_LANES / 2; i++) tree_r[1][i] <= stronger(leaves[2*i], leaves[2*i+1]);
     for (int l = 2; l <= LEVELS; l++) begin
       tree_r[l] <= '0;
-      for (int i = 0; i < (SCAN_LANES >> l); i++) tree_r[l][i] <= stronger(tree_r[l-1][2*i], tree_r[l-1][2*i+1]);
+      for (int i = 0; i < (SCAN_LANES >> l); i++)
+      tree_r[l][i] <= stronger(tree_r[l-1][2*i], tree_r[l-1][2*i+1]);
     end
   end
 

@@ -7,19 +7,19 @@ module ib_cdest_scan_lane
   import ib_cdest_pkg::*;
   import ib_cdest_table_pkg::*;
 #(
-    parameter int LANE = 0
+  parameter int LANE = 0
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic signed [         W_CAND-1:0]         i_group_base,
-    input  logic        [               15:0]         i_step,
-    input  scan_flags_t                               i_read,
-    input  scan_flags_t                               i_prod_flags,
-    input  scan_prod_t  [      SCAN_BINS-1:0]         i_prod,
-    output logic                                      o_score_valid,
-    output logic        [        W_SCORE-1:0]         o_score,
-    output logic signed [         W_DISP-1:0]         o_disp,
-    output logic                                      o_over
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+  input  logic signed [   W_CAND-1:0] i_group_base,
+  input  logic        [         15:0] i_step,
+  input  scan_flags_t                 i_read,
+  input  scan_flags_t                 i_prod_flags,
+  input  scan_prod_t  [SCAN_BINS-1:0] i_prod,
+  output logic                        o_score_valid,
+  output logic        [  W_SCORE-1:0] o_score,
+  output logic signed [   W_DISP-1:0] o_disp,
+  output logic                        o_over
 );
 
   localparam int SLOPE = PHASE_STEP * 7 * N / 4;
@@ -45,16 +45,16 @@ module ib_cdest_scan_lane
   // ---------------------------------------------------------------------------
   // Candidate and ramp step
   // ---------------------------------------------------------------------------
-  logic        [        W_CAND-1:0] lane_step_r;
-  logic signed [        W_CAND-1:0] raw_r;
-  logic signed [        W_DISP-1:0] disp_r;
-  logic                             over_r;
-  turn_t                            sigma_r;
-  turn_t                            chunk_step_r;
-  turn_t       [     SCAN_BINS-1:0] offset_r;
-  logic signed [        W_RAMP-1:0] ramp_low_r;
-  logic signed [        W_RAMP-1:0] ramp_high_r;
-  logic signed [        W_RAMP-1:0] ramp_product;
+  logic        [   W_CAND-1:0] lane_step_r;
+  logic signed [   W_CAND-1:0] raw_r;
+  logic signed [   W_DISP-1:0] disp_r;
+  logic                        over_r;
+  turn_t                       sigma_r;
+  turn_t                       chunk_step_r;
+  turn_t       [SCAN_BINS-1:0] offset_r;
+  logic signed [   W_RAMP-1:0] ramp_low_r;
+  logic signed [   W_RAMP-1:0] ramp_high_r;
+  logic signed [   W_RAMP-1:0] ramp_product;
 
   assign ramp_product = (ramp_high_r <<< SLOPE_SPLIT) + ramp_low_r;
 
@@ -67,7 +67,7 @@ module ib_cdest_scan_lane
     lane_step_r <= W_CAND'(i_step) * W_CAND'(LANE);
     raw_r       <= i_group_base + $signed(lane_step_r);
 
-    over_r <= 1'b1;
+    over_r      <= 1'b1;
     if (raw_r > W_CAND'(CD_LIMIT_PSNM)) begin
       disp_r <= W_DISP'(CD_LIMIT_PSNM);
     end else if (raw_r < -W_CAND'(CD_LIMIT_PSNM)) begin
@@ -78,9 +78,9 @@ module ib_cdest_scan_lane
     end
 
     // The slope product is split in two to keep each stage to one multiplier
-    ramp_low_r  <= W_RAMP'(disp_r) * W_RAMP'(SLOPE_LOW);
-    ramp_high_r <= W_RAMP'(disp_r) * W_RAMP'(SLOPE_HIGH);
-    sigma_r     <= W_SCAN_TURN'(ramp_product >>> 12);
+    ramp_low_r   <= W_RAMP'(disp_r) * W_RAMP'(SLOPE_LOW);
+    ramp_high_r  <= W_RAMP'(disp_r) * W_RAMP'(SLOPE_HIGH);
+    sigma_r      <= W_SCAN_TURN'(ramp_product >>> 12);
 
     chunk_step_r <= sigma_r << LOG2_BINS;
     for (int h = 0; h < SCAN_BINS; h++) offset_r[h] <= turn_t'(sigma_r * h);
@@ -89,12 +89,12 @@ module ib_cdest_scan_lane
   // ---------------------------------------------------------------------------
   // Ramp phase per bin
   // ---------------------------------------------------------------------------
-  turn_t                                chunk_base_r;
-  logic        [SCAN_BINS-1:0][W_SCAN_INDEX-1:0] index_r;
-  phasor_t     [SCAN_BINS-1:0]          phasor_r;
-  phasor_t     [SCAN_BINS-1:0]          phasor_d1_r;
-  phasor_t     [SCAN_BINS-1:0]          phasor_nxt;
-  turn_t                                chunk_base;
+  turn_t                                     chunk_base_r;
+  logic    [SCAN_BINS-1:0][W_SCAN_INDEX-1:0] index_r;
+  phasor_t [SCAN_BINS-1:0]                   phasor_r;
+  phasor_t [SCAN_BINS-1:0]                   phasor_d1_r;
+  phasor_t [SCAN_BINS-1:0]                   phasor_nxt;
+  turn_t                                     chunk_base;
 
   assign chunk_base = i_read.chunk_first ? '0 : chunk_base_r;
 
@@ -222,15 +222,15 @@ module ib_cdest_scan_lane
   // ---------------------------------------------------------------------------
   typedef logic signed [2*W_SCAN_ROUND-1:0] square_t;
 
-  corr_t                   shifted_re;
-  corr_t                   shifted_im;
-  round_t                  round_re_r;
-  round_t                  round_im_r;
-  square_t                 square_re_r;
-  square_t                 square_im_r;
-  logic    [W_SCORE-1:0]   energy_r;
-  logic    [W_SCORE-1:0]   score_r;
-  logic    [  W_SCORE:0]   score_sum;
+  corr_t                 shifted_re;
+  corr_t                 shifted_im;
+  round_t                round_re_r;
+  round_t                round_im_r;
+  square_t               square_re_r;
+  square_t               square_im_r;
+  logic    [W_SCORE-1:0] energy_r;
+  logic    [W_SCORE-1:0] score_r;
+  logic    [  W_SCORE:0] score_sum;
 
   assign shifted_re = (corr_re_r + corr_t'(1 << (SCAN_CORR_SHIFT - 1))) >>> SCAN_CORR_SHIFT;
   assign shifted_im = (corr_im_r + corr_t'(1 << (SCAN_CORR_SHIFT - 1))) >>> SCAN_CORR_SHIFT;

@@ -6,12 +6,12 @@ module ib_cdest_store
   import ib_pkg::*;
   import ib_cdest_pkg::*;
 (
-    input  logic                i_clk,
-    input  shift_e              i_shift,
-    input  gen_row_t [RMAX-1:0] i_rows,
-    output gen_row_t [RMAX-1:0] o_chain,
-    output gen_row_t [     3:0] o_seg4,
-    output gen_row_t [RMAX-1:0] o_seg7
+  input  logic                i_clk,
+  input  shift_e              i_shift,
+  input  gen_row_t [RMAX-1:0] i_rows,
+  output gen_row_t [RMAX-1:0] o_chain,
+  output gen_row_t [     3:0] o_seg4,
+  output gen_row_t [RMAX-1:0] o_seg7
 );
 
   localparam int SEG4 = NROW / 4;

@@ -6,30 +6,30 @@ module ib_cfo_cordic
   import ib_cfo_pkg::*;
   import ib_cfo_table_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                       i_start,
-  input  vector_t                    i_vector,
+  input logic    i_start,
+  input vector_t i_vector,
 
-  output logic                       o_done,
-  output logic signed [W_ANGLE-1:0]  o_angle
+  output logic                      o_done,
+  output logic signed [W_ANGLE-1:0] o_angle
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int W_NORM  = CORDIC_NORM + 2;
+  localparam int W_NORM = CORDIC_NORM + 2;
   localparam int W_SHIFT = $clog2(W_VECTOR + 1) + 1;
   localparam int W_COUNT = $clog2(CORDIC_ITER);
 
   localparam logic signed [W_ANGLE-1:0] HALF_TURN = {1'b1, {(W_ANGLE - 1) {1'b0}}};
 
   typedef logic signed [W_VECTOR-1:0] part_t;
-  typedef logic        [W_VECTOR-1:0] magnitude_t;
-  typedef logic signed [W_NORM-1:0]   norm_t;
+  typedef logic [W_VECTOR-1:0] magnitude_t;
+  typedef logic signed [W_NORM-1:0] norm_t;
   typedef logic signed [W_CORDIC-1:0] rotor_t;
-  typedef logic signed [W_ANGLE-1:0]  angle_t;
+  typedef logic signed [W_ANGLE-1:0] angle_t;
 
   if (CFO_ATAN_W != W_ANGLE || $size(CFO_ATAN) < CORDIC_ITER) begin : g_table_check
     $error("CORDIC angle table does not match the angle word");
@@ -40,12 +40,12 @@ module ib_cfo_cordic
   // ---------------------------------------------------------------------------
   // The bit length of max(|re|, |im|) is that of the OR of both magnitudes,
   // so no compare is needed.
-  magnitude_t                 magnitude;
-  logic [W_SHIFT-1:0]         bit_length;
-  logic                       length_valid_r;
-  vector_t                    length_vector_r;
-  logic                       zero_r;
-  logic signed [W_SHIFT-1:0]  shift_r;
+  magnitude_t                magnitude;
+  logic        [W_SHIFT-1:0] bit_length;
+  logic                      length_valid_r;
+  vector_t                   length_vector_r;
+  logic                      zero_r;
+  logic signed [W_SHIFT-1:0] shift_r;
 
   always_comb begin
     magnitude  = magnitude_t'(i_vector.re[W_VECTOR-1] ? -i_vector.re : i_vector.re)
@@ -109,16 +109,16 @@ module ib_cfo_cordic
   // ---------------------------------------------------------------------------
   // Iterations
   // ---------------------------------------------------------------------------
-  logic               busy_r;
-  logic [W_COUNT-1:0] count_r;
-  logic               zero_iter_r;
-  rotor_t             x_r;
-  rotor_t             y_r;
-  angle_t             angle_r;
-  rotor_t             x_shift;
-  rotor_t             y_shift;
-  angle_t             step;
-  logic               last;
+  logic                 busy_r;
+  logic   [W_COUNT-1:0] count_r;
+  logic                 zero_iter_r;
+  rotor_t               x_r;
+  rotor_t               y_r;
+  angle_t               angle_r;
+  rotor_t               x_shift;
+  rotor_t               y_shift;
+  angle_t               step;
+  logic                 last;
 
   assign x_shift = x_r >>> count_r;
   assign y_shift = y_r >>> count_r;
@@ -179,26 +179,28 @@ module ib_cfo_cordic
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // A new vector never arrives while the iterations run
-  a_no_overlap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    length_valid_r |-> !busy_r);
+  a_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) length_valid_r |-> !busy_r);
 
   // The normalized larger part lies from 2^15 to 2^16
-  a_norm_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_norm_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     length_valid_r && !zero_r |-> (start_x >= 0)
       && (start_x <= (rotor_t'(1) <<< (CORDIC_NORM + CORDIC_GUARD)))
       && ((start_x >= (rotor_t'(1) <<< (CORDIC_NORM + CORDIC_GUARD - 1)))
        || (start_y >= (rotor_t'(1) <<< (CORDIC_NORM + CORDIC_GUARD - 1)))
        || (start_y <= -(rotor_t'(1) <<< (CORDIC_NORM + CORDIC_GUARD - 1)))));
 
-  a_norm_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_norm_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     length_valid_r |-> (shifted_re == part_t'(norm_re)) && (shifted_im == part_t'(norm_im)));
 
   // x grows from a positive start and would turn negative on a wrap
-  a_rotor_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r |-> (x_r >= 0));
+  a_rotor_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> (x_r >= 0));
 
-  a_done_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |=> !o_done);
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 `endif
 
 endmodule

@@ -6,31 +6,31 @@ module ib_cfo_est
   import ib_pkg::*;
   import ib_cfo_pkg::*;
 (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Registered input word and its interval tags
-  input  logic                             i_load,
-  input  logic                             i_first,
-  input  logic                             i_last,
-  input  csym_t        [NPOL-1:0][S-1:0]   i_data,
+  input logic                    i_load,
+  input logic                    i_first,
+  input logic                    i_last,
+  input csym_t [NPOL-1:0][S-1:0] i_data,
 
-  output logic                             o_est_valid,
-  output logic         [NPOL-1:0][31:0]    o_est,
-  output logic signed  [W_FREQ-1:0]        o_est_combined
+  output logic                           o_est_valid,
+  output logic        [  NPOL-1:0][31:0] o_est,
+  output logic signed [W_FREQ-1:0]       o_est_combined
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int DEPTH = 11;    // input register to vector register
-  localparam int ACC   = 9;     // stage of the accumulation
-  localparam int NVEC  = NPOL + 1;
+  localparam int DEPTH = 11;  // input register to vector register
+  localparam int ACC = 9;  // stage of the accumulation
+  localparam int NVEC = NPOL + 1;
 
   localparam int EST_SHIFT = W_FREQ - W_ANGLE - 2;
 
-  typedef logic signed [W_ACC-1:0]      acc_part_t;
-  typedef logic signed [W_ACC:0]        acc_wide_t;
+  typedef logic signed [W_ACC-1:0] acc_part_t;
+  typedef logic signed [W_ACC:0] acc_wide_t;
   typedef logic signed [W_WORD_SUM-1:0] word_sum_t;
 
   localparam acc_part_t ACC_MAX = {1'b0, {(W_ACC - 1) {1'b1}}};
@@ -48,16 +48,16 @@ module ib_cfo_est
   logic [DEPTH:0] last;
 
   ib_stage_tag #(
-    .DEPTH (DEPTH)
+    .DEPTH(DEPTH)
   ) u_stage_tag (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_load  (i_load),
-    .i_first (i_first),
-    .i_last  (i_last),
-    .o_load  (load),
-    .o_first (first),
-    .o_last  (last)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_load (i_load),
+    .i_first(i_first),
+    .i_last (i_last),
+    .o_load (load),
+    .o_first(first),
+    .o_last (last)
   );
 
   // ---------------------------------------------------------------------------
@@ -77,16 +77,16 @@ module ib_cfo_est
     end
 
     ib_cfo_est_lane u_lane (
-      .i_clk               (i_clk),
-      .i_load_product      (load[0]),
-      .i_load_clip_product (load[1]),
-      .i_load_square       (load[2]),
-      .i_load_clip_square  (load[3]),
-      .i_load_fourth       (load[4]),
-      .i_load_result       (load[5]),
-      .i_late              (late),
-      .i_early             (early),
-      .o_fourth            (lane_fourth)
+      .i_clk              (i_clk),
+      .i_load_product     (load[0]),
+      .i_load_clip_product(load[1]),
+      .i_load_square      (load[2]),
+      .i_load_clip_square (load[3]),
+      .i_load_fourth      (load[4]),
+      .i_load_result      (load[5]),
+      .i_late             (late),
+      .i_early            (early),
+      .o_fourth           (lane_fourth)
     );
   end
 
@@ -106,25 +106,25 @@ module ib_cfo_est
     end
 
     ib_sum_tree #(
-      .NIN   (CFO_PAIRS),
-      .W_IN  (W_Q),
-      .W_OUT (W_WORD_SUM)
+      .NIN  (CFO_PAIRS),
+      .W_IN (W_Q),
+      .W_OUT(W_WORD_SUM)
     ) u_sum_re (
-      .i_clk  (i_clk),
-      .i_load (load[8:6]),
-      .i_data (part_re),
-      .o_sum  (word_re[p])
+      .i_clk (i_clk),
+      .i_load(load[8:6]),
+      .i_data(part_re),
+      .o_sum (word_re[p])
     );
 
     ib_sum_tree #(
-      .NIN   (CFO_PAIRS),
-      .W_IN  (W_Q),
-      .W_OUT (W_WORD_SUM)
+      .NIN  (CFO_PAIRS),
+      .W_IN (W_Q),
+      .W_OUT(W_WORD_SUM)
     ) u_sum_im (
-      .i_clk  (i_clk),
-      .i_load (load[8:6]),
-      .i_data (part_im),
-      .o_sum  (word_im[p])
+      .i_clk (i_clk),
+      .i_load(load[8:6]),
+      .i_data(part_im),
+      .o_sum (word_im[p])
     );
   end
 
@@ -167,8 +167,8 @@ module ib_cfo_est
   // ---------------------------------------------------------------------------
   // Vectors of a complete interval
   // ---------------------------------------------------------------------------
-  logic                      start_r;
-  vector_t [NVEC-1:0]        vector_r;
+  logic               start_r;
+  vector_t [NVEC-1:0] vector_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -192,26 +192,26 @@ module ib_cfo_est
   // ---------------------------------------------------------------------------
   // Angles
   // ---------------------------------------------------------------------------
-  logic [NVEC-1:0]                    done;
-  logic [NVEC-1:0][W_ANGLE-1:0]       angle;
+  logic [NVEC-1:0]              done;
+  logic [NVEC-1:0][W_ANGLE-1:0] angle;
 
   for (genvar v = 0; v < NVEC; v++) begin : g_cordic
     ib_cfo_cordic u_cordic (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_start  (start_r),
-      .i_vector (vector_r[v]),
-      .o_done   (done[v]),
-      .o_angle  (angle[v])
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (start_r),
+      .i_vector(vector_r[v]),
+      .o_done  (done[v]),
+      .o_angle (angle[v])
     );
   end
 
   // ---------------------------------------------------------------------------
   // Estimates, a quarter of the angle in turns per symbol
   // ---------------------------------------------------------------------------
-  logic                     est_valid_r;
-  logic [NPOL-1:0][31:0]    est_r;
-  logic signed [W_FREQ-1:0] est_combined_r;
+  logic                           est_valid_r;
+  logic        [  NPOL-1:0][31:0] est_r;
+  logic signed [W_FREQ-1:0]       est_combined_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,23 +238,41 @@ module ib_cfo_est
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // Accumulators move only with a word
-  a_acc_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(load[ACC]) |-> $stable(acc_r));
+  a_acc_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      load[ACC]
+  ) |-> $stable(
+      acc_r
+  ));
 
   // A saturating sum moves in the direction of the word sum and never wraps
   for (genvar p = 0; p < NPOL; p++) begin : g_acc_check
-    a_acc_no_wrap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load[ACC] && !first[ACC] |=>
-        (($past(word_re[p]) >= 0) ? (acc_r[p].re >= $past(acc_r[p].re)) : (acc_r[p].re <= $past(acc_r[p].re)))
-     && (($past(word_im[p]) >= 0) ? (acc_r[p].im >= $past(acc_r[p].im)) : (acc_r[p].im <= $past(acc_r[p].im))));
+    a_acc_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) load[ACC] && !first[ACC] |=> (($past(
+        word_re[p]
+    ) >= 0) ? (acc_r[p].re >= $past(
+        acc_r[p].re
+    )) : (acc_r[p].re <= $past(
+        acc_r[p].re
+    ))) && (($past(
+        word_im[p]
+    ) >= 0) ? (acc_r[p].im >= $past(
+        acc_r[p].im
+    )) : (acc_r[p].im <= $past(
+        acc_r[p].im
+    ))));
   end
 
   // The three CORDICs run in step
-  a_cordic_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (done == '0) || (done == '1));
+  a_cordic_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done == '0) || (done == '1));
 
-  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_est_valid |-> !$isunknown({o_est, o_est_combined}));
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_est_valid |-> !$isunknown(
+      {o_est, o_est_combined}
+  ));
 
   // The first word to reach the accumulator after reset starts an interval,
   // so the reset value of the accumulator is never read
@@ -265,10 +283,12 @@ module ib_cfo_est
     else if (load[ACC]) acc_loaded_r <= 1'b1;
   end
 
-  a_acc_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_acc_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load[ACC] && !acc_loaded_r |-> first[ACC]);
 
-  a_acc_vector: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_acc_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load[ACC+1] && last[ACC+1] |-> acc_loaded_r);
 `endif
 

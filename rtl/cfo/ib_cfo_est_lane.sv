@@ -6,21 +6,21 @@ module ib_cfo_est_lane
   import ib_pkg::*;
   import ib_cfo_pkg::*;
 (
-  input  logic                   i_clk,
+  input logic i_clk,
 
   // Stage loads, one per pipeline register
-  input  logic                   i_load_product,
-  input  logic                   i_load_clip_product,
-  input  logic                   i_load_square,
-  input  logic                   i_load_clip_square,
-  input  logic                   i_load_fourth,
-  input  logic                   i_load_result,
+  input logic i_load_product,
+  input logic i_load_clip_product,
+  input logic i_load_square,
+  input logic i_load_clip_square,
+  input logic i_load_fourth,
+  input logic i_load_result,
 
   // Later symbol u and earlier symbol v of the pair
-  input  csym_t   [NPOL-1:0]     i_late,
-  input  csym_t   [NPOL-1:0]     i_early,
+  input csym_t [NPOL-1:0] i_late,
+  input csym_t [NPOL-1:0] i_early,
 
-  output fourth_t [NPOL-1:0]     o_fourth
+  output fourth_t [NPOL-1:0] o_fourth
 );
 
   // ---------------------------------------------------------------------------
@@ -37,9 +37,9 @@ module ib_cfo_est_lane
   typedef logic signed [W_ZRAW-1:0] zraw_t;
   typedef logic signed [W_WRAW-1:0] wraw_t;
   typedef logic signed [W_QRAW-1:0] qraw_t;
-  typedef logic signed [W_Z-1:0]    z_t;
-  typedef logic signed [W_W-1:0]    w_t;
-  typedef logic signed [W_Q-1:0]    q_t;
+  typedef logic signed [W_Z-1:0] z_t;
+  typedef logic signed [W_W-1:0] w_t;
+  typedef logic signed [W_Q-1:0] q_t;
 
   // ---------------------------------------------------------------------------
   // Requantization
@@ -161,8 +161,12 @@ module ib_cfo_est_lane
     $error("estimator lane word lengths out of range");
   end
 
-  a_known: assert property (@(posedge i_clk)
-    i_load_result && !$isunknown({q_re_r, q_im_r}) |=> !$isunknown(o_fourth));
+  a_known :
+  assert property (@(posedge i_clk) i_load_result && !$isunknown(
+      {q_re_r, q_im_r}
+  ) |=> !$isunknown(
+      o_fourth
+  ));
 `endif
 
 endmodule

@@ -6,52 +6,52 @@ module ib_cfo_fine
   import ib_pkg::*;
   import ib_cfo_pkg::*;
 (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Words entering the unit and the phases that come back for them
-  input  logic                            i_valid,
-  input  ib_cpr_pkg::cpr_phase_t          i_phase,
+  input logic                   i_valid,
+  input ib_cpr_pkg::cpr_phase_t i_phase,
 
   // Settings and loop state
-  input  logic [W_FINE_SHIFT-1:0]         i_shift,
-  input  logic                            i_enable,
-  input  logic                            i_nco_load,
-  input  logic                            i_start,
-  input  logic                            i_taken,
+  input logic [W_FINE_SHIFT-1:0] i_shift,
+  input logic                    i_enable,
+  input logic                    i_nco_load,
+  input logic                    i_start,
+  input logic                    i_taken,
 
-  output logic                            o_pending,
-  output logic signed [W_FREQ-1:0]        o_step,
+  output logic                     o_pending,
+  output logic signed [W_FREQ-1:0] o_step,
 
   // Report stages for the keep decision
-  output logic                            o_diff_valid,
+  output logic o_diff_valid,
   output logic [NPOL-1:0][ib_cpr_pkg::NSEG-1:0][ib_cpr_pkg::W_PHASE_CPR-1:0] o_diff,
   output logic [ib_cpr_pkg::W_PHASE_CPR + $clog2(NPOL * ib_cpr_pkg::NSEG + 1)-1:0] o_advance,
-  output logic                            o_accept,
-  output logic                            o_fresh
+  output logic o_accept,
+  output logic o_fresh
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int NSEG      = ib_cpr_pkg::NSEG;
-  localparam int W_PH      = ib_cpr_pkg::W_PHASE_CPR;
-  localparam int NTERM     = NPOL * NSEG;
+  localparam int NSEG = ib_cpr_pkg::NSEG;
+  localparam int W_PH = ib_cpr_pkg::W_PHASE_CPR;
+  localparam int NTERM = NPOL * NSEG;
   localparam int W_ADVANCE = W_PH + $clog2(NTERM + 1);
   localparam int W_PRODUCT = W_ADVANCE + W_FINE_SCALE;
-  localparam int W_SUM     = W_FREQ + 1;
+  localparam int W_SUM = W_FREQ + 1;
 
   // round(2^21 / S): a word advance in 1/2048 turn, summed over both
   // polarizations, times this scale is twice the frequency error in Q0.32
   localparam int FINE_SCALE = ((1 << 22) / S + 1) / 2;
 
-  typedef logic [W_PH-1:0]                 seg_phase_t;
-  typedef logic signed [W_PH-1:0]          seg_diff_t;
-  typedef logic signed [W_ADVANCE-1:0]     advance_t;
-  typedef logic signed [W_PRODUCT-1:0]     product_t;
-  typedef logic signed [W_SUM-1:0]         sum_t;
-  typedef logic signed [W_FREQ-1:0]        freq_t;
-  typedef logic [W_FLIGHT-1:0]             flight_t;
+  typedef logic [W_PH-1:0] seg_phase_t;
+  typedef logic signed [W_PH-1:0] seg_diff_t;
+  typedef logic signed [W_ADVANCE-1:0] advance_t;
+  typedef logic signed [W_PRODUCT-1:0] product_t;
+  typedef logic signed [W_SUM-1:0] sum_t;
+  typedef logic signed [W_FREQ-1:0] freq_t;
+  typedef logic [W_FLIGHT-1:0] flight_t;
 
   localparam freq_t STEP_MAX = freq_t'(FREQ_LIMIT);
   localparam freq_t STEP_MIN = -freq_t'(FREQ_LIMIT);
@@ -94,14 +94,14 @@ module ib_cfo_fine
   // gives up long before a segment turns by half a turn, and a cycle slip
   // adds a quarter turn to one difference.
   seg_diff_t [NPOL-1:0][NSEG-1:0] diff_r;
-  logic                          diff_valid_r;
+  logic                           diff_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (phase_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
         for (int i = 0; i < NSEG; i++) begin
           seg_phase_t earlier;
-          earlier       = (i == 0) ? previous_r[p] : phase_r[p][(i+NSEG-1)%NSEG];
+          earlier = (i == 0) ? previous_r[p] : phase_r[p][(i+NSEG-1)%NSEG];
           diff_r[p][i] <= seg_diff_t'(phase_r[p][i] - earlier);
         end
       end
@@ -165,8 +165,8 @@ module ib_cfo_fine
   logic    accept;
   logic    use_step;
 
-  assign accept     = product_valid_r;
-  assign use_step   = accept && (blank_r == '0) && i_enable;
+  assign accept   = product_valid_r;
+  assign use_step = accept && (blank_r == '0) && i_enable;
   // The count saturates, which only matters when nothing returns the phases
   always_comb begin
     flight_nxt = flight_r;
@@ -227,8 +227,8 @@ module ib_cfo_fine
     end
   end
 
-  assign o_pending = pending_r;
-  assign o_step    = step_r;
+  assign o_pending    = pending_r;
+  assign o_step       = step_r;
 
   assign o_diff_valid = diff_valid_r;
   assign o_diff       = diff_r;
@@ -245,23 +245,31 @@ module ib_cfo_fine
   end
 
   // Every word sends exactly one phase back, so the count stays small
-  a_flight_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_flight_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_enable |-> (flight_r < flight_t'(LAT_CFO + LAT_CPR + 8)));
 
   // No step waits while the term is off or right after a load
-  a_off_clear: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && $past(i_nco_load || !i_enable) |-> !pending_r && (step_r == '0));
+  a_off_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_nco_load || !i_enable
+  ) |-> !pending_r && (step_r == '0));
 
   // The pending step stays within the frequency limit
-  a_step_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_step_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (step_r <= STEP_MAX) && (step_r >= STEP_MIN));
 
   // The NCO takes only a waiting step
-  a_taken: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_taken |-> pending_r);
+  a_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken |-> pending_r);
 
-  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({pending_r, step_r, flight_r, blank_r}));
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {pending_r, step_r, flight_r, blank_r}
+  ));
 `endif
 
 endmodule

@@ -10,38 +10,38 @@ module ib_cfo_keep
   parameter int W_PH      = ib_cpr_pkg::W_PHASE_CPR,
   parameter int W_ADVANCE = W_PH + $clog2(NPOL * NSEG + 1)
 ) (
-  input  logic                                  i_clk,
-  input  logic                                  i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Segment differences of a report, and its advance one clock later
-  input  logic                                  i_diff_valid,
-  input  logic signed [NPOL-1:0][NSEG-1:0][W_PH-1:0] i_diff,
-  input  logic signed [W_ADVANCE-1:0]           i_advance,
+  input logic                                            i_diff_valid,
+  input logic signed [     NPOL-1:0][NSEG-1:0][W_PH-1:0] i_diff,
+  input logic signed [W_ADVANCE-1:0]                     i_advance,
 
   // The report in the accept stage is not blanked
-  input  logic                                  i_accept,
-  input  logic                                  i_fresh,
-  input  logic                                  i_clear,
+  input logic i_accept,
+  input logic i_fresh,
+  input logic i_clear,
 
-  output logic                                  o_keep
+  output logic o_keep
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int NTERM      = NPOL * NSEG;
-  localparam int BLOCK      = block_words();
-  localparam int W_COUNT    = $clog2(BLOCK);
-  localparam int W_CLIP     = $clog2(KEEP_CLIP + 1);
-  localparam int W_REPORT   = W_CLIP + $clog2(NTERM + 1);
-  localparam int LIMIT      = KEEP_LIMIT * NTERM * BLOCK;
+  localparam int NTERM = NPOL * NSEG;
+  localparam int BLOCK = block_words();
+  localparam int W_COUNT = $clog2(BLOCK);
+  localparam int W_CLIP = $clog2(KEEP_CLIP + 1);
+  localparam int W_REPORT = W_CLIP + $clog2(NTERM + 1);
+  localparam int LIMIT = KEEP_LIMIT * NTERM * BLOCK;
 
-  typedef logic signed [W_PH-1:0]       seg_diff_t;
-  typedef logic [W_CLIP-1:0]            depart_t;
-  typedef logic [W_REPORT-1:0]          report_t;
-  typedef logic signed [W_ADVANCE-1:0]  advance_t;
+  typedef logic signed [W_PH-1:0] seg_diff_t;
+  typedef logic [W_CLIP-1:0] depart_t;
+  typedef logic [W_REPORT-1:0] report_t;
+  typedef logic signed [W_ADVANCE-1:0] advance_t;
   typedef logic signed [W_KEEP_SUM-1:0] keep_sum_t;
-  typedef logic [W_COUNT-1:0]           count_t;
+  typedef logic [W_COUNT-1:0] count_t;
 
   function automatic int block_words();
     int words;
@@ -78,9 +78,9 @@ module ib_cfo_keep
     if (i_diff_valid) begin
       for (int p = 0; p < NPOL; p++) begin
         for (int i = 0; i < NSEG; i++) begin
-          seg_diff_t earlier;
-          seg_diff_t turn;
-          logic [W_PH-1:0] size;
+          seg_diff_t            earlier;
+          seg_diff_t            turn;
+          logic      [W_PH-1:0] size;
           earlier = (i == 0) ? last_r[p] : seg_diff_t'(i_diff[p][i-1]);
           turn    = seg_diff_t'(i_diff[p][i]) - earlier;
           size    = turn[W_PH-1] ? W_PH'(-turn) : W_PH'(turn);
@@ -93,8 +93,8 @@ module ib_cfo_keep
   // ---------------------------------------------------------------------------
   // Report sums
   // ---------------------------------------------------------------------------
-  logic    depart_valid_r;
-  report_t report_r;
+  logic     depart_valid_r;
+  report_t  report_r;
   advance_t report_advance_r;
 
   always_ff @(posedge i_clk) begin
@@ -182,22 +182,28 @@ module ib_cfo_keep
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // The report sums arrive one clock ahead of the accept stage
-  a_report_align: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_accept |-> $past(depart_valid_r));
+  a_report_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_accept |-> $past(depart_valid_r));
 
   // A block ends with its last report, and only then
-  a_block_end: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_r |-> $past(use_report) && ($past(count_r) == count_t'(BLOCK - 1)));
+  a_block_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_r |-> $past(
+      use_report
+  ) && ($past(
+      count_r
+  ) == count_t'(BLOCK - 1)));
 
   // A clear leaves no level and no partial block
-  a_clear: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear |=> !keep_r && (count_r == '0) && !done_r);
 
-  a_sum_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_sum_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (depart_sum_r >= 0) && (depart_sum_r <= keep_sum_t'(KEEP_CLIP * NTERM * BLOCK)));
 
-  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({keep_r, count_r, done_r}));
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({keep_r, count_r, done_r}));
 `endif
 
 endmodule

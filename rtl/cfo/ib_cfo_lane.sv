@@ -6,16 +6,16 @@ module ib_cfo_lane
   import ib_pkg::*;
   import ib_cfo_table_pkg::*;
 (
-  input  logic                  i_clk,
+  input logic i_clk,
 
   // Stage loads, one per pipeline register
-  input  logic                  i_load_index,
-  input  logic                  i_load_phasor,
-  input  logic                  i_load_product,
-  input  logic                  i_load_result,
+  input logic i_load_index,
+  input logic i_load_phasor,
+  input logic i_load_product,
+  input logic i_load_result,
 
-  input  logic [W_PHASE-1:0]    i_phase,
-  input  csym_t [NPOL-1:0]      i_data,
+  input logic  [W_PHASE-1:0] i_phase,
+  input csym_t [   NPOL-1:0] i_data,
 
   output csym_t [NPOL-1:0]      o_data,
   output logic  [NPOL-1:0][1:0] o_clip
@@ -24,20 +24,20 @@ module ib_cfo_lane
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int W_INDEX  = CFO_SINE_ADDR + 2;     // quadrant and address
-  localparam int QUARTER  = 1 << CFO_SINE_ADDR;
+  localparam int W_INDEX = CFO_SINE_ADDR + 2;  // quadrant and address
+  localparam int QUARTER = 1 << CFO_SINE_ADDR;
   localparam int W_PHASOR = CFO_SINE_W + 1;
-  localparam int W_PROD   = W_SYM + W_PHASOR;
-  localparam int W_SUM    = W_PROD + 1;
-  localparam int SHIFT    = CFO_SINE_W - 1;
-  localparam int W_SHIFT  = W_SUM - SHIFT;
+  localparam int W_PROD = W_SYM + W_PHASOR;
+  localparam int W_SUM = W_PROD + 1;
+  localparam int SHIFT = CFO_SINE_W - 1;
+  localparam int W_SHIFT = W_SUM - SHIFT;
 
-  localparam logic signed [W_SUM-1:0] HALF       = W_SUM'(1) <<< (SHIFT - 1);
-  localparam logic signed [W_SYM-1:0] SYM_MAX    = {1'b0, {(W_SYM - 1) {1'b1}}};
-  localparam logic signed [W_SYM-1:0] SYM_MIN    = {1'b1, {(W_SYM - 1) {1'b0}}};
+  localparam logic signed [W_SUM-1:0] HALF = W_SUM'(1) <<< (SHIFT - 1);
+  localparam logic signed [W_SYM-1:0] SYM_MAX = {1'b0, {(W_SYM - 1) {1'b1}}};
+  localparam logic signed [W_SYM-1:0] SYM_MIN = {1'b1, {(W_SYM - 1) {1'b0}}};
 
   typedef logic signed [W_PHASOR-1:0] phasor_t;
-  typedef logic signed [W_PROD-1:0]   prod_t;
+  typedef logic signed [W_PROD-1:0] prod_t;
 
   // ---------------------------------------------------------------------------
   // Table index, phase rounded to the table grid
@@ -45,9 +45,9 @@ module ib_cfo_lane
   // The phase arrives late from the lane multiple of the frequency, so it is
   // registered as it stands, with the bit below the grid, and the rounding
   // carry is added in the table stage.
-  logic [W_INDEX:0]   grid_r;
-  logic [W_INDEX-1:0] index;
-  csym_t [NPOL-1:0]   index_data_r;
+  logic  [  W_INDEX:0] grid_r;
+  logic  [W_INDEX-1:0] index;
+  csym_t [   NPOL-1:0] index_data_r;
 
   always_ff @(posedge i_clk) begin
     if (i_load_index) begin
@@ -65,16 +65,16 @@ module ib_cfo_lane
   // ---------------------------------------------------------------------------
   // Quarter-wave table
   // ---------------------------------------------------------------------------
-  logic [1:0]             quadrant;
-  logic [CFO_SINE_ADDR:0] address;
-  logic [CFO_SINE_ADDR:0] address_mirror;
-  phasor_t                sine_low;
-  phasor_t                sine_high;
-  phasor_t                cos_nxt;
-  phasor_t                sin_nxt;
-  phasor_t                cos_r;
-  phasor_t                sin_r;
-  csym_t [NPOL-1:0]       phasor_data_r;
+  logic    [            1:0] quadrant;
+  logic    [CFO_SINE_ADDR:0] address;
+  logic    [CFO_SINE_ADDR:0] address_mirror;
+  phasor_t                   sine_low;
+  phasor_t                   sine_high;
+  phasor_t                   cos_nxt;
+  phasor_t                   sin_nxt;
+  phasor_t                   cos_r;
+  phasor_t                   sin_r;
+  csym_t   [       NPOL-1:0] phasor_data_r;
 
   assign quadrant       = index[W_INDEX-1-:2];
   assign address        = {1'b0, index[CFO_SINE_ADDR-1:0]};
@@ -133,11 +133,11 @@ module ib_cfo_lane
   // ---------------------------------------------------------------------------
   // Round, shift and saturate
   // ---------------------------------------------------------------------------
-  logic signed [W_SUM-1:0]      sum     [2*NPOL];
-  logic signed [W_SHIFT-1:0]    shifted [2*NPOL];
-  logic [2*NPOL-1:0]            over;
-  logic [2*NPOL-1:0]            under;
-  logic [2*NPOL-1:0][W_SYM-1:0] result;
+  logic signed [  W_SUM-1:0]            sum    [2*NPOL];
+  logic signed [W_SHIFT-1:0]            shifted[2*NPOL];
+  logic        [ 2*NPOL-1:0]            over;
+  logic        [ 2*NPOL-1:0]            under;
+  logic        [ 2*NPOL-1:0][W_SYM-1:0] result;
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -170,7 +170,8 @@ module ib_cfo_lane
     $error("sine table does not fit the phase word");
   end
 
-  a_phasor_range: assert property (@(posedge i_clk)
+  a_phasor_range :
+  assert property (@(posedge i_clk)
     i_load_phasor |-> (cos_nxt <= phasor_t'(1 <<< SHIFT)) && (cos_nxt >= -phasor_t'(1 <<< SHIFT))
                    && (sin_nxt <= phasor_t'(1 <<< SHIFT)) && (sin_nxt >= -phasor_t'(1 <<< SHIFT)));
 `endif

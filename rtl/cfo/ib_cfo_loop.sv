@@ -6,41 +6,41 @@ module ib_cfo_loop
   import ib_pkg::*;
   import ib_cfo_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Input word and its settings
-  input  logic                       i_valid,
-  input  logic                       i_freeze,
-  input  logic [W_AVG-1:0]           i_avg,
-  input  logic [3:0]                 i_gain,
-  input  logic                       i_gear,
-  input  logic                       i_fine_on,
-  input  logic                       i_preset_word,
+  input logic             i_valid,
+  input logic             i_freeze,
+  input logic [W_AVG-1:0] i_avg,
+  input logic [      3:0] i_gain,
+  input logic             i_gear,
+  input logic             i_fine_on,
+  input logic             i_preset_word,
 
   // Restart events, the CFO run level and the keep decision
-  input  logic                       i_singular,
-  input  logic                       i_acq_restart,
-  input  logic                       i_lock_loss,
-  input  logic                       i_cfo_run,
-  input  logic                       i_keep,
+  input logic i_singular,
+  input logic i_acq_restart,
+  input logic i_lock_loss,
+  input logic i_cfo_run,
+  input logic i_keep,
 
   // NCO frequency and the combined estimate
-  input  logic signed [W_FREQ-1:0]   i_freq,
-  input  logic                       i_est_valid,
-  input  logic signed [W_FREQ-1:0]   i_est,
-  input  logic [NPOL-1:0][W_FREQ-1:0] i_est_pol,
+  input logic signed [W_FREQ-1:0]             i_freq,
+  input logic                                 i_est_valid,
+  input logic signed [W_FREQ-1:0]             i_est,
+  input logic        [  NPOL-1:0][W_FREQ-1:0] i_est_pol,
 
   // Tags of the input word
-  output logic                       o_first,
-  output logic                       o_last,
-  output logic                       o_acq_word,
-  output logic                       o_nco_kept,
-  output logic                       o_start,
-  output logic                       o_apply,
-  output logic                       o_apply_step,
-  output logic signed [W_FREQ-1:0]   o_target,
-  output logic                       o_track
+  output logic                     o_first,
+  output logic                     o_last,
+  output logic                     o_acq_word,
+  output logic                     o_nco_kept,
+  output logic                     o_start,
+  output logic                     o_apply,
+  output logic                     o_apply_step,
+  output logic signed [W_FREQ-1:0] o_target,
+  output logic                     o_track
 );
 
   // ---------------------------------------------------------------------------
@@ -92,8 +92,8 @@ module ib_cfo_loop
   // Interval counter
   // ---------------------------------------------------------------------------
   logic [W_INDEX-1:0] index_r;
-  logic [W_AVG-1:0]   length_log2_r;
-  logic [W_AVG-1:0]   word_log2;
+  logic [  W_AVG-1:0] length_log2_r;
+  logic [  W_AVG-1:0] word_log2;
   logic [W_INDEX-1:0] last_index;
   logic               has_previous_r;
   logic               first;
@@ -170,16 +170,16 @@ module ib_cfo_loop
   // symbol on purpose: the fourth-power estimates are ambiguous by that much.
   typedef logic signed [W_GAP-1:0] gap_t;
 
-  gap_t               gap_r;
-  gap_t               limit;
-  logic               agree_r;
-  logic [W_GUARD-1:0] refused_r;
-  loop_mode_e         mode_r;
-  logic               keep_on;
-  logic               load_kept;
-  logic               fallback;
-  logic               load_taken;
-  logic               load_refused;
+  gap_t                     gap_r;
+  gap_t                     limit;
+  logic                     agree_r;
+  logic       [W_GUARD-1:0] refused_r;
+  loop_mode_e               mode_r;
+  logic                     keep_on;
+  logic                     load_kept;
+  logic                     fallback;
+  logic                     load_taken;
+  logic                     load_refused;
 
   assign limit = gap_t'({1'b0, GUARD_LIMIT[length_log2_r]});
 
@@ -190,11 +190,10 @@ module ib_cfo_loop
 
   // The keep level of the phase search skips the load only while its term
   // runs, because without it a kept residual would be left to the tracking
-  assign keep_on      = i_keep && i_fine_on;
-  assign fallback     = (refused_r == W_GUARD'(GUARD_WAIT));
-  assign load_kept    = update && !held && (mode_r == LOOP_LOAD) && keep_on;
-  assign load_taken   = update && !held && (mode_r == LOOP_LOAD) && !keep_on
-                     && (agree_r || fallback);
+  assign keep_on = i_keep && i_fine_on;
+  assign fallback = (refused_r == W_GUARD'(GUARD_WAIT));
+  assign load_kept = update && !held && (mode_r == LOOP_LOAD) && keep_on;
+  assign load_taken = update && !held && (mode_r == LOOP_LOAD) && !keep_on && (agree_r || fallback);
   assign load_refused = update && !held && (mode_r == LOOP_LOAD) && !keep_on
                      && !agree_r && !fallback;
 
@@ -219,12 +218,12 @@ module ib_cfo_loop
   // sit ahead of the step shifter.
   typedef logic [W_GEAR-1:0] gear_count_t;
 
-  logic        gear_r;
-  gear_count_t gear_count_r;
-  logic [3:0]  gear_shift_r;
-  logic        track_update;
-  logic        gear_step;
-  logic [3:0]  shift;
+  logic              gear_r;
+  gear_count_t       gear_count_r;
+  logic        [3:0] gear_shift_r;
+  logic              track_update;
+  logic              gear_step;
+  logic        [3:0] shift;
 
   assign track_update = update && !held && (mode_r == LOOP_TRACK);
   assign gear_step    = gear_r && !keep_on && (gear_shift_r < i_gain);
@@ -258,13 +257,13 @@ module ib_cfo_loop
   // A tracking target is kept as a step and added to the frequency that the
   // NCO holds at the application word, so steps of the phase-search term
   // taken in between are kept.
-  freq_t      target_r;
-  logic       target_valid_r;
-  logic       target_step_r;
-  diff_t      step;
-  freq_t      track;
+  freq_t target_r;
+  logic  target_valid_r;
+  logic  target_step_r;
+  diff_t step;
+  freq_t track;
 
-  assign step  = diff_r >>> shift;
+  assign step = diff_r >>> shift;
   assign track = (step > STEP_MAX) ? freq_t'(STEP_MAX)
                : (step < STEP_MIN) ? freq_t'(STEP_MIN) : freq_t'(step);
 
@@ -310,53 +309,73 @@ module ib_cfo_loop
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // Interval and loop state move only with a word
-  a_word_only: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_valid) |-> $stable({index_r, length_log2_r, has_previous_r, mode_r,
-                                                   target_r, target_valid_r}));
+  a_word_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_valid
+  ) |-> $stable(
+      {index_r, length_log2_r, has_previous_r, mode_r, target_r, target_valid_r}
+  ));
 
   // A waiting target meets the first word of the next interval
-  a_apply_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && target_valid_r |-> first);
+  a_apply_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && target_valid_r |-> first);
 
   // The estimate of the previous interval is ready at every update word
-  a_est_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update |-> est_new_r && $stable(est_r));
+  a_est_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update |-> est_new_r && $stable(est_r));
 
   // A tracking step moves the frequency toward the estimate, never past it
-  a_step_toward: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_step_toward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     update && !held && (mode_r == LOOP_TRACK) && !restart_word |=>
-      ((target_r >= 0) && (diff_t'(target_r) <= $past(diff_r)))
-   || ((target_r <= 0) && (diff_t'(target_r) >= $past(diff_r))));
+      ((target_r >= 0) && (diff_t'(target_r) <= $past(
+      diff_r
+  ))) || ((target_r <= 0) && (diff_t'(target_r) >= $past(
+      diff_r
+  ))));
 
-  a_index_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    index_r <= last_index);
+  a_index_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) index_r <= last_index);
 
   // A refused load keeps the mode and sets no target, and the count stops at the fallback
-  a_guard_wait: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_guard_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_refused && !restart_word |=> (mode_r == LOOP_LOAD) && !target_valid_r);
 
-  a_guard_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    refused_r <= W_GUARD'(GUARD_WAIT));
+  a_guard_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refused_r <= W_GUARD'(GUARD_WAIT));
 
   // Every move to track is a load on agreement or after the full wait, or a kept NCO
-  a_guard_load: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_guard_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && !restart_word && (mode_r == LOOP_LOAD) ##1 (mode_r == LOOP_TRACK)
-    |-> $past(agree_r) || ($past(refused_r) == W_GUARD'(GUARD_WAIT)) || $past(keep_on));
+    |-> $past(
+      agree_r
+  ) || ($past(
+      refused_r
+  ) == W_GUARD'(GUARD_WAIT)) || $past(
+      keep_on
+  ));
 
   // No gain-1 load while the phase search keeps the NCO
-  a_keep_no_load: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_keep_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_kept && !restart_word |=> !target_valid_r && (mode_r == LOOP_TRACK) && !gear_r);
 
   // The gear shift stays below GAIN while it runs, and a keep level ends it
-  a_gear_shift: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_gear_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     track_update && gear_step |-> (shift >= 4'd1) && (shift < i_gain));
 
-  a_gear_keep: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_gear_keep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     track_update && keep_on && !restart_word |=> !gear_r);
 
   // The start request is taken only by a word with the run level high
-  a_start_run: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_word |-> i_cfo_run && i_valid);
+  a_start_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_word |-> i_cfo_run && i_valid);
 `endif
 
 endmodule

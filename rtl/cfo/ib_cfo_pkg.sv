@@ -9,20 +9,20 @@ package ib_cfo_pkg;
   // ---------------------------------------------------------------------------
   // Estimator word lengths
   // ---------------------------------------------------------------------------
-  localparam int CFO_PAIRS   = S / 2;
-  localparam int W_Z         = 14;    // differential product
-  localparam int W_W         = 16;    // its square
-  localparam int W_Q         = 20;    // its fourth power
-  localparam int SHIFT_POWER = 10;    // dropped after every product
-  localparam int W_WORD_SUM  = W_Q + 8;
-  localparam int W_ACC       = 42;    // interval sum per polarization
-  localparam int W_VECTOR    = W_ACC + 1;
+  localparam int CFO_PAIRS = S / 2;
+  localparam int W_Z = 14;  // differential product
+  localparam int W_W = 16;  // its square
+  localparam int W_Q = 20;  // its fourth power
+  localparam int SHIFT_POWER = 10;  // dropped after every product
+  localparam int W_WORD_SUM = W_Q + 8;
+  localparam int W_ACC = 42;  // interval sum per polarization
+  localparam int W_VECTOR = W_ACC + 1;
 
   // ---------------------------------------------------------------------------
   // Intervals and loop
   // ---------------------------------------------------------------------------
-  localparam int AVG_FLOOR   = 5;     // the CORDIC needs 32 words per interval
-  localparam int LOAD_PAIRS  = 6144;  // pairs of both polarizations in the shortest interval
+  localparam int AVG_FLOOR = 5;  // the CORDIC needs 32 words per interval
+  localparam int LOAD_PAIRS = 6144;  // pairs of both polarizations in the shortest interval
 
   function automatic int avg_minimum();
     int avg;
@@ -33,10 +33,10 @@ package ib_cfo_pkg;
     return avg;
   endfunction
 
-  localparam int AVG_MIN     = avg_minimum();
-  localparam int W_AVG       = 4;
-  localparam int W_INDEX     = 15;    // word in interval, up to 2^15 words
-  localparam int W_FREQ      = W_PHASE;
+  localparam int AVG_MIN = avg_minimum();
+  localparam int W_AVG = 4;
+  localparam int W_INDEX = 15;  // word in interval, up to 2^15 words
+  localparam int W_FREQ = W_PHASE;
 
   // ---------------------------------------------------------------------------
   // Guard on the gain-1 load
@@ -44,11 +44,11 @@ package ib_cfo_pkg;
   // The estimates of the two polarizations are compared modulo the estimator
   // range of 1/4 turn per symbol. The limit is 53 GHz / sqrt(pairs of one
   // polarization), three standard deviations of their difference at 16 dB.
-  localparam int      W_GAP       = W_FREQ - 2;
-  localparam int      GUARD_WAIT  = 8;       // refused update words before the fallback
-  localparam int      W_GUARD     = 4;
-  localparam longint  GUARD_SCALE = 64'd3884941084808;   // floor(2^42 * 53 / 60)
-  localparam int      GUARD_FRAC  = 20;      // fraction bits of the square root
+  localparam int W_GAP = W_FREQ - 2;
+  localparam int GUARD_WAIT = 8;  // refused update words before the fallback
+  localparam int W_GUARD = 4;
+  localparam longint GUARD_SCALE = 64'd3884941084808;  // floor(2^42 * 53 / 60)
+  localparam int GUARD_FRAC = 20;  // fraction bits of the square root
 
   typedef logic [15:0][W_GAP-2:0] guard_table_t;
 
@@ -79,8 +79,8 @@ package ib_cfo_pkg;
     int           avg;
     for (int a = 0; a < 16; a++) begin
       avg = (a < AVG_MIN) ? AVG_MIN : a;
-      table_out[a] = (W_GAP - 1)'(GUARD_SCALE
-                   / guard_isqrt(longint'(CFO_PAIRS) <<< (avg + GUARD_FRAC)));
+      table_out[a] = (W_GAP - 1)
+          '(GUARD_SCALE / guard_isqrt(longint'(CFO_PAIRS) <<< (avg + GUARD_FRAC)));
     end
     return table_out;
   endfunction
@@ -91,28 +91,28 @@ package ib_cfo_pkg;
   // Phase-search term and NCO limit
   // ---------------------------------------------------------------------------
   localparam int W_FINE_SHIFT = 4;
-  localparam int W_FINE_SCALE = 18;   // round(2^21 / S) at S = 28
-  localparam int W_FLIGHT     = 7;    // words between the unit input and the phase report
-  localparam int BLANK_EXTRA  = 2;    // load word and the word sharing its window
-  localparam int FREQ_LIMIT   = 1 << 29;   // 1/8 turn per symbol, the estimator range
+  localparam int W_FINE_SCALE = 18;  // round(2^21 / S) at S = 28
+  localparam int W_FLIGHT = 7;  // words between the unit input and the phase report
+  localparam int BLANK_EXTRA = 2;  // load word and the word sharing its window
+  localparam int FREQ_LIMIT = 1 << 29;  // 1/8 turn per symbol, the estimator range
 
   // ---------------------------------------------------------------------------
   // Gear and keep decision
   // ---------------------------------------------------------------------------
-  localparam int W_GEAR        = 16;   // gear updates since the load, below 2^15
-  localparam int KEEP_SEGMENTS = 64;   // segment differences of one polarization per block
-  localparam int KEEP_LIMIT    = 96;   // mean departure and advance, 1/2048 turn
-  localparam int KEEP_CLIP     = 511;
-  localparam int W_KEEP_SUM    = 22;
+  localparam int W_GEAR = 16;  // gear updates since the load, below 2^15
+  localparam int KEEP_SEGMENTS = 64;  // segment differences of one polarization per block
+  localparam int KEEP_LIMIT = 96;  // mean departure and advance, 1/2048 turn
+  localparam int KEEP_CLIP = 511;
+  localparam int W_KEEP_SUM = 22;
 
   // ---------------------------------------------------------------------------
   // CORDIC
   // ---------------------------------------------------------------------------
-  localparam int CORDIC_ITER  = 15;
-  localparam int CORDIC_NORM  = 16;   // bit length of the larger part after normalization
+  localparam int CORDIC_ITER = 15;
+  localparam int CORDIC_NORM = 16;  // bit length of the larger part after normalization
   localparam int CORDIC_GUARD = 3;
-  localparam int W_CORDIC     = 22;
-  localparam int W_ANGLE      = 24;   // turns, wraps modulo one turn
+  localparam int W_CORDIC = 22;
+  localparam int W_ANGLE = 24;  // turns, wraps modulo one turn
 
   typedef struct packed {
     logic signed [W_Q-1:0] im;

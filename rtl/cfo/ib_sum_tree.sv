@@ -7,19 +7,19 @@ module ib_sum_tree #(
   parameter int W_IN  = 8,
   parameter int W_OUT = 16
 ) (
-  input  logic                        i_clk,
+  input logic i_clk,
 
   // Stage loads, one per pipeline register
-  input  logic [2:0]                  i_load,
+  input logic [2:0] i_load,
 
-  input  logic [NIN-1:0][W_IN-1:0]    i_data,
-  output logic signed [W_OUT-1:0]     o_sum
+  input  logic        [  NIN-1:0][W_IN-1:0] i_data,
+  output logic signed [W_OUT-1:0]           o_sum
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int GROUP   = 8;    // three adder levels per stage
+  localparam int GROUP = 8;  // three adder levels per stage
   localparam int NGROUP1 = (NIN + GROUP - 1) / GROUP;
   localparam int NGROUP2 = (NGROUP1 + GROUP - 1) / GROUP;
 
@@ -110,8 +110,10 @@ module ib_sum_tree #(
   end
 
   // A word that passes the three stages in consecutive clocks leaves as its exact sum
-  a_sum: assert property (@(posedge i_clk)
-    i_load[0] ##1 i_load[1] ##1 i_load[2] |=> (o_sum == $past(total_in, 3)));
+  a_sum :
+  assert property (@(posedge i_clk) i_load[0] ##1 i_load[1] ##1 i_load[2] |=> (o_sum == $past(
+      total_in, 3
+  )));
 `endif
 
 endmodule

@@ -55,7 +55,7 @@ module ib_cmul
 
   for (genvar g = 0; g < G_COEF; g++) begin : g_source
     always_comb begin
-      source[g] = i_host_wr;
+      source[g]       = i_host_wr;
       source[g].valid = i_host_wr.valid && (i_host_wr.index[W_RES-1:0] == W_RES'(g));
       if (i_src_gen) begin
         source[g] = i_gen_wr[g];

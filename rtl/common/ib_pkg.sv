@@ -23,30 +23,30 @@ package ib_pkg;
   // ---------------------------------------------------------------------------
   // Build parameters
   // ---------------------------------------------------------------------------
-  localparam int N       = `IB_N;
-  localparam int WD      = `IB_WD;
-  localparam int WT      = `IB_WT;
-  localparam int WF      = `IB_WF;
+  localparam int N = `IB_N;
+  localparam int WD = `IB_WD;
+  localparam int WT = `IB_WT;
+  localparam int WF = `IB_WF;
   localparam int EQ_TAPS = `IB_EQ_TAPS;
 
   // Ranges accepted at elaboration
-  localparam int WD_MIN      = 9;
-  localparam int WD_MAX      = 14;
-  localparam int WT_MIN      = 6;
-  localparam int WT_MAX      = 12;
-  localparam int WF_MIN      = 4;
-  localparam int WF_MAX      = 8;
+  localparam int WD_MIN = 9;
+  localparam int WD_MAX = 14;
+  localparam int WT_MIN = 6;
+  localparam int WT_MAX = 12;
+  localparam int WF_MIN = 4;
+  localparam int WF_MAX = 8;
   localparam int EQ_TAPS_MIN = 7;
   localparam int EQ_TAPS_MAX = 21;
 
   // ---------------------------------------------------------------------------
   // Derived sizes
   // ---------------------------------------------------------------------------
-  localparam int N7   = (N % 7 == 0) ? 7 : 1;
-  localparam int N2   = N / N7;
-  localparam int M    = $clog2(N2) / 2;
-  localparam int P    = N / 2;
-  localparam int S    = 7 * P / 8;
+  localparam int N7 = (N % 7 == 0) ? 7 : 1;
+  localparam int N2 = N / N7;
+  localparam int M = $clog2(N2) / 2;
+  localparam int P = N / 2;
+  localparam int S = 7 * P / 8;
   localparam int NPOL = 2;
   localparam int NLANE = 4;
   localparam int LOG2N = $clog2(N);
@@ -57,28 +57,28 @@ package ib_pkg;
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int W_ADC     = 6;
-  localparam int WE        = 10;   // CDC output and equalizer input, per real part
-  localparam int W_TAP     = 16;   // equalizer tap, per real part
-  localparam int W_SYM     = 12;   // symbol after equalizer, CFO and CPR, per real part
-  localparam int W_LLR     = 6;
+  localparam int W_ADC = 6;
+  localparam int WE = 10;  // CDC output and equalizer input, per real part
+  localparam int W_TAP = 16;  // equalizer tap, per real part
+  localparam int W_SYM = 12;  // symbol after equalizer, CFO and CPR, per real part
+  localparam int W_LLR = 6;
   localparam int LOG2_SYM_UNIT = 8;
-  localparam int SYM_UNIT  = 1 << LOG2_SYM_UNIT;   // 16-QAM levels at +-1, +-3 units
-  localparam int W_PHASE   = 32;   // NCO phase, turns in Q0.32
-  localparam int W_SATWORD = 16;   // saturated components counted in one word
-  localparam int W_STAT    = 32;   // saturating statistics counters
-  localparam int W_EPOCH   = 1;
+  localparam int SYM_UNIT = 1 << LOG2_SYM_UNIT;  // 16-QAM levels at +-1, +-3 units
+  localparam int W_PHASE = 32;  // NCO phase, turns in Q0.32
+  localparam int W_SATWORD = 16;  // saturated components counted in one word
+  localparam int W_STAT = 32;  // saturating statistics counters
+  localparam int W_EPOCH = 1;
 
   // ---------------------------------------------------------------------------
   // Blind phase search and symbol path constants
   // ---------------------------------------------------------------------------
   localparam int BPS_COARSE = 16;
-  localparam int BPS_FINE   = 8;
+  localparam int BPS_FINE = 8;
   localparam int BPS_WINDOW = 32;
-  localparam int G_LMS      = S / 7;
-  localparam int G_COEF     = 16;
-  localparam int SKEW_MAX   = 15;
-  localparam int W_SKEW     = 4;
+  localparam int G_LMS = S / 7;
+  localparam int G_COEF = 16;
+  localparam int SKEW_MAX = 15;
+  localparam int W_SKEW = 4;
 
   // ---------------------------------------------------------------------------
   // Dispersion range
@@ -94,15 +94,15 @@ package ib_pkg;
   // ---------------------------------------------------------------------------
   // Latency budget in clocks at full duty
   // ---------------------------------------------------------------------------
-  localparam int LAT_FE    = 8;
-  localparam int LAT_OSC   = 2;
-  localparam int LAT_FFT   = 16;
-  localparam int LAT_CMUL  = 3;
-  localparam int LAT_IFO   = 2;
-  localparam int LAT_TR    = 14;
-  localparam int LAT_EQ    = 14;
-  localparam int LAT_CFO   = 10;
-  localparam int LAT_CPR   = 40;
+  localparam int LAT_FE = 8;
+  localparam int LAT_OSC = 2;
+  localparam int LAT_FFT = 16;
+  localparam int LAT_CMUL = 3;
+  localparam int LAT_IFO = 2;
+  localparam int LAT_TR = 14;
+  localparam int LAT_EQ = 14;
+  localparam int LAT_CFO = 10;
+  localparam int LAT_CPR = 40;
   localparam int LAT_DEMAP = 5;
   localparam int LAT_CDC_LIMIT = 96;
   localparam int LAT_LLR_LIMIT = 320;
@@ -132,8 +132,8 @@ package ib_pkg;
 
   // Block sideband, set by the commutator
   typedef struct packed {
-    logic bank;    // coefficient bank tag
-    logic epoch;   // configuration epoch
+    logic bank;   // coefficient bank tag
+    logic epoch;  // configuration epoch
   } side_t;
 
   typedef logic [W_SATWORD-1:0] satword_t;
@@ -209,8 +209,8 @@ package ib_pkg;
     int i1;
     int i2;
     n2len = n / n7;
-    i1 = p % n7;
-    i2 = p / n7;
+    i1    = p % n7;
+    i2    = p / n7;
     return (n2len * i1 + n7 * i2) % n;
   endfunction
 
@@ -220,8 +220,8 @@ package ib_pkg;
     int i1;
     int i2;
     n2len = n / n7;
-    i1 = (n7 == 1) ? 0 : ((t % n7) * mod_inverse(n2len % n7, n7)) % n7;
-    i2 = (n7 == 1) ? t : ((t % n2len) * mod_inverse(n7 % n2len, n2len)) % n2len;
+    i1    = (n7 == 1) ? 0 : ((t % n7) * mod_inverse(n2len % n7, n7)) % n7;
+    i2    = (n7 == 1) ? t : ((t % n2len) * mod_inverse(n7 % n2len, n2len)) % n2len;
     return i2 * n7 + i1;
   endfunction
 

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module ib_stage_tag #(
-    parameter int DEPTH = 1
+  parameter int DEPTH = 1
 ) (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
-    input  logic           i_load,
-    input  logic           i_first,
-    input  logic           i_last,
-    output logic [DEPTH:0] o_load,
-    output logic [DEPTH:0] o_first,
-    output logic [DEPTH:0] o_last
+  input  logic           i_clk,
+  input  logic           i_rst_n,
+  input  logic           i_load,
+  input  logic           i_first,
+  input  logic           i_last,
+  output logic [DEPTH:0] o_load,
+  output logic [DEPTH:0] o_first,
+  output logic [DEPTH:0] o_last
 );
 
   logic [DEPTH-1:0] load_r;

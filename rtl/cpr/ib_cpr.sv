@@ -7,23 +7,23 @@ module ib_cpr
   import ib_regs_pkg::*;
   import ib_cpr_pkg::*;
 (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                      i_valid,
-  input  csym_t [NPOL-1:0][S-1:0]   i_data,
-  input  side_t                     i_side,
+  input logic                    i_valid,
+  input csym_t [NPOL-1:0][S-1:0] i_data,
+  input side_t                   i_side,
 
   // Pending settings from the register side
-  input  cpr_cfg_t                  i_cfg,
-  input  logic                      i_epoch,
+  input cpr_cfg_t i_cfg,
+  input logic     i_epoch,
 
-  output logic                      o_valid,
-  output csym_t [NPOL-1:0][S-1:0]   o_data,
-  output side_t                     o_side,
-  output satword_t                  o_sat,
-  output cpr_sts_t                  o_sts,
-  output cpr_phase_t                o_phase
+  output logic                         o_valid,
+  output csym_t      [NPOL-1:0][S-1:0] o_data,
+  output side_t                        o_side,
+  output satword_t                     o_sat,
+  output cpr_sts_t                     o_sts,
+  output cpr_phase_t                   o_phase
 );
 
   // ---------------------------------------------------------------------------
@@ -70,19 +70,19 @@ module ib_cpr
   // Settings load with the first word of a new epoch and travel with the
   // words, so words already inside keep the settings they came in with.
   typedef struct packed {
-    logic                    bypass;
-    logic [W_SLIP_THR-1:0]   slip_thr;
-    phase_t                  phase;
+    logic                  bypass;
+    logic [W_SLIP_THR-1:0] slip_thr;
+    phase_t                phase;
   } stage_cfg_t;
 
   localparam int CFG_DELAY = ST_CARRY - ST_IN;
 
-  cpr_cfg_t   cfg_r;
-  logic       epoch_r;
-  logic       cfg_load;
-  stage_cfg_t cfg_in;
+  cpr_cfg_t                   cfg_r;
+  logic                       epoch_r;
+  logic                       cfg_load;
+  stage_cfg_t                 cfg_in;
   stage_cfg_t [CFG_DELAY-1:0] cfg_pipe_r;
-  logic [W_CFG_PHASE:0] phase_round;
+  logic       [W_CFG_PHASE:0] phase_round;
 
   assign cfg_load = i_valid && (i_side.epoch != epoch_r);
 
@@ -118,19 +118,19 @@ module ib_cpr
   // ---------------------------------------------------------------------------
   // The phasor is looked up one stage ahead of the carry stage and registered
   // with the word, so the table read stays out of the phasor select path.
-  stage_cfg_t       cfg_raw;
-  stage_cfg_t       cfg_before_carry;
-  stage_cfg_t       cfg_carry;
-  logic [W_RAW-1:0] quarter_pos;
-  derot_t           quarter;
-  derot_t           bypass_phasor;
-  derot_t           bypass_phasor_r;
+  stage_cfg_t             cfg_raw;
+  stage_cfg_t             cfg_before_carry;
+  stage_cfg_t             cfg_carry;
+  logic       [W_RAW-1:0] quarter_pos;
+  derot_t                 quarter;
+  derot_t                 bypass_phasor;
+  derot_t                 bypass_phasor_r;
 
   assign cfg_raw          = cfg_pipe_r[ST_RAW-ST_IN-1];
   assign cfg_before_carry = cfg_pipe_r[CFG_DELAY-2];
   assign cfg_carry        = cfg_pipe_r[CFG_DELAY-1];
 
-  assign quarter_pos = cfg_before_carry.phase[W_RAW-1:0];
+  assign quarter_pos      = cfg_before_carry.phase[W_RAW-1:0];
 
   always_comb begin
     quarter.cos = W_DEROT'(ib_cpr_table_pkg::DEROT_QUARTER_COS[quarter_pos]);
@@ -163,26 +163,26 @@ module ib_cpr
   // ---------------------------------------------------------------------------
   // Polarizations
   // ---------------------------------------------------------------------------
-  csym_t [NPOL-1:0][S-1:0]      pol_result;
-  logic  [NPOL-1:0][S-1:0][1:0] pol_clip;
-  csym_t [NPOL-1:0][S-1:0]      result;
-  logic  [NPOL-1:0][S-1:0][1:0] clip;
-  logic  [NPOL-1:0]             slip;
-  phase_t [NPOL-1:0][NSEG-1:0]  seg_phase;
+  csym_t  [NPOL-1:0][   S-1:0]      pol_result;
+  logic   [NPOL-1:0][   S-1:0][1:0] pol_clip;
+  csym_t  [NPOL-1:0][   S-1:0]      result;
+  logic   [NPOL-1:0][   S-1:0][1:0] clip;
+  logic   [NPOL-1:0]                slip;
+  phase_t [NPOL-1:0][NSEG-1:0]      seg_phase;
 
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     ib_cpr_pol u_pol (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_load          (load),
-      .i_data          (i_data[p]),
-      .i_slip_thr      (cfg_raw.slip_thr),
-      .i_bypass        (cfg_carry.bypass),
-      .i_bypass_phasor (bypass_phasor_r),
-      .o_data          (pol_result[p]),
-      .o_clip          (pol_clip[p]),
-      .o_slip          (slip[p]),
-      .o_phase         (seg_phase[p])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_load         (load),
+      .i_data         (i_data[p]),
+      .i_slip_thr     (cfg_raw.slip_thr),
+      .i_bypass       (cfg_carry.bypass),
+      .i_bypass_phasor(bypass_phasor_r),
+      .o_data         (pol_result[p]),
+      .o_clip         (pol_clip[p]),
+      .o_slip         (slip[p]),
+      .o_phase        (seg_phase[p])
     );
   end
 
@@ -203,10 +203,10 @@ module ib_cpr
   logic     [NPOL-1:0]        out_slip_r;
 
   ib_cdc_satsum #(
-    .NFLAG (NFLAG)
+    .NFLAG(NFLAG)
   ) u_satsum (
-    .i_flag  (clip),
-    .o_count (clip_count)
+    .i_flag (clip),
+    .o_count(clip_count)
   );
 
   always_ff @(posedge i_clk) begin
@@ -254,7 +254,7 @@ module ib_cpr
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // Plain delay lines, clocked every cycle, to check the gated pipeline
-  logic  [LATENCY:0]   run_r;
+  logic  [  LATENCY:0] run_r;
   logic  [LATENCY-1:0] valid_seen_r;
   side_t [LATENCY-1:0] side_seen_r;
 
@@ -265,30 +265,45 @@ module ib_cpr
   end
 
   // Valid pipeline and side travel
-  a_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (&run_r) |-> (o_valid == valid_seen_r[LATENCY-1]));
 
-  a_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (&run_r) && o_valid |-> (o_side == side_seen_r[LATENCY-1]));
 
   // Settings change only with the first word of a new epoch
-  a_cfg_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(cfg_load) |-> $stable(cfg_r) && $stable(epoch_r));
+  a_cfg_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      cfg_load
+  ) |-> $stable(
+      cfg_r
+  ) && $stable(
+      epoch_r
+  ));
 
   // Slip pulses only come with a word
-  a_slip_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_valid |-> o_sts.slip == '0);
+  a_slip_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_sts.slip == '0);
 
   // One phase report per word, ahead of the word itself
-  a_phase_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_phase_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (&run_r) |-> (o_phase.valid == valid_seen_r[ST_MUL-1]));
 
-  a_phase_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_phase.valid |-> !$isunknown(o_phase.phase));
+  a_phase_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase.valid |-> !$isunknown(
+      o_phase.phase
+  ));
 
   // No unknown value leaves with a valid word
-  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> !$isunknown({o_data, o_side, o_sat, o_sts}));
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_data, o_side, o_sat, o_sts}
+  ));
 `endif
 
 endmodule

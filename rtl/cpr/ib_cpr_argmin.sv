@@ -9,10 +9,10 @@ module ib_cpr_argmin #(
   parameter int STAGES    = (($clog2(NIN) + PER_STAGE - 1) / PER_STAGE),
   parameter int W_IDX     = $clog2(NIN)
 ) (
-  input  logic                        i_clk,
-  input  logic [STAGES-1:0]           i_load,
-  input  logic [NIN-1:0][WIDTH-1:0]   i_value,
-  output logic [W_IDX-1:0]            o_index
+  input  logic                         i_clk,
+  input  logic [STAGES-1:0]            i_load,
+  input  logic [   NIN-1:0][WIDTH-1:0] i_value,
+  output logic [ W_IDX-1:0]            o_index
 );
 
   // ---------------------------------------------------------------------------
@@ -37,8 +37,8 @@ module ib_cpr_argmin #(
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int COUNT = count_at(level);
 
-    logic [WIDTH-1:0] value [COUNT];
-    logic [W_IDX-1:0] index [COUNT];
+    logic [WIDTH-1:0] value[COUNT];
+    logic [W_IDX-1:0] index[COUNT];
 
     if (level == 0) begin : g_leaf
       for (genvar i = 0; i < COUNT; i++) begin : g_node
@@ -48,10 +48,10 @@ module ib_cpr_argmin #(
     end else begin : g_compare
       localparam int COUNT_IN = count_at(level - 1);
       localparam bit REGISTER = (level % PER_STAGE == 0) || (level == LEVELS);
-      localparam int STAGE    = (level - 1) / PER_STAGE;
+      localparam int STAGE = (level - 1) / PER_STAGE;
 
-      logic [WIDTH-1:0] value_nxt [COUNT];
-      logic [W_IDX-1:0] index_nxt [COUNT];
+      logic [WIDTH-1:0] value_nxt[COUNT];
+      logic [W_IDX-1:0] index_nxt[COUNT];
 
       for (genvar i = 0; i < COUNT; i++) begin : g_node
         if (2 * i + 1 < COUNT_IN) begin : g_pair

@@ -6,34 +6,34 @@ module ib_cpr_derotate
   import ib_pkg::*;
   import ib_cpr_pkg::*;
 (
-  input  logic         i_clk,
+  input logic i_clk,
 
   // Stage loads: phasor select, products
-  input  logic [1:0]   i_load,
+  input logic [1:0] i_load,
 
-  input  csym_t        i_data,
-  input  index_t       i_index,
-  input  quad_t        i_quadrant,
-  input  logic         i_bypass,
-  input  derot_t       i_bypass_phasor,
+  input csym_t  i_data,
+  input index_t i_index,
+  input quad_t  i_quadrant,
+  input logic   i_bypass,
+  input derot_t i_bypass_phasor,
 
-  output csym_t        o_data,
-  output logic [1:0]   o_clip
+  output csym_t       o_data,
+  output logic  [1:0] o_clip
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LOAD_SELECT  = 0;
+  localparam int LOAD_SELECT = 0;
   localparam int LOAD_PRODUCT = 1;
-  localparam int W_SHIFT      = W_PRODUCT - DEROT_FRAC;
+  localparam int W_SHIFT = W_PRODUCT - DEROT_FRAC;
 
-  localparam logic signed [W_PRODUCT-1:0] HALF    = W_PRODUCT'(1) <<< (DEROT_FRAC - 1);
-  localparam logic signed [W_SYM-1:0]     SYM_MAX = {1'b0, {(W_SYM - 1) {1'b1}}};
-  localparam logic signed [W_SYM-1:0]     SYM_MIN = {1'b1, {(W_SYM - 1) {1'b0}}};
+  localparam logic signed [W_PRODUCT-1:0] HALF = W_PRODUCT'(1) <<< (DEROT_FRAC - 1);
+  localparam logic signed [W_SYM-1:0] SYM_MAX = {1'b0, {(W_SYM - 1) {1'b1}}};
+  localparam logic signed [W_SYM-1:0] SYM_MIN = {1'b1, {(W_SYM - 1) {1'b0}}};
 
   typedef logic signed [W_PRODUCT-1:0] product_t;
-  typedef logic signed [W_SHIFT-1:0]   shift_t;
+  typedef logic signed [W_SHIFT-1:0] shift_t;
 
   // ---------------------------------------------------------------------------
   // Phasor select
@@ -132,10 +132,11 @@ module ib_cpr_derotate
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // A phasor never exceeds one in magnitude per component
-  a_phasor_range: assert property (@(posedge i_clk)
-    i_load[LOAD_PRODUCT] && !$isunknown(phasor_r) |->
-      phasor_r.cos <= W_DEROT'(1 << DEROT_FRAC) && phasor_r.cos >= -W_DEROT'(1 << DEROT_FRAC)
-      && phasor_r.sin <= W_DEROT'(1 << DEROT_FRAC) && phasor_r.sin >= -W_DEROT'(1 << DEROT_FRAC));
+  a_phasor_range :
+  assert property (@(posedge i_clk) i_load[LOAD_PRODUCT] && !$isunknown(
+      phasor_r
+  ) |-> phasor_r.cos <= W_DEROT'(1 << DEROT_FRAC) && phasor_r.cos >= -W_DEROT'(1 << DEROT_FRAC) &&
+      phasor_r.sin <= W_DEROT'(1 << DEROT_FRAC) && phasor_r.sin >= -W_DEROT'(1 << DEROT_FRAC));
 `endif
 
 endmodule

@@ -8,32 +8,32 @@ module ib_cpr_metric
 #(
   parameter int NPH = 16
 ) (
-  input  logic                i_clk,
+  input logic i_clk,
 
   // Stage loads: products, rotate, distance, metric
-  input  logic [3:0]          i_load,
+  input logic [3:0] i_load,
 
   // Symbol and test phasors as they stand on the next clock
-  input  csym_t               i_data_nxt,
-  input  test_t [NPH-1:0]     i_phasor_nxt,
-  output met_t  [NPH-1:0]     o_metric
+  input  csym_t           i_data_nxt,
+  input  test_t [NPH-1:0] i_phasor_nxt,
+  output met_t  [NPH-1:0] o_metric
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LOAD_PRODUCT  = 0;
-  localparam int LOAD_ROTATE   = 1;
+  localparam int LOAD_PRODUCT = 0;
+  localparam int LOAD_ROTATE = 1;
   localparam int LOAD_DISTANCE = 2;
-  localparam int LOAD_METRIC   = 3;
-  localparam int W_MAG         = W_ROT;
+  localparam int LOAD_METRIC = 3;
+  localparam int W_MAG = W_ROT;
 
   localparam logic signed [W_TURN-1:0] HALF = W_TURN'(1) <<< (ROT_SHIFT - 1);
 
   typedef logic signed [W_TEST_PRODUCT-1:0] product_t;
-  typedef logic signed [W_TURN-1:0]         turn_t;
-  typedef logic signed [W_ROT-1:0]          rot_t;
-  typedef logic [W_DIST-1:0]                dist_t;
+  typedef logic signed [W_TURN-1:0] turn_t;
+  typedef logic signed [W_ROT-1:0] rot_t;
+  typedef logic [W_DIST-1:0] dist_t;
 
   // Distance of one component to the nearest level, halved and clipped
   function automatic dist_t distance(rot_t value);
@@ -42,8 +42,7 @@ module ib_cpr_metric
     logic [W_MAG-1:0] halved;
     magnitude = value[W_ROT-1] ? W_MAG'(-value) : W_MAG'(value);
     if (magnitude < W_MAG'(2 * LEVEL)) begin
-      error = (magnitude < W_MAG'(LEVEL)) ? W_MAG'(LEVEL) - magnitude
-                                          : magnitude - W_MAG'(LEVEL);
+      error = (magnitude < W_MAG'(LEVEL)) ? W_MAG'(LEVEL) - magnitude : magnitude - W_MAG'(LEVEL);
     end else begin
       error = (magnitude < W_MAG'(3 * LEVEL)) ? W_MAG'(3 * LEVEL) - magnitude
                                               : magnitude - W_MAG'(3 * LEVEL);
@@ -146,10 +145,11 @@ module ib_cpr_metric
 
   // The rotated value never reaches the top of its range
   for (genvar p = 0; p < NPH; p++) begin : g_range
-    a_rotate_range: assert property (@(posedge i_clk)
-      i_load[LOAD_DISTANCE] && !$isunknown(turn_re_r[p]) |->
-        (turn_re_r[p] >>> ROT_SHIFT) < W_TURN'(1 <<< (W_ROT - 2))
-        && (turn_re_r[p] >>> ROT_SHIFT) > -W_TURN'(1 <<< (W_ROT - 2)));
+    a_rotate_range :
+    assert property (@(posedge i_clk) i_load[LOAD_DISTANCE] && !$isunknown(
+        turn_re_r[p]
+    ) |-> (turn_re_r[p] >>> ROT_SHIFT) < W_TURN'(1 <<< (W_ROT - 2)) &&
+        (turn_re_r[p] >>> ROT_SHIFT) > -W_TURN'(1 <<< (W_ROT - 2)));
   end
 `endif
 

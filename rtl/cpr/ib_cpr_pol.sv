@@ -6,34 +6,34 @@ module ib_cpr_pol
   import ib_pkg::*;
   import ib_cpr_pkg::*;
 (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Stage loads, bit s set when a word enters stage s
-  input  logic [LATENCY-1:0]       i_load,
+  input logic [LATENCY-1:0] i_load,
 
-  input  csym_t [S-1:0]            i_data,
+  input csym_t [S-1:0] i_data,
 
   // Settings of the word in the raw stage and in the carry stage
-  input  logic [W_SLIP_THR-1:0]    i_slip_thr,
-  input  logic                     i_bypass,
-  input  derot_t                   i_bypass_phasor,
+  input logic   [W_SLIP_THR-1:0] i_slip_thr,
+  input logic                    i_bypass,
+  input derot_t                  i_bypass_phasor,
 
-  output csym_t [S-1:0]            o_data,
-  output logic  [S-1:0][1:0]       o_clip,
-  output logic                     o_slip,
-  output phase_t [NSEG-1:0]        o_phase
+  output csym_t  [   S-1:0]      o_data,
+  output logic   [   S-1:0][1:0] o_clip,
+  output logic                   o_slip,
+  output phase_t [NSEG-1:0]      o_phase
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int SYM_DELAY    = ST_FWIN - ST_IN;
+  localparam int SYM_DELAY = ST_FWIN - ST_IN;
   localparam int CENTRE_DELAY = ST_CARRY - ST_FWIN;
   localparam int COARSE_DELAY = ST_FMIN - ST_FWIN;
-  localparam int SLIP_DELAY   = ST_RES - ST_CARRY;
-  localparam int CBUF         = COARSE_TAIL + S;
-  localparam int FBUF         = TAIL + S;
+  localparam int SLIP_DELAY = ST_RES - ST_CARRY;
+  localparam int CBUF = COARSE_TAIL + S;
+  localparam int FBUF = TAIL + S;
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -50,8 +50,8 @@ module ib_cpr_pol
   // ---------------------------------------------------------------------------
   // Coarse metrics of the new word
   // ---------------------------------------------------------------------------
-  test_t [BPS_COARSE-1:0]         coarse_phasor;
-  met_t  [S-1:0][BPS_COARSE-1:0]  coarse_metric;
+  test_t [BPS_COARSE-1:0]                 coarse_phasor;
+  met_t  [         S-1:0][BPS_COARSE-1:0] coarse_metric;
 
   for (genvar k = 0; k < BPS_COARSE; k++) begin : g_coarse_phasor
     assign coarse_phasor[k].cos = W_TEST'(ib_cpr_table_pkg::TEST_COARSE_COS[k]);
@@ -60,13 +60,13 @@ module ib_cpr_pol
 
   for (genvar s = 0; s < S; s++) begin : g_coarse_lane
     ib_cpr_metric #(
-      .NPH (BPS_COARSE)
+      .NPH(BPS_COARSE)
     ) u_metric (
-      .i_clk    (i_clk),
-      .i_load   (i_load[ST_CPROD+:4]),
-      .i_data_nxt   (in_data_nxt[s]),
-      .i_phasor_nxt (coarse_phasor),
-      .o_metric (coarse_metric[s])
+      .i_clk       (i_clk),
+      .i_load      (i_load[ST_CPROD+:4]),
+      .i_data_nxt  (in_data_nxt[s]),
+      .i_phasor_nxt(coarse_phasor),
+      .o_metric    (coarse_metric[s])
     );
   end
 
@@ -76,7 +76,7 @@ module ib_cpr_pol
   // Index 0 is the oldest symbol. The history starts with the metric of a
   // zero symbol, which is the same at every test phase.
   met_t [COARSE_TAIL-1:0][BPS_COARSE-1:0] coarse_hist_r;
-  met_t [CBUF-1:0][BPS_COARSE-1:0]        coarse_buf;
+  met_t [       CBUF-1:0][BPS_COARSE-1:0] coarse_buf;
 
   always_comb begin
     for (int b = 0; b < COARSE_TAIL; b++) begin
@@ -108,10 +108,10 @@ module ib_cpr_pol
 
   for (genvar i = 0; i < NSEG; i++) begin : g_segment
     ib_cpr_segment u_segment (
-      .i_clk    (i_clk),
-      .i_load   (i_load[ST_CTREE+:CMIN_STAGES+2]),
-      .i_metric (coarse_buf[i*SEG+:BPS_WINDOW]),
-      .o_coarse (coarse[i])
+      .i_clk   (i_clk),
+      .i_load  (i_load[ST_CTREE+:CMIN_STAGES+2]),
+      .i_metric(coarse_buf[i*SEG+:BPS_WINDOW]),
+      .o_coarse(coarse[i])
     );
   end
 
@@ -141,13 +141,13 @@ module ib_cpr_pol
   // current word. At N = 64 the tail reaches two words back. The history
   // starts from zero symbols. The window and phasors of the next clock feed
   // the operand copies in the fine lanes.
-  csym_t [TAIL-1:0]                   sym_hist_r;
-  csym_t [TAIL-1:0]                   sym_hist_nxt;
-  csym_t [FBUF-1:0]                   sym_buf;
-  csym_t [FBUF-1:0]                   sym_buf_nxt;
-  coarse_t [NSEG-1:0]                 coarse_fine_r;
-  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor_r;
-  test_t [NSEG-1:0][BPS_FINE-1:0]     fine_phasor_nxt;
+  csym_t   [TAIL-1:0]               sym_hist_r;
+  csym_t   [TAIL-1:0]               sym_hist_nxt;
+  csym_t   [FBUF-1:0]               sym_buf;
+  csym_t   [FBUF-1:0]               sym_buf_nxt;
+  coarse_t [NSEG-1:0]               coarse_fine_r;
+  test_t   [NSEG-1:0][BPS_FINE-1:0] fine_phasor_r;
+  test_t   [NSEG-1:0][BPS_FINE-1:0] fine_phasor_nxt;
 
   always_comb begin
     for (int b = 0; b < TAIL; b++) begin
@@ -184,8 +184,12 @@ module ib_cpr_pol
     if (i_load[ST_FWIN]) begin
       for (int i = 0; i < NSEG; i++) begin
         for (int j = 0; j < BPS_FINE; j++) begin
-          fine_phasor_nxt[i][j].cos = W_TEST'(ib_cpr_table_pkg::TEST_FINE_COS[{coarse[i], fine_t'(j)}]);
-          fine_phasor_nxt[i][j].sin = W_TEST'(ib_cpr_table_pkg::TEST_FINE_SIN[{coarse[i], fine_t'(j)}]);
+          fine_phasor_nxt[i][j].cos = W_TEST'(ib_cpr_table_pkg::TEST_FINE_COS[{
+            coarse[i], fine_t'(j)
+          }]);
+          fine_phasor_nxt[i][j].sin = W_TEST'(ib_cpr_table_pkg::TEST_FINE_SIN[{
+            coarse[i], fine_t'(j)
+          }]);
         end
       end
     end
@@ -208,21 +212,21 @@ module ib_cpr_pol
 
     for (genvar b = 0; b < SPAN; b++) begin : g_lane
       ib_cpr_metric #(
-        .NPH (BPS_FINE)
+        .NPH(BPS_FINE)
       ) u_metric (
-        .i_clk    (i_clk),
-        .i_load   (i_load[ST_FPROD+:4]),
-        .i_data_nxt   (sym_buf_nxt[i*SEG+b]),
-        .i_phasor_nxt (fine_phasor_nxt[i]),
-        .o_metric (fine_metric[b])
+        .i_clk       (i_clk),
+        .i_load      (i_load[ST_FPROD+:4]),
+        .i_data_nxt  (sym_buf_nxt[i*SEG+b]),
+        .i_phasor_nxt(fine_phasor_nxt[i]),
+        .o_metric    (fine_metric[b])
       );
     end
 
     ib_cpr_window u_window (
-      .i_clk    (i_clk),
-      .i_load   (i_load[ST_FMET+1+:PREFIX_STAGES+1]),
-      .i_metric (fine_metric),
-      .o_sum    (fine_sum[i])
+      .i_clk   (i_clk),
+      .i_load  (i_load[ST_FMET+1+:PREFIX_STAGES+1]),
+      .i_metric(fine_metric),
+      .o_sum   (fine_sum[i])
     );
   end
 
@@ -233,15 +237,15 @@ module ib_cpr_pol
 
   for (genvar s = 0; s < S; s++) begin : g_fine_min
     ib_cpr_argmin #(
-      .NIN       (BPS_FINE),
-      .WIDTH     (W_SUM),
-      .PER_STAGE (MIN_PER_STAGE),
-      .STAGES    (FMIN_STAGES)
+      .NIN      (BPS_FINE),
+      .WIDTH    (W_SUM),
+      .PER_STAGE(MIN_PER_STAGE),
+      .STAGES   (FMIN_STAGES)
     ) u_argmin (
-      .i_clk   (i_clk),
-      .i_load  (i_load[ST_WIN+1+:FMIN_STAGES]),
-      .i_value (fine_sum[s/SEG][s%SEG]),
-      .o_index (fine[s])
+      .i_clk  (i_clk),
+      .i_load (i_load[ST_WIN+1+:FMIN_STAGES]),
+      .i_value(fine_sum[s/SEG][s%SEG]),
+      .o_index(fine[s])
     );
   end
 
@@ -264,15 +268,15 @@ module ib_cpr_pol
   logic           slip;
 
   ib_cpr_unwrap u_unwrap (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_load     (i_load[ST_RAW+:UNWRAP_LOADS]),
-    .i_coarse   (coarse_pipe_r[COARSE_DELAY-1]),
-    .i_fine     (fine),
-    .i_slip_thr (i_slip_thr),
-    .o_index    (index),
-    .o_quadrant (quadrant),
-    .o_slip     (slip)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_load    (i_load[ST_RAW+:UNWRAP_LOADS]),
+    .i_coarse  (coarse_pipe_r[COARSE_DELAY-1]),
+    .i_fine    (fine),
+    .i_slip_thr(i_slip_thr),
+    .o_index   (index),
+    .o_quadrant(quadrant),
+    .o_slip    (slip)
   );
 
   // ---------------------------------------------------------------------------
@@ -297,15 +301,15 @@ module ib_cpr_pol
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < S; s++) begin : g_derotate
     ib_cpr_derotate u_derotate (
-      .i_clk           (i_clk),
-      .i_load          (i_load[ST_SEL+:2]),
-      .i_data          (centre_pipe_r[CENTRE_DELAY-1][s]),
-      .i_index         (index[s]),
-      .i_quadrant      (quadrant[s]),
-      .i_bypass        (i_bypass),
-      .i_bypass_phasor (i_bypass_phasor),
-      .o_data          (o_data[s]),
-      .o_clip          (o_clip[s])
+      .i_clk          (i_clk),
+      .i_load         (i_load[ST_SEL+:2]),
+      .i_data         (centre_pipe_r[CENTRE_DELAY-1][s]),
+      .i_index        (index[s]),
+      .i_quadrant     (quadrant[s]),
+      .i_bypass       (i_bypass),
+      .i_bypass_phasor(i_bypass_phasor),
+      .o_data         (o_data[s]),
+      .o_clip         (o_clip[s])
     );
   end
 
@@ -358,25 +362,47 @@ module ib_cpr_pol
   end
 
   // Histories move only with a valid word and start from zero symbols
-  a_sym_hist_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_load[ST_FWIN+1]) |-> $stable(sym_hist_r));
+  a_sym_hist_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_load[ST_FWIN+1]
+  ) |-> $stable(
+      sym_hist_r
+  ));
 
-  a_coarse_hist_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_load[ST_CMET+1]) |-> $stable(coarse_hist_r));
+  a_coarse_hist_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_load[ST_CMET+1]
+  ) |-> $stable(
+      coarse_hist_r
+  ));
 
-  a_sym_hist_reset: assert property (@(posedge i_clk)
-    !i_rst_n ##1 i_rst_n |-> !(|sym_hist_r));
+  a_sym_hist_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> !(|sym_hist_r));
 
-  a_hist_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({sym_hist_r, coarse_hist_r}));
+  a_hist_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {sym_hist_r, coarse_hist_r}
+  ));
 
   // Segment-end phases move only with a word
-  a_phase_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_load[ST_SEL]) |-> $stable(phase_r));
+  a_phase_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_load[ST_SEL]
+  ) |-> $stable(
+      phase_r
+  ));
 
   // No unknown estimate reaches the derotation with a word
-  a_estimate_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load[ST_SEL] |-> !$isunknown({index, quadrant, slip}));
+  a_estimate_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load[ST_SEL] |-> !$isunknown(
+      {index, quadrant, slip}
+  ));
 `endif
 
 endmodule

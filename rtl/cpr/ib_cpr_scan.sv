@@ -8,10 +8,10 @@ module ib_cpr_scan #(
   parameter int PER_STAGE = 3,
   parameter int STAGES    = (($clog2(NELEM) + PER_STAGE - 1) / PER_STAGE)
 ) (
-  input  logic                          i_clk,
-  input  logic [STAGES-1:0]             i_load,
-  input  logic [NELEM-1:0][WIDTH-1:0]   i_value,
-  output logic [NELEM-1:0][WIDTH-1:0]   o_prefix
+  input  logic                         i_clk,
+  input  logic [STAGES-1:0]            i_load,
+  input  logic [ NELEM-1:0][WIDTH-1:0] i_value,
+  output logic [ NELEM-1:0][WIDTH-1:0] o_prefix
 );
 
   // ---------------------------------------------------------------------------
@@ -31,9 +31,9 @@ module ib_cpr_scan #(
     if (level == 0) begin : g_leaf
       assign value = i_value;
     end else begin : g_add
-      localparam int BIT      = level - 1;
+      localparam int BIT = level - 1;
       localparam bit REGISTER = (level % PER_STAGE == 0) || (level == LEVELS);
-      localparam int STAGE    = (level - 1) / PER_STAGE;
+      localparam int STAGE = (level - 1) / PER_STAGE;
 
       logic [NELEM-1:0][WIDTH-1:0] value_nxt;
 
@@ -72,8 +72,8 @@ module ib_cpr_scan #(
 
   // Running sum modulo 2^WIDTH, element by element
   function automatic vector_t running_sum(vector_t value);
-    vector_t          prefix;
-    logic [WIDTH-1:0] sum;
+    vector_t             prefix;
+    logic    [WIDTH-1:0] sum;
     sum = '0;
     for (int e = 0; e < NELEM; e++) begin
       sum       = sum + value[e];

@@ -6,13 +6,13 @@ module ib_cpr_segment
   import ib_pkg::*;
   import ib_cpr_pkg::*;
 (
-  input  logic                                  i_clk,
+  input logic i_clk,
 
   // Stage loads: tree part, tree total, then the minimum stages
-  input  logic [CMIN_STAGES+1:0]                i_load,
+  input logic [CMIN_STAGES+1:0] i_load,
 
-  input  met_t [BPS_WINDOW-1:0][BPS_COARSE-1:0] i_metric,
-  output coarse_t                               o_coarse
+  input  met_t    [BPS_WINDOW-1:0][BPS_COARSE-1:0] i_metric,
+  output coarse_t                                  o_coarse
 );
 
   // ---------------------------------------------------------------------------
@@ -20,9 +20,9 @@ module ib_cpr_segment
   // ---------------------------------------------------------------------------
   localparam int LOAD_GROUP = 0;
   localparam int LOAD_TOTAL = 1;
-  localparam int LOAD_MIN   = 2;
-  localparam int NGROUP     = BPS_WINDOW / TREE_GROUP;
-  localparam int W_GROUP    = W_MET + $clog2(TREE_GROUP);
+  localparam int LOAD_MIN = 2;
+  localparam int NGROUP = BPS_WINDOW / TREE_GROUP;
+  localparam int W_GROUP = W_MET + $clog2(TREE_GROUP);
 
   typedef logic [W_GROUP-1:0] group_t;
 
@@ -30,8 +30,8 @@ module ib_cpr_segment
   // Coarse window sums
   // ---------------------------------------------------------------------------
   // Balanced pairwise tree over a power-of-two count
-  function automatic sum_t tree_sum(input sum_t values [TREE_GROUP], input int count);
-    sum_t node [TREE_GROUP];
+  function automatic sum_t tree_sum(input sum_t values[TREE_GROUP], input int count);
+    sum_t node[TREE_GROUP];
     node = values;
     for (int width = count; width > 1; width = width / 2) begin
       for (int i = 0; i < width / 2; i++) begin
@@ -48,7 +48,7 @@ module ib_cpr_segment
     if (i_load[LOAD_GROUP]) begin
       for (int k = 0; k < BPS_COARSE; k++) begin
         for (int g = 0; g < NGROUP; g++) begin
-          sum_t leaf [TREE_GROUP];
+          sum_t leaf[TREE_GROUP];
           for (int b = 0; b < TREE_GROUP; b++) begin
             leaf[b] = sum_t'(i_metric[g*TREE_GROUP+b][k]);
           end
@@ -61,7 +61,7 @@ module ib_cpr_segment
   always_ff @(posedge i_clk) begin
     if (i_load[LOAD_TOTAL]) begin
       for (int k = 0; k < BPS_COARSE; k++) begin
-        sum_t leaf [TREE_GROUP];
+        sum_t leaf[TREE_GROUP];
         for (int g = 0; g < TREE_GROUP; g++) begin
           leaf[g] = '0;
         end
@@ -77,15 +77,15 @@ module ib_cpr_segment
   // Coarse minimum
   // ---------------------------------------------------------------------------
   ib_cpr_argmin #(
-    .NIN       (BPS_COARSE),
-    .WIDTH     (W_SUM),
-    .PER_STAGE (MIN_PER_STAGE),
-    .STAGES    (CMIN_STAGES)
+    .NIN      (BPS_COARSE),
+    .WIDTH    (W_SUM),
+    .PER_STAGE(MIN_PER_STAGE),
+    .STAGES   (CMIN_STAGES)
   ) u_argmin (
-    .i_clk   (i_clk),
-    .i_load  (i_load[LOAD_MIN+:CMIN_STAGES]),
-    .i_value (total_r),
-    .o_index (o_coarse)
+    .i_clk  (i_clk),
+    .i_load (i_load[LOAD_MIN+:CMIN_STAGES]),
+    .i_value(total_r),
+    .o_index(o_coarse)
   );
 
   // ---------------------------------------------------------------------------
@@ -96,8 +96,11 @@ module ib_cpr_segment
     $error("window length must be a multiple of the tree group");
   end
 
-  if (NGROUP > TREE_GROUP || (1 << $clog2(NGROUP)) != NGROUP
-      || (1 << $clog2(TREE_GROUP)) != TREE_GROUP) begin : g_tree_check
+  if (NGROUP > TREE_GROUP || (1 << $clog2(
+          NGROUP
+      )) != NGROUP || (1 << $clog2(
+          TREE_GROUP
+      )) != TREE_GROUP) begin : g_tree_check
     $error("tree group and group count must be powers of two");
   end
 

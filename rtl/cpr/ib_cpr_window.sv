@@ -6,13 +6,13 @@ module ib_cpr_window
   import ib_pkg::*;
   import ib_cpr_pkg::*;
 (
-  input  logic                                i_clk,
+  input logic i_clk,
 
   // Stage loads: prefix stages, then the window difference
-  input  logic [PREFIX_STAGES:0]              i_load,
+  input logic [PREFIX_STAGES:0] i_load,
 
-  input  met_t [SPAN-1:0][BPS_FINE-1:0]       i_metric,
-  output sum_t [SEG-1:0][BPS_FINE-1:0]        o_sum
+  input  met_t [SPAN-1:0][BPS_FINE-1:0] i_metric,
+  output sum_t [ SEG-1:0][BPS_FINE-1:0] o_sum
 );
 
   // ---------------------------------------------------------------------------
@@ -35,15 +35,15 @@ module ib_cpr_window
     end
 
     ib_cpr_scan #(
-      .NELEM     (SPAN),
-      .WIDTH     (W_PREFIX),
-      .PER_STAGE (PREFIX_PER_STAGE),
-      .STAGES    (PREFIX_STAGES)
+      .NELEM    (SPAN),
+      .WIDTH    (W_PREFIX),
+      .PER_STAGE(PREFIX_PER_STAGE),
+      .STAGES   (PREFIX_STAGES)
     ) u_scan (
-      .i_clk    (i_clk),
-      .i_load   (i_load[PREFIX_STAGES-1:0]),
-      .i_value  (leaf),
-      .o_prefix (prefix[j])
+      .i_clk   (i_clk),
+      .i_load  (i_load[PREFIX_STAGES-1:0]),
+      .i_value (leaf),
+      .o_prefix(prefix[j])
     );
   end
 
@@ -78,8 +78,11 @@ module ib_cpr_window
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  if (W_PREFIX < $clog2(SPAN * MET_ZERO + 1) || W_SUM < $clog2(BPS_WINDOW * MET_ZERO + 1))
-  begin : g_width_check
+  if (W_PREFIX < $clog2(
+          SPAN * MET_ZERO + 1
+      ) || W_SUM < $clog2(
+          BPS_WINDOW * MET_ZERO + 1
+      )) begin : g_width_check
     $error("window sum widths too small");
   end
 
@@ -87,7 +90,8 @@ module ib_cpr_window
   // did not lose a carry
   for (genvar i = 0; i < SEG; i++) begin : g_range
     for (genvar j = 0; j < BPS_FINE; j++) begin : g_phase
-      a_sum_range: assert property (@(posedge i_clk)
+      a_sum_range :
+      assert property (@(posedge i_clk)
         i_load[LOAD_WINDOW] |->
           (prefix[j][i+BPS_WINDOW-1] - ((i == 0) ? '0 : prefix[j][(i+SPAN-1)%SPAN]))
             <= W_PREFIX'(BPS_WINDOW * MET_ZERO));

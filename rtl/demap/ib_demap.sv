@@ -6,16 +6,16 @@ module ib_demap
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                            i_valid,
-  input  csym_t    [NPOL-1:0][S-1:0]      i_data,
-  input  side_t                           i_side,
+  input logic                    i_valid,
+  input csym_t [NPOL-1:0][S-1:0] i_data,
+  input side_t                   i_side,
 
   // Pending settings from the register side
-  input  dm_cfg_t                         i_cfg,
-  input  logic                            i_epoch,
+  input dm_cfg_t i_cfg,
+  input logic    i_epoch,
 
   output logic                            o_valid,
   output llr_t     [NPOL-1:0][S-1:0][3:0] o_data,
@@ -27,10 +27,10 @@ module ib_demap
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LATENCY    = 5;
-  localparam int W_SCALE    = 16;     // LLR scale, unsigned Q4.12
+  localparam int LATENCY = 5;
+  localparam int W_SCALE = 16;  // LLR scale, unsigned Q4.12
   localparam int SCALE_FRAC = 12;
-  localparam int NFLAG      = NPOL * S * 6;
+  localparam int NFLAG = NPOL * S * 6;
 
   if (LATENCY > LAT_DEMAP) begin : g_latency_check
     $error("ib_demap latency exceeds its budget");
@@ -64,11 +64,11 @@ module ib_demap
   // ---------------------------------------------------------------------------
   // The settings of a new epoch apply from its first word. The scale is used
   // at the input edge, and the later fields travel with the word.
-  dm_cfg_t              cfg_r;
-  logic                 epoch_r;
-  logic                 load;
-  dm_cfg_t              word_cfg;
-  logic [LATENCY-2:0]   swap_r;
+  dm_cfg_t               cfg_r;
+  logic                  epoch_r;
+  logic                  load;
+  dm_cfg_t               word_cfg;
+  logic    [LATENCY-2:0] swap_r;
 
   assign load     = i_valid && (i_side.epoch != epoch_r);
   assign word_cfg = load ? i_cfg : cfg_r;
@@ -97,20 +97,20 @@ module ib_demap
   // ---------------------------------------------------------------------------
   // SNR estimate and scale of each word
   // ---------------------------------------------------------------------------
-  logic                          snr_valid;
-  logic [NPOL-1:0][15:0]         snr_db;
-  logic [NPOL-1:0][W_SCALE-1:0]  snr_scale;
-  logic [NPOL-1:0][W_SCALE-1:0]  word_scale;
-  logic [NPOL-1:0][W_SCALE-1:0]  scale_used_r;
+  logic                         snr_valid;
+  logic [NPOL-1:0][       15:0] snr_db;
+  logic [NPOL-1:0][W_SCALE-1:0] snr_scale;
+  logic [NPOL-1:0][W_SCALE-1:0] word_scale;
+  logic [NPOL-1:0][W_SCALE-1:0] scale_used_r;
 
   ib_demap_snr u_snr (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_valid  (i_valid),
-    .i_data   (i_data),
-    .o_valid  (snr_valid),
-    .o_snr_db (snr_db),
-    .o_scale  (snr_scale)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (i_valid),
+    .i_data  (i_data),
+    .o_valid (snr_valid),
+    .o_snr_db(snr_db),
+    .o_scale (snr_scale)
   );
 
   always_comb begin
@@ -137,7 +137,7 @@ module ib_demap
   // Lane s of a polarization takes l0 and l2 of lane s - 1, and lane 0 those
   // of the last symbol of the previous word.
   llr_t [NPOL-1:0][S-1:0][1:0] plain;
-  llr_t [NPOL-1:0][1:0]        history_r;
+  llr_t [NPOL-1:0][  1:0]      history_r;
   llr_t [NPOL-1:0][S-1:0][3:0] result;
   logic [NPOL-1:0][S-1:0][5:0] clip;
 
@@ -152,18 +152,18 @@ module ib_demap
       end
 
       ib_demap_lane u_lane (
-        .i_clk          (i_clk),
-        .i_load_metric  (i_valid),
-        .i_load_plain   (valid_r[0]),
-        .i_load_pair    (valid_r[1]),
-        .i_load_result  (valid_r[2]),
-        .i_data         (i_data[p][s]),
-        .i_scale        (word_scale[p]),
-        .i_diff         (word_cfg.diff),
-        .i_prev         (prev),
-        .o_plain        (plain[p][s]),
-        .o_llr          (result[p][s]),
-        .o_clip         (clip[p][s])
+        .i_clk        (i_clk),
+        .i_load_metric(i_valid),
+        .i_load_plain (valid_r[0]),
+        .i_load_pair  (valid_r[1]),
+        .i_load_result(valid_r[2]),
+        .i_data       (i_data[p][s]),
+        .i_scale      (word_scale[p]),
+        .i_diff       (word_cfg.diff),
+        .i_prev       (prev),
+        .o_plain      (plain[p][s]),
+        .o_llr        (result[p][s]),
+        .o_clip       (clip[p][s])
       );
     end
   end
@@ -186,10 +186,10 @@ module ib_demap
   satword_t                        out_sat_r;
 
   ib_cdc_satsum #(
-    .NFLAG (NFLAG)
+    .NFLAG(NFLAG)
   ) u_satsum (
-    .i_flag  (clip),
-    .o_count (clip_count)
+    .i_flag (clip),
+    .o_count(clip_count)
   );
 
   always_ff @(posedge i_clk) begin
@@ -224,33 +224,63 @@ module ib_demap
   end
 
   // Valid pipeline and side travel
-  a_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (&run_r) |-> (o_valid == $past(i_valid, LATENCY)));
+  a_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&run_r) |-> (o_valid == $past(
+      i_valid, LATENCY
+  )));
 
-  a_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (o_side == $past(i_side, LATENCY)));
+  a_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_side == $past(
+      i_side, LATENCY
+  )));
 
   // Differential reference moves only with a word and starts from zero
-  a_history_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(valid_r[1]) |-> $stable(history_r));
+  a_history_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      valid_r[1]
+  ) |-> $stable(
+      history_r
+  ));
 
-  a_history_reset: assert property (@(posedge i_clk)
-    !i_rst_n |=> (history_r == '0));
+  a_history_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> (history_r == '0));
 
   // The scale of a word is taken at its first stage, so it changes only between words
-  a_scale_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_valid) |-> $stable(scale_used_r));
+  a_scale_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_valid
+  ) |-> $stable(
+      scale_used_r
+  ));
 
   // No unknown value leaves with a valid word
-  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> !$isunknown({o_data, o_side, o_sat}));
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_data, o_side, o_sat}
+  ));
 
   // Settings change only with the first word of a new epoch, all fields at once
-  a_settings_epoch: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(load) |-> $stable(cfg_r) && $stable(epoch_r));
+  a_settings_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      load
+  ) |-> $stable(
+      cfg_r
+  ) && $stable(
+      epoch_r
+  ));
 
-  a_settings_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |=> (cfg_r == $past(i_cfg)) && (epoch_r == $past(i_side.epoch)));
+  a_settings_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> (cfg_r == $past(
+      i_cfg
+  )) && (epoch_r == $past(
+      i_side.epoch
+  )));
 `endif
 
 endmodule

@@ -5,54 +5,54 @@
 module ib_demap_lane
   import ib_pkg::*;
 (
-  input  logic               i_clk,
+  input logic i_clk,
 
   // Stage loads, one per pipeline register
-  input  logic               i_load_metric,
-  input  logic               i_load_plain,
-  input  logic               i_load_pair,
-  input  logic               i_load_result,
+  input logic i_load_metric,
+  input logic i_load_plain,
+  input logic i_load_pair,
+  input logic i_load_result,
 
-  input  csym_t              i_data,
-  input  logic [15:0]        i_scale,      // Q4.12
-  input  logic               i_diff,
+  input csym_t        i_data,
+  input logic  [15:0] i_scale,  // Q4.12
+  input logic         i_diff,
 
   // Sign-bit LLRs (l0, l2) of the previous symbol, and of this one
-  input  llr_t [1:0]         i_prev,
-  output llr_t [1:0]         o_plain,
+  input  llr_t [1:0] i_prev,
+  output llr_t [1:0] o_plain,
 
-  output llr_t [3:0]         o_llr,
-  output logic [5:0]         o_clip
+  output llr_t [3:0] o_llr,
+  output logic [5:0] o_clip
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
   // The lane takes no parameters so that a hierarchical build can share it
-  localparam int LOG2_UNIT  = LOG2_SYM_UNIT;
-  localparam int W_SCALE    = 16;     // LLR scale, unsigned Q4.12
+  localparam int LOG2_UNIT = LOG2_SYM_UNIT;
+  localparam int W_SCALE = 16;  // LLR scale, unsigned Q4.12
   localparam int SCALE_FRAC = 12;
   localparam int W_METRIC = W_SYM + 4;
-  localparam int W_PROD   = W_METRIC + W_SCALE + 1;
-  localparam int W_HALF   = W_SYM + W_SCALE / 2 + 1;
-  localparam int SHIFT    = SCALE_FRAC + LOG2_UNIT;
-  localparam int W_SHIFT  = W_PROD - SHIFT;
-  localparam int W_PAIR   = W_LLR + 3;
-  localparam int W_DIFF   = W_PAIR + 1;
+  localparam int W_PROD = W_METRIC + W_SCALE + 1;
+  localparam int W_HALF = W_SYM + W_SCALE / 2 + 1;
+  localparam int SHIFT = SCALE_FRAC + LOG2_UNIT;
+  localparam int W_SHIFT = W_PROD - SHIFT;
+  localparam int W_PAIR = W_LLR + 3;
+  localparam int W_DIFF = W_PAIR + 1;
 
-  localparam logic signed [W_SYM-1:0]    TWO_UNITS      = W_SYM'(2) <<< LOG2_UNIT;
-  localparam logic signed [W_PROD-1:0]   HALF           = W_PROD'(1) <<< (SHIFT - 1);
-  localparam logic signed [W_LLR-1:0]    LLR_MAX        = {1'b0, {(W_LLR - 1) {1'b1}}};
-  localparam logic signed [W_LLR-1:0]    LLR_MIN        = {1'b1, {(W_LLR - 1) {1'b0}}};
+  localparam logic signed [W_SYM-1:0] TWO_UNITS = W_SYM'(2) <<< LOG2_UNIT;
+  localparam logic signed [W_PROD-1:0] HALF = W_PROD'(1) <<< (SHIFT - 1);
+  localparam logic signed [W_LLR-1:0] LLR_MAX = {1'b0, {(W_LLR - 1) {1'b1}}};
+  localparam logic signed [W_LLR-1:0] LLR_MIN = {1'b1, {(W_LLR - 1) {1'b0}}};
 
   // Dimensions
   localparam int DIM_I = 0;
   localparam int DIM_Q = 1;
 
-  typedef logic signed [W_PROD-1:0]   prod_t;
-  typedef logic signed [W_HALF-1:0]   half_t;
-  typedef logic signed [W_PAIR-1:0]   pair_t;
-  typedef logic signed [W_DIFF-1:0]   diff_t;
+  typedef logic signed [W_PROD-1:0] prod_t;
+  typedef logic signed [W_HALF-1:0] half_t;
+  typedef logic signed [W_PAIR-1:0] pair_t;
+  typedef logic signed [W_DIFF-1:0] diff_t;
 
   // ---------------------------------------------------------------------------
   // Scale products and regions
@@ -60,24 +60,26 @@ module ib_demap_lane
   // The metric is piecewise linear in v, so m g is assembled in the next stage
   // from v g and g. The product is split into two 12 by 9 bit halves because
   // the input arrives late in the first stage.
-  logic signed [1:0][W_SYM-1:0] component;
-  half_t       [1:0]            low_nxt;
-  half_t       [1:0]            high_nxt;
-  half_t       [1:0]            low_r;
-  half_t       [1:0]            high_r;
-  logic        [1:0]            negative_r;
-  logic        [1:0]            above_r;
-  logic        [1:0]            below_r;
-  logic        [W_SCALE-1:0]    scale_r;
-  logic                         diff_metric_r;
+  logic signed [        1:0][W_SYM-1:0] component;
+  half_t       [        1:0]            low_nxt;
+  half_t       [        1:0]            high_nxt;
+  half_t       [        1:0]            low_r;
+  half_t       [        1:0]            high_r;
+  logic        [        1:0]            negative_r;
+  logic        [        1:0]            above_r;
+  logic        [        1:0]            below_r;
+  logic        [W_SCALE-1:0]            scale_r;
+  logic                                 diff_metric_r;
 
   assign component[DIM_I] = i_data.re;
   assign component[DIM_Q] = i_data.im;
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
-      low_nxt[d]  = W_HALF'($signed(component[d])) * W_HALF'($signed({1'b0, i_scale[W_SCALE/2-1:0]}));
-      high_nxt[d] = W_HALF'($signed(component[d])) * W_HALF'($signed({1'b0, i_scale[W_SCALE-1:W_SCALE/2]}));
+      low_nxt[d] = W_HALF'($signed(component[d])) *
+          W_HALF'($signed({1'b0, i_scale[W_SCALE/2-1:0]}));
+      high_nxt[d] = W_HALF'($signed(component[d])) *
+          W_HALF'($signed({1'b0, i_scale[W_SCALE-1:W_SCALE/2]}));
     end
   end
 
@@ -102,16 +104,16 @@ module ib_demap_lane
   // Inner bit: 4 |v| g - 8 u g, with u the grid unit. Each sum is one adder
   // tree over the two halves, the unit term and the rounding offset.
   prod_t                     unit_scale;
-  prod_t [1:0]               low;
-  prod_t [1:0]               high;
-  prod_t                     scaled [4];
-  logic signed [W_SHIFT-1:0] shifted [4];
-  logic  [3:0]               over;
-  logic  [3:0]               under;
-  llr_t  [3:0]               plain_nxt;
-  llr_t  [3:0]               plain_r;
-  logic  [3:0]               plain_clip_r;
-  logic  [1:0]               negative_plain_r;
+  prod_t       [        1:0] low;
+  prod_t       [        1:0] high;
+  prod_t                     scaled           [4];
+  logic signed [W_SHIFT-1:0] shifted          [4];
+  logic        [        3:0] over;
+  logic        [        3:0] under;
+  llr_t        [        3:0] plain_nxt;
+  llr_t        [        3:0] plain_r;
+  logic        [        3:0] plain_clip_r;
+  logic        [        1:0] negative_plain_r;
   logic                      diff_plain_r;
 
   assign unit_scale = W_PROD'($signed({1'b0, scale_r})) <<< (LOG2_UNIT + 3);
@@ -190,10 +192,13 @@ module ib_demap_lane
       metric_cur[q]  = quadrant_metric(plain_r[0], plain_r[2], q);
     end
     for (int d = 0; d < 4; d++) begin
-      step_nxt[d] = pair_max(pair_max(metric_prev[0] + metric_cur[d%4],
-                                      metric_prev[1] + metric_cur[(d+1)%4]),
-                             pair_max(metric_prev[2] + metric_cur[(d+2)%4],
-                                      metric_prev[3] + metric_cur[(d+3)%4]));
+      step_nxt[d] = pair_max(
+        pair_max(
+          metric_prev[0] + metric_cur[d%4], metric_prev[1] + metric_cur[(d+1)%4]
+        ),
+        pair_max(
+          metric_prev[2] + metric_cur[(d+2)%4], metric_prev[3] + metric_cur[(d+3)%4])
+      );
     end
   end
 
@@ -221,8 +226,10 @@ module ib_demap_lane
   llr_t  [3:0] llr_nxt;
 
   always_comb begin
-    step_diff[0] = W_DIFF'(pair_max(step_r[0], step_r[1])) - W_DIFF'(pair_max(step_r[2], step_r[3]));
-    step_diff[1] = W_DIFF'(pair_max(step_r[0], step_r[3])) - W_DIFF'(pair_max(step_r[1], step_r[2]));
+    step_diff[0] = W_DIFF'(pair_max(step_r[0], step_r[1])) -
+        W_DIFF'(pair_max(step_r[2], step_r[3]));
+    step_diff[1] = W_DIFF'(pair_max(step_r[0], step_r[3])) -
+        W_DIFF'(pair_max(step_r[1], step_r[2]));
     for (int u = 0; u < 2; u++) begin
       halved[u]     = (step_diff[u] + W_DIFF'(1)) >>> 1;
       diff_over[u]  = halved[u] > W_DIFF'(LLR_MAX);
@@ -255,7 +262,8 @@ module ib_demap_lane
     $error("demapper word lengths out of range");
   end
 
-  a_step_range: assert property (@(posedge i_clk)
+  a_step_range :
+  assert property (@(posedge i_clk)
     i_load_pair |-> (step_nxt[0] <= pair_t'(4 * (1 <<< (W_LLR - 1))))
                  && (step_nxt[0] >= -pair_t'(4 * (1 <<< (W_LLR - 1)))));
 `endif

@@ -6,60 +6,60 @@ module ib_demap_snr
   import ib_pkg::*;
   import ib_demap_table_pkg::*;
 (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                          i_valid,
-  input  csym_t    [NPOL-1:0][S-1:0]    i_data,
+  input logic                    i_valid,
+  input csym_t [NPOL-1:0][S-1:0] i_data,
 
   // Estimate of each window, and the SNR scale for the next input word
-  output logic                          o_valid,
-  output logic     [NPOL-1:0][15:0]     o_snr_db,
-  output logic     [NPOL-1:0][15:0]     o_scale
+  output logic                  o_valid,
+  output logic [NPOL-1:0][15:0] o_snr_db,
+  output logic [NPOL-1:0][15:0] o_scale
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LOG2_WINDOW = 4;                     // 16 words per window
-  localparam int WINDOW      = 1 << LOG2_WINDOW;
-  localparam int K           = WINDOW * S;            // symbols per window and polarization
-  localparam int W_ERR       = 22;
-  localparam int W_SIG       = 21;
-  localparam int W_WORD      = 32;
-  localparam int W_SUM       = 34;
-  localparam int W_LENGTH    = 6;
-  localparam int W_K         = $clog2(K + 1);
-  localparam int W_DIFF      = 20;
-  localparam int W_DB_PROD   = W_DIFF + 16;
-  localparam int W_RECIP_X   = W_K + DM_RECIP_W;
-  localparam int DEPTH       = 6;                     // lane, three tree stages, accumulation
-  localparam int ACC         = 5;
-  localparam int SCALE_SHIFT = 14;                    // bit length with G = K RC(i)
-  localparam int DB_SHIFT    = 16;
+  localparam int LOG2_WINDOW = 4;  // 16 words per window
+  localparam int WINDOW = 1 << LOG2_WINDOW;
+  localparam int K = WINDOW * S;  // symbols per window and polarization
+  localparam int W_ERR = 22;
+  localparam int W_SIG = 21;
+  localparam int W_WORD = 32;
+  localparam int W_SUM = 34;
+  localparam int W_LENGTH = 6;
+  localparam int W_K = $clog2(K + 1);
+  localparam int W_DIFF = 20;
+  localparam int W_DB_PROD = W_DIFF + 16;
+  localparam int W_RECIP_X = W_K + DM_RECIP_W;
+  localparam int DEPTH = 6;  // lane, three tree stages, accumulation
+  localparam int ACC = 5;
+  localparam int SCALE_SHIFT = 14;  // bit length with G = K RC(i)
+  localparam int DB_SHIFT = 16;
 
-  localparam logic [15:0]            SCALE_ONE  = 16'h1000;
-  localparam logic [15:0]            SCALE_MAX  = 16'hFFFF;
-  localparam logic signed [15:0]     DB_MAX     = 16'sh7FFF;
-  localparam logic signed [15:0]     DB_MIN     = 16'sh8000;
-  localparam logic [W_SUM-1:0]       SUM_MAX    = '1;
-  localparam int                     DB_PER_BIT = 12330;   // 10 log10(2) in Q.12
+  localparam logic [15:0] SCALE_ONE = 16'h1000;
+  localparam logic [15:0] SCALE_MAX = 16'hFFFF;
+  localparam logic signed [15:0] DB_MAX = 16'sh7FFF;
+  localparam logic signed [15:0] DB_MIN = 16'sh8000;
+  localparam logic [W_SUM-1:0] SUM_MAX = '1;
+  localparam int DB_PER_BIT = 12330;  // 10 log10(2) in Q.12
 
-  typedef logic        [W_SUM-1:0]     sum_t;
-  typedef logic signed [W_WORD-1:0]    word_t;
-  typedef logic        [W_LENGTH-1:0]  length_t;
-  typedef logic        [DM_INDEX_BITS-1:0] index_t;
-  typedef logic signed [W_DIFF-1:0]    diff_t;
+  typedef logic [W_SUM-1:0] sum_t;
+  typedef logic signed [W_WORD-1:0] word_t;
+  typedef logic [W_LENGTH-1:0] length_t;
+  typedef logic [DM_INDEX_BITS-1:0] index_t;
+  typedef logic signed [W_DIFF-1:0] diff_t;
   typedef logic signed [W_DB_PROD-1:0] db_prod_t;
-  typedef logic        [W_RECIP_X-1:0] recip_x_t;
-  typedef logic        [DM_CORR_W-1:0] corr_t;
-  typedef logic        [DM_CORR_BITS-1:0] corr_index_t;
-  typedef logic        [DM_SCALE_W-1:0] factor_t;
-  typedef logic        [16+DM_SCALE_W-1:0] scale_prod_t;
+  typedef logic [W_RECIP_X-1:0] recip_x_t;
+  typedef logic [DM_CORR_W-1:0] corr_t;
+  typedef logic [DM_CORR_BITS-1:0] corr_index_t;
+  typedef logic [DM_SCALE_W-1:0] factor_t;
+  typedef logic [16+DM_SCALE_W-1:0] scale_prod_t;
 
-  localparam int SCALE_FRAC = DM_SCALE_W - 1;   // factor in Q1.15
+  localparam int SCALE_FRAC = DM_SCALE_W - 1;  // factor in Q1.15
 
-  localparam int    CORR_SPAN = 1 << (DM_CORR_BITS + DM_CORR_STEP);
+  localparam int CORR_SPAN = 1 << (DM_CORR_BITS + DM_CORR_STEP);
   localparam diff_t CORR_BASE = diff_t'(DM_CORR_BASE);
 
   // ---------------------------------------------------------------------------
@@ -95,16 +95,16 @@ module ib_demap_snr
   logic [DEPTH:0] last_tag;
 
   ib_stage_tag #(
-    .DEPTH (DEPTH)
+    .DEPTH(DEPTH)
   ) u_stage_tag (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_load  (i_valid),
-    .i_first (first),
-    .i_last  (last),
-    .o_load  (load),
-    .o_first (first_tag),
-    .o_last  (last_tag)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_load (i_valid),
+    .i_first(first),
+    .i_last (last),
+    .o_load (load),
+    .o_first(first_tag),
+    .o_last (last_tag)
   );
 
   // ---------------------------------------------------------------------------
@@ -122,12 +122,12 @@ module ib_demap_snr
       logic [W_SIG-1:0] sig;
 
       ib_demap_snr_lane u_lane (
-        .i_clk        (i_clk),
-        .i_load_error (i_valid),
-        .i_load_power (load[1]),
-        .i_data       (i_data[p][s]),
-        .o_err        (err),
-        .o_sig        (sig)
+        .i_clk       (i_clk),
+        .i_load_error(i_valid),
+        .i_load_power(load[1]),
+        .i_data      (i_data[p][s]),
+        .o_err       (err),
+        .o_sig       (sig)
       );
 
       assign lane_err[s] = {1'b0, err};
@@ -135,25 +135,25 @@ module ib_demap_snr
     end
 
     ib_sum_tree #(
-      .NIN   (S),
-      .W_IN  (W_ERR + 1),
-      .W_OUT (W_WORD)
+      .NIN  (S),
+      .W_IN (W_ERR + 1),
+      .W_OUT(W_WORD)
     ) u_sum_err (
-      .i_clk  (i_clk),
-      .i_load (load[4:2]),
-      .i_data (lane_err),
-      .o_sum  (word_err[p])
+      .i_clk (i_clk),
+      .i_load(load[4:2]),
+      .i_data(lane_err),
+      .o_sum (word_err[p])
     );
 
     ib_sum_tree #(
-      .NIN   (S),
-      .W_IN  (W_SIG + 1),
-      .W_OUT (W_WORD)
+      .NIN  (S),
+      .W_IN (W_SIG + 1),
+      .W_OUT(W_WORD)
     ) u_sum_sig (
-      .i_clk  (i_clk),
-      .i_load (load[4:2]),
-      .i_data (lane_sig),
-      .o_sum  (word_sig[p])
+      .i_clk (i_clk),
+      .i_load(load[4:2]),
+      .i_data(lane_sig),
+      .o_sum (word_sig[p])
     );
   end
 
@@ -193,11 +193,11 @@ module ib_demap_snr
     return length;
   endfunction
 
-  logic                     length_valid_r;
-  sum_t    [NPOL-1:0]       length_err_sum_r;
-  sum_t    [NPOL-1:0]       length_sig_sum_r;
-  length_t [NPOL-1:0]       length_err_r;
-  length_t [NPOL-1:0]       length_sig_r;
+  logic               length_valid_r;
+  sum_t    [NPOL-1:0] length_err_sum_r;
+  sum_t    [NPOL-1:0] length_sig_sum_r;
+  length_t [NPOL-1:0] length_err_r;
+  length_t [NPOL-1:0] length_sig_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,11 +235,11 @@ module ib_demap_snr
   logic unused_normalized;
   assign unused_normalized = ^{normalized_err, normalized_sig};
 
-  logic                index_valid_r;
-  index_t  [NPOL-1:0]  index_err_r;
-  index_t  [NPOL-1:0]  index_sig_r;
-  length_t [NPOL-1:0]  index_length_err_r;
-  length_t [NPOL-1:0]  index_length_sig_r;
+  logic               index_valid_r;
+  index_t  [NPOL-1:0] index_err_r;
+  index_t  [NPOL-1:0] index_sig_r;
+  length_t [NPOL-1:0] index_length_err_r;
+  length_t [NPOL-1:0] index_length_sig_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -263,12 +263,12 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // Stage 3: table lookup
   // ---------------------------------------------------------------------------
-  logic                                lookup_valid_r;
-  logic    [NPOL-1:0][DM_LOG_W-1:0]    log_err_r;
-  logic    [NPOL-1:0][DM_LOG_W-1:0]    log_sig_r;
-  logic    [NPOL-1:0][DM_RECIP_W-1:0]  recip_r;
-  length_t [NPOL-1:0]                  lookup_length_err_r;
-  length_t [NPOL-1:0]                  lookup_length_sig_r;
+  logic                               lookup_valid_r;
+  logic    [NPOL-1:0][  DM_LOG_W-1:0] log_err_r;
+  logic    [NPOL-1:0][  DM_LOG_W-1:0] log_sig_r;
+  logic    [NPOL-1:0][DM_RECIP_W-1:0] recip_r;
+  length_t [NPOL-1:0]                 lookup_length_err_r;
+  length_t [NPOL-1:0]                 lookup_length_sig_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -293,11 +293,11 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // Stage 4: logarithm difference and reciprocal product
   // ---------------------------------------------------------------------------
-  logic                           ratio_valid_r;
-  diff_t    [NPOL-1:0]            diff_r;
-  recip_x_t [NPOL-1:0]            recip_x_r;
-  logic     [NPOL-1:0]            zero_r;
-  logic     [NPOL-1:0]            scale_full_r;
+  logic                              ratio_valid_r;
+  diff_t    [NPOL-1:0]               diff_r;
+  recip_x_t [NPOL-1:0]               recip_x_r;
+  logic     [NPOL-1:0]               zero_r;
+  logic     [NPOL-1:0]               scale_full_r;
   logic     [NPOL-1:0][W_LENGTH-1:0] scale_shift_r;
 
   always_ff @(posedge i_clk) begin
@@ -315,9 +315,9 @@ module ib_demap_snr
       for (int p = 0; p < NPOL; p++) begin
         diff_r[p]        <= ((diff_t'(lookup_length_sig_r[p]) - diff_t'(lookup_length_err_r[p])) <<< DM_LOG_W)
                           + diff_t'(log_sig_r[p]) - diff_t'(log_err_r[p]);
-        recip_x_r[p]     <= recip_x_t'(K) * recip_x_t'(recip_r[p]);
-        zero_r[p]        <= (lookup_length_err_r[p] == '0);
-        scale_full_r[p]  <= (lookup_length_err_r[p] <= length_t'(SCALE_SHIFT));
+        recip_x_r[p] <= recip_x_t'(K) * recip_x_t'(recip_r[p]);
+        zero_r[p] <= (lookup_length_err_r[p] == '0);
+        scale_full_r[p] <= (lookup_length_err_r[p] <= length_t'(SCALE_SHIFT));
         scale_shift_r[p] <= lookup_length_err_r[p] - length_t'(SCALE_SHIFT);
       end
     end
@@ -338,14 +338,14 @@ module ib_demap_snr
     end
   endfunction
 
-  logic                                round_valid_r;
-  db_prod_t [NPOL-1:0]                 db_prod_r;
-  corr_t    [NPOL-1:0]                 corr_r;
-  factor_t  [NPOL-1:0]                 factor_r;
-  recip_x_t [NPOL-1:0]                 recip_round_r;
-  logic     [NPOL-1:0]                 round_zero_r;
-  logic     [NPOL-1:0]                 round_full_r;
-  logic     [NPOL-1:0][W_LENGTH-1:0]   round_shift_r;
+  logic                              round_valid_r;
+  db_prod_t [NPOL-1:0]               db_prod_r;
+  corr_t    [NPOL-1:0]               corr_r;
+  factor_t  [NPOL-1:0]               factor_r;
+  recip_x_t [NPOL-1:0]               recip_round_r;
+  logic     [NPOL-1:0]               round_zero_r;
+  logic     [NPOL-1:0]               round_full_r;
+  logic     [NPOL-1:0][W_LENGTH-1:0] round_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -359,11 +359,11 @@ module ib_demap_snr
     if (ratio_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
         db_prod_r[p]     <= db_prod_t'(diff_r[p]) * db_prod_t'(DB_PER_BIT) + (db_prod_t'(1) <<< (DB_SHIFT - 1));
-        corr_r[p]        <= DM_CORR_W'(DM_CORR[corr_index(diff_r[p])]);
-        factor_r[p]      <= DM_SCALE_W'(DM_CORR_SCALE[corr_index(diff_r[p])]);
+        corr_r[p] <= DM_CORR_W'(DM_CORR[corr_index(diff_r[p])]);
+        factor_r[p] <= DM_SCALE_W'(DM_CORR_SCALE[corr_index(diff_r[p])]);
         recip_round_r[p] <= recip_x_r[p] + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
-        round_zero_r[p]  <= zero_r[p];
-        round_full_r[p]  <= scale_full_r[p];
+        round_zero_r[p] <= zero_r[p];
+        round_full_r[p] <= scale_full_r[p];
         round_shift_r[p] <= scale_shift_r[p];
       end
     end
@@ -372,12 +372,12 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // Stage 6: shift, bias correction and saturation
   // ---------------------------------------------------------------------------
-  logic                    result_valid_r;
-  logic [NPOL-1:0][15:0]   snr_db_r;
-  logic [NPOL-1:0][15:0]   raw_scale_r;
-  factor_t  [NPOL-1:0]     raw_factor_r;
-  db_prod_t [NPOL-1:0]     db_shifted;
-  recip_x_t [NPOL-1:0]     scale_shifted;
+  logic                      result_valid_r;
+  logic     [NPOL-1:0][15:0] snr_db_r;
+  logic     [NPOL-1:0][15:0] raw_scale_r;
+  factor_t  [NPOL-1:0]       raw_factor_r;
+  db_prod_t [NPOL-1:0]       db_shifted;
+  recip_x_t [NPOL-1:0]       scale_shifted;
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -419,10 +419,10 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // The scale from the decided error follows the corrected estimate, so it is
   // multiplied by 10^(-CR / 10) of the same step. The factor is at most one.
-  logic                    scale_valid_r;
-  logic [NPOL-1:0][15:0]   out_snr_db_r;
-  logic [NPOL-1:0][15:0]   result_scale_r;
-  scale_prod_t [NPOL-1:0]  scale_prod;
+  logic                         scale_valid_r;
+  logic        [NPOL-1:0][15:0] out_snr_db_r;
+  logic        [NPOL-1:0][15:0] result_scale_r;
+  scale_prod_t [NPOL-1:0]       scale_prod;
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -477,35 +477,56 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // Accumulators move only with a word, and never wrap
-  a_acc_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(load[ACC]) |-> $stable(acc_err_r) && $stable(acc_sig_r));
+  a_acc_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      load[ACC]
+  ) |-> $stable(
+      acc_err_r
+  ) && $stable(
+      acc_sig_r
+  ));
 
   for (genvar p = 0; p < NPOL; p++) begin : g_acc_check
-    a_acc_no_wrap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load[ACC] && !first_tag[ACC] |=> (acc_err_r[p] >= $past(acc_err_r[p]))
-                                    && (acc_sig_r[p] >= $past(acc_sig_r[p])));
+    a_acc_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load[ACC] && !first_tag[ACC] |=> (acc_err_r[p] >= $past(
+        acc_err_r[p]
+    )) && (acc_sig_r[p] >= $past(
+        acc_sig_r[p]
+    )));
 
-    a_word_positive: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_word_positive :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load[ACC] |-> (word_err[p] >= 0) && (word_sig[p] > 0));
 
     // The bias falls with the estimate and is zero above the table
-    a_corr_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_corr_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       round_valid_r |-> corr_r[p] <= corr_t'(DM_CORR[0]));
 
-    a_corr_top: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_corr_top :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ratio_valid_r && (diff_r[p] >= CORR_BASE + diff_t'(CORR_SPAN)) |=> corr_r[p] == '0);
   end
 
   // The estimate of the previous window is ready at every update word
-  a_result_ready: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update |-> result_new_r);
+  a_result_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update |-> result_new_r);
 
   // The scale in use changes only with a word
-  a_scale_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_valid) |-> $stable(scale_r));
+  a_scale_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_valid
+  ) |-> $stable(
+      scale_r
+  ));
 
-  a_valid_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |=> !o_valid);
+  a_valid_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> !o_valid);
 `endif
 
 endmodule

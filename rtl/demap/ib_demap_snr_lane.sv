@@ -5,32 +5,32 @@
 module ib_demap_snr_lane
   import ib_pkg::*;
 (
-  input  logic              i_clk,
+  input logic i_clk,
 
   // Stage loads, one per pipeline register
-  input  logic              i_load_error,
-  input  logic              i_load_power,
+  input logic i_load_error,
+  input logic i_load_power,
 
-  input  csym_t             i_data,
+  input csym_t i_data,
 
-  output logic [21:0]       o_err,
-  output logic [20:0]       o_sig
+  output logic [21:0] o_err,
+  output logic [20:0] o_sig
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int W_ERR   = 22;
-  localparam int W_SIG   = 21;
+  localparam int W_ERR = 22;
+  localparam int W_SIG = 21;
   localparam int W_ERROR = W_SYM + 1;
 
   localparam logic signed [W_SYM-1:0] TWO_UNITS = W_SYM'(2) <<< LOG2_SYM_UNIT;
-  localparam logic signed [W_SYM-1:0] UNIT      = W_SYM'(1) <<< LOG2_SYM_UNIT;
-  localparam int                      INNER     = SYM_UNIT * SYM_UNIT;
-  localparam int                      OUTER     = 9 * SYM_UNIT * SYM_UNIT;
+  localparam logic signed [W_SYM-1:0] UNIT = W_SYM'(1) <<< LOG2_SYM_UNIT;
+  localparam int INNER = SYM_UNIT * SYM_UNIT;
+  localparam int OUTER = 9 * SYM_UNIT * SYM_UNIT;
 
-  typedef logic signed [W_SYM-1:0]     sym_t;
-  typedef logic signed [W_ERROR-1:0]   error_t;
+  typedef logic signed [W_SYM-1:0] sym_t;
+  typedef logic signed [W_ERROR-1:0] error_t;
   typedef logic signed [2*W_ERROR-1:0] square_t;
 
   // ---------------------------------------------------------------------------
@@ -91,9 +91,11 @@ module ib_demap_snr_lane
   end
 
   // A decision error never exceeds the distance from the outer level to full scale
-  a_error_range: assert property (@(posedge i_clk)
-    i_load_error && !$isunknown(i_data) |-> (error[0] <= error_t'(1280)) && (error[0] >= -error_t'(1280))
-                                   && (error[1] <= error_t'(1280)) && (error[1] >= -error_t'(1280)));
+  a_error_range :
+  assert property (@(posedge i_clk) i_load_error && !$isunknown(
+      i_data
+  ) |-> (error[0] <= error_t'(1280)) && (error[0] >= -error_t'(1280)) &&
+      (error[1] <= error_t'(1280)) && (error[1] >= -error_t'(1280)));
 `endif
 
 endmodule

@@ -6,43 +6,43 @@ module ib_eq
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                            i_valid,
-  input  ce_t      [NPOL-1:0][S-1:0][1:0] i_data,
-  input  side_t                           i_side,
+  input logic                         i_valid,
+  input ce_t   [NPOL-1:0][S-1:0][1:0] i_data,
+  input side_t                        i_side,
 
   // Pending settings, tap window and acquisition control
-  input  eq_cfg_t                         i_cfg,
-  input  logic                            i_epoch,
-  input  eq_taps_t                        i_taps,
-  input  acq_ctl_t                        i_acq,
+  input eq_cfg_t  i_cfg,
+  input logic     i_epoch,
+  input eq_taps_t i_taps,
+  input acq_ctl_t i_acq,
 
-  output logic                            o_valid,
-  output csym_t    [NPOL-1:0][S-1:0]      o_data,
-  output side_t                           o_side,
-  output satword_t                        o_sat,
-  output eq_taps_t                        o_taps,
-  output eq_sts_t                         o_sts
+  output logic                       o_valid,
+  output csym_t    [NPOL-1:0][S-1:0] o_data,
+  output side_t                      o_side,
+  output satword_t                   o_sat,
+  output eq_taps_t                   o_taps,
+  output eq_sts_t                    o_sts
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LATENCY    = 6;
-  localparam int CENTRE     = (EQ_TAPS - 1) / 2;
-  localparam int DELAY      = (EQ_TAPS - 1) / 4;    // symbols
-  localparam int SPAN       = CENTRE + 1;           // symbols
+  localparam int LATENCY = 6;
+  localparam int CENTRE = (EQ_TAPS - 1) / 2;
+  localparam int DELAY = (EQ_TAPS - 1) / 4;  // symbols
+  localparam int SPAN = CENTRE + 1;  // symbols
   localparam int HIST_WORDS = hist_words(SPAN, S);
-  localparam int WORD       = 2 * S;                // samples per word
-  localparam int TAIL       = 2 * DELAY + CENTRE;   // past samples read
-  localparam int WINDOW     = TAIL + WORD;
-  localparam int NFLAG      = 2 * NPOL * S;
-  localparam int NSTAGE     = 10;                   // through the tap update
-  localparam int NGRAD      = G_LMS;
-  localparam int GRAD_SPAN  = EQ_TAPS + 12;         // samples a gradient lane can read
-  localparam int W_ERR      = 16;                   // error factor, Q8.8
+  localparam int WORD = 2 * S;  // samples per word
+  localparam int TAIL = 2 * DELAY + CENTRE;  // past samples read
+  localparam int WINDOW = TAIL + WORD;
+  localparam int NFLAG = 2 * NPOL * S;
+  localparam int NSTAGE = 10;  // through the tap update
+  localparam int NGRAD = G_LMS;
+  localparam int GRAD_SPAN = EQ_TAPS + 12;  // samples a gradient lane can read
+  localparam int W_ERR = 16;  // error factor, Q8.8
 
   if (LATENCY > LAT_EQ) begin : g_latency_check
     $error("ib_eq latency exceeds its budget");
@@ -63,7 +63,7 @@ module ib_eq
   // ---------------------------------------------------------------------------
   // Valid and side pipeline
   // ---------------------------------------------------------------------------
-  logic  [NSTAGE-1:0]  valid_r;
+  logic  [ NSTAGE-1:0] valid_r;
   side_t [LATENCY-1:0] side_r;
 
   always_ff @(posedge i_clk) begin
@@ -89,10 +89,10 @@ module ib_eq
   // Window sample 0 is the oldest. The current word fills TAIL onwards and the
   // history keeps the last TAIL samples of earlier valid words. The window of
   // the next clock also feeds the sample copies in the lanes.
-  ce_t current_r  [NPOL][WORD];
-  ce_t history_r  [NPOL][TAIL];
-  ce_t window     [NPOL][WINDOW];
-  ce_t window_nxt [NPOL][WINDOW];
+  ce_t current_r [NPOL][  WORD];
+  ce_t history_r [NPOL][  TAIL];
+  ce_t window    [NPOL][WINDOW];
+  ce_t window_nxt[NPOL][WINDOW];
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -143,14 +143,14 @@ module ib_eq
   // Lane s forms symbol s - DELAY of the word, whose on-time sample sits at
   // window index TAIL + 2 (s - DELAY). Tap t multiplies the sample CENTRE - t
   // half-symbols after it.
-  csym_t [NPOL-1:0][S-1:0]      lane_result;
-  logic  [S-1:0][NPOL-1:0][1:0] lane_clip;
-  csym_t [NPOL-1:0][S-1:0]      result;
-  logic  [S-1:0][NPOL-1:0][1:0] clip;
-  logic  [1:0][W_TAP-1:0]       lane_taps [2*NPOL][EQ_TAPS];
+  csym_t [NPOL-1:0][    S-1:0]      lane_result;
+  logic  [   S-1:0][ NPOL-1:0][1:0] lane_clip;
+  csym_t [NPOL-1:0][    S-1:0]      result;
+  logic  [   S-1:0][ NPOL-1:0][1:0] clip;
+  logic  [     1:0][W_TAP-1:0]      lane_taps   [2*NPOL][EQ_TAPS];
 
   for (genvar s = 0; s < S; s++) begin : g_lane
-    ce_t              samples_nxt [NPOL][EQ_TAPS];
+    ce_t              samples_nxt[NPOL][EQ_TAPS];
     csym_t [NPOL-1:0] lane_data;
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
@@ -161,14 +161,14 @@ module ib_eq
     end
 
     ib_eq_lane u_lane (
-      .i_clk          (i_clk),
-      .i_load_product (valid_r[0]),
-      .i_load_group   (valid_r[1]),
-      .i_load_block   (valid_r[2]),
-      .i_samples_nxt  (samples_nxt),
-      .i_taps         (lane_taps),
-      .o_data         (lane_data),
-      .o_clip         (lane_clip[s])
+      .i_clk         (i_clk),
+      .i_load_product(valid_r[0]),
+      .i_load_group  (valid_r[1]),
+      .i_load_block  (valid_r[2]),
+      .i_samples_nxt (samples_nxt),
+      .i_taps        (lane_taps),
+      .o_data        (lane_data),
+      .o_clip        (lane_clip[s])
     );
   end
 
@@ -185,20 +185,20 @@ module ib_eq
   // ---------------------------------------------------------------------------
   // Gradient lane g serves lanes 7g to 7g + 6 and reads the window from the
   // earliest sample that lane 7g uses.
-  logic [2:0]                   start;
-  logic                         rde;
-  logic signed [2*W_SYM+1:0]    offset [4];
-  logic [2*W_SYM-1:0]           split_low;
-  logic [2*W_SYM-1:0]           split_high;
-  logic signed [W_ERR+W_SYM+WE:0] term      [NGRAD][NPOL][NPOL][EQ_TAPS][2];
-  logic [2*W_SYM-1:0]           power     [NGRAD][NPOL];
-  logic signed [W_ERR-1:0]      rde_error [NGRAD][NPOL];
-  logic [2*WE:0]                in_power  [NGRAD];
-  ce_t                          on_time   [NGRAD][NPOL];
+  logic        [             2:0] start;
+  logic                           rde;
+  logic signed [     2*W_SYM+1:0] offset     [    4];
+  logic        [     2*W_SYM-1:0] split_low;
+  logic        [     2*W_SYM-1:0] split_high;
+  logic signed [W_ERR+W_SYM+WE:0] term       [NGRAD] [NPOL] [NPOL][EQ_TAPS][2];
+  logic        [     2*W_SYM-1:0] power      [NGRAD] [NPOL];
+  logic signed [       W_ERR-1:0] rde_error  [NGRAD] [NPOL];
+  logic        [          2*WE:0] in_power   [NGRAD];
+  ce_t                            on_time    [NGRAD] [NPOL];
 
   for (genvar g = 0; g < NGRAD; g++) begin : g_grad
-    ce_t   grad_window  [NPOL][GRAD_SPAN];
-    csym_t grad_symbols [7][NPOL];
+    ce_t   grad_window [NPOL][GRAD_SPAN];
+    csym_t grad_symbols[   7][     NPOL];
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
       for (genvar j = 0; j < GRAD_SPAN; j++) begin : g_sample
@@ -210,36 +210,36 @@ module ib_eq
     end
 
     ib_eq_grad_lane #(
-      .TAPS  (EQ_TAPS),
-      .W_ERR (W_ERR)
+      .TAPS (EQ_TAPS),
+      .W_ERR(W_ERR)
     ) u_grad (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_load_select  (valid_r[0]),
-      .i_load_hold    (valid_r[3:1]),
-      .i_load_product (valid_r[4]),
-      .i_load_error   (valid_r[5]),
-      .i_load_term    (valid_r[6]),
-      .i_start        (start),
-      .i_window       (grad_window),
-      .i_symbols      (grad_symbols),
-      .i_rde          (rde),
-      .i_offset       (offset),
-      .i_split_low    (split_low),
-      .i_split_high   (split_high),
-      .o_term         (term[g]),
-      .o_power        (power[g]),
-      .o_rde_error    (rde_error[g]),
-      .o_in_power     (in_power[g]),
-      .o_on_time      (on_time[g])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_load_select (valid_r[0]),
+      .i_load_hold   (valid_r[3:1]),
+      .i_load_product(valid_r[4]),
+      .i_load_error  (valid_r[5]),
+      .i_load_term   (valid_r[6]),
+      .i_start       (start),
+      .i_window      (grad_window),
+      .i_symbols     (grad_symbols),
+      .i_rde         (rde),
+      .i_offset      (offset),
+      .i_split_low   (split_low),
+      .i_split_high  (split_high),
+      .o_term        (term[g]),
+      .o_power       (power[g]),
+      .o_rde_error   (rde_error[g]),
+      .o_in_power    (in_power[g]),
+      .o_on_time     (on_time[g])
     );
   end
 
   // ---------------------------------------------------------------------------
   // Adaptation
   // ---------------------------------------------------------------------------
-  logic signed [W_ERR-1:0] error_stat [4][NPOL];
-  logic [2*WE:0]           input_stat [4];
+  logic signed [W_ERR-1:0] error_stat[4] [NPOL];
+  logic        [   2*WE:0] input_stat[4];
 
   always_comb begin
     for (int g = 0; g < 4; g++) begin
@@ -249,33 +249,33 @@ module ib_eq
   end
 
   ib_eq_adapt #(
-    .TAPS   (EQ_TAPS),
-    .NGRAD  (NGRAD),
-    .W_ERR  (W_ERR),
-    .NSTAGE (NSTAGE)
+    .TAPS  (EQ_TAPS),
+    .NGRAD (NGRAD),
+    .W_ERR (W_ERR),
+    .NSTAGE(NSTAGE)
   ) u_adapt (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_valid      (i_valid),
-    .i_word_epoch (i_side.epoch),
-    .i_stage      (valid_r),
-    .i_cfg        (i_cfg),
-    .i_epoch      (i_epoch),
-    .i_taps       (i_taps),
-    .i_acq        (i_acq),
-    .i_term       (term),
-    .i_power      (power),
-    .i_rde_error  (error_stat),
-    .i_in_power   (input_stat),
-    .i_on_time    (on_time),
-    .o_start      (start),
-    .o_rde        (rde),
-    .o_offset     (offset),
-    .o_split_low  (split_low),
-    .o_split_high (split_high),
-    .o_lane_taps  (lane_taps),
-    .o_taps       (o_taps),
-    .o_sts        (o_sts)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (i_valid),
+    .i_word_epoch(i_side.epoch),
+    .i_stage     (valid_r),
+    .i_cfg       (i_cfg),
+    .i_epoch     (i_epoch),
+    .i_taps      (i_taps),
+    .i_acq       (i_acq),
+    .i_term      (term),
+    .i_power     (power),
+    .i_rde_error (error_stat),
+    .i_in_power  (input_stat),
+    .i_on_time   (on_time),
+    .o_start     (start),
+    .o_rde       (rde),
+    .o_offset    (offset),
+    .o_split_low (split_low),
+    .o_split_high(split_high),
+    .o_lane_taps (lane_taps),
+    .o_taps      (o_taps),
+    .o_sts       (o_sts)
   );
 
   // ---------------------------------------------------------------------------
@@ -286,10 +286,10 @@ module ib_eq
   satword_t                   out_sat_r;
 
   ib_cdc_satsum #(
-    .NFLAG (NFLAG)
+    .NFLAG(NFLAG)
   ) u_satsum (
-    .i_flag  (clip),
-    .o_count (clip_count)
+    .i_flag (clip),
+    .o_count(clip_count)
   );
 
   always_ff @(posedge i_clk) begin
@@ -315,8 +315,8 @@ module ib_eq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [LATENCY:0]                  run_r;
-  ce_t  [NPOL-1:0][WINDOW-1:0]       window_flat;
+  logic [LATENCY:0]             run_r;
+  ce_t  [ NPOL-1:0][WINDOW-1:0] window_flat;
 
   always_ff @(posedge i_clk) begin
     run_r <= {run_r[LATENCY-1:0], i_rst_n};
@@ -331,22 +331,34 @@ module ib_eq
   end
 
   // Valid pipeline and side travel
-  a_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (&run_r) |-> (o_valid == $past(i_valid, LATENCY)));
+  a_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&run_r) |-> (o_valid == $past(
+      i_valid, LATENCY
+  )));
 
-  a_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (o_side == $past(i_side, LATENCY)));
+  a_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_side == $past(
+      i_side, LATENCY
+  )));
 
   // History moves only with a valid word and starts from zero
-  a_history_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(i_valid) |-> $stable(window_flat));
+  a_history_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_valid
+  ) |-> $stable(
+      window_flat
+  ));
 
-  a_history_reset: assert property (@(posedge i_clk)
-    !i_rst_n |=> !(|window_flat));
+  a_history_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !(|window_flat));
 
   // No unknown value leaves with a valid word
-  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> !$isunknown({o_data, o_side, o_sat}));
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_data, o_side, o_sat}
+  ));
 
 `endif
 

@@ -11,56 +11,56 @@ module ib_eq_adapt
   parameter int W_ERR  = 16,
   parameter int NSTAGE = 10
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Input word and stage valids of the words in flight
-  input  logic                          i_valid,
-  input  logic                          i_word_epoch,
-  input  logic [NSTAGE-1:0]             i_stage,
+  input logic              i_valid,
+  input logic              i_word_epoch,
+  input logic [NSTAGE-1:0] i_stage,
 
   // Settings, tap window and acquisition control
-  input  eq_cfg_t                       i_cfg,
-  input  logic                          i_epoch,
-  input  eq_taps_t                      i_taps,
-  input  acq_ctl_t                      i_acq,
+  input eq_cfg_t  i_cfg,
+  input logic     i_epoch,
+  input eq_taps_t i_taps,
+  input acq_ctl_t i_acq,
 
   // Gradient lanes
   input  logic signed [W_ERR+W_SYM+WE:0] i_term      [NGRAD][NPOL][NPOL][TAPS][2],
-  input  logic [2*W_SYM-1:0]            i_power     [NGRAD][NPOL],
-  input  logic signed [W_ERR-1:0]       i_rde_error [4][NPOL],
-  input  logic [2*WE:0]                 i_in_power  [4],
-  input  ce_t                           i_on_time   [NGRAD][NPOL],
-  output logic [2:0]                    o_start,
-  output logic                          o_rde,
-  output logic signed [2*W_SYM+1:0]     o_offset    [4],
-  output logic [2*W_SYM-1:0]            o_split_low,
-  output logic [2*W_SYM-1:0]            o_split_high,
+  input  logic        [     2*W_SYM-1:0] i_power     [NGRAD][NPOL],
+  input  logic signed [       W_ERR-1:0] i_rde_error [    4][NPOL],
+  input  logic        [          2*WE:0] i_in_power  [    4],
+  input  ce_t                            i_on_time   [NGRAD][NPOL],
+  output logic        [             2:0] o_start,
+  output logic                           o_rde,
+  output logic signed [     2*W_SYM+1:0] o_offset    [    4],
+  output logic        [     2*W_SYM-1:0] o_split_low,
+  output logic        [     2*W_SYM-1:0] o_split_high,
 
   // Taps to the lanes and to the register side
-  output logic [1:0][W_TAP-1:0]         o_lane_taps [2*NPOL][TAPS],
-  output eq_taps_t                      o_taps,
-  output eq_sts_t                       o_sts
+  output logic     [1:0][W_TAP-1:0] o_lane_taps[2*NPOL][TAPS],
+  output eq_taps_t                  o_taps,
+  output eq_sts_t                   o_sts
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int NFILTER   = 2 * NPOL;
-  localparam int CENTRE    = (TAPS - 1) / 2;
-  localparam int W_TERM    = W_ERR + W_SYM + WE + 1;
-  localparam int NLEAF     = NGRAD + 1;                 // with the rounding leaf
-  localparam int GROUP     = 8;
-  localparam int NGROUP    = (NLEAF + GROUP - 1) / GROUP;
-  localparam int W_GRAD    = W_TERM + $clog2(NLEAF) + 1;
-  localparam int W_FULL    = W_GRAD + 2;
+  localparam int NFILTER = 2 * NPOL;
+  localparam int CENTRE = (TAPS - 1) / 2;
+  localparam int W_TERM = W_ERR + W_SYM + WE + 1;
+  localparam int NLEAF = NGRAD + 1;  // with the rounding leaf
+  localparam int GROUP = 8;
+  localparam int NGROUP = (NLEAF + GROUP - 1) / GROUP;
+  localparam int W_GRAD = W_TERM + $clog2(NLEAF) + 1;
+  localparam int W_FULL = W_GRAD + 2;
   localparam int SHIFT_LMS = 13 + ($clog2(NGRAD) + 1) / 2;  // 14, 15, 16 at N = 64, 256, 448
-  localparam int EST_SHIFT = 10 - $clog2(NGRAD);       // 8, 6, 5 at N = 64, 256, 448
-  localparam int W_WORD    = 15;                        // word count of the check
-  localparam int NLAG      = TAPS;
-  localparam int SING_LAT  = 9 + NLAG;
-  localparam int W_BUSY    = $clog2(NLAG);
-  localparam int UPD_LAT   = 10;
+  localparam int EST_SHIFT = 10 - $clog2(NGRAD);  // 8, 6, 5 at N = 64, 256, 448
+  localparam int W_WORD = 15;  // word count of the check
+  localparam int NLAG = TAPS;
+  localparam int SING_LAT = 9 + NLAG;
+  localparam int W_BUSY = $clog2(NLAG);
+  localparam int UPD_LAT = 10;
 
   localparam logic [W_TAP-1:0] TAP_ONE = W_TAP'(1) << (W_TAP - 2);
   localparam logic signed [W_FULL-1:0] TAP_MAX = W_FULL'((1 << (W_TAP - 1)) - 1);
@@ -116,12 +116,12 @@ module ib_eq_adapt
   end
 
   // Radius constants, one clock behind the active settings
-  logic signed [2*W_SYM+1:0] offset_r [4];
-  logic [2*W_SYM-1:0]        split_low_r;
-  logic [2*W_SYM-1:0]        split_high_r;
+  logic signed [2*W_SYM+1:0] offset_r     [4];
+  logic        [2*W_SYM-1:0] split_low_r;
+  logic        [2*W_SYM-1:0] split_high_r;
 
   always_ff @(posedge i_clk) begin
-    offset_r[0]  <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.cma_r2, 8'h00});
+    offset_r[0] <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.cma_r2, 8'h00});
     for (int j = 0; j < 3; j++) begin
       offset_r[j+1] <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.rde_r2[j], 8'h00});
     end
@@ -138,10 +138,10 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // The word count runs modulo 2^15 on purpose. Every check period 2^SING_K
   // divides that modulus, so the wrap keeps the checks evenly spaced.
-  logic [2:0]        start_next_r;
-  logic [2:0]        start_r;
+  logic [       2:0] start_next_r;
+  logic [       2:0] start_r;
   logic [W_WORD-1:0] word_r;
-  logic [3:0]        sing_k;
+  logic [       3:0] sing_k;
   logic [W_WORD-1:0] sing_mask;
   logic              check_start;
   logic [W_BUSY-1:0] busy_r;
@@ -183,8 +183,8 @@ module ib_eq_adapt
   // rewrites the taps or the settings clears every word behind the one that
   // enters with it. Bit j of run_r is set for a word that entered with the
   // equalizer released, discarded or not.
-  logic [UPD_LAT-1:0]  live_r;
-  logic [UPD_LAT-1:0]  run_r;
+  logic [ UPD_LAT-1:0] live_r;
+  logic [ UPD_LAT-1:0] run_r;
   logic [SING_LAT-1:0] check_r;
 
   always_ff @(posedge i_clk) begin
@@ -214,10 +214,10 @@ module ib_eq_adapt
     logic [1:0] gear;
   } word_mode_t;
 
-  logic       state_rde;
-  logic       rde_now;
-  logic [1:0] gear_now;
-  word_mode_t mode_word_r [6:9];
+  logic             state_rde;
+  logic             rde_now;
+  logic       [1:0] gear_now;
+  word_mode_t       mode_word_r[6:9];
 
   always_comb begin
     case (cfg_r.mode)
@@ -245,20 +245,20 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Gradient sums
   // ---------------------------------------------------------------------------
-  logic [5:0] shift_group;
-  logic [5:0] shift_update;
-  grad_t      half;
-  grad_t      leaf      [NFILTER][TAPS][2][NGROUP*GROUP];
-  grad_t      group_nxt [NFILTER][TAPS][2][4];
-  grad_t      group_r   [NFILTER][TAPS][2][4];
-  grad_t      grad_nxt  [NFILTER][TAPS][2];
-  grad_t      grad_r    [NFILTER][TAPS][2];
+  logic  [5:0] shift_group;
+  logic  [5:0] shift_update;
+  grad_t       half;
+  grad_t       leaf         [NFILTER][TAPS][2] [NGROUP*GROUP];
+  grad_t       group_nxt    [NFILTER][TAPS][2] [           4];
+  grad_t       group_r      [NFILTER][TAPS][2] [           4];
+  grad_t       grad_nxt     [NFILTER][TAPS][2];
+  grad_t       grad_r       [NFILTER][TAPS][2];
 
   assign shift_group  = 6'(mode_word_r[7].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1)
                       - 6'(mode_word_r[7].gear);
   assign shift_update = 6'(mode_word_r[9].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS)
                       - 6'(mode_word_r[9].gear);
-  assign half         = W_GRAD'(1) <<< shift_group;
+  assign half = W_GRAD'(1) <<< shift_group;
 
   always_comb begin
     for (int f = 0; f < NFILTER; f++) begin
@@ -311,15 +311,15 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Tap update
   // ---------------------------------------------------------------------------
-  tap_t                     taps_r      [NFILTER][TAPS];
-  tap_t                     spike       [NFILTER][TAPS];
-  tap_t                     window_taps [NFILTER][TAPS];
-  tap_t                     updated     [NFILTER][TAPS];
-  tap_t                     orthogonal  [NFILTER][TAPS];
-  tap_t                     chosen      [NFILTER][TAPS];
-  tap_t                     centre      [NFILTER];
-  logic signed [W_FULL-1:0] tap_full    [NFILTER][TAPS][2];
-  logic signed [W_TAP-1:0]  leak        [NFILTER][TAPS][2];
+  tap_t                     taps_r     [NFILTER] [TAPS];
+  tap_t                     spike      [NFILTER] [TAPS];
+  tap_t                     window_taps[NFILTER] [TAPS];
+  tap_t                     updated    [NFILTER] [TAPS];
+  tap_t                     orthogonal [NFILTER] [TAPS];
+  tap_t                     chosen     [NFILTER] [TAPS];
+  tap_t                     centre     [NFILTER];
+  logic signed [W_FULL-1:0] tap_full   [NFILTER] [TAPS] [2];
+  logic signed [ W_TAP-1:0] leak       [NFILTER] [TAPS] [2];
 
   function automatic logic [W_TAP-1:0] negate(input logic [W_TAP-1:0] value);
     logic signed [W_TAP:0] wide;
@@ -331,9 +331,9 @@ module ib_eq_adapt
   // Truncation toward zero: floor of the shift plus one for a negative tap
   // with bits shifted out.
   function automatic logic signed [W_TAP-1:0] leak_of(input logic [W_TAP-1:0] value,
-                                                      input logic [3:0]       shift);
+                                                      input logic [3:0] shift);
     logic signed [W_TAP-1:0] floor;
-    logic [W_TAP-1:0]        lost;
+    logic        [W_TAP-1:0] lost;
     floor = $signed(value) >>> shift;
     lost  = value & W_TAP'((32'(1) << shift) - 1);
     if (shift == 4'd0) return '0;
@@ -346,9 +346,9 @@ module ib_eq_adapt
         spike[f][t]       = '0;
         window_taps[f][t] = i_taps[f][t];
         for (int r = 0; r < 2; r++) begin
-          leak[f][t][r]     = leak_of(taps_r[f][t][r], cfg_r.leak);
-          tap_full[f][t][r] = W_FULL'($signed(taps_r[f][t][r])) - W_FULL'(leak[f][t][r])
-                            - W_FULL'(grad_r[f][t][r] >>> shift_update);
+          leak[f][t][r] = leak_of(taps_r[f][t][r], cfg_r.leak);
+          tap_full[f][t][r] = W_FULL'($signed(taps_r[f][t][r])) - W_FULL'(leak[f][t][r]) -
+              W_FULL'(grad_r[f][t][r] >>> shift_update);
           if (tap_full[f][t][r] > TAP_MAX) begin
             updated[f][t][r] = TAP_MAX[W_TAP-1:0];
           end else if (tap_full[f][t][r] < TAP_MIN) begin
@@ -418,14 +418,14 @@ module ib_eq_adapt
   logic singular_r;
 
   ib_eq_sing #(
-    .TAPS (TAPS)
+    .TAPS(TAPS)
   ) u_sing (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_start     (check_r[0]),
-    .i_taps      (taps_r),
-    .i_threshold (cfg_r.sing_thr),
-    .o_singular  (singular)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_start    (check_r[0]),
+    .i_taps     (taps_r),
+    .i_threshold(cfg_r.sing_thr),
+    .o_singular (singular)
   );
 
   assign sing_fire = check_r[SING_LAT-1] && singular && !restart && !load && !start_fire && !hold;
@@ -466,17 +466,17 @@ module ib_eq_adapt
   end
 
   ib_eq_start #(
-    .NGRAD     (NGRAD),
-    .EST_SHIFT (EST_SHIFT)
+    .NGRAD    (NGRAD),
+    .EST_SHIFT(EST_SHIFT)
   ) u_start (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (i_stage[8:4]),
-    .i_on_time (i_on_time),
-    .i_clear   (start_clear),
-    .i_add     (start_add),
-    .o_ready   (start_ready),
-    .o_centre  (centre)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_load   (i_stage[8:4]),
+    .i_on_time(i_on_time),
+    .i_clear  (start_clear),
+    .i_add    (start_add),
+    .o_ready  (start_ready),
+    .o_centre (centre)
   );
 
   // ---------------------------------------------------------------------------
@@ -486,18 +486,18 @@ module ib_eq_adapt
   logic tight;
 
   ib_eq_sep #(
-    .NGRAD     (NGRAD),
-    .AVG_SHIFT (EST_SHIFT)
+    .NGRAD    (NGRAD),
+    .AVG_SHIFT(EST_SHIFT)
   ) u_sep (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_load      (i_stage[8:6]),
-    .i_power     (i_power),
-    .i_clear     (rewrite || lock_loss),
-    .i_add       (kept),
-    .i_threshold (cfg_r.sep_thr),
-    .o_sep       (sep),
-    .o_tight     (tight)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_load     (i_stage[8:6]),
+    .i_power    (i_power),
+    .i_clear    (rewrite || lock_loss),
+    .i_add      (kept),
+    .i_threshold(cfg_r.sep_thr),
+    .o_sep      (sep),
+    .o_tight    (tight)
   );
 
   // The taps are about to change while an estimate is pending
@@ -510,10 +510,10 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Powers, step gear and switch
   // ---------------------------------------------------------------------------
-  logic [2*W_SYM-1:0]    power_stat [4][NPOL];
-  logic                  met;
-  logic [NPOL-1:0][15:0] signal_pow;
-  logic [NPOL-1:0][15:0] error_pow;
+  logic [2*W_SYM-1:0]       power_stat [4][NPOL];
+  logic                     met;
+  logic [   NPOL-1:0][15:0] signal_pow;
+  logic [   NPOL-1:0][15:0] error_pow;
 
   always_comb begin
     for (int g = 0; g < 4; g++) begin
@@ -522,29 +522,29 @@ module ib_eq_adapt
   end
 
   ib_eq_mode #(
-    .W_ERR  (W_ERR),
-    .NSTAGE (NSTAGE)
+    .W_ERR (W_ERR),
+    .NSTAGE(NSTAGE)
   ) u_mode (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_stage         (i_stage),
-    .i_count_input   (run_r[UPD_LAT-2]),
-    .i_start         (start),
-    .i_kept_power    (kept_power),
-    .i_kept          (kept),
-    .i_update        (update_fire),
-    .i_switch_err    (cfg_r.switch_err),
-    .i_switch_words  (cfg_r.switch_words),
-    .i_radius_middle (cfg_r.rde_r2[1]),
-    .i_sep           (switch_ready),
-    .i_power         (power_stat),
-    .i_rde_error     (i_rde_error),
-    .i_in_power      (i_in_power),
-    .o_gear          (gear_now),
-    .o_rde           (state_rde),
-    .o_met           (met),
-    .o_signal_pow    (signal_pow),
-    .o_error_pow     (error_pow)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_stage        (i_stage),
+    .i_count_input  (run_r[UPD_LAT-2]),
+    .i_start        (start),
+    .i_kept_power   (kept_power),
+    .i_kept         (kept),
+    .i_update       (update_fire),
+    .i_switch_err   (cfg_r.switch_err),
+    .i_switch_words (cfg_r.switch_words),
+    .i_radius_middle(cfg_r.rde_r2[1]),
+    .i_sep          (switch_ready),
+    .i_power        (power_stat),
+    .i_rde_error    (i_rde_error),
+    .i_in_power     (i_in_power),
+    .o_gear         (gear_now),
+    .o_rde          (state_rde),
+    .o_met          (met),
+    .o_signal_pow   (signal_pow),
+    .o_error_pow    (error_pow)
   );
 
   always_comb begin
@@ -564,9 +564,9 @@ module ib_eq_adapt
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [UPD_LAT:0] out_of_reset_r;
-  logic             leak_ok;
-  logic             clip_ok;
+  logic [  UPD_LAT:0]           out_of_reset_r;
+  logic                         leak_ok;
+  logic                         clip_ok;
   tap_t [NFILTER-1:0][TAPS-1:0] taps_flat;
 
   always_ff @(posedge i_clk) begin
@@ -600,44 +600,62 @@ module ib_eq_adapt
   end
 
   // An update comes from a valid word that entered UPD_LAT clocks before
-  a_update_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (&out_of_reset_r) && update_fire |-> $past(i_valid, UPD_LAT));
+  a_update_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (&out_of_reset_r) && update_fire |-> $past(
+      i_valid, UPD_LAT
+  ));
 
   // Taps change only by a load, a restart, the chosen start, a recovery or
   // an update
-  a_taps_event: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(load || restart || start_fire || sing_fire || update_fire)
-    |-> $stable(taps_flat));
+  a_taps_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      load || restart || start_fire || sing_fire || update_fire
+  ) |-> $stable(
+      taps_flat
+  ));
 
   // Frozen or held taps move only with a load, a restart or the chosen start
-  a_taps_frozen: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && $past(hold) && !$past(load || restart || start_fire) |-> $stable(taps_flat));
+  a_taps_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      hold
+  ) && !$past(
+      load || restart || start_fire
+  ) |-> $stable(
+      taps_flat
+  ));
 
   // No word updates the taps while a start estimate is pending
-  a_pending: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pending_r |-> !update_fire && !sing_fire);
 
   // The chosen start is written only while an estimate is pending
-  a_start_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_fire |-> pending_r && start_ready);
+  a_start_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_fire |-> pending_r && start_ready);
 
-  a_leak: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    leak_ok);
+  a_leak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_ok);
 
-  a_clip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update_fire |-> clip_ok);
+  a_clip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update_fire |-> clip_ok);
 
-  a_mode: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sts.mode == MODE_CMA || o_sts.mode == MODE_RDE);
 
-  a_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(singular_r && $past(singular_r)));
+  a_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(singular_r && $past(singular_r)));
 
-  a_known_taps: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown(taps_flat));
+  a_known_taps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(taps_flat));
 
-  a_gear_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mode_word_r[9].gear <= 2'd2);
+  a_gear_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_word_r[9].gear <= 2'd2);
 `endif
 
 endmodule

@@ -8,69 +8,69 @@ module ib_eq_grad_lane
   parameter int TAPS  = 15,
   parameter int W_ERR = 16
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Stage loads
-  input  logic                                i_load_select,
-  input  logic [2:0]                          i_load_hold,
-  input  logic                                i_load_product,
-  input  logic                                i_load_error,
-  input  logic                                i_load_term,
+  input logic       i_load_select,
+  input logic [2:0] i_load_hold,
+  input logic       i_load_product,
+  input logic       i_load_error,
+  input logic       i_load_term,
 
   // Samples of the seven candidate lanes and the start lane of the word
-  input  logic [2:0]                          i_start,
-  input  ce_t                                 i_window  [NPOL][TAPS+12],
+  input logic [2:0] i_start,
+  input ce_t        i_window[NPOL][TAPS+12],
 
   // Symbols of the seven candidate lanes, as they leave the filter
-  input  csym_t                               i_symbols [7][NPOL],
+  input csym_t i_symbols[7][NPOL],
 
   // Error mode of the word, radius offsets 128 - 256 R (CMA, R0, R1, R2)
   // and ring limits 128 (R0 + R1), 128 (R1 + R2)
-  input  logic                                i_rde,
-  input  logic signed [2*W_SYM+1:0]           i_offset  [4],
-  input  logic [2*W_SYM-1:0]                  i_split_low,
-  input  logic [2*W_SYM-1:0]                  i_split_high,
+  input logic                      i_rde,
+  input logic signed [2*W_SYM+1:0] i_offset    [4],
+  input logic        [2*W_SYM-1:0] i_split_low,
+  input logic        [2*W_SYM-1:0] i_split_high,
 
-  output logic signed [W_ERR+W_SYM+WE:0]      o_term    [NPOL][NPOL][TAPS][2],
-  output logic [2*W_SYM-1:0]                  o_power   [NPOL],
-  output logic signed [W_ERR-1:0]             o_rde_error [NPOL],
-  output logic [2*WE:0]                       o_in_power,
-  output ce_t                                 o_on_time [NPOL]
+  output logic signed [W_ERR+W_SYM+WE:0] o_term     [NPOL][NPOL][TAPS][2],
+  output logic        [     2*W_SYM-1:0] o_power    [NPOL],
+  output logic signed [       W_ERR-1:0] o_rde_error[NPOL],
+  output logic        [          2*WE:0] o_in_power,
+  output ce_t                            o_on_time  [NPOL]
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int CENTRE = (TAPS - 1) / 2;
-  localparam int W_YU   = W_SYM + WE;              // one real product
-  localparam int W_Q    = W_YU + 1;                // real part of y conj(u)
-  localparam int W_P    = 2 * W_SYM;               // squared magnitude
+  localparam int W_YU = W_SYM + WE;  // one real product
+  localparam int W_Q = W_YU + 1;  // real part of y conj(u)
+  localparam int W_P = 2 * W_SYM;  // squared magnitude
   localparam int W_DIFF = W_P + 2;
-  localparam int W_RND  = W_DIFF - 8;
+  localparam int W_RND = W_DIFF - 8;
   localparam int W_TERM = W_ERR + W_Q;
-  localparam int NCAND  = 4;                       // CMA and three RDE radii
-  localparam int W_USQ  = 2 * WE;                  // squared magnitude of a sample
+  localparam int NCAND = 4;  // CMA and three RDE radii
+  localparam int W_USQ = 2 * WE;  // squared magnitude of a sample
 
   localparam logic signed [W_ERR-1:0] ERR_MAX = {1'b0, {(W_ERR - 1) {1'b1}}};
   localparam logic signed [W_ERR-1:0] ERR_MIN = {1'b1, {(W_ERR - 1) {1'b0}}};
 
   // Real product parts of y conj(u)
-  localparam int PART_RR = 0;   // y re x u re
-  localparam int PART_II = 1;   // y im x u im
-  localparam int PART_IR = 2;   // y im x u re
-  localparam int PART_RI = 3;   // y re x u im
+  localparam int PART_RR = 0;  // y re x u re
+  localparam int PART_II = 1;  // y im x u im
+  localparam int PART_IR = 2;  // y im x u re
+  localparam int PART_RI = 3;  // y re x u im
 
   typedef logic signed [W_YU-1:0] yu_t;
-  typedef logic signed [W_Q-1:0]  q_t;
+  typedef logic signed [W_Q-1:0] q_t;
 
   // ---------------------------------------------------------------------------
   // Sample selection and hold
   // ---------------------------------------------------------------------------
   // Candidate a reads window index 2a + CENTRE - t for tap t.
-  ce_t        select_nxt [NPOL][TAPS];
-  ce_t        sample_r   [4][NPOL][TAPS];
-  logic [2:0] start_r    [4];
+  ce_t        select_nxt[NPOL] [TAPS];
+  ce_t        sample_r  [   4] [NPOL] [TAPS];
+  logic [2:0] start_r   [   4];
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -101,11 +101,11 @@ module ib_eq_grad_lane
   // ---------------------------------------------------------------------------
   // Symbol select, squares and y conj(u) products
   // ---------------------------------------------------------------------------
-  csym_t                    symbol [NPOL];
-  logic signed [W_P-1:0]    square_nxt [NPOL][2];
-  logic signed [W_P-1:0]    square_r   [NPOL][2];
-  yu_t                      yu_nxt     [NPOL][NPOL][TAPS][4];
-  yu_t                      yu_r       [NPOL][NPOL][TAPS][4];
+  csym_t                 symbol    [NPOL];
+  logic signed [W_P-1:0] square_nxt[NPOL] [   2];
+  logic signed [W_P-1:0] square_r  [NPOL] [   2];
+  yu_t                   yu_nxt    [NPOL] [NPOL] [TAPS][4];
+  yu_t                   yu_r      [NPOL] [NPOL] [TAPS][4];
 
   always_comb begin
     for (int o = 0; o < NPOL; o++) begin
@@ -136,9 +136,9 @@ module ib_eq_grad_lane
   end
 
   // On-time input sample of the lane, both polarizations
-  logic [W_USQ-1:0] in_square_nxt [NPOL];
-  logic [W_USQ-1:0] in_square_r   [NPOL];
-  logic [2*WE:0]    in_power_r;
+  logic [W_USQ-1:0] in_square_nxt[NPOL];
+  logic [W_USQ-1:0] in_square_r  [NPOL];
+  logic [   2*WE:0] in_power_r;
 
   always_comb begin
     for (int i = 0; i < NPOL; i++) begin
@@ -169,18 +169,18 @@ module ib_eq_grad_lane
   // ---------------------------------------------------------------------------
   // The rounding offset is folded into the radius, so each candidate is one
   // three-input sum. All four are saturated in parallel and chosen last.
-  logic [W_P-1:0]           power      [NPOL];
-  logic signed [W_DIFF-1:0] diff       [NPOL][NCAND];
-  logic signed [W_RND-1:0]  rounded    [NPOL][NCAND];
-  logic signed [W_ERR-1:0]  clipped    [NPOL][NCAND];
-  logic [1:0]               ring       [NPOL];
-  logic signed [W_ERR-1:0]  error_nxt  [NPOL];
-  logic signed [W_ERR-1:0]  error_r    [NPOL];
-  logic signed [W_ERR-1:0]  rde_nxt    [NPOL];
-  logic signed [W_ERR-1:0]  rde_r      [NPOL];
-  logic [W_P-1:0]           power_r    [NPOL];
-  q_t                       q_nxt      [NPOL][NPOL][TAPS][2];
-  q_t                       q_r        [NPOL][NPOL][TAPS][2];
+  logic        [   W_P-1:0] power    [NPOL];
+  logic signed [W_DIFF-1:0] diff     [NPOL] [NCAND];
+  logic signed [ W_RND-1:0] rounded  [NPOL] [NCAND];
+  logic signed [ W_ERR-1:0] clipped  [NPOL] [NCAND];
+  logic        [       1:0] ring     [NPOL];
+  logic signed [ W_ERR-1:0] error_nxt[NPOL];
+  logic signed [ W_ERR-1:0] error_r  [NPOL];
+  logic signed [ W_ERR-1:0] rde_nxt  [NPOL];
+  logic signed [ W_ERR-1:0] rde_r    [NPOL];
+  logic        [   W_P-1:0] power_r  [NPOL];
+  q_t                       q_nxt    [NPOL] [ NPOL] [TAPS][2];
+  q_t                       q_r      [NPOL] [ NPOL] [TAPS][2];
 
   always_comb begin
     for (int o = 0; o < NPOL; o++) begin
@@ -248,21 +248,25 @@ module ib_eq_grad_lane
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // The start lane is one of the seven candidates
-  a_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load_select |-> i_start < 3'd7);
+  a_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_select |-> i_start < 3'd7);
 
-  a_power_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load_error |-> !$isunknown({power[0], power[1]}));
+  a_power_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_error |-> !$isunknown(
+      {power[0], power[1]}
+  ));
 
   // A sample of at most 2^(WE-1) per part keeps its squared magnitude in range
-  a_in_power_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load_error |-> !$isunknown(in_square_r[0] + in_square_r[1])
-                     && (in_square_r[0] <= W_USQ'(1 << (2 * WE - 1)))
-                     && (in_square_r[1] <= W_USQ'(1 << (2 * WE - 1))));
+  a_in_power_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_error |-> !$isunknown(
+      in_square_r[0] + in_square_r[1]
+  ) && (in_square_r[0] <= W_USQ'(1 << (2 * WE - 1))) &&
+      (in_square_r[1] <= W_USQ'(1 << (2 * WE - 1))));
 
   // An error factor at either limit comes from a candidate beyond it
   for (genvar o = 0; o < NPOL; o++) begin : g_check
-    a_error_clip: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_error_clip :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_load_error && (error_nxt[o] == ERR_MAX) |-> (i_rde ? rounded[o][1+ring[o]] : rounded[o][0])
                                                    >= W_RND'(ERR_MAX));
   end

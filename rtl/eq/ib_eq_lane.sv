@@ -5,17 +5,17 @@
 module ib_eq_lane
   import ib_pkg::*;
 (
-  input  logic                  i_clk,
+  input logic i_clk,
 
   // Stage loads, one per pipeline register
-  input  logic                  i_load_product,
-  input  logic                  i_load_group,
-  input  logic                  i_load_block,
+  input logic i_load_product,
+  input logic i_load_group,
+  input logic i_load_block,
 
   // Sample under tap t of each input polarization on the next clock, and
   // the taps
-  input  ce_t                   i_samples_nxt [NPOL][EQ_TAPS],
-  input  logic [1:0][W_TAP-1:0] i_taps    [2*NPOL][EQ_TAPS],
+  input ce_t                   i_samples_nxt[  NPOL][EQ_TAPS],
+  input logic [1:0][W_TAP-1:0] i_taps       [2*NPOL][EQ_TAPS],
 
   output csym_t [NPOL-1:0]      o_data,
   output logic  [NPOL-1:0][1:0] o_clip
@@ -26,31 +26,31 @@ module ib_eq_lane
   // ---------------------------------------------------------------------------
   // Sizes come from the package only, so that the lane can be built once as
   // a hierarchical block for every instance.
-  localparam int TAPS    = EQ_TAPS;
-  localparam int SHIFT   = W_TAP - 2 - (W_SYM - WE);
+  localparam int TAPS = EQ_TAPS;
+  localparam int SHIFT = W_TAP - 2 - (W_SYM - WE);
   localparam int NFILTER = 2 * NPOL;
-  localparam int NOUT    = 2 * NPOL;               // x re, x im, y re, y im
-  localparam int NPART   = 4;                      // real products per complex tap
-  localparam int NLEAF   = 2 * NPOL * TAPS + 1;    // per real output
-  localparam int GROUP   = 8;
-  localparam int NGROUP  = (NLEAF + GROUP - 1) / GROUP;
-  localparam int NBLOCK  = (NGROUP + GROUP - 1) / GROUP;
-  localparam int W_PROD  = WE + W_TAP;
-  localparam int W_ACC   = W_PROD + $clog2(NLEAF);
+  localparam int NOUT = 2 * NPOL;  // x re, x im, y re, y im
+  localparam int NPART = 4;  // real products per complex tap
+  localparam int NLEAF = 2 * NPOL * TAPS + 1;  // per real output
+  localparam int GROUP = 8;
+  localparam int NGROUP = (NLEAF + GROUP - 1) / GROUP;
+  localparam int NBLOCK = (NGROUP + GROUP - 1) / GROUP;
+  localparam int W_PROD = WE + W_TAP;
+  localparam int W_ACC = W_PROD + $clog2(NLEAF);
   localparam int W_SHIFT = W_ACC - SHIFT;
 
-  localparam logic signed [W_ACC-1:0] HALF    = W_ACC'(1) <<< (SHIFT - 1);
+  localparam logic signed [W_ACC-1:0] HALF = W_ACC'(1) <<< (SHIFT - 1);
   localparam logic signed [W_SYM-1:0] SYM_MAX = {1'b0, {(W_SYM - 1) {1'b1}}};
   localparam logic signed [W_SYM-1:0] SYM_MIN = {1'b1, {(W_SYM - 1) {1'b0}}};
 
   // Real product parts of one complex tap
-  localparam int PART_RR = 0;   // sample re x tap re
-  localparam int PART_II = 1;   // sample im x tap im
-  localparam int PART_RI = 2;   // sample re x tap im
-  localparam int PART_IR = 3;   // sample im x tap re
+  localparam int PART_RR = 0;  // sample re x tap re
+  localparam int PART_II = 1;  // sample im x tap im
+  localparam int PART_RI = 2;  // sample re x tap im
+  localparam int PART_IR = 3;  // sample im x tap re
 
   typedef logic signed [W_PROD-1:0] prod_t;
-  typedef logic signed [W_ACC-1:0]  acc_t;
+  typedef logic signed [W_ACC-1:0] acc_t;
 
   // ---------------------------------------------------------------------------
   // Sample copy
@@ -59,7 +59,7 @@ module ib_eq_lane
   // same clock as the window of the parent. A window register then drives
   // one register input in each lane instead of the multipliers of up to
   // eight lanes, and the whole period is left to the products.
-  ce_t samples_r [NPOL][EQ_TAPS];
+  ce_t samples_r[NPOL][EQ_TAPS];
 
   always_ff @(posedge i_clk) begin
     samples_r <= i_samples_nxt;
@@ -68,16 +68,20 @@ module ib_eq_lane
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  prod_t prod_nxt [NFILTER][TAPS][NPART];
-  prod_t prod_r   [NFILTER][TAPS][NPART];
+  prod_t prod_nxt[NFILTER][TAPS][NPART];
+  prod_t prod_r  [NFILTER][TAPS][NPART];
 
   always_comb begin
     for (int f = 0; f < NFILTER; f++) begin
       for (int t = 0; t < TAPS; t++) begin
-        prod_nxt[f][t][PART_RR] = W_PROD'(samples_r[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][0]));
-        prod_nxt[f][t][PART_II] = W_PROD'(samples_r[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][1]));
-        prod_nxt[f][t][PART_RI] = W_PROD'(samples_r[f%NPOL][t].re) * W_PROD'($signed(i_taps[f][t][1]));
-        prod_nxt[f][t][PART_IR] = W_PROD'(samples_r[f%NPOL][t].im) * W_PROD'($signed(i_taps[f][t][0]));
+        prod_nxt[f][t][PART_RR] = W_PROD'(samples_r[f%NPOL][t].re) *
+            W_PROD'($signed(i_taps[f][t][0]));
+        prod_nxt[f][t][PART_II] = W_PROD'(samples_r[f%NPOL][t].im) *
+            W_PROD'($signed(i_taps[f][t][1]));
+        prod_nxt[f][t][PART_RI] = W_PROD'(samples_r[f%NPOL][t].re) *
+            W_PROD'($signed(i_taps[f][t][1]));
+        prod_nxt[f][t][PART_IR] = W_PROD'(samples_r[f%NPOL][t].im) *
+            W_PROD'($signed(i_taps[f][t][0]));
       end
     end
   end
@@ -93,7 +97,7 @@ module ib_eq_lane
   // ---------------------------------------------------------------------------
   // Output o takes filters 2o (from X) and 2o + 1 (from Y). The real part is
   // RR - II and the imaginary part RI + IR.
-  acc_t leaf [NOUT][NGROUP*GROUP];
+  acc_t leaf[NOUT][NGROUP*GROUP];
 
   always_comb begin
     for (int o = 0; o < NOUT; o++) begin
@@ -118,10 +122,10 @@ module ib_eq_lane
   // ---------------------------------------------------------------------------
   // Adder tree, three levels per stage
   // ---------------------------------------------------------------------------
-  acc_t group_nxt [NOUT][NBLOCK*GROUP];
-  acc_t group_r   [NOUT][NBLOCK*GROUP];
-  acc_t block_nxt [NOUT][NBLOCK];
-  acc_t block_r   [NOUT][NBLOCK];
+  acc_t group_nxt[NOUT][NBLOCK*GROUP];
+  acc_t group_r  [NOUT][NBLOCK*GROUP];
+  acc_t block_nxt[NOUT][      NBLOCK];
+  acc_t block_r  [NOUT][      NBLOCK];
 
   always_comb begin
     for (int o = 0; o < NOUT; o++) begin
@@ -163,12 +167,12 @@ module ib_eq_lane
   // ---------------------------------------------------------------------------
   // Final sum, shift and saturate
   // ---------------------------------------------------------------------------
-  acc_t                      total   [NOUT];
-  logic signed [W_SHIFT-1:0] shifted [NOUT];
-  logic  [NOUT-1:0]          over;
-  logic  [NOUT-1:0]          under;
-  csym_t [NPOL-1:0]          result;
-  logic  [NPOL-1:0][1:0]     clip;
+  acc_t                           total  [NOUT];
+  logic signed [W_SHIFT-1:0]      shifted[NOUT];
+  logic        [   NOUT-1:0]      over;
+  logic        [   NOUT-1:0]      under;
+  csym_t       [   NPOL-1:0]      result;
+  logic        [   NPOL-1:0][1:0] clip;
 
   always_comb begin
     for (int o = 0; o < NOUT; o++) begin

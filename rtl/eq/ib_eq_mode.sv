@@ -8,58 +8,58 @@ module ib_eq_mode
   parameter int W_ERR  = 16,
   parameter int NSTAGE = 10
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Stage valids, input words counted for the input average, word events
-  input  logic [NSTAGE-1:0]             i_stage,
-  input  logic                          i_count_input,
-  input  logic                          i_start,
-  input  logic                          i_kept_power,
-  input  logic                          i_kept,
-  input  logic                          i_update,
+  input logic [NSTAGE-1:0] i_stage,
+  input logic              i_count_input,
+  input logic              i_start,
+  input logic              i_kept_power,
+  input logic              i_kept,
+  input logic              i_update,
 
   // Switch settings, middle RDE radius and separation at half the threshold
-  input  logic [15:0]                   i_switch_err,
-  input  logic [15:0]                   i_switch_words,
-  input  logic [15:0]                   i_radius_middle,
-  input  logic                          i_sep,
+  input logic [15:0] i_switch_err,
+  input logic [15:0] i_switch_words,
+  input logic [15:0] i_radius_middle,
+  input logic        i_sep,
 
   // Powers of the four statistics lanes
-  input  logic [2*W_SYM-1:0]            i_power     [4][NPOL],
-  input  logic signed [W_ERR-1:0]       i_rde_error [4][NPOL],
-  input  logic [2*WE:0]                 i_in_power  [4],
+  input logic        [2*W_SYM-1:0] i_power    [4][NPOL],
+  input logic signed [  W_ERR-1:0] i_rde_error[4][NPOL],
+  input logic        [     2*WE:0] i_in_power [4],
 
   // Step gear and switch state now, and the met pulse
-  output logic [1:0]                    o_gear,
-  output logic                          o_rde,
-  output logic                          o_met,
-  output logic [NPOL-1:0][15:0]         o_signal_pow,
-  output logic [NPOL-1:0][15:0]         o_error_pow
+  output logic [     1:0]       o_gear,
+  output logic                  o_rde,
+  output logic                  o_met,
+  output logic [NPOL-1:0][15:0] o_signal_pow,
+  output logic [NPOL-1:0][15:0] o_error_pow
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int W_ACC     = 20;                        // power accumulators
+  localparam int W_ACC = 20;  // power accumulators
   localparam int AVG_SHIFT = 4;
-  localparam int AGE_FULL  = 64;
-  localparam int W_AGE     = $clog2(AGE_FULL + 1);
-  localparam int FILL      = 16;                        // words of the first input average
-  localparam int W_FILL    = $clog2(FILL + 1);
+  localparam int AGE_FULL = 64;
+  localparam int W_AGE = $clog2(AGE_FULL + 1);
+  localparam int FILL = 16;  // words of the first input average
+  localparam int W_FILL = $clog2(FILL + 1);
 
   // Input power bounds of the step gears, Q8.8 squared level units
-  localparam logic [15:0] GEAR_HIGH = 16'd1536;        // 6.0
-  localparam logic [15:0] GEAR_LOW  = 16'd768;         // 3.0
+  localparam logic [15:0] GEAR_HIGH = 16'd1536;  // 6.0
+  localparam logic [15:0] GEAR_LOW = 16'd768;  // 3.0
 
   typedef enum logic {
     SWITCH_CMA = 1'b0,
     SWITCH_RDE = 1'b1
   } switch_e;
 
-  switch_e     state_r;
-  logic [1:0]  gear_now;
-  logic [15:0] power_floor_r;
+  switch_e        state_r;
+  logic    [ 1:0] gear_now;
+  logic    [15:0] power_floor_r;
 
   always_ff @(posedge i_clk) begin
     power_floor_r <= i_radius_middle - (i_radius_middle >> 2);
@@ -68,12 +68,12 @@ module ib_eq_mode
   // ---------------------------------------------------------------------------
   // Word powers
   // ---------------------------------------------------------------------------
-  logic [2*W_SYM+1:0]   signal_sum_r [NPOL];
-  logic [2*W_ERR-1:0]   error_sq_r   [NPOL][4];
-  logic [15:0]          signal_x_r   [NPOL];
-  logic [15:0]          error_x_r    [NPOL];
-  logic [2*W_ERR+1:0]   error_sum    [NPOL];
-  logic [2*W_ERR-11:0]  error_scaled [NPOL];
+  logic [ 2*W_SYM+1:0] signal_sum_r[NPOL];
+  logic [ 2*W_ERR-1:0] error_sq_r  [NPOL] [4];
+  logic [        15:0] signal_x_r  [NPOL];
+  logic [        15:0] error_x_r   [NPOL];
+  logic [ 2*W_ERR+1:0] error_sum   [NPOL];
+  logic [2*W_ERR-11:0] error_scaled[NPOL];
 
   always_ff @(posedge i_clk) begin
     if (i_stage[6]) begin
@@ -115,11 +115,11 @@ module ib_eq_mode
   // alone. Words that entered while the equalizer was held by the
   // acquisition are left out, because they can predate the front-end gain
   // preset.
-  logic [2*WE+2:0]   input_sum_r;
-  logic [15:0]       input_x_r;
-  logic [W_ACC-1:0]  input_acc_r;
+  logic [  2*WE+2:0] input_sum_r;
+  logic [      15:0] input_x_r;
+  logic [ W_ACC-1:0] input_acc_r;
   logic [W_FILL-1:0] fill_r;
-  logic [15:0]       input_pow;
+  logic [      15:0] input_pow;
   logic              input_full;
 
   always_ff @(posedge i_clk) begin
@@ -163,17 +163,17 @@ module ib_eq_mode
   // ---------------------------------------------------------------------------
   // An accumulator of 2^4 times the average needs no saturation, because
   // A + x - A/16 stays below 2^20 for every x below 2^16.
-  logic [W_ACC-1:0]     signal_acc_r [NPOL];
-  logic [W_ACC-1:0]     error_acc_r  [NPOL];
-  logic [NPOL-1:0][15:0] signal_pow;
-  logic [NPOL-1:0][15:0] error_pow;
-  logic [W_AGE-1:0]     age_r;
-  logic [W_AGE-1:0]     age_nxt;
-  logic [15:0]          cma_words_r;
-  logic [15:0]          cma_words_nxt;
-  logic                 met_r;
-  logic                 error_low;
-  logic                 switch_now;
+  logic [W_ACC-1:0]       signal_acc_r  [NPOL];
+  logic [W_ACC-1:0]       error_acc_r   [NPOL];
+  logic [ NPOL-1:0][15:0] signal_pow;
+  logic [ NPOL-1:0][15:0] error_pow;
+  logic [W_AGE-1:0]       age_r;
+  logic [W_AGE-1:0]       age_nxt;
+  logic [     15:0]       cma_words_r;
+  logic [     15:0]       cma_words_nxt;
+  logic                   met_r;
+  logic                   error_low;
+  logic                   switch_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -242,26 +242,27 @@ module ib_eq_mode
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_pulse: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(met_r && $past(met_r)));
+  a_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(met_r && $past(met_r)));
 
   // Input average: the fill count stops at FILL, and the accumulator stays
   // within 16 words of the largest word power
-  a_fill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_r <= W_FILL'(FILL));
+  a_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= W_FILL'(FILL));
 
-  a_input_acc: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    input_acc_r <= (W_ACC'(FILL) << 15));
+  a_input_acc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) input_acc_r <= (W_ACC'(FILL) << 15));
 
   // The step gear is zero until the first average is complete
-  a_gear_fill: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !input_full |-> gear_now == 2'd0);
+  a_gear_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !input_full |-> gear_now == 2'd0);
 
-  a_gear_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gear_now <= 2'd2);
+  a_gear_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gear_now <= 2'd2);
 
   // A switch on the error power needs both outputs at the power floor
-  a_switch_floor: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_switch_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_kept && switch_now && (cma_words_nxt < i_switch_words)
     |-> (signal_pow[0] >= power_floor_r) && (signal_pow[1] >= power_floor_r));
 `endif

@@ -8,42 +8,42 @@ module ib_eq_sep
   parameter int NGRAD     = 4,
   parameter int AVG_SHIFT = 8
 ) (
-  input  logic                 i_clk,
-  input  logic                 i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Stage loads of the words in flight, t_k + 7 to t_k + 9
-  input  logic [2:0]           i_load,
+  input logic [2:0] i_load,
 
   // Squared output magnitudes of the gradient lanes
-  input  logic [2*W_SYM-1:0]   i_power [NGRAD][NPOL],
+  input logic [2*W_SYM-1:0] i_power[NGRAD][NPOL],
 
   // Clear the averages, add the word at t_k + 10
-  input  logic                 i_clear,
-  input  logic                 i_add,
+  input logic i_clear,
+  input logic i_add,
 
   // Separation level, and the level at half the threshold for the switch
-  input  logic [15:0]          i_threshold,
-  output logic                 o_sep,
-  output logic                 o_tight
+  input  logic [15:0] i_threshold,
+  output logic        o_sep,
+  output logic        o_tight
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int W_Q     = 2 * W_SYM - 13;              // p / 2^12 is at most 2046
-  localparam int W_Z     = 2 * W_Q;
-  localparam int GROUP   = 8;
-  localparam int NGROUP  = (NGRAD + GROUP - 1) / GROUP;
-  localparam int W_QSUM  = W_Q + 3;                     // eight lanes
-  localparam int W_ZSUM  = W_Z + $clog2(NGRAD) + 1;
-  localparam int W_MEAN  = 16;
+  localparam int W_Q = 2 * W_SYM - 13;  // p / 2^12 is at most 2046
+  localparam int W_Z = 2 * W_Q;
+  localparam int GROUP = 8;
+  localparam int NGROUP = (NGRAD + GROUP - 1) / GROUP;
+  localparam int W_QSUM = W_Q + 3;  // eight lanes
+  localparam int W_ZSUM = W_Z + $clog2(NGRAD) + 1;
+  localparam int W_MEAN = 16;
   localparam int W_ZMEAN = W_ZSUM;
-  localparam int W_AX    = W_MEAN + AVG_SHIFT;
-  localparam int W_AZ    = W_ZMEAN + AVG_SHIFT;
-  localparam int W_PROD  = 2 * W_MEAN;
-  localparam int W_DIFF  = W_PROD + 2;
+  localparam int W_AX = W_MEAN + AVG_SHIFT;
+  localparam int W_AZ = W_ZMEAN + AVG_SHIFT;
+  localparam int W_PROD = 2 * W_MEAN;
+  localparam int W_DIFF = W_PROD + 2;
   localparam int W_LIMIT = W_PROD + 16;
-  localparam int WORDS   = 1 << AVG_SHIFT;
+  localparam int WORDS = 1 << AVG_SHIFT;
   localparam int W_COUNT = AVG_SHIFT + 1;
 
   localparam longint Q_MAX = longint'(NGRAD) * ((longint'(1) << W_Q) - 1);
@@ -56,8 +56,8 @@ module ib_eq_sep
   // ---------------------------------------------------------------------------
   // Lane powers and products, t_k + 7
   // ---------------------------------------------------------------------------
-  logic [W_Q-1:0] q_r [NPOL][NGROUP*GROUP];
-  logic [W_Z-1:0] z_r [NGROUP*GROUP];
+  logic [W_Q-1:0] q_r[        NPOL] [NGROUP*GROUP];
+  logic [W_Z-1:0] z_r[NGROUP*GROUP];
 
   always_ff @(posedge i_clk) begin
     if (i_load[0]) begin
@@ -77,11 +77,11 @@ module ib_eq_sep
   // ---------------------------------------------------------------------------
   // Lane sums, t_k + 8 and t_k + 9
   // ---------------------------------------------------------------------------
-  logic [W_QSUM-1:0] q_group_nxt [NPOL][4];
-  logic [W_ZSUM-1:0] z_group_nxt [4];
-  logic [W_QSUM-1:0] q_group_r   [NPOL][4];
-  logic [W_ZSUM-1:0] z_group_r   [4];
-  logic [W_MEAN-1:0] q_word_r    [NPOL];
+  logic [W_QSUM-1:0] q_group_nxt[NPOL] [4];
+  logic [W_ZSUM-1:0] z_group_nxt[   4];
+  logic [W_QSUM-1:0] q_group_r  [NPOL] [4];
+  logic [W_ZSUM-1:0] z_group_r  [   4];
+  logic [W_MEAN-1:0] q_word_r   [NPOL];
   logic [W_ZSUM-1:0] z_word_r;
 
   always_comb begin
@@ -118,8 +118,8 @@ module ib_eq_sep
   // ---------------------------------------------------------------------------
   // The first WORDS words are summed and later words run the recursion, so
   // the averages need no start value and all three stay on one scale.
-  logic [W_AX-1:0]    q_acc_r [NPOL];
-  logic [W_AZ-1:0]    z_acc_r;
+  logic [   W_AX-1:0] q_acc_r [NPOL];
+  logic [   W_AZ-1:0] z_acc_r;
   logic [W_COUNT-1:0] count_r;
   logic               full;
 
@@ -148,16 +148,16 @@ module ib_eq_sep
   // ---------------------------------------------------------------------------
   // SEP P is formed from two 16 x 16 products, one per half of P, so the test
   // is exact at every power.
-  logic [W_PROD-1:0]        product_r;
-  logic signed [W_DIFF-1:0] scaled_r;
-  logic signed [W_DIFF-1:0] diff;
-  logic [W_DIFF-1:0]        magnitude_r   [2];
-  logic [W_PROD-1:0]        limit_low_r;
-  logic [W_PROD-1:0]        limit_high_r;
-  logic [W_LIMIT-1:0]       limit_r;
-  logic [2:0]               full_r;
-  logic                     sep_r;
-  logic                     tight_r;
+  logic        [ W_PROD-1:0] product_r;
+  logic signed [ W_DIFF-1:0] scaled_r;
+  logic signed [ W_DIFF-1:0] diff;
+  logic        [ W_DIFF-1:0] magnitude_r  [2];
+  logic        [ W_PROD-1:0] limit_low_r;
+  logic        [ W_PROD-1:0] limit_high_r;
+  logic        [W_LIMIT-1:0] limit_r;
+  logic        [        2:0] full_r;
+  logic                      sep_r;
+  logic                      tight_r;
 
   always_ff @(posedge i_clk) begin
     product_r <= W_PROD'(q_acc_r[0] >> AVG_SHIFT) * W_PROD'(q_acc_r[1] >> AVG_SHIFT);
@@ -193,18 +193,19 @@ module ib_eq_sep
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= W_COUNT'(WORDS));
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= W_COUNT'(WORDS));
 
   // A word power of at most 2 x 2047^2 keeps every mean inside its field
-  a_mean_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_mean_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (q_acc_r[0] >> AVG_SHIFT) < (W_AX'(1) << W_MEAN) && (q_acc_r[1] >> AVG_SHIFT) < (W_AX'(1) << W_MEAN));
 
-  a_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_sep, o_tight}));
+  a_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_sep, o_tight}));
 
-  a_tight: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tight |-> o_sep);
+  a_tight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tight |-> o_sep);
 `endif
 
 endmodule

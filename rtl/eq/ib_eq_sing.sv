@@ -7,31 +7,31 @@ module ib_eq_sing
 #(
   parameter int TAPS = 15
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Copy the taps and start the lag sequence
-  input  logic                     i_start,
+  input logic i_start,
 
-  input  logic [1:0][W_TAP-1:0]    i_taps [2*NPOL][TAPS],
-  input  logic [15:0]              i_threshold,
+  input logic [ 1:0][W_TAP-1:0] i_taps     [2*NPOL][TAPS],
+  input logic [15:0]            i_threshold,
 
   // Result of a check, one clock, 8 + TAPS clocks after its start
-  output logic                     o_singular
+  output logic o_singular
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int NSUM    = 4;                         // C re, C im, Ex, Ey
-  localparam int NLEAF   = 4 * TAPS + 1;              // with the rounding leaf
-  localparam int GROUP   = 8;
-  localparam int NGROUP  = (NLEAF + GROUP - 1) / GROUP;
-  localparam int NBLOCK  = (NGROUP + GROUP - 1) / GROUP;
-  localparam int W_PROD  = 2 * W_TAP;
-  localparam int W_SUM   = W_PROD + $clog2(NLEAF) + 1;
-  localparam int W_ROW   = W_SUM - 14;                 // after the rounding shift
-  localparam int W_SQ    = 2 * W_ROW;
+  localparam int NSUM = 4;  // C re, C im, Ex, Ey
+  localparam int NLEAF = 4 * TAPS + 1;  // with the rounding leaf
+  localparam int GROUP = 8;
+  localparam int NGROUP = (NLEAF + GROUP - 1) / GROUP;
+  localparam int NBLOCK = (NGROUP + GROUP - 1) / GROUP;
+  localparam int W_PROD = 2 * W_TAP;
+  localparam int W_SUM = W_PROD + $clog2(NLEAF) + 1;
+  localparam int W_ROW = W_SUM - 14;  // after the rounding shift
+  localparam int W_SQ = 2 * W_ROW;
   localparam int W_SCALE = W_ROW + 17;
 
   localparam int SUM_RE = 0;
@@ -39,18 +39,18 @@ module ib_eq_sing
   localparam int SUM_EX = 2;
   localparam int SUM_EY = 3;
 
-  localparam int LAGS   = TAPS;                       // lags -SIDE to SIDE
-  localparam int SIDE   = (TAPS - 1) / 2;
+  localparam int LAGS = TAPS;  // lags -SIDE to SIDE
+  localparam int SIDE = (TAPS - 1) / 2;
   localparam int PADDED = TAPS + 2 * SIDE;
-  localparam int W_LAG  = $clog2(LAGS + 1);
-  localparam int NSTEP  = 7;                          // product to comparison
+  localparam int W_LAG = $clog2(LAGS + 1);
+  localparam int NSTEP = 7;  // product to comparison
 
-  localparam logic signed [W_SUM-1:0]   HALF_ROW   = W_SUM'(1) <<< 13;
+  localparam logic signed [W_SUM-1:0] HALF_ROW = W_SUM'(1) <<< 13;
   localparam logic signed [W_SCALE-1:0] HALF_SCALE = W_SCALE'(1) <<< 14;
 
   typedef logic signed [W_PROD-1:0] prod_t;
-  typedef logic signed [W_SUM-1:0]  sum_t;
-  typedef logic [1:0][W_TAP-1:0]    tap_t;
+  typedef logic signed [W_SUM-1:0] sum_t;
+  typedef logic [1:0][W_TAP-1:0] tap_t;
 
   if (NBLOCK > GROUP) begin : g_tree_check
     $error("singularity adder tree too deep");
@@ -65,9 +65,9 @@ module ib_eq_sing
   // ---------------------------------------------------------------------------
   // The padded Y row moves down one place per clock, so entry t of it holds
   // wy(t + l) for lag l = step - SIDE.
-  tap_t             x_row_r  [NPOL][TAPS];
-  tap_t             y_row_r  [NPOL][TAPS];
-  tap_t             y_lag_r  [NPOL][PADDED];
+  tap_t             x_row_r     [NPOL][  TAPS];
+  tap_t             y_row_r     [NPOL][  TAPS];
+  tap_t             y_lag_r     [NPOL][PADDED];
   logic [W_LAG-1:0] lags_left_r;
   logic [NSTEP-1:0] valid_r;
   logic [NSTEP-1:0] first_r;
@@ -119,8 +119,8 @@ module ib_eq_sing
   // Row pairs (xx, yx) and (xy, yy) give wx conj(wy), and each filter gives
   // its |w|^2. The one negated product cannot overflow, because its factors
   // are 16 bits and it is formed in 32.
-  prod_t prod_nxt [NSUM][NLEAF-1];
-  prod_t prod_r   [NSUM][NLEAF-1];
+  prod_t prod_nxt[NSUM][NLEAF-1];
+  prod_t prod_r  [NSUM][NLEAF-1];
 
   always_comb begin
     for (int t = 0; t < TAPS; t++) begin
@@ -146,12 +146,12 @@ module ib_eq_sing
   // ---------------------------------------------------------------------------
   // Sums, three adder levels per stage
   // ---------------------------------------------------------------------------
-  sum_t leaf      [NSUM][NGROUP*GROUP];
-  sum_t group_nxt [NSUM][NBLOCK*GROUP];
-  sum_t group_r   [NSUM][NBLOCK*GROUP];
-  sum_t block_nxt [NSUM][NBLOCK];
-  sum_t block_r   [NSUM][NBLOCK];
-  sum_t total     [NSUM];
+  sum_t leaf     [NSUM] [NGROUP*GROUP];
+  sum_t group_nxt[NSUM] [NBLOCK*GROUP];
+  sum_t group_r  [NSUM] [NBLOCK*GROUP];
+  sum_t block_nxt[NSUM] [      NBLOCK];
+  sum_t block_r  [NSUM] [      NBLOCK];
+  sum_t total    [NSUM];
 
   always_comb begin
     for (int q = 0; q < NSUM; q++) begin
@@ -197,8 +197,8 @@ module ib_eq_sing
     end
   end
 
-  logic signed [W_ROW-1:0] row_nxt [NSUM];
-  logic signed [W_ROW-1:0] row_r   [NSUM];
+  logic signed [W_ROW-1:0] row_nxt[NSUM];
+  logic signed [W_ROW-1:0] row_r  [NSUM];
 
   always_comb begin
     for (int q = 0; q < NSUM; q++) begin
@@ -219,11 +219,11 @@ module ib_eq_sing
   // ---------------------------------------------------------------------------
   // Squared correlation against the scaled energies
   // ---------------------------------------------------------------------------
-  logic [W_SQ-1:0]           square_r [2];
-  logic signed [W_SCALE-1:0] scale_r  [2];
-  logic [W_SQ:0]             left_r   [2];
-  logic [W_ROW-1:0]          energy_r [2];
-  logic [2*W_ROW-1:0]        right_r;
+  logic        [   W_SQ-1:0] square_r[2];
+  logic signed [W_SCALE-1:0] scale_r [2];
+  logic        [     W_SQ:0] left_r  [2];
+  logic        [  W_ROW-1:0] energy_r[2];
+  logic        [2*W_ROW-1:0] right_r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
@@ -273,15 +273,17 @@ module ib_eq_sing
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // Row energies are sums of squares
-  a_energy: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_energy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[3] |-> row_r[SUM_EX] >= 0 && row_r[SUM_EY] >= 0);
 
   // The scaled energies fit the product width
   // A new check starts no earlier than the last lag product of the one before
-  a_no_overlap: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> lags_left_r <= W_LAG'(1));
+  a_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> lags_left_r <= W_LAG'(1));
 
-  a_scale: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_scale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[4] |-> (scale_r[0] >>> 15) < (W_SCALE'(1) <<< W_ROW)
                && (scale_r[1] >>> 15) < (W_SCALE'(1) <<< W_ROW));
 `endif

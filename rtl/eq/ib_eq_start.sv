@@ -8,41 +8,41 @@ module ib_eq_start
   parameter int NGRAD     = 4,
   parameter int EST_SHIFT = 8
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Stage loads of the words in flight, t_k + 5 to t_k + 9
-  input  logic [4:0]            i_load,
+  input logic [4:0] i_load,
 
   // On-time samples of the gradient lanes
-  input  ce_t                   i_on_time [NGRAD][NPOL],
+  input ce_t i_on_time[NGRAD][NPOL],
 
   // Clear the sums and the choice, add the word at t_k + 10
-  input  logic                  i_clear,
-  input  logic                  i_add,
+  input logic i_clear,
+  input logic i_add,
 
   // Choice complete, and the centre taps of the chosen start
   output logic                  o_ready,
-  output logic [1:0][W_TAP-1:0] o_centre [2*NPOL]
+  output logic [1:0][W_TAP-1:0] o_centre[2*NPOL]
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int NFILTER = 2 * NPOL;
-  localparam int NMOM    = 6;                         // 11, 22, 33, 12, 13, 23
-  localparam int NCAND   = 9;
-  localparam int W_USQ   = 2 * WE;                    // one real product
+  localparam int NMOM = 6;  // 11, 22, 33, 12, 13, 23
+  localparam int NCAND = 9;
+  localparam int W_USQ = 2 * WE;  // one real product
   localparam int W_STOKES = 2 * WE + 3;
-  localparam int W_S     = 12;                        // scaled Stokes component
-  localparam int W_MOM   = 2 * W_S;
-  localparam int GROUP   = 8;
-  localparam int NGROUP  = (NGRAD + GROUP - 1) / GROUP;
+  localparam int W_S = 12;  // scaled Stokes component
+  localparam int W_MOM = 2 * W_S;
+  localparam int GROUP = 8;
+  localparam int NGROUP = (NGRAD + GROUP - 1) / GROUP;
   localparam int W_GROUP = W_MOM + 3;
-  localparam int W_WORD  = W_MOM + $clog2(NGRAD) + 1;
-  localparam int W_ACC   = 36;
-  localparam int W_COST  = W_ACC + 2;
-  localparam int WORDS   = 1 << EST_SHIFT;
+  localparam int W_WORD = W_MOM + $clog2(NGRAD) + 1;
+  localparam int W_ACC = 36;
+  localparam int W_COST = W_ACC + 2;
+  localparam int WORDS = 1 << EST_SHIFT;
   localparam int W_COUNT = EST_SHIFT + 1;
   localparam int W_INDEX = 4;
 
@@ -57,33 +57,33 @@ module ib_eq_start
   localparam logic signed [W_S-1:0] S_MIN = {1'b1, {(W_S - 1) {1'b0}}};
 
   // Centre taps of the nine starts, Q2.14, real and imaginary
-  localparam logic signed [W_TAP-1:0] ONE  = 16'sd16384;
-  localparam logic signed [W_TAP-1:0] C45  = 16'sd11585;
-  localparam logic signed [W_TAP-1:0] C22  = 16'sd15137;
-  localparam logic signed [W_TAP-1:0] S22  = 16'sd6270;
+  localparam logic signed [W_TAP-1:0] ONE = 16'sd16384;
+  localparam logic signed [W_TAP-1:0] C45 = 16'sd11585;
+  localparam logic signed [W_TAP-1:0] C22 = 16'sd15137;
+  localparam logic signed [W_TAP-1:0] S22 = 16'sd6270;
   localparam logic signed [W_TAP-1:0] HALF = 16'sd8192;
 
   typedef logic signed [W_TAP-1:0] part_t;
   typedef part_t [NFILTER-1:0][1:0] start_t;
 
-  localparam start_t START [NCAND] = '{
-    '{'{0, ONE}, '{0, 0}, '{0, 0}, '{0, ONE}},
-    '{'{0, C45}, '{0, -C45}, '{0, C45}, '{0, C45}},
-    '{'{0, C45}, '{-C45, 0}, '{-C45, 0}, '{0, C45}},
-    '{'{0, C22}, '{0, -S22}, '{0, S22}, '{0, C22}},
-    '{'{0, C22}, '{0, S22}, '{0, -S22}, '{0, C22}},
-    '{'{0, C22}, '{-S22, 0}, '{-S22, 0}, '{0, C22}},
-    '{'{0, C22}, '{S22, 0}, '{S22, 0}, '{0, C22}},
-    '{'{0, C45}, '{-HALF, -HALF}, '{-HALF, HALF}, '{0, C45}},
-    '{'{0, C45}, '{HALF, -HALF}, '{HALF, HALF}, '{0, C45}}
+  localparam start_t START[NCAND] = '{
+      '{'{0, ONE}, '{0, 0}, '{0, 0}, '{0, ONE}},
+      '{'{0, C45}, '{0, -C45}, '{0, C45}, '{0, C45}},
+      '{'{0, C45}, '{-C45, 0}, '{-C45, 0}, '{0, C45}},
+      '{'{0, C22}, '{0, -S22}, '{0, S22}, '{0, C22}},
+      '{'{0, C22}, '{0, S22}, '{0, -S22}, '{0, C22}},
+      '{'{0, C22}, '{-S22, 0}, '{-S22, 0}, '{0, C22}},
+      '{'{0, C22}, '{S22, 0}, '{S22, 0}, '{0, C22}},
+      '{'{0, C45}, '{-HALF, -HALF}, '{-HALF, HALF}, '{0, C45}},
+      '{'{0, C45}, '{HALF, -HALF}, '{HALF, HALF}, '{0, C45}}
   };
 
-  typedef logic signed [W_USQ-1:0]    usq_t;
-  typedef logic signed [W_MOM-1:0]    mom_t;
-  typedef logic signed [W_GROUP-1:0]  group_t;
-  typedef logic signed [W_WORD-1:0]   word_t;
-  typedef logic signed [W_ACC-1:0]    acc_t;
-  typedef logic signed [W_COST-1:0]   cost_t;
+  typedef logic signed [W_USQ-1:0] usq_t;
+  typedef logic signed [W_MOM-1:0] mom_t;
+  typedef logic signed [W_GROUP-1:0] group_t;
+  typedef logic signed [W_WORD-1:0] word_t;
+  typedef logic signed [W_ACC-1:0] acc_t;
+  typedef logic signed [W_COST-1:0] cost_t;
 
   if (NGROUP > 4 || W_COUNT > 9) begin : g_size_check
     $error("start estimate does not fit its stages");
@@ -93,7 +93,7 @@ module ib_eq_start
   // Sample products, t_k + 5
   // ---------------------------------------------------------------------------
   // Parts: xr xr, xi xi, yr yr, yi yi, xr yr, xi yi, xr yi, xi yr
-  usq_t part_r [NGRAD][8];
+  usq_t part_r[NGRAD][8];
 
   always_ff @(posedge i_clk) begin
     if (i_load[0]) begin
@@ -113,9 +113,9 @@ module ib_eq_start
   // ---------------------------------------------------------------------------
   // Stokes components, t_k + 6
   // ---------------------------------------------------------------------------
-  logic signed [W_STOKES-1:0] stokes   [NGRAD][3];
-  logic signed [W_STOKES-9:0] scaled_r [NGRAD][3];
-  logic signed [W_S-1:0]      s        [NGRAD][3];
+  logic signed [W_STOKES-1:0] stokes  [NGRAD][3];
+  logic signed [W_STOKES-9:0] scaled_r[NGRAD][3];
+  logic signed [     W_S-1:0] s       [NGRAD][3];
 
   always_comb begin
     for (int g = 0; g < NGRAD; g++) begin
@@ -154,10 +154,10 @@ module ib_eq_start
   // ---------------------------------------------------------------------------
   // Moments, t_k + 7, and lane sums, t_k + 8 and t_k + 9
   // ---------------------------------------------------------------------------
-  mom_t   moment_r  [NMOM][NGROUP*GROUP];
-  group_t group_nxt [NMOM][4];
-  group_t group_r   [NMOM][4];
-  word_t  word_r    [NMOM];
+  mom_t   moment_r [NMOM] [NGROUP*GROUP];
+  group_t group_nxt[NMOM] [           4];
+  group_t group_r  [NMOM] [           4];
+  word_t  word_r   [NMOM];
 
   always_ff @(posedge i_clk) begin
     if (i_load[2]) begin
@@ -231,23 +231,23 @@ module ib_eq_start
   // ---------------------------------------------------------------------------
   // Cost j is twice d^T M d for the direction d of start j, formed from its
   // operands registered one clock before. Ties keep the lower index.
-  logic [W_INDEX-1:0] index_r;
-  acc_t               first_nxt;
-  acc_t               second_nxt;
-  acc_t               mixed_nxt;
-  logic               minus_nxt;
-  acc_t               first_r;
-  acc_t               second_r;
-  acc_t               mixed_r;
-  logic               minus_r;
-  logic [W_INDEX-1:0] operand_index_r;
-  logic               operand_valid_r;
-  cost_t              cost_r;
-  logic [W_INDEX-1:0] cost_index_r;
-  logic               cost_valid_r;
-  cost_t              best_r;
-  logic [W_INDEX-1:0] best_index_r;
-  logic               ready_r;
+  logic  [W_INDEX-1:0] index_r;
+  acc_t                first_nxt;
+  acc_t                second_nxt;
+  acc_t                mixed_nxt;
+  logic                minus_nxt;
+  acc_t                first_r;
+  acc_t                second_r;
+  acc_t                mixed_r;
+  logic                minus_r;
+  logic  [W_INDEX-1:0] operand_index_r;
+  logic                operand_valid_r;
+  cost_t               cost_r;
+  logic  [W_INDEX-1:0] cost_index_r;
+  logic                cost_valid_r;
+  cost_t               best_r;
+  logic  [W_INDEX-1:0] best_index_r;
+  logic                ready_r;
 
   always_comb begin
     minus_nxt = 1'b0;
@@ -306,14 +306,14 @@ module ib_eq_start
   end
 
   always_ff @(posedge i_clk) begin
-    first_r         <= first_nxt;
-    second_r        <= second_nxt;
-    mixed_r         <= mixed_nxt;
-    minus_r         <= minus_nxt;
+    first_r <= first_nxt;
+    second_r <= second_nxt;
+    mixed_r <= mixed_nxt;
+    minus_r <= minus_nxt;
     operand_index_r <= index_r;
     cost_r          <= (W_COST'(first_r) + W_COST'(second_r))
                      + (minus_r ? -(W_COST'(mixed_r) <<< 1) : (W_COST'(mixed_r) <<< 1));
-    cost_index_r    <= operand_index_r;
+    cost_index_r <= operand_index_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -347,11 +347,12 @@ module ib_eq_start
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // The diagonal sums are sums of squares
-  a_diagonal: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_diagonal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sum_r[M11] >= 0 && sum_r[M22] >= 0 && sum_r[M33] >= 0);
 
-  a_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= W_COUNT'(WORDS));
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= W_COUNT'(WORDS));
 
   // Every start is unitary at its centre tap to within the rounding of Q2.14
   for (genvar j = 0; j < NCAND; j++) begin : g_unitary

@@ -117,10 +117,10 @@ module ib_fe
   // ---------------------------------------------------------------------------
   // Skew and DC removal, stages 0 to 1
   // ---------------------------------------------------------------------------
-  logic [NLANE-1:0][P-1:0][W_Y-1:0] y;
-  logic [NLANE-1:0][P-1:0][W_V-1:0] v;
-  logic [NLANE-1:0][P-1:0][WD-1:0] z;
-  logic [NLANE-1:0][W_LANE_COUNT-1:0] clipped;
+  logic [NLANE-1:0][           P-1:0][W_Y-1:0] y;
+  logic [NLANE-1:0][           P-1:0][W_V-1:0] v;
+  logic [NLANE-1:0][           P-1:0][ WD-1:0] z;
+  logic [NLANE-1:0][W_LANE_COUNT-1:0]          clipped;
 
   for (genvar lane = 0; lane < NLANE; lane++) begin : g_dc
     ib_fe_dc u_dc (
@@ -196,9 +196,9 @@ module ib_fe
   // ---------------------------------------------------------------------------
   // Output, stage 7
   // ---------------------------------------------------------------------------
-  cd_t [NPOL-1:0][P-1:0] data_7_r;
-  logic [W_WORD_COUNT-1:0] clipped_7_r;
-  logic [W_WORD_COUNT-1:0] clipped_nxt;
+  cd_t  [        NPOL-1:0][P-1:0] data_7_r;
+  logic [W_WORD_COUNT-1:0]        clipped_7_r;
+  logic [W_WORD_COUNT-1:0]        clipped_nxt;
 
   always_comb begin
     clipped_nxt = '0;

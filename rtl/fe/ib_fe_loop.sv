@@ -47,15 +47,15 @@ module ib_fe_loop #(
   // ---------------------------------------------------------------------------
   // Value for the current word
   // ---------------------------------------------------------------------------
-  assign read     = i_reload ? i_init : state_r;
-  assign o_read   = read[READ_HIGH:READ_LOW];
-  assign o_status = state_r[READ_HIGH-:16];
+  assign read      = i_reload ? i_init : state_r;
+  assign o_read    = read[READ_HIGH:READ_LOW];
+  assign o_status  = state_r[READ_HIGH-:16];
 
   // ---------------------------------------------------------------------------
   // Update
   // ---------------------------------------------------------------------------
-  assign apply    = i_advance && (count_r == W_COUNT'(START)) && !i_freeze;
-  assign update   = W_SUM'(read) - W_SUM'(read >>> shift_r) + W_SUM'(i_estimate >>> shift_r);
+  assign apply     = i_advance && (count_r == W_COUNT'(START)) && !i_freeze;
+  assign update    = W_SUM'(read) - W_SUM'(read >>> shift_r) + W_SUM'(i_estimate >>> shift_r);
 
   // Gear shift
   // updates_r holds k + 1 for k applied updates, and gear_r its leading one.
@@ -119,16 +119,18 @@ module ib_fe_loop #(
 
   // The gear is the leading one of k + 1
   a_gear_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (updates_r >> gear_r) == W_UPDATES'(1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (updates_r >> gear_r) == W_UPDATES'(1));
 
   a_shift_retimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    shift_r == ((!i_preset && gear_r < i_mu) ? gear_r : i_mu));
 
   a_gear_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !apply |=> $stable(updates_r) && $stable(gear_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !apply |=> $stable(
+      updates_r
+  ) && $stable(
+      gear_r
+  ));
 `endif
 
 endmodule

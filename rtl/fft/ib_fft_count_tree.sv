@@ -76,7 +76,11 @@ module ib_fft_count_tree #(
   a_sum :
   assert property (@(posedge i_clk) i_enable[0] ##1 i_enable[1] |=> $isunknown(
       {$past(i_count, 2), $past(i_carry)}
-  ) || (ref_t'(o_sum) == ref_t'($past(i_carry)) + total($past(i_count, 2))));
+  ) || (ref_t'(o_sum) == ref_t'($past(
+      i_carry
+  )) + total(
+      $past(i_count, 2)
+  )));
 `endif
 
 endmodule

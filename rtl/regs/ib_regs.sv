@@ -6,59 +6,59 @@ module ib_regs
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // APB4
-    input  logic          i_psel,
-    input  logic          i_penable,
-    input  logic          i_pwrite,
-    input  logic [AW-1:0] i_paddr,
-    input  logic [  31:0] i_pwdata,
-    input  logic [   3:0] i_pstrb,
-    input  logic [   2:0] i_pprot,
-    output logic [  31:0] o_prdata,
-    output logic          o_pready,
-    output logic          o_pslverr,
+  // APB4
+  input  logic          i_psel,
+  input  logic          i_penable,
+  input  logic          i_pwrite,
+  input  logic [AW-1:0] i_paddr,
+  input  logic [  31:0] i_pwdata,
+  input  logic [   3:0] i_pstrb,
+  input  logic [   2:0] i_pprot,
+  output logic [  31:0] o_prdata,
+  output logic          o_pready,
+  output logic          o_pslverr,
 
-    // Datapath configuration
-    output logic     o_dp_rst_n,
-    output dp_cfg_t  o_cfg,
-    output logic     o_epoch,
-    output cd_cfg_t  o_cd_cfg,
-    output acq_ctl_t o_acq_ctl,
+  // Datapath configuration
+  output logic     o_dp_rst_n,
+  output dp_cfg_t  o_cfg,
+  output logic     o_epoch,
+  output cd_cfg_t  o_cd_cfg,
+  output acq_ctl_t o_acq_ctl,
 
-    // Coefficient banks and scan
-    output logic                 o_bank,
-    output coef_wr_t             o_host_wr,
-    output logic                 o_rd_pol,
-    output logic     [LOG2N-1:0] o_rd_index,
-    input  logic     [ 2*WF-1:0] i_rd_data,
-    output logic                 o_swap_pending,
-    output logic                 o_gen_start,
-    output logic                 o_scan_start,
-    input  logic     [     15:0] i_scan_disp,
+  // Coefficient banks and scan
+  output logic                 o_bank,
+  output coef_wr_t             o_host_wr,
+  output logic                 o_rd_pol,
+  output logic     [LOG2N-1:0] o_rd_index,
+  input  logic     [ 2*WF-1:0] i_rd_data,
+  output logic                 o_swap_pending,
+  output logic                 o_gen_start,
+  output logic                 o_scan_start,
+  input  logic     [     15:0] i_scan_disp,
 
-    // Equalizer taps
-    output eq_taps_t o_taps,
-    input  eq_taps_t i_taps,
+  // Equalizer taps
+  output eq_taps_t o_taps,
+  input  eq_taps_t i_taps,
 
-    // Returns from the end of the chain and the multiplier
-    input logic i_epoch_seen,
-    input logic i_epoch_seen_valid,
-    input logic i_bank_seen,
+  // Returns from the end of the chain and the multiplier
+  input logic i_epoch_seen,
+  input logic i_epoch_seen_valid,
+  input logic i_bank_seen,
 
-    // Statistics and status
-    input  satword_t [NSAT-1:0] i_sat,
-    input  logic     [NSAT-1:0] i_sat_valid,
-    input  fe_sts_t             i_fe_sts,
-    input  cd_sts_t             i_cd_sts,
-    input  tr_sts_t             i_tr_sts,
-    input  eq_sts_t             i_eq_sts,
-    input  cfo_sts_t            i_cfo_sts,
-    input  cpr_sts_t            i_cpr_sts,
-    input  snr_sts_t            i_snr_sts,
-    output logic                o_irq
+  // Statistics and status
+  input  satword_t [NSAT-1:0] i_sat,
+  input  logic     [NSAT-1:0] i_sat_valid,
+  input  fe_sts_t             i_fe_sts,
+  input  cd_sts_t             i_cd_sts,
+  input  tr_sts_t             i_tr_sts,
+  input  eq_sts_t             i_eq_sts,
+  input  cfo_sts_t            i_cfo_sts,
+  input  cpr_sts_t            i_cpr_sts,
+  input  snr_sts_t            i_snr_sts,
+  output logic                o_irq
 );
 
   // ---------------------------------------------------------------------------
@@ -326,21 +326,21 @@ module ib_regs
   logic commit_accept;
 
   ib_regs_shadow u_shadow (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_paddr         (i_paddr),
-      .i_write         (write_ok),
-      .i_word          (merged_word),
-      .i_commit        (commit_accept),
-      .o_hit           (shadow_hit),
-      .o_word          (shadow_word),
-      .o_cfg           (o_cfg),
-      .o_irq_enable_nxt(irq_enable),
-      .o_cd_disp       (cd_disp),
-      .o_scan_cfg      (scan_cfg),
-      .o_scan_base     (scan_base),
-      .o_acq_ctrl      (acq_ctrl),
-      .o_lock_cfg      (lock_cfg)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_paddr         (i_paddr),
+    .i_write         (write_ok),
+    .i_word          (merged_word),
+    .i_commit        (commit_accept),
+    .o_hit           (shadow_hit),
+    .o_word          (shadow_word),
+    .o_cfg           (o_cfg),
+    .o_irq_enable_nxt(irq_enable),
+    .o_cd_disp       (cd_disp),
+    .o_scan_cfg      (scan_cfg),
+    .o_scan_base     (scan_base),
+    .o_acq_ctrl      (acq_ctrl),
+    .o_lock_cfg      (lock_cfg)
   );
 
   // ---------------------------------------------------------------------------
@@ -404,63 +404,63 @@ module ib_regs
   // Coefficient banks
   // ---------------------------------------------------------------------------
   ib_regs_bank u_bank (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dp_active_nxt(dp_active_nxt),
-      .i_word         (merged_word),
-      .i_ctrl_wr      (write_ok && hit_cd_ctrl && strb[0]),
-      .i_host_swap    (write_ok && host_swap_req),
-      .i_gen_swap     (i_cd_sts.swap_req),
-      .i_gen_start    ((write_ok && gen_req) || seq_gen_start),
-      .i_index_wr     (write_ok && hit_win_index),
-      .i_data_wr      (write_ok && win_data_req),
-      .i_bank_seen    (i_bank_seen),
-      .o_src_gen      (cd_src),
-      .o_window       (cd_window),
-      .o_scan         (cd_scan),
-      .o_bank         (bank),
-      .o_swap_pending (swap_pending),
-      .o_swap_done    (swap_done),
-      .o_host_wr      (o_host_wr),
-      .o_rd_pol       (win_pol),
-      .o_rd_index     (win_index),
-      .o_gen_start    (o_gen_start)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_dp_active_nxt(dp_active_nxt),
+    .i_word         (merged_word),
+    .i_ctrl_wr      (write_ok && hit_cd_ctrl && strb[0]),
+    .i_host_swap    (write_ok && host_swap_req),
+    .i_gen_swap     (i_cd_sts.swap_req),
+    .i_gen_start    ((write_ok && gen_req) || seq_gen_start),
+    .i_index_wr     (write_ok && hit_win_index),
+    .i_data_wr      (write_ok && win_data_req),
+    .i_bank_seen    (i_bank_seen),
+    .o_src_gen      (cd_src),
+    .o_window       (cd_window),
+    .o_scan         (cd_scan),
+    .o_bank         (bank),
+    .o_swap_pending (swap_pending),
+    .o_swap_done    (swap_done),
+    .o_host_wr      (o_host_wr),
+    .o_rd_pol       (win_pol),
+    .o_rd_index     (win_index),
+    .o_gen_start    (o_gen_start)
   );
 
   // ---------------------------------------------------------------------------
   // Acquisition sequencer
   // ---------------------------------------------------------------------------
   ib_regs_acq u_acq (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dp_active    (dp_active),
-      .i_dp_active_nxt(dp_active_nxt),
-      .i_cfg          (acq_ctrl),
-      .i_scan_sel     (cd_scan),
-      .i_src_gen      (cd_src),
-      .i_cdc_word     (i_sat_valid[SAT_IFO]),
-      .i_tone_valid   (i_tr_sts.tone_valid),
-      .i_sep          (i_eq_sts.sep),
-      .i_singular     (i_eq_sts.singular),
-      .i_eq_word      (i_sat_valid[SAT_TR]),
-      .i_snr_word     (i_sat_valid[SAT_CPR]),
-      .i_restart      (write_ok && restart_req),
-      .i_auto_reacq   (auto_reacq_r),
-      .i_loss         (lock_loss),
-      .i_lock         (lock),
-      .i_scan_busy    (i_cd_sts.scan_busy),
-      .i_scan_started (scan_start_r),
-      .i_scan_done    (i_cd_sts.scan_done),
-      .i_gen_free     (!generator_blocked && !scan_running && !(write_ok && hit_cd_ctrl)),
-      .i_swap_done    (swap_done),
-      .o_state        (acq_state),
-      .o_start        (acq_start),
-      .o_detect       (acq_detect),
-      .o_gen_start    (seq_gen_start),
-      .o_scan_start   (seq_scan_start),
-      .o_window_ok    (window_ok),
-      .o_run          (acq_run),
-      .o_acq_ctl      (o_acq_ctl)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_dp_active    (dp_active),
+    .i_dp_active_nxt(dp_active_nxt),
+    .i_cfg          (acq_ctrl),
+    .i_scan_sel     (cd_scan),
+    .i_src_gen      (cd_src),
+    .i_cdc_word     (i_sat_valid[SAT_IFO]),
+    .i_tone_valid   (i_tr_sts.tone_valid),
+    .i_sep          (i_eq_sts.sep),
+    .i_singular     (i_eq_sts.singular),
+    .i_eq_word      (i_sat_valid[SAT_TR]),
+    .i_snr_word     (i_sat_valid[SAT_CPR]),
+    .i_restart      (write_ok && restart_req),
+    .i_auto_reacq   (auto_reacq_r),
+    .i_loss         (lock_loss),
+    .i_lock         (lock),
+    .i_scan_busy    (i_cd_sts.scan_busy),
+    .i_scan_started (scan_start_r),
+    .i_scan_done    (i_cd_sts.scan_done),
+    .i_gen_free     (!generator_blocked && !scan_running && !(write_ok && hit_cd_ctrl)),
+    .i_swap_done    (swap_done),
+    .o_state        (acq_state),
+    .o_start        (acq_start),
+    .o_detect       (acq_detect),
+    .o_gen_start    (seq_gen_start),
+    .o_scan_start   (seq_scan_start),
+    .o_window_ok    (window_ok),
+    .o_run          (acq_run),
+    .o_acq_ctl      (o_acq_ctl)
   );
 
   // ---------------------------------------------------------------------------
@@ -472,19 +472,19 @@ module ib_regs
 
   for (genvar p = 0; p < NPOL; p++) begin : g_lock
     ib_regs_lock u_lock (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_clear    (!dp_active_nxt),
-        .i_start    (acq_start),
-        .i_cfg_write(lock_cfg_write),
-        .i_detect   (acq_detect),
-        .i_valid    (i_snr_sts.valid && window_ok),
-        .i_snr      (i_snr_sts.snr_db[p]),
-        .i_overflow (i_tr_sts.drop),
-        .i_cfg      (lock_cfg),
-        .o_lock     (lock[p]),
-        .o_gain     (lock_gain[p]),
-        .o_loss     (lock_loss[p])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (!dp_active_nxt),
+      .i_start    (acq_start),
+      .i_cfg_write(lock_cfg_write),
+      .i_detect   (acq_detect),
+      .i_valid    (i_snr_sts.valid && window_ok),
+      .i_snr      (i_snr_sts.snr_db[p]),
+      .i_overflow (i_tr_sts.drop),
+      .i_cfg      (lock_cfg),
+      .o_lock     (lock[p]),
+      .o_gain     (lock_gain[p]),
+      .o_loss     (lock_loss[p])
     );
   end
 
@@ -507,48 +507,48 @@ module ib_regs
   assign stats_clear   = write_ok && hit_stats_ctrl && strb[0] && i_pwdata[STATS_CLEAR];
 
   ib_regs_taps u_taps (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_word           (merged_word),
-      .i_tap_index_wr   (tap_index_wr),
-      .i_tap_data_wr    (tap_data_wr),
-      .i_snap_index_wr  (snap_index_wr),
-      .i_snap_data_rd   (snap_data_rd),
-      .i_take           (take),
-      .i_taps           (i_taps),
-      .o_taps           (o_taps),
-      .o_tap_index_word (tap_index_word),
-      .o_tap_data_word  (tap_data_word),
-      .o_snap_index_word(snap_index_word),
-      .o_snap_data_word (snap_data_word)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_word           (merged_word),
+    .i_tap_index_wr   (tap_index_wr),
+    .i_tap_data_wr    (tap_data_wr),
+    .i_snap_index_wr  (snap_index_wr),
+    .i_snap_data_rd   (snap_data_rd),
+    .i_take           (take),
+    .i_taps           (i_taps),
+    .o_taps           (o_taps),
+    .o_tap_index_word (tap_index_word),
+    .o_tap_data_word  (tap_data_word),
+    .o_snap_index_word(snap_index_word),
+    .o_snap_data_word (snap_data_word)
   );
 
   ib_regs_stats u_stats (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_dp_active_nxt(dp_active_nxt),
-      .i_sat          (i_sat),
-      .i_sat_valid    (i_sat_valid),
-      .i_drop         (i_tr_sts.drop),
-      .i_drop_count   (i_tr_sts.drop_count),
-      .i_slip         (i_cpr_sts.slip),
-      .i_singular     (i_eq_sts.singular),
-      .i_loss         (lock_loss),
-      .i_err_pow      (i_eq_sts.err_pow),
-      .i_sig_pow      (i_eq_sts.sig_pow),
-      .i_snr_valid    (i_snr_sts.valid),
-      .i_snr_db       (i_snr_sts.snr_db),
-      .i_cfo_valid    (i_cfo_sts.est_valid),
-      .i_cfo_est      (i_cfo_sts.est),
-      .i_tone_valid   (i_tr_sts.tone_valid),
-      .i_tone         (i_tr_sts.tone),
-      .i_lock_word    (lock_word),
-      .i_snap         (stats_snap),
-      .i_clear        (stats_clear),
-      .o_cfo_est      (cfo_est),
-      .o_tone         (tone),
-      .o_sat_event    (sat_event),
-      .o_snap         (stats_snapshot)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_dp_active_nxt(dp_active_nxt),
+    .i_sat          (i_sat),
+    .i_sat_valid    (i_sat_valid),
+    .i_drop         (i_tr_sts.drop),
+    .i_drop_count   (i_tr_sts.drop_count),
+    .i_slip         (i_cpr_sts.slip),
+    .i_singular     (i_eq_sts.singular),
+    .i_loss         (lock_loss),
+    .i_err_pow      (i_eq_sts.err_pow),
+    .i_sig_pow      (i_eq_sts.sig_pow),
+    .i_snr_valid    (i_snr_sts.valid),
+    .i_snr_db       (i_snr_sts.snr_db),
+    .i_cfo_valid    (i_cfo_sts.est_valid),
+    .i_cfo_est      (i_cfo_sts.est),
+    .i_tone_valid   (i_tr_sts.tone_valid),
+    .i_tone         (i_tr_sts.tone),
+    .i_lock_word    (lock_word),
+    .i_snap         (stats_snap),
+    .i_clear        (stats_clear),
+    .o_cfo_est      (cfo_est),
+    .o_tone         (tone),
+    .o_sat_event    (sat_event),
+    .o_snap         (stats_snapshot)
   );
 
   // ---------------------------------------------------------------------------
@@ -577,7 +577,7 @@ module ib_regs
   end
 
   // A bit set and cleared in the same clock stays set, so no event is lost
-  assign irq_clear = (write_ok && hit_irq_status) ? NIRQ'(i_pwdata & byte_mask(strb)) : '0;
+  assign irq_clear      = (write_ok && hit_irq_status) ? NIRQ'(i_pwdata & byte_mask(strb)) : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
   always_ff @(posedge i_clk) begin
@@ -596,9 +596,9 @@ module ib_regs
   // Read data is sampled in the setup phase, except the coefficient window,
   // whose entry is taken in the access phase so that the multiplier may
   // return it one clock after the index.
-  logic [31:0] read_word;
-  logic [31:0] status_word;
-  logic [31:0] cd_status_word;
+  logic [             31:0] read_word;
+  logic [             31:0] status_word;
+  logic [             31:0] cd_status_word;
   logic [$clog2(NSNAP)-1:0] stats_index;
 
   always_comb begin

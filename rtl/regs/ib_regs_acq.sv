@@ -6,36 +6,36 @@ module ib_regs_acq
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_dp_active,
-    input  logic                  i_dp_active_nxt,
-    input  acq_ctrl_t             i_cfg,
-    input  logic                  i_scan_sel,
-    input  logic                  i_src_gen,
-    input  logic                  i_cdc_word,
-    input  logic                  i_tone_valid,
-    input  logic                  i_sep,
-    input  logic                  i_singular,
-    input  logic                  i_eq_word,
-    input  logic                  i_snr_word,
-    input  logic                  i_restart,
-    input  logic                  i_auto_reacq,
-    input  logic       [NPOL-1:0] i_loss,
-    input  logic       [NPOL-1:0] i_lock,
-    input  logic                  i_scan_busy,
-    input  logic                  i_scan_started,
-    input  logic                  i_scan_done,
-    input  logic                  i_gen_free,
-    input  logic                  i_swap_done,
-    output acq_state_e            o_state,
-    output logic                  o_start,
-    output logic                  o_detect,
-    output logic                  o_gen_start,
-    output logic                  o_scan_start,
-    output logic                  o_window_ok,
-    output logic       [       2:0] o_run,
-    output acq_ctl_t              o_acq_ctl
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+  input  logic                  i_dp_active,
+  input  logic                  i_dp_active_nxt,
+  input  acq_ctrl_t             i_cfg,
+  input  logic                  i_scan_sel,
+  input  logic                  i_src_gen,
+  input  logic                  i_cdc_word,
+  input  logic                  i_tone_valid,
+  input  logic                  i_sep,
+  input  logic                  i_singular,
+  input  logic                  i_eq_word,
+  input  logic                  i_snr_word,
+  input  logic                  i_restart,
+  input  logic                  i_auto_reacq,
+  input  logic       [NPOL-1:0] i_loss,
+  input  logic       [NPOL-1:0] i_lock,
+  input  logic                  i_scan_busy,
+  input  logic                  i_scan_started,
+  input  logic                  i_scan_done,
+  input  logic                  i_gen_free,
+  input  logic                  i_swap_done,
+  output acq_state_e            o_state,
+  output logic                  o_start,
+  output logic                  o_detect,
+  output logic                  o_gen_start,
+  output logic                  o_scan_start,
+  output logic                  o_window_ok,
+  output logic       [     2:0] o_run,
+  output acq_ctl_t              o_acq_ctl
 );
 
   localparam int W_SETTLE = 8;
@@ -47,13 +47,13 @@ module ib_regs_acq
   // Words in the two clocks after a start may still meet the old taps
   localparam int STALE_MARGIN = 2;
 
-  acq_state_e       state_r;
-  acq_state_e       state_nxt;
+  acq_state_e                state_r;
+  acq_state_e                state_nxt;
   logic       [W_SETTLE-1:0] settle_count_r;
-  logic             scan_issued_r;
-  logic             run_r;
-  logic             restart_r;
-  logic             lock_loss_r;
+  logic                      scan_issued_r;
+  logic                      run_r;
+  logic                      restart_r;
+  logic                      lock_loss_r;
 
   // ---------------------------------------------------------------------------
   // Starts
@@ -61,8 +61,8 @@ module ib_regs_acq
   // A release, a restart by the host and a loss with AUTO_REACQ all start
   // acquisition. A restart written while the datapath stays in reset is
   // dropped.
-  logic             release_now;
-  logic             start;
+  logic                      release_now;
+  logic                      start;
 
   assign release_now = i_dp_active_nxt && !i_dp_active;
   assign start = i_dp_active_nxt
@@ -165,8 +165,7 @@ module ib_regs_acq
   assign run_nxt      = i_dp_active_nxt && looping_nxt;
   assign tone_ready   = run_r && tone_wait_r == W_TONE'(TONE_DELAY);
   assign eq_run_nxt   = run_nxt && !start && (eq_run_r || (tone_ready && i_tone_valid));
-  assign cfo_run_nxt  = run_nxt && !start
-                     && ((cfo_run_r && !i_singular) || (eq_run_r && i_sep));
+  assign cfo_run_nxt  = run_nxt && !start && ((cfo_run_r && !i_singular) || (eq_run_r && i_sep));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,14 +190,14 @@ module ib_regs_acq
   // At a start those words, and the window that holds them, were equalized
   // with the old taps, so the detector drops their windows. The window grid
   // follows the estimator, which counts the same words from the same reset.
-  logic [  W_FLIGHT-1:0] flight_r;
-  logic [  W_FLIGHT-1:0] flight_nxt;
-  logic [  W_FLIGHT-1:0] stale_left_r;
+  logic [   W_FLIGHT-1:0] flight_r;
+  logic [   W_FLIGHT-1:0] flight_nxt;
+  logic [   W_FLIGHT-1:0] stale_left_r;
   logic [LOG2_WINDOW-1:0] grid_r;
-  logic                  window_stale_r;
-  logic                  result_stale_r;
-  logic                  word_stale;
-  logic                  window_last;
+  logic                   window_stale_r;
+  logic                   result_stale_r;
+  logic                   word_stale;
+  logic                   window_last;
 
   assign flight_nxt  = flight_r + W_FLIGHT'(i_eq_word) - W_FLIGHT'(i_snr_word);
   assign word_stale  = i_snr_word && stale_left_r != '0;
@@ -321,7 +320,7 @@ module ib_regs_acq
   assert property (state_r == ACQ_LOCKED |-> $past(&i_lock));
 
   a_run_order :
-  assert property ((cfo_run_r |-> eq_run_r) and (eq_run_r |-> run_r));
+  assert property ((cfo_run_r |-> eq_run_r) and(eq_run_r |-> run_r));
 
   a_eq_after_tone :
   assert property ($rose(eq_run_r) |-> $past(tone_ready && i_tone_valid));

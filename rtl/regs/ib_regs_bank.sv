@@ -6,27 +6,27 @@ module ib_regs_bank
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_dp_active_nxt,
-    input  logic     [     31:0] i_word,
-    input  logic                 i_ctrl_wr,
-    input  logic                 i_host_swap,
-    input  logic                 i_gen_swap,
-    input  logic                 i_gen_start,
-    input  logic                 i_index_wr,
-    input  logic                 i_data_wr,
-    input  logic                 i_bank_seen,
-    output logic                 o_src_gen,
-    output logic                 o_window,
-    output logic                 o_scan,
-    output logic                 o_bank,
-    output logic                 o_swap_pending,
-    output logic                 o_swap_done,
-    output coef_wr_t             o_host_wr,
-    output logic                 o_rd_pol,
-    output logic     [LOG2N-1:0] o_rd_index,
-    output logic                 o_gen_start
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+  input  logic                 i_dp_active_nxt,
+  input  logic     [     31:0] i_word,
+  input  logic                 i_ctrl_wr,
+  input  logic                 i_host_swap,
+  input  logic                 i_gen_swap,
+  input  logic                 i_gen_start,
+  input  logic                 i_index_wr,
+  input  logic                 i_data_wr,
+  input  logic                 i_bank_seen,
+  output logic                 o_src_gen,
+  output logic                 o_window,
+  output logic                 o_scan,
+  output logic                 o_bank,
+  output logic                 o_swap_pending,
+  output logic                 o_swap_done,
+  output coef_wr_t             o_host_wr,
+  output logic                 o_rd_pol,
+  output logic     [LOG2N-1:0] o_rd_index,
+  output logic                 o_gen_start
 );
 
   localparam int WIN_INDEX_LSB = 0;

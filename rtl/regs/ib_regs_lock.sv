@@ -5,19 +5,19 @@
 module ib_regs_lock
   import ib_regs_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_clear,
-    input  logic             i_start,
-    input  logic             i_cfg_write,
-    input  logic             i_detect,
-    input  logic             i_valid,
-    input  logic      [15:0] i_snr,
-    input  logic             i_overflow,
-    input  lock_cfg_t        i_cfg,
-    output logic             o_lock,
-    output logic             o_gain,
-    output logic             o_loss
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic             i_clear,
+  input  logic             i_start,
+  input  logic             i_cfg_write,
+  input  logic             i_detect,
+  input  logic             i_valid,
+  input  logic      [15:0] i_snr,
+  input  logic             i_overflow,
+  input  lock_cfg_t        i_cfg,
+  output logic             o_lock,
+  output logic             o_gain,
+  output logic             o_loss
 );
 
   localparam int W_RUN = 8;

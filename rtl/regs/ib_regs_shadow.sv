@@ -6,21 +6,21 @@ module ib_regs_shadow
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic      [  AW-1:0] i_paddr,
-    input  logic                 i_write,
-    input  logic      [    31:0] i_word,
-    input  logic                 i_commit,
-    output logic                 o_hit,
-    output logic      [    31:0] o_word,
-    output dp_cfg_t              o_cfg,
-    output logic      [NIRQ-1:0] o_irq_enable_nxt,
-    output logic      [    15:0] o_cd_disp,
-    output logic      [    31:0] o_scan_cfg,
-    output logic      [    15:0] o_scan_base,
-    output acq_ctrl_t            o_acq_ctrl,
-    output lock_cfg_t            o_lock_cfg
+  input  logic                 i_clk,
+  input  logic                 i_rst_n,
+  input  logic      [  AW-1:0] i_paddr,
+  input  logic                 i_write,
+  input  logic      [    31:0] i_word,
+  input  logic                 i_commit,
+  output logic                 o_hit,
+  output logic      [    31:0] o_word,
+  output dp_cfg_t              o_cfg,
+  output logic      [NIRQ-1:0] o_irq_enable_nxt,
+  output logic      [    15:0] o_cd_disp,
+  output logic      [    31:0] o_scan_cfg,
+  output logic      [    15:0] o_scan_base,
+  output acq_ctrl_t            o_acq_ctrl,
+  output lock_cfg_t            o_lock_cfg
 );
 
   // ---------------------------------------------------------------------------
@@ -112,7 +112,9 @@ module ib_regs_shadow
   // Reset values. The equalizer radii are squared 16-QAM level units in
   // Q8.8, so the rings of levels 1 and 3 are 2, 10 and 18. The TR bin window
   // covers every bin.
-  localparam logic [31:0] TR_BINS_RESET = {6'd0, 10'((77 * N) / 160), 6'd0, 10'((63 * N + 159) / 160)};
+  localparam logic [31:0] TR_BINS_RESET = {
+    6'd0, 10'((77 * N) / 160), 6'd0, 10'((63 * N + 159) / 160)
+  };
 
   localparam logic [NSHADOW-1:0][31:0] SHADOW_RESET = {
     32'h0000_1000,  // DM_SCALE: 1.0 in Q4.12

@@ -6,20 +6,20 @@ module ib_regs_taps
   import ib_pkg::*;
   import ib_regs_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic     [31:0] i_word,
-    input  logic            i_tap_index_wr,
-    input  logic            i_tap_data_wr,
-    input  logic            i_snap_index_wr,
-    input  logic            i_snap_data_rd,
-    input  logic            i_take,
-    input  eq_taps_t        i_taps,
-    output eq_taps_t        o_taps,
-    output logic     [31:0] o_tap_index_word,
-    output logic     [31:0] o_tap_data_word,
-    output logic     [31:0] o_snap_index_word,
-    output logic     [31:0] o_snap_data_word
+  input  logic            i_clk,
+  input  logic            i_rst_n,
+  input  logic     [31:0] i_word,
+  input  logic            i_tap_index_wr,
+  input  logic            i_tap_data_wr,
+  input  logic            i_snap_index_wr,
+  input  logic            i_snap_data_rd,
+  input  logic            i_take,
+  input  eq_taps_t        i_taps,
+  output eq_taps_t        o_taps,
+  output logic     [31:0] o_tap_index_word,
+  output logic     [31:0] o_tap_data_word,
+  output logic     [31:0] o_snap_index_word,
+  output logic     [31:0] o_snap_data_word
 );
 
   localparam int NFILTER = 4;

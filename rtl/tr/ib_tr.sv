@@ -7,29 +7,29 @@ module ib_tr
   import ib_regs_pkg::*;
   import ib_tr_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    input logic                    i_valid,
-    input ce_t   [NPOL-1:0][P-1:0] i_data,
-    input side_t                   i_side,
+  input logic                    i_valid,
+  input ce_t   [NPOL-1:0][P-1:0] i_data,
+  input side_t                   i_side,
 
-    // Weighted spectrum for the detector
-    input logic                   i_spec_valid,
-    input cd_t  [NPOL-1:0][N-1:0] i_spec,
+  // Weighted spectrum for the detector
+  input logic                   i_spec_valid,
+  input cd_t  [NPOL-1:0][N-1:0] i_spec,
 
-    // Pending settings from the register side
-    input tr_cfg_t i_cfg,
-    input logic    i_epoch,
+  // Pending settings from the register side
+  input tr_cfg_t i_cfg,
+  input logic    i_epoch,
 
-    // Acquisition control
-    input acq_ctl_t i_acq,
+  // Acquisition control
+  input acq_ctl_t i_acq,
 
-    output logic                            o_valid,
-    output ce_t      [NPOL-1:0][S-1:0][1:0] o_data,
-    output side_t                           o_side,
-    output satword_t                        o_sat,
-    output tr_sts_t                         o_sts
+  output logic                            o_valid,
+  output ce_t      [NPOL-1:0][S-1:0][1:0] o_data,
+  output side_t                           o_side,
+  output satword_t                        o_sat,
+  output tr_sts_t                         o_sts
 );
 
   if (LATENCY > LAT_TR) begin : g_latency_check
@@ -135,23 +135,23 @@ module ib_tr
   logic signed [ W_DELTA-1:0]              delta;
 
   ib_tr_nco u_nco (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (i_valid),
-      .i_take        (preset),
-      .i_restart     (restart_r),
-      .i_period      (i_cfg.period),
-      .i_phase       (i_cfg.phase),
-      .i_phase_active(cfg_r.phase),
-      .i_delta       (delta),
-      .o_position    (position),
-      .o_period_base (period_base),
-      .o_count       (count),
-      .o_sel         (sel),
-      .o_sel_half    (sel_half),
-      .o_mu          (mu),
-      .o_mu_half     (mu_half),
-      .o_period      (period)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_valid       (i_valid),
+    .i_take        (preset),
+    .i_restart     (restart_r),
+    .i_period      (i_cfg.period),
+    .i_phase       (i_cfg.phase),
+    .i_phase_active(cfg_r.phase),
+    .i_delta       (delta),
+    .o_position    (position),
+    .o_period_base (period_base),
+    .o_count       (count),
+    .o_sel         (sel),
+    .o_sel_half    (sel_half),
+    .o_mu          (mu),
+    .o_mu_half     (mu_half),
+    .o_period      (period)
   );
 
   // ---------------------------------------------------------------------------
@@ -195,15 +195,15 @@ module ib_tr
     end
 
     ib_tr_lane u_lane (
-        .i_clk     (i_clk),
-        .i_load    (load[1+:LANE_STAGES]),
-        .i_window  (window),
-        .i_sel     (sel[i]),
-        .i_sel_half(sel_half[i]),
-        .i_mu      (mu[i]),
-        .i_mu_half (mu_half[i]),
-        .o_data    (data),
-        .o_clip    (clip)
+      .i_clk     (i_clk),
+      .i_load    (load[1+:LANE_STAGES]),
+      .i_window  (window),
+      .i_sel     (sel[i]),
+      .i_sel_half(sel_half[i]),
+      .i_mu      (mu[i]),
+      .i_mu_half (mu_half[i]),
+      .o_data    (data),
+      .o_clip    (clip)
     );
 
     assign lane_sym[i].side = side_r[ST_GB];
@@ -220,15 +220,15 @@ module ib_tr
   logic    [  7:0] drop_count;
 
   ib_tr_gearbox u_gearbox (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (valid_r[ST_GB]),
-      .i_count     (count_r[ST_GB]),
-      .i_sym       (lane_sym),
-      .o_valid     (gb_valid),
-      .o_sym       (gb_sym),
-      .o_drop      (drop),
-      .o_drop_count(drop_count)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (valid_r[ST_GB]),
+    .i_count     (count_r[ST_GB]),
+    .i_sym       (lane_sym),
+    .o_valid     (gb_valid),
+    .o_sym       (gb_sym),
+    .o_drop      (drop),
+    .o_drop_count(drop_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -276,16 +276,16 @@ module ib_tr
   end
 
   ib_tr_sum #(
-      .NTERM (S),
-      .W_IN  (W_CLIP + 1),
-      .W_OUT (W_SATSUM),
-      .GROUP (SAT_GROUP),
-      .STAGES(2)
+    .NTERM (S),
+    .W_IN  (W_CLIP + 1),
+    .W_OUT (W_SATSUM),
+    .GROUP (SAT_GROUP),
+    .STAGES(2)
   ) u_clip_sum (
-      .i_clk (i_clk),
-      .i_load(out_load),
-      .i_term(clip_term),
-      .o_sum (clip_total)
+    .i_clk (i_clk),
+    .i_load(out_load),
+    .i_term(clip_term),
+    .o_sum (clip_total)
   );
 
   // ---------------------------------------------------------------------------
@@ -298,44 +298,44 @@ module ib_tr
   logic                      angle_empty;
 
   ib_tr_ted u_ted (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (i_spec_valid),
-      .i_spec      (i_spec),
-      .i_bin_lo    (cfg_r.bin_lo),
-      .i_bin_hi    (cfg_r.bin_hi),
-      .o_tone_valid(tone_valid),
-      .o_tone      (tone)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (i_spec_valid),
+    .i_spec      (i_spec),
+    .i_bin_lo    (cfg_r.bin_lo),
+    .i_bin_hi    (cfg_r.bin_hi),
+    .o_tone_valid(tone_valid),
+    .o_tone      (tone)
   );
 
   ib_tr_angle u_angle (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(tone_valid),
-      .i_re   (tone[TONE_BITS-1:0]),
-      .i_im   (tone[2*TONE_BITS-1:TONE_BITS]),
-      .o_valid(angle_valid),
-      .o_angle(angle),
-      .o_empty(angle_empty)
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(tone_valid),
+    .i_re   (tone[TONE_BITS-1:0]),
+    .i_im   (tone[2*TONE_BITS-1:TONE_BITS]),
+    .o_valid(angle_valid),
+    .o_angle(angle),
+    .o_empty(angle_empty)
   );
 
   // ---------------------------------------------------------------------------
   // Loop filter
   // ---------------------------------------------------------------------------
   ib_tr_loop u_loop (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_angle_valid(angle_valid),
-      .i_angle      (angle),
-      .i_angle_empty(angle_empty),
-      .i_valid      (i_valid),
-      .i_load       (preset || restart_r),
-      .i_hold       (hold),
-      .i_position   (position),
-      .i_kp         (cfg_r.kp),
-      .i_ki         (cfg_r.ki),
-      .i_period_base(period_base),
-      .o_delta      (delta)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_angle_valid(angle_valid),
+    .i_angle      (angle),
+    .i_angle_empty(angle_empty),
+    .i_valid      (i_valid),
+    .i_load       (preset || restart_r),
+    .i_hold       (hold),
+    .i_position   (position),
+    .i_kp         (cfg_r.kp),
+    .i_ki         (cfg_r.ki),
+    .i_period_base(period_base),
+    .o_delta      (delta)
   );
 
   // ---------------------------------------------------------------------------

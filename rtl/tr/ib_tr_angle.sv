@@ -6,18 +6,18 @@ module ib_tr_angle
   import ib_pkg::*;
   import ib_tr_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Tone as shown by the detector
-    input logic                        i_valid,
-    input logic signed [TONE_BITS-1:0] i_re,
-    input logic signed [TONE_BITS-1:0] i_im,
+  // Tone as shown by the detector
+  input logic                        i_valid,
+  input logic signed [TONE_BITS-1:0] i_re,
+  input logic signed [TONE_BITS-1:0] i_im,
 
-    // Last rotations, left unregistered for the tone queue to write
-    output logic                      o_valid,
-    output logic signed [W_ANGLE-1:0] o_angle,
-    output logic                      o_empty
+  // Last rotations, left unregistered for the tone queue to write
+  output logic                      o_valid,
+  output logic signed [W_ANGLE-1:0] o_angle,
+  output logic                      o_empty
 );
 
   // ---------------------------------------------------------------------------

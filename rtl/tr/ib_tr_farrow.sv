@@ -7,12 +7,12 @@ module ib_tr_farrow
   import ib_tr_pkg::*;
   import ib_tr_coef_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic        [LANE_STAGES-1:0]         i_load,
-    input  logic signed [       TAPS-1:0][WE-1:0] i_taps,
-    input  logic        [    MU_BITS-1:0]         i_mu,
-    output logic signed [         WE-1:0]         o_value,
-    output logic                                  o_clip
+  input  logic                                  i_clk,
+  input  logic        [LANE_STAGES-1:0]         i_load,
+  input  logic signed [       TAPS-1:0][WE-1:0] i_taps,
+  input  logic        [    MU_BITS-1:0]         i_mu,
+  output logic signed [         WE-1:0]         o_value,
+  output logic                                  o_clip
 );
 
   // Keep one copy of the lane code in simulation models

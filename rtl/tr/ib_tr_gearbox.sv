@@ -6,18 +6,18 @@ module ib_tr_gearbox
   import ib_pkg::*;
   import ib_tr_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Symbols of one word, lanes 0 to i_count - 1
-    input logic                 i_valid,
-    input logic    [W_LANE-1:0] i_count,
-    input tr_sym_t [ LANES-1:0] i_sym,
+  // Symbols of one word, lanes 0 to i_count - 1
+  input logic                 i_valid,
+  input logic    [W_LANE-1:0] i_count,
+  input tr_sym_t [ LANES-1:0] i_sym,
 
-    output logic            o_valid,
-    output tr_sym_t [S-1:0] o_sym,
-    output logic            o_drop,
-    output logic    [  7:0] o_drop_count
+  output logic            o_valid,
+  output tr_sym_t [S-1:0] o_sym,
+  output logic            o_drop,
+  output logic    [  7:0] o_drop_count
 );
 
   localparam int W_SHIFT = $clog2(BACKLOG + 1);
@@ -71,7 +71,7 @@ module ib_tr_gearbox
   // Backlog and emission
   // ---------------------------------------------------------------------------
   tr_sym_t backlog_r[BACKLOG];
-  tr_sym_t merged   [QUEUE];
+  tr_sym_t merged   [  QUEUE];
 
   always_comb begin
     for (int j = 0; j < QUEUE; j++) begin
@@ -153,7 +153,7 @@ module ib_tr_gearbox
     arrived_total == emitted_total + dropped_total + longint'(fill_r));
 
   // Order, no loss and no repeat: a plain queue of the accepted symbols
-  tr_sym_t expect_q[$];
+  tr_sym_t expect_q  [$];
   logic    expect_ok;
 
   always @(posedge i_clk) begin

@@ -6,19 +6,19 @@ module ib_tr_lane
   import ib_pkg::*;
   import ib_tr_pkg::*;
 (
-    input logic                   i_clk,
-    input logic [LANE_STAGES-1:0] i_load,
+  input logic                   i_clk,
+  input logic [LANE_STAGES-1:0] i_load,
 
-    // Stage 1 window and positions
-    input ce_t  [   NPOL-1:0][WINDOW-1:0] i_window,
-    input logic [  RANGE-1:0]             i_sel,
-    input logic [  RANGE-1:0]             i_sel_half,
-    input logic [MU_BITS-1:0]             i_mu,
-    input logic [MU_BITS-1:0]             i_mu_half,
+  // Stage 1 window and positions
+  input ce_t  [   NPOL-1:0][WINDOW-1:0] i_window,
+  input logic [  RANGE-1:0]             i_sel,
+  input logic [  RANGE-1:0]             i_sel_half,
+  input logic [MU_BITS-1:0]             i_mu,
+  input logic [MU_BITS-1:0]             i_mu_half,
 
-    // Stage 8 symbol
-    output ce_t  [  NPOL-1:0][1:0] o_data,
-    output logic [W_CLIP-1:0]      o_clip
+  // Stage 8 symbol
+  output ce_t  [  NPOL-1:0][1:0] o_data,
+  output logic [W_CLIP-1:0]      o_clip
 );
 
   // Keep one copy of the lane code in simulation models
@@ -51,21 +51,21 @@ module ib_tr_lane
       end
 
       ib_tr_farrow u_re (
-          .i_clk  (i_clk),
-          .i_load (i_load),
-          .i_taps (taps_re),
-          .i_mu   (mu),
-          .o_value(o_data[p][h].re),
-          .o_clip (clip[4*p+2*h])
+        .i_clk  (i_clk),
+        .i_load (i_load),
+        .i_taps (taps_re),
+        .i_mu   (mu),
+        .o_value(o_data[p][h].re),
+        .o_clip (clip[4*p+2*h])
       );
 
       ib_tr_farrow u_im (
-          .i_clk  (i_clk),
-          .i_load (i_load),
-          .i_taps (taps_im),
-          .i_mu   (mu),
-          .o_value(o_data[p][h].im),
-          .o_clip (clip[4*p+2*h+1])
+        .i_clk  (i_clk),
+        .i_load (i_load),
+        .i_taps (taps_im),
+        .i_mu   (mu),
+        .o_value(o_data[p][h].im),
+        .o_clip (clip[4*p+2*h+1])
       );
     end
   end

@@ -6,27 +6,27 @@ module ib_tr_loop
   import ib_pkg::*;
   import ib_tr_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Tone angles
-    input logic                      i_angle_valid,
-    input logic signed [W_ANGLE-1:0] i_angle,
-    input logic                      i_angle_empty,
+  // Tone angles
+  input logic                      i_angle_valid,
+  input logic signed [W_ANGLE-1:0] i_angle,
+  input logic                      i_angle_empty,
 
-    // Word at the NCO, with its load, hold and position u(m)
-    input logic           i_valid,
-    input logic           i_load,
-    input logic           i_hold,
-    input logic [W_U-1:0] i_position,
+  // Word at the NCO, with its load, hold and position u(m)
+  input logic           i_valid,
+  input logic           i_load,
+  input logic           i_hold,
+  input logic [W_U-1:0] i_position,
 
-    // Active gains and base period
-    input logic [W_SHIFT_GAIN-1:0] i_kp,
-    input logic [W_SHIFT_GAIN-1:0] i_ki,
-    input logic [    W_PERIOD-1:0] i_period_base,
+  // Active gains and base period
+  input logic [W_SHIFT_GAIN-1:0] i_kp,
+  input logic [W_SHIFT_GAIN-1:0] i_ki,
+  input logic [    W_PERIOD-1:0] i_period_base,
 
-    // Loop offset of the period, stage m + 6
-    output logic signed [W_DELTA-1:0] o_delta
+  // Loop offset of the period, stage m + 6
+  output logic signed [W_DELTA-1:0] o_delta
 );
 
   // ---------------------------------------------------------------------------

@@ -6,33 +6,33 @@ module ib_tr_nco
   import ib_pkg::*;
   import ib_tr_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Word at the input and NCO load with it
-    input logic i_valid,
-    input logic i_take,
-    input logic i_restart,
+  // Word at the input and NCO load with it
+  input logic i_valid,
+  input logic i_take,
+  input logic i_restart,
 
-    // Pending settings, and the active phase for a restart
-    input logic [W_PERIOD-1:0] i_period,
-    input logic [  W_FRAC-1:0] i_phase,
-    input logic [  W_FRAC-1:0] i_phase_active,
+  // Pending settings, and the active phase for a restart
+  input logic [W_PERIOD-1:0] i_period,
+  input logic [  W_FRAC-1:0] i_phase,
+  input logic [  W_FRAC-1:0] i_phase_active,
 
-    // Loop offset of the period
-    input logic signed [W_DELTA-1:0] i_delta,
+  // Loop offset of the period
+  input logic signed [W_DELTA-1:0] i_delta,
 
-    // Position u(m) of the word at the input, for the loop
-    output logic [W_U-1:0] o_position,
-    output logic [W_PERIOD-1:0] o_period_base,
+  // Position u(m) of the word at the input, for the loop
+  output logic [     W_U-1:0] o_position,
+  output logic [W_PERIOD-1:0] o_period_base,
 
-    // Stage 1, loaded with the word
-    output logic [  W_LANE-1:0]              o_count,
-    output logic [   LANES-1:0][  RANGE-1:0] o_sel,
-    output logic [   LANES-1:0][  RANGE-1:0] o_sel_half,
-    output logic [   LANES-1:0][MU_BITS-1:0] o_mu,
-    output logic [   LANES-1:0][MU_BITS-1:0] o_mu_half,
-    output logic [W_PERIOD-1:0]              o_period
+  // Stage 1, loaded with the word
+  output logic [  W_LANE-1:0]              o_count,
+  output logic [   LANES-1:0][  RANGE-1:0] o_sel,
+  output logic [   LANES-1:0][  RANGE-1:0] o_sel_half,
+  output logic [   LANES-1:0][MU_BITS-1:0] o_mu,
+  output logic [   LANES-1:0][MU_BITS-1:0] o_mu_half,
+  output logic [W_PERIOD-1:0]              o_period
 );
 
   // ---------------------------------------------------------------------------
@@ -246,9 +246,9 @@ module ib_tr_nco
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      sel[i]          = early[i] ? W_SEL'((instant[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
-      sel_half[i]     = early[i] ? W_SEL'((instant_half[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
-      sel_hot[i]      = RANGE'(1) << sel[i];
+      sel[i] = early[i] ? W_SEL'((instant[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
+      sel_half[i] = early[i] ? W_SEL'((instant_half[i] >>> W_FRAC) + pos_t'(lane_offset(i))) : '0;
+      sel_hot[i] = RANGE'(1) << sel[i];
       sel_half_hot[i] = RANGE'(1) << sel_half[i];
     end
   end

@@ -88,13 +88,13 @@ package ib_tr_pkg;
 
   // Largest |v(p)| and |a(p)|, to size the channel at elaboration
   function automatic longint value_bound();
-    longint v[ORDER+1];
+    longint v     [ORDER+1];
     longint a;
     longint worst;
     for (int p = 0; p <= ORDER; p++) begin
       v[p] = ((coef_abs_sum(2'(p)) << WE) >> (COEF_FRAC - FRAC_V)) + 1;
     end
-    a = v[ORDER];
+    a     = v[ORDER];
     worst = a;
     for (int p = ORDER - 1; p >= 0; p--) begin
       a = ((a << (MU_BITS - 1)) >> MU_BITS) + 1 + v[p];

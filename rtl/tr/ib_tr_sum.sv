@@ -3,16 +3,16 @@
 // =============================================================================
 
 module ib_tr_sum #(
-    parameter int NTERM  = 8,
-    parameter int W_IN   = 8,
-    parameter int W_OUT  = 16,
-    parameter int GROUP  = 8,
-    parameter int STAGES = 1
+  parameter int NTERM  = 8,
+  parameter int W_IN   = 8,
+  parameter int W_OUT  = 16,
+  parameter int GROUP  = 8,
+  parameter int STAGES = 1
 ) (
-    input  logic                               i_clk,
-    input  logic        [STAGES-1:0]           i_load,
-    input  logic signed [ NTERM-1:0][W_IN-1:0] i_term,
-    output logic signed [ W_OUT-1:0]           o_sum
+  input  logic                               i_clk,
+  input  logic        [STAGES-1:0]           i_load,
+  input  logic signed [ NTERM-1:0][W_IN-1:0] i_term,
+  output logic signed [ W_OUT-1:0]           o_sum
 );
 
   // Nodes left after a number of stages

@@ -6,14 +6,14 @@ module ib_tr_ted
   import ib_pkg::*;
   import ib_tr_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_valid,
-    input  cd_t  [ NPOL-1:0][N-1:0] i_spec,
-    input  logic [W_BIN-1:0]        i_bin_lo,
-    input  logic [W_BIN-1:0]        i_bin_hi,
-    output logic                    o_tone_valid,
-    output logic [     31:0]        o_tone
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  logic                    i_valid,
+  input  cd_t  [ NPOL-1:0][N-1:0] i_spec,
+  input  logic [W_BIN-1:0]        i_bin_lo,
+  input  logic [W_BIN-1:0]        i_bin_hi,
+  output logic                    o_tone_valid,
+  output logic [     31:0]        o_tone
 );
 
   localparam int OFFSET = N / 8;
@@ -84,29 +84,29 @@ module ib_tr_ted
   zsum_t sum_im;
 
   ib_tr_sum #(
-      .NTERM (NPOL * N),
-      .W_IN  (W_PROD),
-      .W_OUT (W_ZSUM),
-      .GROUP (8),
-      .STAGES(TED_STAGES)
+    .NTERM (NPOL * N),
+    .W_IN  (W_PROD),
+    .W_OUT (W_ZSUM),
+    .GROUP (8),
+    .STAGES(TED_STAGES)
   ) u_sum_re (
-      .i_clk (i_clk),
-      .i_load(load[2+:TED_STAGES]),
-      .i_term(prod_re_r),
-      .o_sum (sum_re)
+    .i_clk (i_clk),
+    .i_load(load[2+:TED_STAGES]),
+    .i_term(prod_re_r),
+    .o_sum (sum_re)
   );
 
   ib_tr_sum #(
-      .NTERM (NPOL * N),
-      .W_IN  (W_PROD),
-      .W_OUT (W_ZSUM),
-      .GROUP (8),
-      .STAGES(TED_STAGES)
+    .NTERM (NPOL * N),
+    .W_IN  (W_PROD),
+    .W_OUT (W_ZSUM),
+    .GROUP (8),
+    .STAGES(TED_STAGES)
   ) u_sum_im (
-      .i_clk (i_clk),
-      .i_load(load[2+:TED_STAGES]),
-      .i_term(prod_im_r),
-      .o_sum (sum_im)
+    .i_clk (i_clk),
+    .i_load(load[2+:TED_STAGES]),
+    .i_term(prod_im_r),
+    .o_sum (sum_im)
   );
 
   // ---------------------------------------------------------------------------

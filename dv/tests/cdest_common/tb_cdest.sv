@@ -25,22 +25,22 @@ module tb_cdest;
 
   // Scan held idle
   cd_t         [NPOL-1:0][N-1:0] spec = '0;
-  logic signed [          15:0] scan_disp;
+  logic signed [    15:0]        scan_disp;
 
   ib_cdest u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_cfg         (cfg),
-      .i_start       (start),
-      .i_bank        (bank),
-      .o_wr          (wr),
-      .o_sts         (sts),
-      .i_dp_rst_n    (1'b1),
-      .i_scan_start  (1'b0),
-      .i_swap_pending(1'b0),
-      .i_spec_valid  (1'b0),
-      .i_spec        (spec),
-      .o_scan_disp   (scan_disp)
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_cfg         (cfg),
+    .i_start       (start),
+    .i_bank        (bank),
+    .o_wr          (wr),
+    .o_sts         (sts),
+    .i_dp_rst_n    (1'b1),
+    .i_scan_start  (1'b0),
+    .i_swap_pending(1'b0),
+    .i_spec_valid  (1'b0),
+    .i_spec        (spec),
+    .o_scan_disp   (scan_disp)
   );
 
   // ---------------------------------------------------------------------------
@@ -97,11 +97,11 @@ module tb_cdest;
   assign progress = sts.gen_busy || start;
 
   ib_watchdog #(
-      .IDLE_CYCLES (20000),
-      .TOTAL_CYCLES(400000)
+    .IDLE_CYCLES (20000),
+    .TOTAL_CYCLES(400000)
   ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(progress)
+    .i_clk     (clk),
+    .i_progress(progress)
   );
 
   // ---------------------------------------------------------------------------
@@ -168,8 +168,8 @@ module tb_cdest;
       int clamped;
       int used;
       int start_cycle;
-      int exp_re[N];
-      int exp_im[N];
+      int exp_re      [N];
+      int exp_im      [N];
 
       if ($fscanf(fd, "%d %d %d %d %d", kind, disp, window, clamped, used) != 5)
         $fatal(1, "bad case %0d", c);

@@ -14,36 +14,36 @@ module tb_cdest_scan;
   localparam int KIND_RESTART = 2;
   localparam int MAX_BLOCKS = 3;
 
-  logic                         clk = 1'b0;
-  logic                         rst_n;
-  logic                         dp_rst_n;
-  cd_cfg_t                      cfg;
-  logic                         start;
-  logic                         scan_start;
-  logic                         bank;
-  logic                         swap_pending;
-  logic                         spec_valid;
-  cd_t         [NPOL-1:0][N-1:0] spec;
-  coef_wr_t    [G_COEF-1:0]     wr;
-  cd_sts_t                      sts;
-  logic signed [          15:0] scan_disp;
+  logic                            clk = 1'b0;
+  logic                            rst_n;
+  logic                            dp_rst_n;
+  cd_cfg_t                         cfg;
+  logic                            start;
+  logic                            scan_start;
+  logic                            bank;
+  logic                            swap_pending;
+  logic                            spec_valid;
+  cd_t         [  NPOL-1:0][N-1:0] spec;
+  coef_wr_t    [G_COEF-1:0]        wr;
+  cd_sts_t                         sts;
+  logic signed [      15:0]        scan_disp;
 
   always #1.5625 clk = ~clk;
 
   ib_cdest u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_dp_rst_n    (dp_rst_n),
-      .i_cfg         (cfg),
-      .i_start       (start),
-      .i_scan_start  (scan_start),
-      .i_bank        (bank),
-      .i_swap_pending(swap_pending),
-      .i_spec_valid  (spec_valid),
-      .i_spec        (spec),
-      .o_wr          (wr),
-      .o_sts         (sts),
-      .o_scan_disp   (scan_disp)
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_dp_rst_n    (dp_rst_n),
+    .i_cfg         (cfg),
+    .i_start       (start),
+    .i_scan_start  (scan_start),
+    .i_bank        (bank),
+    .i_swap_pending(swap_pending),
+    .i_spec_valid  (spec_valid),
+    .i_spec        (spec),
+    .o_wr          (wr),
+    .o_sts         (sts),
+    .o_scan_disp   (scan_disp)
   );
 
   // ---------------------------------------------------------------------------
@@ -60,8 +60,8 @@ module tb_cdest_scan;
   int                   busy_clocks = 0;
   int                   done_disp = 0;
   longint               done_tone = 0;
-  logic signed [WF-1:0] got_re      [2][N];
-  logic signed [WF-1:0] got_im      [2][N];
+  logic signed [WF-1:0] got_re          [2][N];
+  logic signed [WF-1:0] got_im          [2][N];
   logic                 progress;
 
   task automatic check(input bit ok, input string what);
@@ -101,19 +101,19 @@ module tb_cdest_scan;
   assign progress = sts.scan_busy || sts.gen_busy || scan_start;
 
   ib_watchdog #(
-      .IDLE_CYCLES (20000),
-      .TOTAL_CYCLES(2000000)
+    .IDLE_CYCLES (20000),
+    .TOTAL_CYCLES(2000000)
   ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(progress)
+    .i_clk     (clk),
+    .i_progress(progress)
   );
 
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  int   blk_re    [MAX_BLOCKS][2][N];
-  int   blk_im    [MAX_BLOCKS][2][N];
-  logic valid_pat [];
+  int   blk_re   [MAX_BLOCKS][2][N];
+  int   blk_im   [MAX_BLOCKS][2][N];
+  logic valid_pat[        ];
 
   task automatic present(input int t, input int nblocks, inout int seen);
     spec_valid = (t < valid_pat.size()) ? valid_pat[t] : 1'b1;
@@ -155,35 +155,48 @@ module tb_cdest_scan;
     rst_n    = 1'b1;
     dp_rst_n = 1'b1;
     @(negedge clk);
-    check(!sts.scan_busy && !sts.scan_done && sts.tone == '0 && scan_disp == '0, "scan idle after reset");
+    check(!sts.scan_busy && !sts.scan_done && sts.tone == '0 && scan_disp == '0,
+          "scan idle after reset");
 
     for (int c = 0; c < n_cases; c++) begin
-      int          kind;
-      int          base;
-      int          step;
-      int          count;
-      int          blocks;
-      int          src;
-      int          hold;
-      int          event_clock;
-      int          nblocks;
-      int          nclocks;
-      string       pattern;
-      int          exp_done;
-      int          exp_result;
-      int          exp_disp;
-      int          exp_over;
-      longint      exp_tone;
-      int          exp_re        [N];
-      int          exp_im        [N];
-      int          seen;
-      int          start_cycle;
-      int          last_tone;
-      int          last_disp;
-      int          horizon;
+      int     kind;
+      int     base;
+      int     step;
+      int     count;
+      int     blocks;
+      int     src;
+      int     hold;
+      int     event_clock;
+      int     nblocks;
+      int     nclocks;
+      string  pattern;
+      int     exp_done;
+      int     exp_result;
+      int     exp_disp;
+      int     exp_over;
+      longint exp_tone;
+      int     exp_re      [N];
+      int     exp_im      [N];
+      int     seen;
+      int     start_cycle;
+      int     last_tone;
+      int     last_disp;
+      int     horizon;
 
-      if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", kind, base, step, count, blocks, src, hold,
-                  event_clock, nblocks, nclocks) != 10)
+      if ($fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d",
+              kind,
+              base,
+              step,
+              count,
+              blocks,
+              src,
+              hold,
+              event_clock,
+              nblocks,
+              nclocks
+          ) != 10)
         $fatal(1, "bad case %0d", c);
       if ($fscanf(fd, "%s", pattern) != 1) $fatal(1, "bad pattern of case %0d", c);
       if ($fscanf(fd, "%d %d %d %d %d", exp_done, exp_result, exp_disp, exp_over, exp_tone) != 5)
@@ -231,7 +244,7 @@ module tb_cdest_scan;
       @(negedge clk);
       scan_start = 1'b0;
 
-      horizon = (exp_done >= 0) ? exp_done + 40 : exp_result + 60;
+      horizon    = (exp_done >= 0) ? exp_done + 40 : exp_result + 60;
       for (int t = 1; t <= horizon; t++) begin
         present(t, nblocks, seen);
         if (src != 0 && hold > 0) swap_pending = (t < exp_result + hold);
@@ -244,7 +257,8 @@ module tb_cdest_scan;
       dp_rst_n   = 1'b1;
 
       if (kind == KIND_DP_RESET) begin
-        check(done_count == 0 && clamp_count == 0, $sformatf("case %0d: result after a datapath reset", c));
+        check(done_count == 0 && clamp_count == 0, $sformatf(
+              "case %0d: result after a datapath reset", c));
         check(!sts.scan_busy, $sformatf("case %0d: busy after a datapath reset", c));
         check(int'(sts.tone) == last_tone && int'(scan_disp) == last_disp, $sformatf(
               "case %0d: datapath reset changed the last result", c));
@@ -253,18 +267,24 @@ module tb_cdest_scan;
 
       check(done_count == 1, $sformatf("case %0d: %0d scan_done pulses", c, done_count));
       check(done_cycle - start_cycle == exp_done, $sformatf(
-            "case %0d: scan_done %0d clocks after the start, expected %0d", c, done_cycle - start_cycle,
-            exp_done));
+            "case %0d: scan_done %0d clocks after the start, expected %0d",
+            c,
+            done_cycle - start_cycle,
+            exp_done
+            ));
       check(!sts.scan_busy, $sformatf("case %0d: busy after done", c));
       check(busy_clocks == exp_done, $sformatf(
             "case %0d: busy for %0d clocks, expected %0d", c, busy_clocks, exp_done));
-      check(done_disp == exp_disp, $sformatf("case %0d: winner %0d, expected %0d", c, done_disp, exp_disp));
-      check(done_tone == exp_tone, $sformatf("case %0d: tone %0d, expected %0d", c, done_tone, exp_tone));
+      check(done_disp == exp_disp, $sformatf(
+            "case %0d: winner %0d, expected %0d", c, done_disp, exp_disp));
+      check(done_tone == exp_tone, $sformatf(
+            "case %0d: tone %0d, expected %0d", c, done_tone, exp_tone));
 
       if (src == 0) begin
         check(clamp_count == exp_over, $sformatf(
               "case %0d: %0d clamp pulses, expected %0d", c, clamp_count, exp_over));
-        check(!sts.gen_busy && write_count == 0, $sformatf("case %0d: generator ran with the host as owner", c));
+        check(!sts.gen_busy && write_count == 0, $sformatf(
+              "case %0d: generator ran with the host as owner", c));
         continue;
       end
 
@@ -284,7 +304,8 @@ module tb_cdest_scan;
             if (int'(got_re[pol][k]) != exp_re[k] || int'(got_im[pol][k]) != exp_im[k]) bad++;
           end
         end
-        check(bad == 0, $sformatf("case %0d: %0d bank entries differ from the generator model", c, bad));
+        check(bad == 0, $sformatf(
+              "case %0d: %0d bank entries differ from the generator model", c, bad));
       end
     end
     $fclose(fd);

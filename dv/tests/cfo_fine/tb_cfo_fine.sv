@@ -9,8 +9,8 @@ module tb_cfo_fine;
 
   localparam int MAX_WORDS = 8192;
   localparam int MAX_CHECK = 32;
-  localparam int W_DATA    = NPOL * S * 2 * W_SYM;
-  localparam int BAUD_MHZ  = 60000;
+  localparam int W_DATA = NPOL * S * 2 * W_SYM;
+  localparam int BAUD_MHZ = 60000;
 
   // ---------------------------------------------------------------------------
   // Clock and units
@@ -19,85 +19,85 @@ module tb_cfo_fine;
 
   always #1.5625 clk = ~clk;
 
-  logic                       rst_n = 1'b0;
-  logic                       valid = 1'b0;
-  csym_t    [NPOL-1:0][S-1:0] data  = '0;
-  side_t                      side  = '0;
-  cfo_cfg_t                   cfo_cfg = '0;
-  cpr_cfg_t                   cpr_cfg = '0;
-  logic                       cma_met = 1'b0;
-  acq_ctl_t                   acq = '0;
+  logic                                     rst_n = 1'b0;
+  logic                                     valid = 1'b0;
+  csym_t                  [NPOL-1:0][S-1:0] data = '0;
+  side_t                                    side = '0;
+  cfo_cfg_t                                 cfo_cfg = '0;
+  cpr_cfg_t                                 cpr_cfg = '0;
+  logic                                     cma_met = 1'b0;
+  acq_ctl_t                                 acq = '0;
 
-  logic                       cfo_valid;
-  csym_t    [NPOL-1:0][S-1:0] cfo_data;
-  side_t                      cfo_side;
-  satword_t                   cfo_sat;
-  cfo_sts_t                   cfo_sts;
-  logic                       cpr_valid;
-  csym_t    [NPOL-1:0][S-1:0] cpr_data;
-  side_t                      cpr_side;
-  satword_t                   cpr_sat;
-  cpr_sts_t                   cpr_sts;
-  ib_cpr_pkg::cpr_phase_t     cpr_phase;
+  logic                                     cfo_valid;
+  csym_t                  [NPOL-1:0][S-1:0] cfo_data;
+  side_t                                    cfo_side;
+  satword_t                                 cfo_sat;
+  cfo_sts_t                                 cfo_sts;
+  logic                                     cpr_valid;
+  csym_t                  [NPOL-1:0][S-1:0] cpr_data;
+  side_t                                    cpr_side;
+  satword_t                                 cpr_sat;
+  cpr_sts_t                                 cpr_sts;
+  ib_cpr_pkg::cpr_phase_t                   cpr_phase;
 
   ib_cfo u_cfo (
-    .i_clk      (clk),
-    .i_rst_n    (rst_n),
-    .i_valid    (valid),
-    .i_data     (data),
-    .i_side     (side),
-    .i_cfg      (cfo_cfg),
-    .i_epoch    (1'b0),
-    .i_cma_met  (cma_met),
-    .i_singular (1'b0),
-    .i_acq      (acq),
-    .i_phase    (cpr_phase),
-    .o_valid    (cfo_valid),
-    .o_data     (cfo_data),
-    .o_side     (cfo_side),
-    .o_sat      (cfo_sat),
-    .o_sts      (cfo_sts)
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_valid   (valid),
+    .i_data    (data),
+    .i_side    (side),
+    .i_cfg     (cfo_cfg),
+    .i_epoch   (1'b0),
+    .i_cma_met (cma_met),
+    .i_singular(1'b0),
+    .i_acq     (acq),
+    .i_phase   (cpr_phase),
+    .o_valid   (cfo_valid),
+    .o_data    (cfo_data),
+    .o_side    (cfo_side),
+    .o_sat     (cfo_sat),
+    .o_sts     (cfo_sts)
   );
 
   ib_cpr u_cpr (
-    .i_clk   (clk),
-    .i_rst_n (rst_n),
-    .i_valid (cfo_valid),
-    .i_data  (cfo_data),
-    .i_side  (cfo_side),
-    .i_cfg   (cpr_cfg),
-    .i_epoch (1'b0),
-    .o_valid (cpr_valid),
-    .o_data  (cpr_data),
-    .o_side  (cpr_side),
-    .o_sat   (cpr_sat),
-    .o_sts   (cpr_sts),
-    .o_phase (cpr_phase)
+    .i_clk  (clk),
+    .i_rst_n(rst_n),
+    .i_valid(cfo_valid),
+    .i_data (cfo_data),
+    .i_side (cfo_side),
+    .i_cfg  (cpr_cfg),
+    .i_epoch(1'b0),
+    .o_valid(cpr_valid),
+    .o_data (cpr_data),
+    .o_side (cpr_side),
+    .o_sat  (cpr_sat),
+    .o_sts  (cpr_sts),
+    .o_phase(cpr_phase)
   );
 
   ib_watchdog #(
-    .IDLE_CYCLES  (200),
-    .TOTAL_CYCLES (2 * MAX_WORDS)
+    .IDLE_CYCLES (200),
+    .TOTAL_CYCLES(2 * MAX_WORDS)
   ) u_watchdog (
-    .i_clk      (clk),
-    .i_progress (cfo_valid)
+    .i_clk     (clk),
+    .i_progress(cfo_valid)
   );
 
   // ---------------------------------------------------------------------------
   // Script
   // ---------------------------------------------------------------------------
   // Check rows: word, model frequency, channel offset and tolerance, each 32 bits
-  string        builddir;
-  logic [W_DATA-1:0] data_mem  [MAX_WORDS];
-  logic [127:0]      check_mem [MAX_CHECK];
-  int                n_words;
-  int                n_check;
-  int                cma_word;
-  int                avg;
-  int                gain;
-  int                fine;
-  int                preset_word;
-  longint            preset_freq;
+  string               builddir;
+  logic   [W_DATA-1:0] data_mem    [MAX_WORDS];
+  logic   [     127:0] check_mem   [MAX_CHECK];
+  int                  n_words;
+  int                  n_check;
+  int                  cma_word;
+  int                  avg;
+  int                  gain;
+  int                  fine;
+  int                  preset_word;
+  longint              preset_freq;
 
   task automatic read_script();
     int fd;
@@ -108,8 +108,18 @@ module tb_cfo_fine;
     if (fd == 0) begin
       $fatal(1, "tb_cfo_fine: no sizes.txt");
     end
-    void'($fscanf(fd, "%d %d %d %d %d %d %d %d", n_words, n_check, cma_word, avg, gain, fine,
-                  preset_word, preset_freq));
+    void'($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d",
+        n_words,
+        n_check,
+        cma_word,
+        avg,
+        gain,
+        fine,
+        preset_word,
+        preset_freq
+    ));
     $fclose(fd);
     if (n_words > MAX_WORDS || n_check > MAX_CHECK || n_check == 0) begin
       $fatal(1, "tb_cfo_fine: script sizes out of range");
@@ -121,8 +131,8 @@ module tb_cfo_fine;
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  int errors     = 0;
-  int checks     = 0;
+  int errors = 0;
+  int checks = 0;
   int next_check = 0;
 
   function automatic int khz(logic signed [31:0] turns);
@@ -155,11 +165,11 @@ module tb_cfo_fine;
   // ---------------------------------------------------------------------------
   initial begin
     read_script();
-    cfo_cfg.avg  = 4'(avg);
-    cfo_cfg.gain = 4'(gain);
-    cfo_cfg.fine = 4'(fine);
+    cfo_cfg.avg      = 4'(avg);
+    cfo_cfg.gain     = 4'(gain);
+    cfo_cfg.fine     = 4'(fine);
     cpr_cfg.slip_thr = 8'd16;
-    acq.run = 1'b1;
+    acq.run          = 1'b1;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -172,9 +182,9 @@ module tb_cfo_fine;
         cfo_cfg.freq   <= 32'(preset_freq);
         side.epoch     <= 1'b1;
       end
-      valid   <= 1'b1;
-      data    <= data_mem[w];
-      cma_met <= (w == cma_word);
+      valid       <= 1'b1;
+      data        <= data_mem[w];
+      cma_met     <= (w == cma_word);
       acq.cfo_run <= (w > cma_word);
       @(posedge clk);
       valid   <= 1'b0;

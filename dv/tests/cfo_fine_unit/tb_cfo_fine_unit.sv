@@ -8,11 +8,11 @@ module tb_cfo_fine_unit;
   import ib_cfo_pkg::*;
 
   localparam int MAX_CYCLES = 4096;
-  localparam int NSEG       = ib_cpr_pkg::NSEG;
-  localparam int W_PH       = ib_cpr_pkg::W_PHASE_CPR;
-  localparam int W_PHASES   = NPOL * NSEG * W_PH;
-  localparam int W_STIM     = W_PHASES + 10;
-  localparam int NTRACE     = 2;
+  localparam int NSEG = ib_cpr_pkg::NSEG;
+  localparam int W_PH = ib_cpr_pkg::W_PHASE_CPR;
+  localparam int W_PHASES = NPOL * NSEG * W_PH;
+  localparam int W_STIM = W_PHASES + 10;
+  localparam int NTRACE = 2;
   localparam int LATENCY[NTRACE] = '{4, 5};
 
   // ---------------------------------------------------------------------------
@@ -22,42 +22,42 @@ module tb_cfo_fine_unit;
 
   always #1.5625 clk = ~clk;
 
-  logic                          rst_n    = 1'b0;
-  logic                          valid    = 1'b0;
-  ib_cpr_pkg::cpr_phase_t        phase    = '0;
-  logic [W_FINE_SHIFT-1:0]       shift    = '0;
-  logic                          enable   = 1'b0;
-  logic                          nco_load = 1'b0;
-  logic                          taken    = 1'b0;
-  logic                          pending;
-  logic signed [W_FREQ-1:0]      step;
-  logic                          progress = 1'b0;
+  logic                                      rst_n = 1'b0;
+  logic                                      valid = 1'b0;
+  ib_cpr_pkg::cpr_phase_t                    phase = '0;
+  logic                   [W_FINE_SHIFT-1:0] shift = '0;
+  logic                                      enable = 1'b0;
+  logic                                      nco_load = 1'b0;
+  logic                                      taken = 1'b0;
+  logic                                      pending;
+  logic signed            [      W_FREQ-1:0] step;
+  logic                                      progress = 1'b0;
 
   ib_cfo_fine u_fine (
-    .i_clk        (clk),
-    .i_rst_n      (rst_n),
-    .i_valid      (valid),
-    .i_phase      (phase),
-    .i_shift      (shift),
-    .i_enable     (enable),
-    .i_nco_load   (nco_load),
-    .i_start      (1'b0),
-    .i_taken      (taken),
-    .o_pending    (pending),
-    .o_step       (step),
-    .o_diff_valid (),
-    .o_diff       (),
-    .o_advance    (),
-    .o_accept     (),
-    .o_fresh      ()
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_valid     (valid),
+    .i_phase     (phase),
+    .i_shift     (shift),
+    .i_enable    (enable),
+    .i_nco_load  (nco_load),
+    .i_start     (1'b0),
+    .i_taken     (taken),
+    .o_pending   (pending),
+    .o_step      (step),
+    .o_diff_valid(),
+    .o_diff      (),
+    .o_advance   (),
+    .o_accept    (),
+    .o_fresh     ()
   );
 
   ib_watchdog #(
-    .IDLE_CYCLES  (100),
-    .TOTAL_CYCLES (MAX_CYCLES + 100)
+    .IDLE_CYCLES (100),
+    .TOTAL_CYCLES(MAX_CYCLES + 100)
   ) u_watchdog (
-    .i_clk      (clk),
-    .i_progress (progress)
+    .i_clk     (clk),
+    .i_progress(progress)
   );
 
   // ---------------------------------------------------------------------------
@@ -65,11 +65,11 @@ module tb_cfo_fine_unit;
   // ---------------------------------------------------------------------------
   // Stimulus rows: reset, valid, load, apply, enable, shift, report valid, phases
   // Expected rows: pending and step of each trace, 32 bits each
-  string                    builddir;
-  int                       seed;
-  int                       n_cycles;
-  logic [W_STIM-1:0]        stim_mem   [MAX_CYCLES];
-  logic [32*2*NTRACE-1:0]   expect_mem [MAX_CYCLES];
+  string                   builddir;
+  int                      seed;
+  int                      n_cycles;
+  logic  [     W_STIM-1:0] stim_mem  [MAX_CYCLES];
+  logic  [32*2*NTRACE-1:0] expect_mem[MAX_CYCLES];
 
   task automatic read_script();
     int fd;
@@ -96,11 +96,11 @@ module tb_cfo_fine_unit;
   // Checks
   // ---------------------------------------------------------------------------
   // Each trace is compared on every clock, the step only while it waits
-  int checks = 0;
-  int takes  = 0;
-  int errors    [NTRACE] = '{0, 0};
-  int first_bad [NTRACE] = '{-1, -1};
-  string first_msg [NTRACE];
+  int    checks = 0;
+  int    takes = 0;
+  int    errors     [NTRACE] = '{0, 0};
+  int    first_bad  [NTRACE] = '{-1, -1};
+  string first_msg  [NTRACE];
 
   task automatic check_cycle(int cycle);
     logic                     want_pending;
@@ -109,14 +109,20 @@ module tb_cfo_fine_unit;
     checks++;
     for (int t = 0; t < NTRACE; t++) begin
       base         = 32 * 2 * (NTRACE - 1 - t);
-      want_pending = expect_mem[cycle][base + 32 +: 32] != 0;
-      want_step    = expect_mem[cycle][base +: 32];
+      want_pending = expect_mem[cycle][base+32+:32] != 0;
+      want_step    = expect_mem[cycle][base+:32];
       if (pending !== want_pending || (want_pending && step !== want_step)) begin
         errors[t]++;
         if (first_bad[t] < 0) begin
           first_bad[t] = cycle;
-          first_msg[t] = $sformatf("clock %0d: pending %b step %0d, expected pending %b step %0d",
-                                   cycle, pending, step, want_pending, want_step);
+          first_msg[t] = $sformatf(
+              "clock %0d: pending %b step %0d, expected pending %b step %0d",
+              cycle,
+              pending,
+              step,
+              want_pending,
+              want_step
+          );
         end
       end
     end
@@ -136,19 +142,19 @@ module tb_cfo_fine_unit;
       @(negedge clk);
       check_cycle(c);
 
-      row      = stim_mem[c];
-      rst_n    = row[W_PHASES + 9];
-      valid    = row[W_PHASES + 8];
-      nco_load = row[W_PHASES + 7];
-      apply    = row[W_PHASES + 6];
-      enable   = row[W_PHASES + 5];
-      shift    = row[W_PHASES + 1 +: 4];
+      row         = stim_mem[c];
+      rst_n       = row[W_PHASES+9];
+      valid       = row[W_PHASES+8];
+      nco_load    = row[W_PHASES+7];
+      apply       = row[W_PHASES+6];
+      enable      = row[W_PHASES+5];
+      shift       = row[W_PHASES+1+:4];
       phase.valid = row[W_PHASES];
       phase.phase = row[W_PHASES-1:0];
-      progress = ~progress;
+      progress    = ~progress;
 
       // A word takes the waiting step unless it loads or applies a tracking step
-      taken = valid && !nco_load && !apply && enable && pending;
+      taken       = valid && !nco_load && !apply && enable && pending;
       takes += taken;
     end
     @(negedge clk);
@@ -160,13 +166,14 @@ module tb_cfo_fine_unit;
       end
     end
     if (matched >= 0 && takes > 0) begin
-      $display("tb_cfo_fine_unit: seed %0d, %0d clocks, %0d takes, matches a report latency of %0d clocks",
-               seed, checks, takes, LATENCY[matched]);
+      $display(
+          "tb_cfo_fine_unit: seed %0d, %0d clocks, %0d takes, matches a report latency of %0d clocks",
+          seed, checks, takes, LATENCY[matched]);
       $display("TEST PASSED");
     end else begin
       for (int t = 0; t < NTRACE; t++) begin
-        $error("tb_cfo_fine_unit: latency %0d: %0d clocks differ, first at %s", LATENCY[t], errors[t],
-               first_msg[t]);
+        $error("tb_cfo_fine_unit: latency %0d: %0d clocks differ, first at %s", LATENCY[t],
+               errors[t], first_msg[t]);
       end
       $error("TEST FAILED");
     end

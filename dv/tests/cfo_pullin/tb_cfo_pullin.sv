@@ -9,12 +9,12 @@ module tb_cfo_pullin;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME    = "tb_cfo_pullin";
-  localparam int    MAX_CYCLES = (N == 64) ? 60000 : 8000;
-  localparam bit    FEED_WORDS = 1'b1;
-  localparam int    MAX_EST    = 256;
-  localparam int    MAX_CHECK  = 64;
-  localparam int    BAUD_MHZ   = 60000;
+  localparam string TB_NAME = "tb_cfo_pullin";
+  localparam int MAX_CYCLES = (N == 64) ? 60000 : 8000;
+  localparam bit FEED_WORDS = 1'b1;
+  localparam int MAX_EST = 256;
+  localparam int MAX_CHECK = 64;
+  localparam int BAUD_MHZ = 60000;
 
   `include "ib_sym_harness.svh"
 
@@ -24,10 +24,10 @@ module tb_cfo_pullin;
   // Control bits: reset, valid, side epoch, pending epoch, CMA met,
   // singularity, restart, run, freeze and preset from bit 0, the gain in
   // bits 12 to 15, the average in 16 to 19 and the preset frequency in 32 to 63
-  logic [63:0] control_mem [MAX_CYCLES];
-  logic [31:0] freq_mem    [MAX_CYCLES];
-  logic [63:0] est_mem     [   MAX_EST];
-  logic [95:0] check_mem   [ MAX_CHECK];
+  logic [63:0] control_mem[MAX_CYCLES];
+  logic [31:0] freq_mem   [MAX_CYCLES];
+  logic [63:0] est_mem    [   MAX_EST];
+  logic [95:0] check_mem  [ MAX_CHECK];
   int          n_freq;
   int          n_est;
   int          n_check;
@@ -68,8 +68,8 @@ module tb_cfo_pullin;
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  int words      = 0;
-  int estimates  = 0;
+  int words = 0;
+  int estimates = 0;
   int next_check = 0;
 
   function automatic int mhz(logic signed [31:0] turns);
@@ -81,14 +81,15 @@ module tb_cfo_pullin;
   function automatic void check_word();
     logic signed [31:0] error;
     logic signed [31:0] tolerance;
-    check(out_sts.freq == freq_mem[words],
-          $sformatf("word %0d: frequency %h, expected %h", words, out_sts.freq, freq_mem[words]));
+    check(out_sts.freq == freq_mem[words], $sformatf(
+          "word %0d: frequency %h, expected %h", words, out_sts.freq, freq_mem[words]));
     if (next_check < n_check && check_mem[next_check][95:64] == words) begin
       error     = out_sts.freq - check_mem[next_check][63:32];
       tolerance = check_mem[next_check][31:0];
-      check((error <= tolerance) && (-error <= tolerance),
-            $sformatf("word %0d: %0d MHz off the channel, tolerance %0d MHz", words, mhz(error),
-                      mhz(tolerance)));
+      check(
+          (error <= tolerance) && (-error <= tolerance), $sformatf(
+          "word %0d: %0d MHz off the channel, tolerance %0d MHz", words, mhz(error), mhz(tolerance)
+          ));
       $display("word %0d: %0d MHz off the channel offset, tolerance %0d MHz", words, mhz(error),
                mhz(tolerance));
       next_check++;
@@ -98,9 +99,16 @@ module tb_cfo_pullin;
 
   function automatic void check_estimate();
     if (estimates < n_est) begin
-      check(out_sts.est[0] == est_mem[estimates][31:0] && out_sts.est[1] == est_mem[estimates][63:32],
-            $sformatf("estimate %0d: %h %h, expected %h %h", estimates, out_sts.est[0], out_sts.est[1],
-                      est_mem[estimates][31:0], est_mem[estimates][63:32]));
+      check(
+          out_sts.est[0] == est_mem[estimates][31:0] && out_sts.est[1] == est_mem[estimates][63:32],
+          $sformatf(
+          "estimate %0d: %h %h, expected %h %h",
+          estimates,
+          out_sts.est[0],
+          out_sts.est[1],
+          est_mem[estimates][31:0],
+          est_mem[estimates][63:32]
+          ));
     end
     estimates++;
   endfunction
@@ -113,8 +121,8 @@ module tb_cfo_pullin;
   task automatic check_totals();
     check(words == n_freq, $sformatf("%0d words, expected %0d", words, n_freq));
     check(estimates == n_est, $sformatf("%0d estimates, expected %0d", estimates, n_est));
-    check(next_check == n_check,
-          $sformatf("%0d channel checks, expected %0d", next_check, n_check));
+    check(next_check == n_check, $sformatf("%0d channel checks, expected %0d", next_check, n_check
+          ));
     $display("%s: %0d words, %0d estimates", TB_NAME, words, estimates);
   endtask
 

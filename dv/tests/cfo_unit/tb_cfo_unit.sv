@@ -9,9 +9,9 @@ module tb_cfo_unit;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME    = "tb_cfo_unit";
-  localparam int    MAX_CYCLES = 1024;
-  localparam bit    FEED_WORDS = 1'b0;
+  localparam string TB_NAME = "tb_cfo_unit";
+  localparam int MAX_CYCLES = 1024;
+  localparam bit FEED_WORDS = 1'b0;
 
   `include "ib_sym_harness.svh"
 
@@ -52,8 +52,8 @@ module tb_cfo_unit;
     if (cycle == 0) return;
     check_output(cycle);
     update_freq(cycle - 1);
-    check(out_sts.freq == freq_model,
-          $sformatf("cycle %0d: frequency %h, expected %h", cycle, out_sts.freq, freq_model));
+    check(out_sts.freq == freq_model, $sformatf(
+          "cycle %0d: frequency %h, expected %h", cycle, out_sts.freq, freq_model));
   endtask
 
   task automatic check_totals();

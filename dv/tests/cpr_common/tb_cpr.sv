@@ -12,75 +12,75 @@ module tb_cpr;
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int    LATENCY    = 29;
-  localparam int    MAX_WORDS  = 256;
-  localparam int    HALF       = 16;
-  localparam real   MIN_RADIUS = 300.0;
-  localparam real   PI         = 3.14159265358979323846;
+  localparam int LATENCY = 29;
+  localparam int MAX_WORDS = 256;
+  localparam int HALF = 16;
+  localparam real MIN_RADIUS = 300.0;
+  localparam real PI = 3.14159265358979323846;
 
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                    clk = 1'b0;
-  logic                    rst_n;
-  logic                    in_valid;
-  csym_t [NPOL-1:0][S-1:0] in_data;
-  side_t                   in_side;
-  cpr_cfg_t                cfg;
-  logic                    epoch;
-  logic                    out_valid;
-  csym_t [NPOL-1:0][S-1:0] out_data;
-  side_t                   out_side;
-  satword_t                out_sat;
-  cpr_sts_t                out_sts;
-  ib_cpr_pkg::cpr_phase_t  out_phase;
+  logic                                     clk = 1'b0;
+  logic                                     rst_n;
+  logic                                     in_valid;
+  csym_t                  [NPOL-1:0][S-1:0] in_data;
+  side_t                                    in_side;
+  cpr_cfg_t                                 cfg;
+  logic                                     epoch;
+  logic                                     out_valid;
+  csym_t                  [NPOL-1:0][S-1:0] out_data;
+  side_t                                    out_side;
+  satword_t                                 out_sat;
+  cpr_sts_t                                 out_sts;
+  ib_cpr_pkg::cpr_phase_t                   out_phase;
 
   always #1.5625 clk = ~clk;
 
   ib_cpr u_dut (
-    .i_clk   (clk),
-    .i_rst_n (rst_n),
-    .i_valid (in_valid),
-    .i_data  (in_data),
-    .i_side  (in_side),
-    .i_cfg   (cfg),
-    .i_epoch (epoch),
-    .o_valid (out_valid),
-    .o_data  (out_data),
-    .o_side  (out_side),
-    .o_sat   (out_sat),
-    .o_sts   (out_sts),
-    .o_phase (out_phase)
+    .i_clk  (clk),
+    .i_rst_n(rst_n),
+    .i_valid(in_valid),
+    .i_data (in_data),
+    .i_side (in_side),
+    .i_cfg  (cfg),
+    .i_epoch(epoch),
+    .o_valid(out_valid),
+    .o_data (out_data),
+    .o_side (out_side),
+    .o_sat  (out_sat),
+    .o_sts  (out_sts),
+    .o_phase(out_phase)
   );
 
   // ---------------------------------------------------------------------------
   // Stimulus and expected words
   // ---------------------------------------------------------------------------
-  int  nwords;
-  int  word_len;
-  real tol_deg;
-  int  continuity;
-  int  reset_bypass;
-  int  reset_slip;
-  int  reset_phase;
-  int  reset_epoch;
-  int  reset_at;
+  int    nwords;
+  int    word_len;
+  real   tol_deg;
+  int    continuity;
+  int    reset_bypass;
+  int    reset_slip;
+  int    reset_phase;
+  int    reset_epoch;
+  int    reset_at;
 
-  int  stim_epoch  [MAX_WORDS];
-  int  stim_bypass [MAX_WORDS];
-  int  stim_slip   [MAX_WORDS];
-  int  stim_phase  [MAX_WORDS];
-  int  stim_re     [MAX_WORDS][NPOL][S];
-  int  stim_im     [MAX_WORDS][NPOL][S];
-  int  exp_sat     [MAX_WORDS];
-  int  exp_slip    [MAX_WORDS][NPOL];
-  int  exp_re      [MAX_WORDS][NPOL][S];
-  int  exp_im      [MAX_WORDS][NPOL][S];
-  int  exp_phase   [MAX_WORDS][NPOL][ib_cpr_pkg::NSEG];
-  int  truth_check [MAX_WORDS][NPOL][S];
-  real truth_deg   [MAX_WORDS][NPOL][S];
-  side_t sent_side [MAX_WORDS];
-  int  sent_cycle  [MAX_WORDS];
+  int    stim_epoch   [MAX_WORDS];
+  int    stim_bypass  [MAX_WORDS];
+  int    stim_slip    [MAX_WORDS];
+  int    stim_phase   [MAX_WORDS];
+  int    stim_re      [MAX_WORDS] [NPOL] [               S];
+  int    stim_im      [MAX_WORDS] [NPOL] [               S];
+  int    exp_sat      [MAX_WORDS];
+  int    exp_slip     [MAX_WORDS] [NPOL];
+  int    exp_re       [MAX_WORDS] [NPOL] [               S];
+  int    exp_im       [MAX_WORDS] [NPOL] [               S];
+  int    exp_phase    [MAX_WORDS] [NPOL] [ib_cpr_pkg::NSEG];
+  int    truth_check  [MAX_WORDS] [NPOL] [               S];
+  real   truth_deg    [MAX_WORDS] [NPOL] [               S];
+  side_t sent_side    [MAX_WORDS];
+  int    sent_cycle   [MAX_WORDS];
 
   string builddir;
 
@@ -100,13 +100,24 @@ module tb_cpr;
   endtask
 
   task automatic load_files();
-    int fd;
-    int n;
-    int flag;
+    int  fd;
+    int  n;
+    int  flag;
     real deg;
     fd = open_file("params.txt");
-    n = $fscanf(fd, "%d %d %f %d %d %d %d %d %d", nwords, word_len, tol_deg, continuity,
-                reset_bypass, reset_slip, reset_phase, reset_epoch, reset_at);
+    n = $fscanf(
+        fd,
+        "%d %d %f %d %d %d %d %d %d",
+        nwords,
+        word_len,
+        tol_deg,
+        continuity,
+        reset_bypass,
+        reset_slip,
+        reset_phase,
+        reset_epoch,
+        reset_at
+    );
     if (n != 9 || word_len != S || nwords > MAX_WORDS || nwords < 1) begin
       $fatal(1, "bad parameter file (S = %0d, file %0d)", S, word_len);
     end
@@ -176,8 +187,8 @@ module tb_cpr;
   int  cycle = 0;
   int  received = 0;
   real worst_deg = 0.0;
-  real offset_ref [NPOL];
-  bit  offset_set [NPOL];
+  real offset_ref          [NPOL];
+  bit  offset_set          [NPOL];
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -227,7 +238,13 @@ module tb_cpr;
     accuracy_checks++;
     check(magnitude(err) <= tol_deg, $sformatf(
           "word %0d pol %0d lane %0d: estimate %.3f deg, true %.3f deg, error %.3f",
-          w, p, s, est, truth_deg[w][p][s], err));
+          w,
+          p,
+          s,
+          est,
+          truth_deg[w][p][s],
+          err
+          ));
     if (continuity != 0) begin
       off = wrap(est - truth_deg[w][p][s], 360.0);
       if (!offset_set[p]) begin
@@ -236,7 +253,13 @@ module tb_cpr;
       end
       check(magnitude(wrap(off - offset_ref[p], 360.0)) <= tol_deg, $sformatf(
             "word %0d pol %0d lane %0d: unwrapped estimate left its quadrant (%.3f deg)",
-            w, p, s, wrap(off - offset_ref[p], 360.0)));
+            w,
+            p,
+            s,
+            wrap(
+                off - offset_ref[p], 360.0
+            )
+            ));
     end
   endtask
 
@@ -255,8 +278,13 @@ module tb_cpr;
         for (int p = 0; p < NPOL; p++) begin
           for (int i = 0; i < ib_cpr_pkg::NSEG; i++) begin
             check(int'(out_phase.phase[p][i]) == exp_phase[phase_received][p][i], $sformatf(
-                  "word %0d pol %0d segment %0d: phase %0d, expected %0d", phase_received, p, i,
-                  out_phase.phase[p][i], exp_phase[phase_received][p][i]));
+                  "word %0d pol %0d segment %0d: phase %0d, expected %0d",
+                  phase_received,
+                  p,
+                  i,
+                  out_phase.phase[p][i],
+                  exp_phase[phase_received][p][i]
+                  ));
           end
         end
         phase_received++;
@@ -293,14 +321,26 @@ module tb_cpr;
               "word %0d: clip count %0d, expected %0d", received, out_sat, exp_sat[received]));
         for (int p = 0; p < NPOL; p++) begin
           check(int'(out_sts.slip[p]) == exp_slip[received][p], $sformatf(
-                "word %0d pol %0d: slip %0d, expected %0d", received, p, out_sts.slip[p],
-                exp_slip[received][p]));
+                "word %0d pol %0d: slip %0d, expected %0d",
+                received,
+                p,
+                out_sts.slip[p],
+                exp_slip[received][p]
+                ));
           for (int s = 0; s < S; s++) begin
-            check(int'(out_data[p][s].re) == exp_re[received][p][s]
-                  && int'(out_data[p][s].im) == exp_im[received][p][s], $sformatf(
-                  "word %0d pol %0d lane %0d: (%0d, %0d), expected (%0d, %0d)", received, p, s,
-                  out_data[p][s].re, out_data[p][s].im, exp_re[received][p][s],
-                  exp_im[received][p][s]));
+            check(
+                int'(out_data[p][s].re) == exp_re[received][p][s]
+                  && int'(out_data[p][s].im) == exp_im[received][p][s],
+                $sformatf(
+                "word %0d pol %0d lane %0d: (%0d, %0d), expected (%0d, %0d)",
+                received,
+                p,
+                s,
+                out_data[p][s].re,
+                out_data[p][s].im,
+                exp_re[received][p][s],
+                exp_im[received][p][s]
+                ));
             check_accuracy(received, p, s);
           end
         end
@@ -310,11 +350,11 @@ module tb_cpr;
   end
 
   ib_watchdog #(
-    .IDLE_CYCLES  (2000),
-    .TOTAL_CYCLES (100000)
+    .IDLE_CYCLES (2000),
+    .TOTAL_CYCLES(100000)
   ) u_watchdog (
-    .i_clk      (clk),
-    .i_progress (out_valid || !rst_n)
+    .i_clk     (clk),
+    .i_progress(out_valid || !rst_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -339,13 +379,15 @@ module tb_cpr;
   endtask
 
   // Seed s runs case (s - 1) mod 5 of the generator unless +case= names one
-  string case_names [5] = '{"static", "track", "seam", "bypass", "reset"};
+  string case_names  [5] = '{"static", "track", "seam", "bypass", "reset"};
   string case_name;
   int    seed;
   int    gap_percent;
 
   task automatic datapath_reset(input int w);
-    repeat ($urandom_range(0, LATENCY - 1)) begin
+    repeat ($urandom_range(
+        0, LATENCY - 1
+    )) begin
       @(posedge clk);
       #0.1 in_valid = 1'b0;
     end
@@ -361,17 +403,17 @@ module tb_cpr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("builddir=%s", builddir)) builddir = ".";
-    if (!$value$plusargs("case=%s", case_name)) case_name = case_names[(seed - 1) % 5];
+    if (!$value$plusargs("case=%s", case_name)) case_name = case_names[(seed-1)%5];
     builddir = {builddir, "/", case_name};
     $display("case %s, seed %0d", case_name, seed);
     void'($urandom(seed));
     load_files();
-    gap_percent = 10 + (seed % 4) * 10;
+    gap_percent  = 10 + (seed % 4) * 10;
 
-    rst_n    = 1'b0;
-    in_valid = 1'b0;
-    in_data  = '0;
-    in_side  = '0;
+    rst_n        = 1'b0;
+    in_valid     = 1'b0;
+    in_data      = '0;
+    in_side      = '0;
     cfg          = '0;
     cfg.bypass   = reset_bypass[0];
     cfg.slip_thr = 8'(reset_slip);
@@ -386,7 +428,9 @@ module tb_cpr;
       end
 
       // gaps, now and then a long run
-      while ($urandom_range(0, 99) < gap_percent) begin
+      while ($urandom_range(
+          0, 99
+      ) < gap_percent) begin
         @(posedge clk);
         #0.1 in_valid = 1'b0;
         drive_settings(w);
@@ -398,7 +442,7 @@ module tb_cpr;
       #0.1;
       drive_settings(w);
       drive_word(w);
-      in_valid = 1'b1;
+      in_valid      = 1'b1;
       sent_side[w]  = in_side;
       sent_cycle[w] = cycle;
     end
@@ -408,8 +452,8 @@ module tb_cpr;
 
     repeat (LATENCY + 10) @(posedge clk);
     check(received == nwords, $sformatf("received %0d of %0d words", received, nwords));
-    check(phase_received == nwords, $sformatf("%0d phase reports for %0d words", phase_received,
-                                              nwords));
+    check(phase_received == nwords, $sformatf(
+          "%0d phase reports for %0d words", phase_received, nwords));
     if (reset_at > 0) begin
       $display("reset before word %0d, %0d words lost inside the unit", reset_at, lost);
     end

@@ -9,11 +9,11 @@ module tb_demap_snr;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME    = "tb_demap_snr";
-  localparam int    MAX_CYCLES = 1024;
-  localparam bit    FEED_WORDS = 1'b1;
-  localparam int    MAX_WIN    = 64;
-  localparam int    MAX_STEP   = 8;
+  localparam string TB_NAME = "tb_demap_snr";
+  localparam int MAX_CYCLES = 1024;
+  localparam bit FEED_WORDS = 1'b1;
+  localparam int MAX_WIN = 64;
+  localparam int MAX_STEP = 8;
 
   `include "ib_sym_harness.svh"
 
@@ -22,10 +22,10 @@ module tb_demap_snr;
   // ---------------------------------------------------------------------------
   // Control bits: reset, valid, epoch, scale override and the scale in bits
   // 16 to 31. Expected words hold the LLRs and the clip count above them.
-  logic [31:0] control_mem [MAX_CYCLES];
-  logic [31:0] scale_mem   [MAX_CYCLES];
-  logic [31:0] snr_mem     [   MAX_WIN];
-  logic [63:0] step_mem    [  MAX_STEP];
+  logic [31:0] control_mem[MAX_CYCLES];
+  logic [31:0] scale_mem  [MAX_CYCLES];
+  logic [31:0] snr_mem    [   MAX_WIN];
+  logic [63:0] step_mem   [  MAX_STEP];
   int          n_words;
   int          n_windows;
   int          n_steps;
@@ -57,31 +57,38 @@ module tb_demap_snr;
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  int inputs  = 0;
+  int inputs = 0;
   int windows = 0;
-  int db_sum [MAX_WIN];
+  int db_sum      [MAX_WIN];
 
   function automatic void check_llrs();
     logic [W_EXPECT-1:0] expected;
     expected = expect_mem[seen];
     check(out_data == W_OUT'(expected), $sformatf("word %0d: LLRs differ", seen));
-    check(out_sat == expected[W_OUT+:16],
-          $sformatf("word %0d: clip count %0d, expected %0d", seen, out_sat, expected[W_OUT+:16]));
+    check(out_sat == expected[W_OUT+:16], $sformatf(
+          "word %0d: clip count %0d, expected %0d", seen, out_sat, expected[W_OUT+:16]));
     seen++;
   endfunction
 
   // The scales of the word taken in the previous clock
   function automatic void check_scale();
-    check(out_snr.scale == scale_mem[inputs],
-          $sformatf("word %0d: scales %h, expected %h", inputs, out_snr.scale, scale_mem[inputs]));
+    check(out_snr.scale == scale_mem[inputs], $sformatf(
+          "word %0d: scales %h, expected %h", inputs, out_snr.scale, scale_mem[inputs]));
     inputs++;
   endfunction
 
   function automatic void check_window();
     if (windows < n_windows) begin
-      check(out_snr.snr_db[0] == snr_mem[windows][15:0] && out_snr.snr_db[1] == snr_mem[windows][31:16],
-            $sformatf("window %0d: %h %h, expected %h %h", windows, out_snr.snr_db[0], out_snr.snr_db[1],
-                      snr_mem[windows][15:0], snr_mem[windows][31:16]));
+      check(
+          out_snr.snr_db[0] == snr_mem[windows][15:0] && out_snr.snr_db[1] == snr_mem[windows][31:16],
+          $sformatf(
+          "window %0d: %h %h, expected %h %h",
+          windows,
+          out_snr.snr_db[0],
+          out_snr.snr_db[1],
+          snr_mem[windows][15:0],
+          snr_mem[windows][31:16]
+          ));
       db_sum[windows] = int'($signed(out_snr.snr_db[0])) + int'($signed(out_snr.snr_db[1]));
     end
     windows++;
@@ -100,9 +107,10 @@ module tb_demap_snr;
       mean    = 0;
       for (int w = start; w < start + count; w++) mean += db_sum[w];
       mean = mean / (2 * count);
-      check((mean - channel <= tolerance) && (channel - mean <= tolerance),
-            $sformatf("step %0d: mean estimate %0d/256 dB, channel %0d/256 dB", i, mean, channel));
-      $display("channel %0d/256 dB: mean estimate %0d/256 dB over %0d windows", channel, mean, count);
+      check((mean - channel <= tolerance) && (channel - mean <= tolerance), $sformatf(
+            "step %0d: mean estimate %0d/256 dB, channel %0d/256 dB", i, mean, channel));
+      $display("channel %0d/256 dB: mean estimate %0d/256 dB over %0d windows", channel, mean,
+               count);
     end
   endfunction
 

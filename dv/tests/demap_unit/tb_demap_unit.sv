@@ -9,9 +9,9 @@ module tb_demap_unit;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME    = "tb_demap_unit";
-  localparam int    MAX_CYCLES = 1024;
-  localparam bit    FEED_WORDS = 1'b0;
+  localparam string TB_NAME = "tb_demap_unit";
+  localparam int MAX_CYCLES = 1024;
+  localparam bit FEED_WORDS = 1'b0;
 
   `include "ib_sym_harness.svh"
 

@@ -9,12 +9,12 @@ module tb_eq_adapt;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME    = "tb_eq_adapt";
-  localparam int    MAX_CYCLES = 9000;
-  localparam bit    FEED_WORDS = 1'b0;
-  localparam int    MAX_CHK    = 32;
-  localparam real   TAP_ONE    = 16384.0;
-  localparam real   SYM_ONE    = 256.0;
+  localparam string TB_NAME = "tb_eq_adapt";
+  localparam int MAX_CYCLES = 9000;
+  localparam bit FEED_WORDS = 1'b0;
+  localparam int MAX_CHK = 32;
+  localparam real TAP_ONE = 16384.0;
+  localparam real SYM_ONE = 256.0;
 
   `include "ib_sym_harness.svh"
 
@@ -46,21 +46,21 @@ module tb_eq_adapt;
     int unsigned sig_pow[NPOL];
   } sts_t;
 
-  ctrl_t              step_mem  [MAX_CYCLES];
-  sts_t               sts_mem   [MAX_CYCLES];
-  logic [W_TABLE-1:0] taps_mem  [MAX_CYCLES];
-  logic [  W_OUT-1:0] out_mem   [MAX_CYCLES];
-  eq_cfg_t            cfg_mem   [ MAX_TABLE];
-  string              check_mem [   MAX_CHK];
-  int                 n_cfg;
-  int                 n_check;
+  ctrl_t                 step_mem       [MAX_CYCLES];
+  sts_t                  sts_mem        [MAX_CYCLES];
+  logic    [W_TABLE-1:0] taps_mem       [MAX_CYCLES];
+  logic    [  W_OUT-1:0] out_mem        [MAX_CYCLES];
+  eq_cfg_t               cfg_mem        [ MAX_TABLE];
+  string                 check_mem      [   MAX_CHK];
+  int                    n_cfg;
+  int                    n_check;
 
   // ---------------------------------------------------------------------------
   // Bookkeeping
   // ---------------------------------------------------------------------------
-  int tap_errors = 0;
-  int out_errors = 0;
-  int sts_errors = 0;
+  int                    tap_errors = 0;
+  int                    out_errors = 0;
+  int                    sts_errors = 0;
 
   // Only the first few differences of each kind are printed
   function automatic bit quiet(ref int count);
@@ -71,11 +71,11 @@ module tb_eq_adapt;
   // ---------------------------------------------------------------------------
   // Design outputs kept for the scenario checks
   // ---------------------------------------------------------------------------
-  eq_taps_t seen_taps   [MAX_CYCLES];
-  bit       seen_valid  [MAX_CYCLES];
-  bit       seen_sing   [MAX_CYCLES];
-  bit       seen_met    [MAX_CYCLES];
-  int       seen_mode   [MAX_CYCLES];
+  eq_taps_t                   seen_taps [MAX_CYCLES];
+  bit                         seen_valid[MAX_CYCLES];
+  bit                         seen_sing [MAX_CYCLES];
+  bit                         seen_met  [MAX_CYCLES];
+  int                         seen_mode [MAX_CYCLES];
   csym_t    [NPOL-1:0][S-1:0] seen_data [MAX_CYCLES];
 
   function automatic real tap_re(eq_taps_t w, int f, int t);
@@ -148,9 +148,9 @@ module tb_eq_adapt;
     end
     if (count == 0) return -99.0;
     theta = $atan2(-si, -sr) / 4.0;
-    c = $cos(theta);
-    s = $sin(theta);
-    gain = $sqrt(10.0 * count / pw);
+    c     = $cos(theta);
+    s     = $sin(theta);
+    gain  = $sqrt(10.0 * count / pw);
     for (int k = first; k <= last; k++) begin
       if (!seen_valid[k]) continue;
       for (int n = 0; n < S; n++) begin
@@ -178,15 +178,29 @@ module tb_eq_adapt;
     seen_met[k]   = out_sts.cma_met;
     seen_mode[k]  = int'(out_sts.mode);
 
-    ok = out_taps === m;
+    ok            = out_taps === m;
     check(ok, $sformatf("clock %0d: live taps differ from the model", k));
     if (!ok && !quiet(tap_errors)) begin
       for (int f = 0; f < 4; f++) begin
         for (int t = 0; t < EQ_TAPS; t++) begin
           if (out_taps[f][t] !== m[f][t])
-            $display("  filter %0d tap %0d: design %0d %0d, model %0d %0d", f, t,
-                     $signed(out_taps[f][t][0]), $signed(out_taps[f][t][1]), $signed(m[f][t][0]),
-                     $signed(m[f][t][1]));
+            $display(
+                "  filter %0d tap %0d: design %0d %0d, model %0d %0d",
+                f,
+                t,
+                $signed(
+                    out_taps[f][t][0]
+                ),
+                $signed(
+                    out_taps[f][t][1]
+                ),
+                $signed(
+                    m[f][t][0]
+                ),
+                $signed(
+                    m[f][t][1]
+                )
+            );
         end
       end
     end
@@ -196,9 +210,15 @@ module tb_eq_adapt;
       ok &= out_data === out_mem[k] && out_sat === satword_t'(e.sat);
       ok &= out_side.epoch === e.epoch && out_side.bank === e.bank;
     end
-    check(ok, $sformatf("clock %0d: output valid %b (model %0d), data %s, clip count %0d (model %0d)",
-                        k, out_valid, e.valid, (out_data === out_mem[k]) ? "equal" : "differs",
-                        out_sat, e.sat));
+    check(ok, $sformatf(
+          "clock %0d: output valid %b (model %0d), data %s, clip count %0d (model %0d)",
+          k,
+          out_valid,
+          e.valid,
+          (out_data === out_mem[k]) ? "equal" : "differs",
+          out_sat,
+          e.sat
+          ));
     if (!ok) void'(quiet(out_errors));
 
     // Mode, singularity, CMA met, then error and signal power per polarization
@@ -206,11 +226,24 @@ module tb_eq_adapt;
     ok &= out_sts.singular === e.singular && out_sts.cma_met === e.cma_met;
     ok &= out_sts.err_pow[0] === 16'(e.err_pow[0]) && out_sts.err_pow[1] === 16'(e.err_pow[1]);
     ok &= out_sts.sig_pow[0] === 16'(e.sig_pow[0]) && out_sts.sig_pow[1] === 16'(e.sig_pow[1]);
-    check(ok, $sformatf("clock %0d: status %0d %b %b %0d %0d %0d %0d, model %0d %0d %0d %0d %0d %0d %0d",
-                        k, out_sts.mode, out_sts.singular, out_sts.cma_met, out_sts.err_pow[0],
-                        out_sts.err_pow[1], out_sts.sig_pow[0], out_sts.sig_pow[1], e.mode,
-                        e.singular, e.cma_met, e.err_pow[0], e.err_pow[1], e.sig_pow[0],
-                        e.sig_pow[1]));
+    check(ok, $sformatf(
+          "clock %0d: status %0d %b %b %0d %0d %0d %0d, model %0d %0d %0d %0d %0d %0d %0d",
+          k,
+          out_sts.mode,
+          out_sts.singular,
+          out_sts.cma_met,
+          out_sts.err_pow[0],
+          out_sts.err_pow[1],
+          out_sts.sig_pow[0],
+          out_sts.sig_pow[1],
+          e.mode,
+          e.singular,
+          e.cma_met,
+          e.err_pow[0],
+          e.err_pow[1],
+          e.sig_pow[0],
+          e.sig_pow[1]
+          ));
     if (!ok) void'(quiet(sts_errors));
   endtask
 
@@ -237,8 +270,8 @@ module tb_eq_adapt;
         void'($sscanf(line, "%s %d %d %f", kind, a, b, v));
         for (int p = 0; p < NPOL; p++) begin
           real got = snr_of(p, a, b);
-          $display("tb_eq_adapt: SNR pol %0d over clocks %0d to %0d: %0.2f dB, bound %0.2f dB", p, a, b,
-                   got, v);
+          $display("tb_eq_adapt: SNR pol %0d over clocks %0d to %0d: %0.2f dB, bound %0.2f dB", p,
+                   a, b, got, v);
           check(got >= v, $sformatf("pol %0d SNR %0.2f dB below %0.2f dB", p, got, v));
         end
       end
@@ -252,7 +285,8 @@ module tb_eq_adapt;
       "energy": begin
         real peak = 0.0;
         void'($sscanf(line, "%s %d %d %f", kind, a, b, v));
-        for (int k = a; k <= b; k++) peak = (energy(seen_taps[k]) > peak) ? energy(seen_taps[k]) : peak;
+        for (int k = a; k <= b; k++)
+        peak = (energy(seen_taps[k]) > peak) ? energy(seen_taps[k]) : peak;
         $display("tb_eq_adapt: peak tap energy %0.3f, bound %0.3f", peak, v);
         check(peak <= v, $sformatf("tap energy %0.3f above %0.3f", peak, v));
       end
@@ -261,16 +295,19 @@ module tb_eq_adapt;
         v = 0.0;
         for (int k = a; k <= b; k++) v += seen_sing[k];
         $display("tb_eq_adapt: %0d singularity pulses over clocks %0d to %0d", int'(v), a, b);
-        check(int'(v) >= count, $sformatf("%0d singularity pulses, at least %0d expected", int'(v), count));
+        check(int'(v) >= count, $sformatf(
+              "%0d singularity pulses, at least %0d expected", int'(v), count));
       end
       "rows": begin
         void'($sscanf(line, "%s %d %f", kind, a, v));
         $display("tb_eq_adapt: row correlation %0.4f at clock %0d", row_corr(seen_taps[a]), a);
-        check(row_corr(seen_taps[a]) <= v, $sformatf("rows still correlated: %0.4f", row_corr(seen_taps[a])));
+        check(row_corr(seen_taps[a]) <= v, $sformatf(
+              "rows still correlated: %0.4f", row_corr(seen_taps[a])));
       end
       "mode": begin
         void'($sscanf(line, "%s %d %d", kind, a, b));
-        check(seen_mode[a] == b, $sformatf("mode %0d at clock %0d, %0d expected", seen_mode[a], a, b));
+        check(seen_mode[a] == b, $sformatf("mode %0d at clock %0d, %0d expected", seen_mode[a], a, b
+              ));
       end
       "met": begin
         void'($sscanf(line, "%s %d %d %d", kind, a, b, count));
@@ -287,16 +324,28 @@ module tb_eq_adapt;
   // ---------------------------------------------------------------------------
   task automatic read_script();
     int fd;
-    int v[16];
+    int v  [16];
     int ok;
     read_sizes("sizes.txt", {MAX_CYCLES, MAX_TABLE, MAX_TABLE, MAX_CHK});
     n_cfg   = sizes[1];
     n_check = sizes[3];
 
-    fd = open_read("ctrl.txt");
+    fd      = open_read("ctrl.txt");
     for (int k = 0; k < n_cycles; k++) begin
-      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7],
-                   v[8], v[9]);
+      ok = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d",
+          v[0],
+          v[1],
+          v[2],
+          v[3],
+          v[4],
+          v[5],
+          v[6],
+          v[7],
+          v[8],
+          v[9]
+      );
       if (ok != 10) $fatal(1, "ctrl.txt line %0d", k);
       step_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]};
     end
@@ -304,8 +353,26 @@ module tb_eq_adapt;
 
     fd = open_read("cfg.txt");
     for (int k = 0; k < n_cfg; k++) begin
-      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4],
-                   v[5], v[6], v[7], v[8], v[9], v[10], v[11], v[12], v[13], v[14], v[15]);
+      ok = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          v[0],
+          v[1],
+          v[2],
+          v[3],
+          v[4],
+          v[5],
+          v[6],
+          v[7],
+          v[8],
+          v[9],
+          v[10],
+          v[11],
+          v[12],
+          v[13],
+          v[14],
+          v[15]
+      );
       if (ok != 16) $fatal(1, "cfg.txt line %0d", k);
       cfg_mem[k]              = '0;
       cfg_mem[k].freeze       = v[0];
@@ -329,8 +396,21 @@ module tb_eq_adapt;
 
     fd = open_read("exp_sts.txt");
     for (int k = 0; k < n_cycles; k++) begin
-      ok = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7],
-                   v[8], v[9], v[10]);
+      ok = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d",
+          v[0],
+          v[1],
+          v[2],
+          v[3],
+          v[4],
+          v[5],
+          v[6],
+          v[7],
+          v[8],
+          v[9],
+          v[10]
+      );
       if (ok != 11) $fatal(1, "exp_sts.txt line %0d", k);
       sts_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], '{v[7], v[8]}, '{v[9], v[10]}};
     end
@@ -366,8 +446,8 @@ module tb_eq_adapt;
   endtask
 
   task automatic check_totals();
-    $display("tb_eq_adapt: %0d clocks, %0d tap, %0d output and %0d status mismatches", n_cycles, tap_errors,
-             out_errors, sts_errors);
+    $display("tb_eq_adapt: %0d clocks, %0d tap, %0d output and %0d status mismatches", n_cycles,
+             tap_errors, out_errors, sts_errors);
     for (int k = 0; k < n_check; k++) scenario_check(check_mem[k]);
   endtask
 

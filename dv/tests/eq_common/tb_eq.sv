@@ -9,9 +9,9 @@ module tb_eq;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME    = "tb_eq";
-  localparam int    MAX_CYCLES = 1024;
-  localparam bit    FEED_WORDS = 1'b0;
+  localparam string TB_NAME = "tb_eq";
+  localparam int MAX_CYCLES = 1024;
+  localparam bit FEED_WORDS = 1'b0;
 
   `include "ib_sym_harness.svh"
 
@@ -40,7 +40,7 @@ module tb_eq;
       if (c[5]) begin
         taps_model = window_taps(c[15:8]);
       end else begin
-        taps_model = '0;
+        taps_model                      = '0;
         taps_model[0][(EQ_TAPS-1)/2][0] = 16'h4000;
         taps_model[3][(EQ_TAPS-1)/2][0] = 16'h4000;
       end

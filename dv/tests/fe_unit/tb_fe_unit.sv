@@ -181,7 +181,7 @@ module tb_fe_unit;
   endfunction
 
   function automatic fe_cfg_t read_settings(int fd);
-    fe_cfg_t    cfg;
+    fe_cfg_t     cfg;
     int unsigned value[24];
     for (int i = 0; i < 24; i++) begin
       if ($fscanf(fd, "%d", value[i]) != 1) $fatal(1, "short settings line");
@@ -246,7 +246,7 @@ module tb_fe_unit;
     real   expected;
     real   tolerance;
     check_count = 0;
-    fd = open_file(name);
+    fd          = open_file(name);
     while ($fscanf(
         fd, "%s %d %d %d %f %f", kind, index, from, to, expected, tolerance
     ) == 6) begin
@@ -333,9 +333,9 @@ module tb_fe_unit;
 
   task automatic set_gaps(string gaps, int gap_a, int gap_b);
     case (gaps)
-      "random": u_src.set_gaps_random(seed, gap_a);
+      "random":   u_src.set_gaps_random(seed, gap_a);
       "periodic": u_src.set_gaps_periodic(gap_a, gap_b);
-      default: u_src.set_gaps_none();
+      default:    u_src.set_gaps_none();
     endcase
   endtask
 

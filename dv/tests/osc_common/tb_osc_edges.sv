@@ -8,35 +8,35 @@ module tb_osc_edges;
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
   // ---------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic valid = 1'b0;
-  logic bank = 1'b0;
-  cd_t [NPOL-1:0][P-1:0] data;
-  logic o_valid;
-  cd_t [NPOL-1:0][N-1:0] o_data;
-  side_t o_side;
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic                    valid = 1'b0;
+  logic                    bank = 1'b0;
+  cd_t   [NPOL-1:0][P-1:0] data;
+  logic                    o_valid;
+  cd_t   [NPOL-1:0][N-1:0] o_data;
+  side_t                   o_side;
 
   always #1 clk = ~clk;
 
   ib_osc u_dut (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_valid(valid),
-      .i_data (data),
-      .i_bank (bank),
-      .i_epoch(1'b0),
-      .o_valid(o_valid),
-      .o_data (o_data),
-      .o_side (o_side)
+    .i_clk  (clk),
+    .i_rst_n(rst_n),
+    .i_valid(valid),
+    .i_data (data),
+    .i_bank (bank),
+    .i_epoch(1'b0),
+    .o_valid(o_valid),
+    .o_data (o_data),
+    .o_side (o_side)
   );
 
   ib_watchdog #(
-      .IDLE_CYCLES (1000),
-      .TOTAL_CYCLES(100000)
+    .IDLE_CYCLES (1000),
+    .TOTAL_CYCLES(100000)
   ) u_watchdog (
-      .i_clk     (clk),
-      .i_progress(valid)
+    .i_clk     (clk),
+    .i_progress(valid)
   );
 
   string builddir;
@@ -56,10 +56,10 @@ module tb_osc_edges;
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst_n && o_valid) begin
-      int   bank_expected;
-      int   re;
-      int   im;
-      int   bad = 0;
+      int bank_expected;
+      int re;
+      int im;
+      int bad = 0;
       if ($fscanf(expect_fd, "%d", bank_expected) != 1) begin
         errors++;
         $error("tb_osc_edges: block %0d has no model block", blocks);
@@ -69,8 +69,16 @@ module tb_osc_edges;
             void'($fscanf(expect_fd, "%d %d", re, im));
             if (o_data[pol][port].re != WD'(re) || o_data[pol][port].im != WD'(im)) begin
               if (bad < 4)
-                $display("  block %0d pol %0d port %0d: model %0d %0d, design %0d %0d", blocks,
-                         pol, port, re, im, o_data[pol][port].re, o_data[pol][port].im);
+                $display(
+                    "  block %0d pol %0d port %0d: model %0d %0d, design %0d %0d",
+                    blocks,
+                    pol,
+                    port,
+                    re,
+                    im,
+                    o_data[pol][port].re,
+                    o_data[pol][port].im
+                );
               bad++;
             end
           end
@@ -82,8 +90,7 @@ module tb_osc_edges;
         end
         if (o_side.bank != bank_expected[0]) begin
           errors++;
-          $error("tb_osc_edges: block %0d bank %0d, model %0d", blocks, o_side.bank,
-                 bank_expected);
+          $error("tb_osc_edges: block %0d bank %0d, model %0d", blocks, o_side.bank, bank_expected);
         end
       end
       blocks++;
@@ -105,13 +112,15 @@ module tb_osc_edges;
 
     if (!$value$plusargs("builddir=%s", builddir)) $fatal(1, "tb_osc_edges: +builddir missing");
     expect_fd = open_read("expect.txt");
-    fd = open_read("in.txt");
-    data = '0;
+    fd        = open_read("in.txt");
+    data      = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    while ($fscanf(fd, "%d %d", v, b) == 2) begin
+    while ($fscanf(
+        fd, "%d %d", v, b
+    ) == 2) begin
       cd_t [NPOL-1:0][P-1:0] word;
       for (int pol = 0; pol < NPOL; pol++) begin
         for (int k = 0; k < P; k++) begin

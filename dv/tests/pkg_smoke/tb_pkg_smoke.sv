@@ -50,11 +50,13 @@ module tb_pkg_smoke;
     int index;
     int inverse;
     fd = open_vectors("maps.txt");
-    while ($fscanf(fd, "%d %d %d %d %d", n, n7, port, index, inverse) == 5) begin
-      expect_equal($sformatf("pfa_in_index(%0d, %0d, %0d)", port, n, n7),
-                   wide_t'(pfa_in_index(port, n, n7)), wide_t'(index));
-      expect_equal($sformatf("pfa_in_port(%0d, %0d, %0d)", port, n, n7),
-                   wide_t'(pfa_in_port(port, n, n7)), wide_t'(inverse));
+    while ($fscanf(
+        fd, "%d %d %d %d %d", n, n7, port, index, inverse
+    ) == 5) begin
+      expect_equal($sformatf("pfa_in_index(%0d, %0d, %0d)", port, n, n7), wide_t'(pfa_in_index(
+                   port, n, n7)), wide_t'(index));
+      expect_equal($sformatf("pfa_in_port(%0d, %0d, %0d)", port, n, n7), wide_t'(pfa_in_port(
+                   port, n, n7)), wide_t'(inverse));
       @(posedge clk);
     end
     $fclose(fd);
@@ -66,8 +68,11 @@ module tb_pkg_smoke;
     int k;
     int want;
     fd = open_vectors("digit_rev.txt");
-    while ($fscanf(fd, "%d %d %d", m, k, want) == 3) begin
-      expect_equal($sformatf("digit_rev4(%0d, %0d)", k, m), wide_t'(digit_rev4(k, m)), wide_t'(want));
+    while ($fscanf(
+        fd, "%d %d %d", m, k, want
+    ) == 3) begin
+      expect_equal($sformatf("digit_rev4(%0d, %0d)", k, m), wide_t'(digit_rev4(k, m)),
+                   wide_t'(want));
       @(posedge clk);
     end
     $fclose(fd);
@@ -82,13 +87,15 @@ module tb_pkg_smoke;
     logic [63:0] clipped;
     int          hit;
     fd = open_vectors("round_sat.txt");
-    while ($fscanf(fd, "%h %d %d %h %h %d", x, k, w, rounded, clipped, hit) == 6) begin
-      expect_equal($sformatf("round_shift(%0d, %0d)", $signed(x), k),
-                   round_shift(wide_t'(x), k), wide_t'(rounded));
-      expect_equal($sformatf("saturate(%0d, %0d)", $signed(x), w),
-                   saturate(wide_t'(x), w), wide_t'(clipped));
-      expect_equal($sformatf("sat_hit(%0d, %0d)", $signed(x), w),
-                   wide_t'(sat_hit(wide_t'(x), w)), wide_t'(hit));
+    while ($fscanf(
+        fd, "%h %d %d %h %h %d", x, k, w, rounded, clipped, hit
+    ) == 6) begin
+      expect_equal($sformatf("round_shift(%0d, %0d)", $signed(x), k), round_shift(wide_t'(x), k),
+                   wide_t'(rounded));
+      expect_equal($sformatf("saturate(%0d, %0d)", $signed(x), w), saturate(wide_t'(x), w),
+                   wide_t'(clipped));
+      expect_equal($sformatf("sat_hit(%0d, %0d)", $signed(x), w), wide_t'(sat_hit(wide_t'(x), w)),
+                   wide_t'(hit));
       @(posedge clk);
     end
     $fclose(fd);

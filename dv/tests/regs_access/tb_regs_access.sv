@@ -36,8 +36,8 @@ module tb_regs_access;
   // ---------------------------------------------------------------------------
   // Model state
   // ---------------------------------------------------------------------------
-  logic [    31:0] store       [string];
-  logic [    31:0] pending     [string];
+  logic [    31:0] store           [string];
+  logic [    31:0] pending         [string];
   bit              enable;
   bit              dp_reset;
   bit              auto_reacq;
@@ -49,14 +49,14 @@ module tb_regs_access;
   bit              cd_scan;
   int              win_index;
   bit              win_pol;
-  logic [2*WF-1:0] win_entry   [NPOL]   [      N];
+  logic [2*WF-1:0] win_entry       [NPOL]   [      N];
   int              tap_index;
   int              tap_filter;
   int              snap_index;
   int              snap_filter;
-  logic [    31:0] tap_stage   [   4]   [EQ_TAPS];
-  logic [    31:0] tap_snap    [   4]   [EQ_TAPS];
-  logic [    31:0] stats_snap  [string];
+  logic [    31:0] tap_stage       [   4]   [EQ_TAPS];
+  logic [    31:0] tap_snap        [   4]   [EQ_TAPS];
+  logic [    31:0] stats_snap      [string];
   int              clock_count = 0;
   int              start_clock = 0;
 

@@ -32,19 +32,19 @@ module tb_regs_lock;
   // ---------------------------------------------------------------------------
   // Driven on the falling edge from the unit's outputs, so the register file
   // and the model both sample them settled on the rising edge.
-  int                    fe_duty = 100;  // percent of clocks with a front-end word
-  int                    eq_duty = 100;  // percent of clocks with an equalizer word
-  int                    sep_toggle = 64;  // one toggle of the separation level in so many clocks
-  bit                    sep_low = 1'b0;  // outputs held unseparated
-  int                    window = WINDOW_WORDS;  // clocks per SNR window at full duty
-  logic [    FLIGHT-1:0] word_line = '0;
-  int                    snr_grid = 0;
-  int                    snr_wait = 0;
-  logic [          15:0] snr_level                                                 [NPOL];
-  bit                    drop_now = 1'b0;
-  int                    gen_left = 0;
-  int                    scan_left = 0;
-  bit                    gen_after_scan = 1'b0;
+  int fe_duty = 100;  // percent of clocks with a front-end word
+  int eq_duty = 100;  // percent of clocks with an equalizer word
+  int sep_toggle = 64;  // one toggle of the separation level in so many clocks
+  bit sep_low = 1'b0;  // outputs held unseparated
+  int window = WINDOW_WORDS;  // clocks per SNR window at full duty
+  logic [FLIGHT-1:0] word_line = '0;
+  int snr_grid = 0;
+  int snr_wait = 0;
+  logic [15:0] snr_level[NPOL];
+  bit drop_now = 1'b0;
+  int gen_left = 0;
+  int scan_left = 0;
+  bit gen_after_scan = 1'b0;
   logic [CMUL_DELAY-1:0] bank_line;
 
   always @(negedge clk) begin
@@ -54,13 +54,13 @@ module tb_regs_lock;
 
     // Equalizer words reach the SNR estimator FLIGHT clocks later, and each
     // window of 16 words gives an estimate SNR_CLOCKS after its last word
-    snr_sts.valid <= 1'b0;
+    snr_sts.valid      <= 1'b0;
     if (dp_rst_n) begin
       logic word_in;
       word_in = $urandom_range(99) < eq_duty;
       sat_valid[SAT_TR]  <= word_in;
       sat_valid[SAT_CPR] <= word_line[FLIGHT-2];
-      word_line <= {word_line[FLIGHT-2:0], word_in};
+      word_line          <= {word_line[FLIGHT-2:0], word_in};
       if (snr_wait > 0) begin
         snr_wait <= snr_wait - 1;
         if (snr_wait == 1) begin
@@ -76,9 +76,9 @@ module tb_regs_lock;
     end else begin
       sat_valid[SAT_TR]  <= 1'b0;
       sat_valid[SAT_CPR] <= 1'b0;
-      word_line <= '0;
-      snr_grid  <= 0;
-      snr_wait  <= 0;
+      word_line          <= '0;
+      snr_grid           <= 0;
+      snr_wait           <= 0;
     end
     eq_sts.singular <= dp_rst_n && ($urandom_range(255) == 0);
     if (!dp_rst_n || sep_low) eq_sts.sep <= 1'b0;
@@ -185,7 +185,7 @@ module tb_regs_lock;
   bit                 m_eq_run;
   bit                 m_cfo_run;
   int                 m_run_age;
-  bit                 m_flight                                           [$];
+  bit                 m_flight                                           [   $];
   int                 m_grid;
   bit                 m_window_stale;
   bit                 m_result_stale;
@@ -233,11 +233,11 @@ module tb_regs_lock;
     m_window_stale = 0;
     m_result_stale = 0;
     m_after_start  = 0;
-    m_loss_pulse  = 0;
-    m_scan_pulse  = 0;
-    m_gen_pulse   = 0;
-    m_bank        = 0;
-    m_pending     = 0;
+    m_loss_pulse   = 0;
+    m_scan_pulse   = 0;
+    m_gen_pulse    = 0;
+    m_bank         = 0;
+    m_pending      = 0;
     for (int p = 0; p < NPOL; p++) begin
       m_lock[p]  = 0;
       m_count[p] = 0;
@@ -387,10 +387,10 @@ module tb_regs_lock;
               m_block_count[p]++;
               if (m_block_count[p] >= half) begin
                 settled = m_previous_valid[p] && (m_block_sum[p] - m_previous_sum[p] < half * m_rise);
-                m_previous_sum[p]   = m_block_sum[p];
+                m_previous_sum[p] = m_block_sum[p];
                 m_previous_valid[p] = 1;
-                m_block_sum[p]      = 0;
-                m_block_count[p]    = 0;
+                m_block_sum[p] = 0;
+                m_block_count[p] = 0;
               end
             end
             m_count[p]++;
@@ -518,12 +518,11 @@ module tb_regs_lock;
       end
 
       // Run bits
-      looping_next  = next == M_IDLE || next == M_TRACK || next == M_LOCKED;
-      tone_ok       = m_run && m_run_age >= L_TED;
+      looping_next = next == M_IDLE || next == M_TRACK || next == M_LOCKED;
+      tone_ok = m_run && m_run_age >= L_TED;
       m_cfo_run     = dp_next && looping_next && !start
                       && ((m_cfo_run && !eq_sts.singular) || (m_eq_run && eq_sts.sep));
-      m_eq_run      = dp_next && looping_next && !start
-                      && (m_eq_run || (tone_ok && tr_sts.tone_valid));
+      m_eq_run = dp_next && looping_next && !start && (m_eq_run || (tone_ok && tr_sts.tone_valid));
       if (!(dp_next && looping_next) || start) m_run_age = 0;
       else if (m_run && m_run_age < L_TED) m_run_age++;
       m_restart    = start;
@@ -650,23 +649,23 @@ module tb_regs_lock;
           setup_mask = (32'(1) << STATUS_LOCK_X) | (32'(1) << STATUS_LOCK_Y)
                      | (32'(1) << STATUS_DP_ACTIVE);
         end
-        A_ACQ_STATUS: setup_want = m_acq_status();
+        A_ACQ_STATUS:  setup_want = m_acq_status();
         A_IRQ_STATUS: begin
           setup_want = (32'(m_irq[0]) << IRQ_LOCK_LOSS_X) | (32'(m_irq[1]) << IRQ_LOCK_LOSS_Y)
                      | (32'(m_irq[2]) << IRQ_LOCK_X) | (32'(m_irq[3]) << IRQ_LOCK_Y);
           setup_mask = (32'(1) << IRQ_LOCK_LOSS_X) | (32'(1) << IRQ_LOCK_LOSS_Y)
                      | (32'(1) << IRQ_LOCK_X) | (32'(1) << IRQ_LOCK_Y);
         end
-        A_CFO_EST_X: setup_want = m_cfo[0];
-        A_CFO_EST_Y: setup_want = m_cfo[1];
-        A_TR_TONE: setup_want = m_tone;
+        A_CFO_EST_X:   setup_want = m_cfo[0];
+        A_CFO_EST_Y:   setup_want = m_cfo[1];
+        A_TR_TONE:     setup_want = m_tone;
         A_DM_SCALE_RD: setup_want = {snr_sts.scale[1], snr_sts.scale[0]};
-        A_SNR_EST: setup_want = m_snap["SNR_EST"];
+        A_SNR_EST:     setup_want = m_snap["SNR_EST"];
         A_STATS_CFO_X: setup_want = m_snap["STATS_CFO_X"];
         A_STATS_CFO_Y: setup_want = m_snap["STATS_CFO_Y"];
-        A_STATS_LOCK: setup_want = m_snap["STATS_LOCK"];
-        A_LOSS_COUNT: setup_want = m_snap["LOSS_COUNT"];
-        default: setup_known = 0;
+        A_STATS_LOCK:  setup_want = m_snap["STATS_LOCK"];
+        A_LOSS_COUNT:  setup_want = m_snap["LOSS_COUNT"];
+        default:       setup_known = 0;
       endcase
     end
     if (rst_n && psel && penable && pready && !pwrite && setup_known) begin
@@ -1161,9 +1160,9 @@ module tb_regs_lock;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    m_starts      = 0;
-    m_losses_seen = 0;
-    m_gains_seen  = 0;
+    m_starts       = 0;
+    m_losses_seen  = 0;
+    m_gains_seen   = 0;
     m_gen_to_track = 0;
     foreach (m_state_seen[s]) begin
       m_state_seen[s] = 0;
@@ -1172,7 +1171,7 @@ module tb_regs_lock;
     set_snr(0, 0);
     sep_toggle = 16 + $urandom_range(112);
 
-    rst_n  = 1'b0;
+    rst_n      = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);

@@ -137,10 +137,10 @@ module tb_regs_stats;
       eq_sts.err_pow <= {16'($urandom()), 16'($urandom())};
       eq_sts.sig_pow <= {16'($urandom()), 16'($urandom())};
     end
-    cd_sts.clamp <= inject == IRQ_CD_CLAMP;
-    cd_sts.gen_done <= inject == IRQ_GEN_DONE;
+    cd_sts.clamp     <= inject == IRQ_CD_CLAMP;
+    cd_sts.gen_done  <= inject == IRQ_GEN_DONE;
     cd_sts.scan_done <= inject == IRQ_SCAN_DONE;
-    inject <= -1;
+    inject           <= -1;
   end
 
   // ---------------------------------------------------------------------------

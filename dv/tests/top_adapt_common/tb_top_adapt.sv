@@ -4,15 +4,15 @@
 
 module tb_top_adapt;
 
-  localparam string TB_NAME         = "tb_top_adapt";
-  localparam int    WATCHDOG_CYCLES = 4000000;
-  localparam bit    RESET_CHECKS    = 1'b1;
+  localparam string TB_NAME = "tb_top_adapt";
+  localparam int WATCHDOG_CYCLES = 4000000;
+  localparam bit RESET_CHECKS = 1'b1;
 
   `include "ib_top_harness.svh"
 
-  localparam int  SNAP_LEN        = 4 * EQ_TAPS;
+  localparam int SNAP_LEN = 4 * EQ_TAPS;
   localparam real INNER_PER_LEVEL = 14.0;  // inner-bit LLR per level at DM_SCALE 0x3800
-  localparam real ES_16QAM        = 10.0;
+  localparam real ES_16QAM = 10.0;
 
   // ---------------------------------------------------------------------------
   // Demapper-input symbols from the LLRs
@@ -54,11 +54,12 @@ module tb_top_adapt;
   endfunction
 
   task automatic check_snr(int first, int last, real minimum);
-    check(u_mon.count > last, $sformatf("%0d LLR words captured, %0d needed", u_mon.count, last + 1));
+    check(u_mon.count > last, $sformatf("%0d LLR words captured, %0d needed", u_mon.count, last + 1
+          ));
     for (int p = 0; p < NPOL; p++) begin
       real snr = word_snr(p, first, last);
-      $display("tb_top_adapt: pol %0d SNR %0.2f dB over LLR words %0d to %0d, bound %0.2f dB", p, snr,
-               first, last, minimum);
+      $display("tb_top_adapt: pol %0d SNR %0.2f dB over LLR words %0d to %0d, bound %0.2f dB", p,
+               snr, first, last, minimum);
       check(snr >= minimum, $sformatf("pol %0d SNR %0.2f dB below %0.2f dB", p, snr, minimum));
     end
   endtask
@@ -67,7 +68,7 @@ module tb_top_adapt;
   // 0.5 dB of the final SNR (the mean of the last quarter of windows)
   task automatic check_convergence(int window, int last, int maximum);
     int  count = (last + 1) / window;
-    real trace[$];
+    real trace                       [$];
     real final_db = 0.0;
     int  tail = 0;
     int  first;
@@ -81,24 +82,24 @@ module tb_top_adapt;
       tail++;
     end
     final_db = final_db / ((tail > 0) ? tail : 1);
-    first = count;
+    first    = count;
     for (int i = 0; i + 1 < count && first == count; i++) begin
       if (trace[i] >= final_db - 0.5 && trace[i+1] >= final_db - 0.5) first = i;
     end
-    $display("tb_top_adapt: converged at LLR word %0d to %0.2f dB, bound %0d words", first * window,
-             final_db, maximum);
+    $display("tb_top_adapt: converged at LLR word %0d to %0.2f dB, bound %0d words",
+             first * window, final_db, maximum);
     check(count > 4, "too few words for the convergence time");
-    check(first * window <= maximum, $sformatf("convergence after %0d words, bound %0d", first * window,
-                                               maximum));
+    check(first * window <= maximum, $sformatf(
+          "convergence after %0d words, bound %0d", first * window, maximum));
   endtask
 
   // ---------------------------------------------------------------------------
   // Tap snapshot
   // ---------------------------------------------------------------------------
-  logic signed [15:0] snap_re[SNAP_LEN];
-  logic signed [15:0] snap_im[SNAP_LEN];
-  logic signed [15:0] prev_re[SNAP_LEN];
-  logic signed [15:0] prev_im[SNAP_LEN];
+  logic signed [15:0] snap_re         [SNAP_LEN];
+  logic signed [15:0] snap_im         [SNAP_LEN];
+  logic signed [15:0] prev_re         [SNAP_LEN];
+  logic signed [15:0] prev_im         [SNAP_LEN];
   int                 snaps = 0;
   int                 leak_steps = -1;
 
@@ -122,7 +123,8 @@ module tb_top_adapt;
     end
     snaps++;
     $display("tb_top_adapt: snapshot %0d at cycle %0d, LLR word %0d", snaps, cycle, u_mon.count);
-    check(differ == 0, $sformatf("snapshot %0d: %0d entries changed between two read passes", snaps, differ));
+    check(differ == 0, $sformatf(
+          "snapshot %0d: %0d entries changed between two read passes", snaps, differ));
   endtask
 
   function automatic int centre_index(int f);
@@ -132,22 +134,29 @@ module tb_top_adapt;
   task automatic check_spike();
     int bad = 0;
     for (int i = 0; i < SNAP_LEN; i++) begin
-      logic signed [15:0] want = (i == centre_index(0) || i == centre_index(3)) ? 16'sh4000 : 16'sh0;
+      logic signed [15:0] want = (i == centre_index(
+          0
+      ) || i == centre_index(
+          3
+      )) ? 16'sh4000 : 16'sh0;
       if (snap_re[i] !== want || snap_im[i] !== 16'sh0) bad++;
     end
-    check(bad == 0, $sformatf("snapshot after release: %0d entries differ from the centre spike", bad));
+    check(bad == 0, $sformatf(
+          "snapshot after release: %0d entries differ from the centre spike", bad));
   endtask
 
   task automatic check_moved();
     int moved = 0;
-    for (int i = 0; i < SNAP_LEN; i++) if (snap_re[i] !== prev_re[i] || snap_im[i] !== prev_im[i]) moved++;
+    for (int i = 0; i < SNAP_LEN; i++)
+      if (snap_re[i] !== prev_re[i] || snap_im[i] !== prev_im[i]) moved++;
     $display("tb_top_adapt: %0d entries moved since the previous snapshot", moved);
     check(moved > 0, "taps did not move between two snapshots while adapting");
   endtask
 
   task automatic check_same();
     int moved = 0;
-    for (int i = 0; i < SNAP_LEN; i++) if (snap_re[i] !== prev_re[i] || snap_im[i] !== prev_im[i]) moved++;
+    for (int i = 0; i < SNAP_LEN; i++)
+      if (snap_re[i] !== prev_re[i] || snap_im[i] !== prev_im[i]) moved++;
     check(moved == 0, $sformatf("%0d entries moved between two snapshots while frozen", moved));
   endtask
 
@@ -192,7 +201,8 @@ module tb_top_adapt;
           ci += xi * yr - xr * yi;
         end
       end
-      if (ex * ey > 0.0 && (cr * cr + ci * ci) / (ex * ey) > corr) corr = (cr * cr + ci * ci) / (ex * ey);
+      if (ex * ey > 0.0 && (cr * cr + ci * ci) / (ex * ey) > corr)
+        corr = (cr * cr + ci * ci) / (ex * ey);
     end
     if (ex * ey <= 0.0) corr = 1.0;
     $display("tb_top_adapt: snapshot row correlation %0.4f, largest over lags", corr);
@@ -210,12 +220,20 @@ module tb_top_adapt;
       if (snap_re[i] != 16'(a) || snap_im[i] != 16'(b)) begin
         bad++;
         if (bad <= 4)
-          $display("  filter %0d tap %0d: design %0d %0d, model %0d %0d", i / EQ_TAPS, i % EQ_TAPS,
-                   snap_re[i], snap_im[i], a, b);
+          $display(
+              "  filter %0d tap %0d: design %0d %0d, model %0d %0d",
+              i / EQ_TAPS,
+              i % EQ_TAPS,
+              snap_re[i],
+              snap_im[i],
+              a,
+              b
+          );
       end
     end
     $fclose(fd);
-    check(bad == 0, $sformatf("snapshot %0d: %0d of %0d entries differ from the model", snaps, bad, SNAP_LEN));
+    check(bad == 0, $sformatf(
+          "snapshot %0d: %0d of %0d entries differ from the model", snaps, bad, SNAP_LEN));
   endtask
 
   // The snapshot is the window after j leak-only updates, one j for every tap.
@@ -224,8 +242,8 @@ module tb_top_adapt;
     int                 fd = open_read(name);
     int                 a;
     int                 b;
-    logic signed [15:0] w_re[SNAP_LEN];
-    logic signed [15:0] w_im[SNAP_LEN];
+    logic signed [15:0] w_re                 [SNAP_LEN];
+    logic signed [15:0] w_im                 [SNAP_LEN];
     int                 found = -1;
     for (int i = 0; i < SNAP_LEN; i++) begin
       if ($fscanf(fd, "%d %d\n", a, b) != 2) $fatal(1, "tb_top_adapt: %s short", name);
@@ -235,7 +253,8 @@ module tb_top_adapt;
     $fclose(fd);
     for (int j = 0; j <= 8000 && found < 0; j++) begin
       bit same = 1'b1;
-      for (int i = 0; i < SNAP_LEN && same; i++) same = (w_re[i] == snap_re[i]) && (w_im[i] == snap_im[i]);
+      for (int i = 0; i < SNAP_LEN && same; i++)
+      same = (w_re[i] == snap_re[i]) && (w_im[i] == snap_im[i]);
       if (same) found = j;
       for (int i = 0; i < SNAP_LEN; i++) begin
         w_re[i] = w_re[i] - ((w_re[i] < 0) ? -((-w_re[i]) >>> shift) : (w_re[i] >>> shift));
@@ -246,9 +265,12 @@ module tb_top_adapt;
     check(found >= 0, $sformatf("snapshot %0d is not one update of the leak-only decay", snaps));
     case (mode)
       0: check(found == 0, $sformatf("frozen snapshot after %0d steps", found));
-      1: check(found >= leak_steps, $sformatf("snapshot went back from %0d to %0d steps", leak_steps, found));
-      default: check(found > leak_steps, $sformatf("no update between snapshots: %0d then %0d steps",
-                                                    leak_steps, found));
+      1:
+      check(found >= leak_steps, $sformatf(
+            "snapshot went back from %0d to %0d steps", leak_steps, found));
+      default:
+      check(found > leak_steps, $sformatf(
+            "no update between snapshots: %0d then %0d steps", leak_steps, found));
     endcase
     leak_steps = found;
   endtask
@@ -259,9 +281,10 @@ module tb_top_adapt;
   task automatic check_range(logic [AW-1:0] addr, longint minimum, longint maximum);
     logic [31:0] data;
     u_apb.read(addr, data);
-    $display("tb_top_adapt: register 0x%03h = %0d, expected %0d to %0d", addr, data, minimum, maximum);
-    check(longint'(data) >= minimum && longint'(data) <= maximum,
-          $sformatf("register 0x%03h = %0d outside %0d to %0d", addr, data, minimum, maximum));
+    $display("tb_top_adapt: register 0x%03h = %0d, expected %0d to %0d", addr, data, minimum,
+             maximum);
+    check(longint'(data) >= minimum && longint'(data) <= maximum, $sformatf(
+          "register 0x%03h = %0d outside %0d to %0d", addr, data, minimum, maximum));
   endtask
 
   // TR_PERIOD_RD carries the proportional term of each word, so the mean of
@@ -326,7 +349,9 @@ module tb_top_adapt;
     u_adc.idle(1);
     fd = open_read("script.txt");
 
-    while ($fscanf(fd, "%s", command) == 1) begin
+    while ($fscanf(
+        fd, "%s", command
+    ) == 1) begin
       case (command)
         "werr": begin
           void'($fscanf(fd, "%h %h\n", a, b));
@@ -354,7 +379,8 @@ module tb_top_adapt;
           flush(a);
         end
         "clear": u_mon.clear();
-        "nollr": check(u_mon.count == 0, $sformatf("%0d LLR words while none were due", u_mon.count));
+        "nollr":
+        check(u_mon.count == 0, $sformatf("%0d LLR words while none were due", u_mon.count));
         "symsnr": begin
           void'($fscanf(fd, "%d %d %f\n", a, b, value));
           check_snr(a, b, value);

@@ -4,9 +4,9 @@
 
 module tb_top;
 
-  localparam string TB_NAME         = "tb_top";
-  localparam int    WATCHDOG_CYCLES = 2000000;
-  localparam bit    RESET_CHECKS    = 1'b1;
+  localparam string TB_NAME = "tb_top";
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam bit RESET_CHECKS = 1'b1;
 
   `include "ib_top_harness.svh"
 
@@ -15,9 +15,9 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // ADC and CDC word times
   // ---------------------------------------------------------------------------
-  longint                adc_cycles [$];
-  logic   [CDC_BITS-1:0] cdc_words  [$];
-  longint                cdc_cycles [$];
+  longint                adc_cycles[$];
+  logic   [CDC_BITS-1:0] cdc_words [$];
+  longint                cdc_cycles[$];
 
   always @(posedge clk) begin
     if (rst_n && adc_valid === 1'b1) adc_cycles.push_back(cycle);
@@ -95,8 +95,8 @@ module tb_top;
       for (int p = 0; p < NPOL; p++) begin
         for (int b = 0; b < 4; b++) begin
           logic signed [W_LLR-1:0] l = llr_of(w, p, s, b);
-          bit expected = ((p == 0) ? xb[b] : yb[b]) == "1";
-          bit decided = (l < 0);
+          bit                      expected = ((p == 0) ? xb[b] : yb[b]) == "1";
+          bit                      decided = (l < 0);
           bits++;
           if (l == 0 || decided != expected) begin
             bad++;
@@ -116,12 +116,12 @@ module tb_top;
 
   // Lines "symbol l0x l2x l0y l2y" of noiseless sign-bit LLRs
   task automatic check_snr(string name, real minimum);
-    int fd = open_read(name);
-    int m;
-    int ref_llr[4];
+    int  fd = open_read(name);
+    int  m;
+    int  ref_llr              [4];
     real signal = 0.0;
     real noise = 0.0;
-    int count = 0;
+    int  count = 0;
     real snr;
     while ($fscanf(
         fd, "%d %d %d %d %d\n", m, ref_llr[0], ref_llr[1], ref_llr[2], ref_llr[3]
@@ -172,12 +172,12 @@ module tb_top;
   // CDC words against the model, word for word, and their latency from the ADC
   // word of the same index
   task automatic check_cdc(string name, int maximum);
-    int                  fd = open_read(name);
-    logic [CDC_BITS-1:0] word;
-    int                  index = 0;
-    int                  bad = 0;
-    longint              lo = 64'h7fff_ffff;
-    longint              hi = -1;
+    int                    fd = open_read(name);
+    logic   [CDC_BITS-1:0] word;
+    int                    index = 0;
+    int                    bad = 0;
+    longint                lo = 64'h7fff_ffff;
+    longint                hi = -1;
     while ($fscanf(
         fd, "%h\n", word
     ) == 1) begin
@@ -199,7 +199,8 @@ module tb_top;
           "%0d CDC words captured, the model gives %0d", cdc_words.size(), index));
     check(bad == 0, $sformatf("%0d of %0d CDC words differ from the model", bad, index));
     check(hi >= 0, "no CDC word for the latency");
-    $display("tb_top: ADC word to CDC output latency %0d to %0d clocks, limit %0d", lo, hi, maximum);
+    $display("tb_top: ADC word to CDC output latency %0d to %0d clocks, limit %0d", lo, hi,
+             maximum);
     check(lo == hi, $sformatf("CDC latency not fixed, %0d to %0d clocks", lo, hi));
     check(hi <= maximum, $sformatf("CDC latency %0d clocks above %0d", hi, maximum));
   endtask
@@ -231,15 +232,15 @@ module tb_top;
   //   lat FILE MAX             ADC word to LLR word latency, fixed and bounded
   //   cdc FILE MAX             CDC words equal FILE, latency fixed and bounded
   initial begin
-    int    fd;
-    string command;
-    bit    handled;
-    string name;
-    int    a;
-    int    b;
-    int    c;
-    real   value;
-    logic [31:0] data;
+    int           fd;
+    string        command;
+    bit           handled;
+    string        name;
+    int           a;
+    int           b;
+    int           c;
+    real          value;
+    logic  [31:0] data;
 
     if (!$value$plusargs("builddir=%s", builddir)) $fatal(1, "tb_top: +builddir missing");
     u_adc.idle(1);

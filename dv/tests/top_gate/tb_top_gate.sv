@@ -4,9 +4,9 @@
 
 module tb_top_gate;
 
-  localparam string TB_NAME         = "tb_top_gate";
-  localparam int    WATCHDOG_CYCLES = 2000000;
-  localparam bit    RESET_CHECKS    = 1'b1;
+  localparam string TB_NAME = "tb_top_gate";
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam bit RESET_CHECKS = 1'b1;
 
   `include "ib_top_harness.svh"
 
@@ -86,7 +86,7 @@ module tb_top_gate;
       for (int p = 0; p < NPOL; p++) begin
         for (int b = 0; b < 4; b++) begin
           logic signed [W_LLR-1:0] l = llr_of(w, p, s, b);
-          bit expected = ((p == 0) ? xb[b] : yb[b]) == "1";
+          bit                      expected = ((p == 0) ? xb[b] : yb[b]) == "1";
           bits++;
           if (l == 0 || (l < 0) != expected) bad++;
         end
@@ -102,7 +102,7 @@ module tb_top_gate;
   task automatic check_snr(string name, real minimum);
     int  fd = open_read(name);
     int  m;
-    int  ref_llr[4];
+    int  ref_llr              [4];
     real signal = 0.0;
     real noise = 0.0;
     int  count = 0;
@@ -123,8 +123,8 @@ module tb_top_gate;
     $fclose(fd);
     check(count > 0, "no symbol for the SNR");
     snr = (noise > 0.0) ? 10.0 * $log10(signal / noise) : 99.0;
-    $display("%s: sign-bit LLR SNR %0.2f dB over %0d symbols, floor %0.2f dB", TB_NAME, snr,
-             count, minimum);
+    $display("%s: sign-bit LLR SNR %0.2f dB over %0d symbols, floor %0.2f dB", TB_NAME, snr, count,
+             minimum);
     check(snr >= minimum, $sformatf("LLR SNR %0.2f dB below %0.2f dB", snr, minimum));
   endtask
 
@@ -141,8 +141,8 @@ module tb_top_gate;
       int latency;
       if (w >= u_mon.count || m >= adc_cycles.size()) break;
       latency = int'(u_mon.word_cycles[w] - adc_cycles[m]);
-      lo = (latency < lo) ? latency : lo;
-      hi = (latency > hi) ? latency : hi;
+      lo      = (latency < lo) ? latency : lo;
+      hi      = (latency > hi) ? latency : hi;
     end
     $fclose(fd);
     check(hi >= 0, "no word for the latency");

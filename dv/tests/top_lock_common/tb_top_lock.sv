@@ -4,9 +4,9 @@
 
 module tb_top_lock;
 
-  localparam string TB_NAME         = "tb_top_lock";
-  localparam int    WATCHDOG_CYCLES = 20000000;
-  localparam bit    RESET_CHECKS    = 1'b0;
+  localparam string TB_NAME = "tb_top_lock";
+  localparam int WATCHDOG_CYCLES = 20000000;
+  localparam bit RESET_CHECKS = 1'b0;
 
   `include "ib_top_harness.svh"
 
@@ -22,7 +22,7 @@ module tb_top_lock;
   // ---------------------------------------------------------------------------
   int play_base = 0;
   int mark_base = 0;
-  int slips[NPOL];
+  int slips         [NPOL];
 
   function automatic int words_played();
     return u_adc.words_sent - play_base;
@@ -33,8 +33,8 @@ module tb_top_lock;
   // ---------------------------------------------------------------------------
   task automatic wait_words(int count);
     while (words_played() < count) begin
-      if (!u_adc.busy) $fatal(1, "tb_top_lock: play ended at %0d words, %0d awaited",
-                              words_played(), count);
+      if (!u_adc.busy)
+        $fatal(1, "tb_top_lock: play ended at %0d words, %0d awaited", words_played(), count);
       @(posedge clk);
     end
   endtask
@@ -42,15 +42,15 @@ module tb_top_lock;
   // Field of a register within [lo, hi]
   task automatic check_field(logic [11:0] addr, int shift, int width, bit is_signed, longint lo,
                              longint hi, string name);
-    logic [31:0] data;
-    longint      value;
+    logic   [31:0] data;
+    longint        value;
     u_apb.read(AW'(addr), data);
     value = longint'((data >> shift) & ((64'd1 << width) - 1));
     if (is_signed && value[width-1]) value = value - (longint'(1) << width);
     $display("tb_top_lock: %s = %0d at word %0d, allowed %0d to %0d", name, value, words_played(),
              lo, hi);
-    check(value >= lo && value <= hi, $sformatf("%s = %0d outside %0d to %0d", name, value, lo,
-                                                 hi));
+    check(value >= lo && value <= hi, $sformatf("%s = %0d outside %0d to %0d", name, value, lo, hi
+          ));
   endtask
 
   // Read until the masked value matches; limit in words from base
@@ -68,7 +68,8 @@ module tb_top_lock;
              earliest, limit);
     check((data & mask) == (expected & mask), $sformatf(
           "%s not reached within %0d words: 0x%08h", name, limit, data));
-    check(seen >= earliest, $sformatf("%s after %0d words, earlier than %0d", name, seen, earliest));
+    check(seen >= earliest, $sformatf("%s after %0d words, earlier than %0d", name, seen, earliest
+          ));
   endtask
 
   // Read until the masked value differs from a given one; limit in words from now
@@ -109,8 +110,13 @@ module tb_top_lock;
     $display("tb_top_lock: read 0x%03h across the chip reset = 0x%08h after %0d waits", addr, data,
              held);
     check(!slverr && ((data & mask) == (expected & mask)), $sformatf(
-          "read 0x%03h across the chip reset: 0x%08h error %0d, expected 0x%08h under 0x%08h", addr,
-          data, slverr, expected, mask));
+          "read 0x%03h across the chip reset: 0x%08h error %0d, expected 0x%08h under 0x%08h",
+          addr,
+          data,
+          slverr,
+          expected,
+          mask
+          ));
   endtask
 
   // Mean of SNR_EST over windows, Q8.8 per polarization
@@ -139,8 +145,13 @@ module tb_top_lock;
       int  hi = p ? hi_y : hi_x;
       $display("tb_top_lock: SNR_EST pol %0d mean %0.2f dB over %0d reads, allowed %0.2f to %0.2f",
                p, mean / 256.0, count, lo / 256.0, hi / 256.0);
-      check(mean >= lo && mean <= hi, $sformatf("SNR_EST pol %0d mean %0.2f dB outside %0.2f to %0.2f",
-                                                p, mean / 256.0, lo / 256.0, hi / 256.0));
+      check(mean >= lo && mean <= hi, $sformatf(
+            "SNR_EST pol %0d mean %0.2f dB outside %0.2f to %0.2f",
+            p,
+            mean / 256.0,
+            lo / 256.0,
+            hi / 256.0
+            ));
     end
   endtask
 
@@ -150,11 +161,11 @@ module tb_top_lock;
   // A case that does not lock is kept one word past its limit and counted
   // as not locked
   string group_now = "all";
-  string lock_group[$];
-  int    lock_words[$];
-  bit    lock_missed[$];
-  string short_group[$];
-  real   short_db[$];
+  string lock_group        [$];
+  int    lock_words        [$];
+  bit    lock_missed       [$];
+  string short_group       [$];
+  real   short_db          [$];
 
   task automatic poll_lock(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, int limit,
                            string name);
@@ -186,8 +197,8 @@ module tb_top_lock;
     end
     $display("tb_top_lock: %s: %0d reads up to word %0d, first set at %0d (-1 never)", name, reads,
              words_played(), seen);
-    check(reads > 0 && words_played() > limit, $sformatf("%s: play ended at word %0d, before %0d",
-                                                         name, words_played(), limit));
+    check(reads > 0 && words_played() > limit, $sformatf(
+          "%s: play ended at word %0d, before %0d", name, words_played(), limit));
     check(seen < 0, $sformatf("%s: set at word %0d", name, seen));
   endtask
 
@@ -203,13 +214,13 @@ module tb_top_lock;
       sorted[j+1] = v;
     end
     if (sorted.size() == 0) return -1;
-    return sorted[(sorted.size() - 1) / 2];
+    return sorted[(sorted.size()-1)/2];
   endfunction
 
   // Worst and median lock time, and worst SNR shortfall at the mark, of one
   // group. A case that did not lock counts past its limit, marked ">".
   task automatic summary_of(string group);
-    int  times[$];
+    int  times                [$];
     int  missed = 0;
     int  worst = -1;
     bit  worst_missed = 1'b0;
@@ -222,7 +233,7 @@ module tb_top_lock;
       times.push_back(lock_words[i]);
       if (lock_missed[i]) missed++;
       if (lock_words[i] > worst) begin
-        worst = lock_words[i];
+        worst        = lock_words[i];
         worst_missed = lock_missed[i];
       end
     end
@@ -235,10 +246,11 @@ module tb_top_lock;
       shorts++;
       if (short_db[i] > short_worst) short_worst = short_db[i];
     end
-    $display("tb_top_lock: summary %s: %0d cases, %0d not locked, worst %s%0d words, median %s%0d words, SNR at the mark at most %0.2f dB from final over %0d reads",
-             (group == "") ? "of the build" : group, times.size(), missed, worst_missed ? ">" : "",
-             worst_missed ? worst - 1 : worst, median_missed ? ">" : "",
-             median_missed ? median - 1 : median, short_worst, shorts);
+    $display(
+        "tb_top_lock: summary %s: %0d cases, %0d not locked, worst %s%0d words, median %s%0d words, SNR at the mark at most %0.2f dB from final over %0d reads",
+        (group == "") ? "of the build" : group, times.size(), missed, worst_missed ? ">" : "",
+        worst_missed ? worst - 1 : worst, median_missed ? ">" : "",
+        median_missed ? median - 1 : median, short_worst, shorts);
   endtask
 
   task automatic lock_summary();
@@ -266,8 +278,11 @@ module tb_top_lock;
       short_group.push_back(group_now);
       short_db.push_back((diff < 0.0 ? -diff : diff) / 256.0);
       check(diff <= tolerance && -diff <= tolerance, $sformatf(
-            "pol %0d: SNR at the mark %0.2f dB, final %0.2f dB", p, snr_marked[p] / 256.0,
-            means[p] / 256.0));
+            "pol %0d: SNR at the mark %0.2f dB, final %0.2f dB",
+            p,
+            snr_marked[p] / 256.0,
+            means[p] / 256.0
+            ));
     end
   endtask
 
@@ -288,12 +303,14 @@ module tb_top_lock;
       for (int p = 0; p < NPOL; p++) begin
         for (int b = 0; b < 4; b++) begin
           logic signed [W_LLR-1:0] l = u_mon.llr(w, p, s, b);
-          bit expected = ((p == 0) ? xb[b] : yb[b]) == "1";
+          bit                      expected = ((p == 0) ? xb[b] : yb[b]) == "1";
           bits++;
           if (l == 0 || (l < 0) != expected) begin
             bad++;
-            if (bad <= 8) $display("  symbol %0d pol %0d bit %0d: LLR %0d, transmitted %0d", m, p, b, l,
-                                   expected);
+            if (bad <= 8)
+              $display(
+                  "  symbol %0d pol %0d bit %0d: LLR %0d, transmitted %0d", m, p, b, l, expected
+              );
           end
         end
       end
@@ -310,13 +327,13 @@ module tb_top_lock;
   task automatic count_slips(string name, int block, int allowed);
     int fd = open_read(name);
     int m;
-    int q[NPOL];
-    int votes[NPOL][4];
-    int rotation[NPOL];
+    int q                    [NPOL];
+    int votes                [NPOL] [4];
+    int rotation             [NPOL];
     int in_block = 0;
     int blocks = 0;
     for (int p = 0; p < NPOL; p++) begin
-      slips[p] = 0;
+      slips[p]    = 0;
       rotation[p] = -1;
       for (int r = 0; r < 4; r++) votes[p][r] = 0;
     end
@@ -330,7 +347,7 @@ module tb_top_lock;
         bit i_pos = u_mon.llr(w, p, s, 0) < 0;
         bit q_pos = u_mon.llr(w, p, s, 2) < 0;
         int decided = i_pos ? (q_pos ? 0 : 3) : (q_pos ? 1 : 2);
-        votes[p][(decided - q[p] + 4) % 4]++;
+        votes[p][(decided-q[p]+4)%4]++;
       end
       if (++in_block == block) begin
         for (int p = 0; p < NPOL; p++) begin
@@ -346,10 +363,11 @@ module tb_top_lock;
     end
     $fclose(fd);
     check(blocks > 0, "no block to count slips on");
-    $display("tb_top_lock: %0d slips X, %0d slips Y in %0d blocks of %0d symbols", slips[0], slips[1],
-             blocks, block);
+    $display("tb_top_lock: %0d slips X, %0d slips Y in %0d blocks of %0d symbols", slips[0],
+             slips[1], blocks, block);
     for (int p = 0; p < NPOL; p++)
-      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p], allowed));
+      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p], allowed
+            ));
   endtask
 
   // Quadrant decided from the LLR signs of output symbol m
@@ -365,7 +383,7 @@ module tb_top_lock;
                                      ref int sent[NPOL][$], output int rotation);
     int votes[4] = '{0, 0, 0, 0};
     for (int m = first; m < first + block; m++)
-      votes[(decided_quadrant(m, p) - sent[source][m + shift] + 4) % 4]++;
+    votes[(decided_quadrant(m, p)-sent[source][m+shift]+4)%4]++;
     rotation = 0;
     for (int r = 1; r < 4; r++) if (votes[r] > votes[rotation]) rotation = r;
     return votes[rotation];
@@ -377,9 +395,9 @@ module tb_top_lock;
   task automatic count_slips_aligned(string name, int block, int allowed, int max_shift);
     int fd = open_read(name);
     int m;
-    int q[NPOL];
+    int q                    [NPOL];
     int first = -1;
-    int sent[NPOL][$];
+    int sent                 [NPOL] [$];
     int usable;
     int blocks;
     while ($fscanf(
@@ -404,8 +422,9 @@ module tb_top_lock;
         for (int shift = -max_shift; shift <= max_shift; shift++) begin
           int total = 0;
           for (int k = 0; k < 16; k++)
-            total += block_votes(first + max_shift + k * block, block, p, source, shift - first,
-                                 sent, rotation);
+          total += block_votes(
+              first + max_shift + k * block, block, p, source, shift - first, sent, rotation
+          );
           if (total > best_votes) begin
             best_votes  = total;
             best_source = source;
@@ -416,19 +435,20 @@ module tb_top_lock;
       slips[p] = 0;
       previous = -1;
       for (int k = 0; k < blocks; k++) begin
-        void'(block_votes(first + max_shift + k * block, block, p, best_source, best_shift - first,
-                          sent, rotation));
+        void'(block_votes(
+            first + max_shift + k * block, block, p, best_source, best_shift - first, sent, rotation
+        ));
         if (previous >= 0 && rotation != previous) slips[p]++;
         previous = rotation;
       end
-      $display("tb_top_lock: pol %0d from sent pol %0d shifted %0d, %0d of %0d agree at first",
-               p, best_source, best_shift, best_votes, 16 * block);
+      $display("tb_top_lock: pol %0d from sent pol %0d shifted %0d, %0d of %0d agree at first", p,
+               best_source, best_shift, best_votes, 16 * block);
       $display("tb_top_lock: pol %0d %0d slips in %0d blocks of %0d symbols", p, slips[p], blocks,
                block);
       check(best_votes > 16 * block / 2, $sformatf(
             "pol %0d: no alignment agrees with the transmitted symbols", p));
-      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p],
-                                           allowed));
+      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p], allowed
+            ));
     end
   endtask
 
@@ -439,8 +459,8 @@ module tb_top_lock;
     u_apb.read(AW'(A_SLIP_Y), data[1]);
     for (int p = 0; p < NPOL; p++) begin
       $display("tb_top_lock: pol %0d SLIP register %0d, counted %0d", p, data[p], slips[p]);
-      check(data[p] >= slips[p], $sformatf("pol %0d: %0d slips counted, SLIP register %0d", p,
-                                           slips[p], data[p]));
+      check(data[p] >= slips[p], $sformatf(
+            "pol %0d: %0d slips counted, SLIP register %0d", p, slips[p], data[p]));
     end
   endtask
 
@@ -489,17 +509,17 @@ module tb_top_lock;
   //   locksummary                      worst and median lock time per group and in all
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
   initial begin
-    int          fd;
-    string       command;
-    bit          handled;
-    string       name;
-    int          a;
-    int          b;
-    int          c;
-    int          d;
-    int          e;
-    longint      lo;
-    longint      hi;
+    int     fd;
+    string  command;
+    bit     handled;
+    string  name;
+    int     a;
+    int     b;
+    int     c;
+    int     d;
+    int     e;
+    longint lo;
+    longint hi;
 
     if (!$value$plusargs("builddir=%s", builddir)) $fatal(1, "tb_top_lock: +builddir missing");
     u_adc.idle(1);

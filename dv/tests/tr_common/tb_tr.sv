@@ -7,9 +7,9 @@ module tb_tr;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME    = "tb_tr";
-  localparam int    MAX_CYCLES = 4096;
-  localparam int    MAX_WORDS  = 4096;
+  localparam string TB_NAME = "tb_tr";
+  localparam int MAX_CYCLES = 4096;
+  localparam int MAX_WORDS = 4096;
 
   `include "ib_tr_harness.svh"
 
@@ -19,10 +19,10 @@ module tb_tr;
   // ---------------------------------------------------------------------------
   // Expected words and events of the model
   // ---------------------------------------------------------------------------
-  logic   [EXP_BITS-1:0] expect_word[MAX_WORDS];
-  int                    drop_at    [      int];
-  longint                tone_at    [      int];
-  longint                period_at  [      int];
+  logic   [EXP_BITS-1:0] expect_word  [MAX_WORDS];
+  int                    drop_at      [int];
+  longint                tone_at      [int];
+  longint                period_at    [int];
   int                    nwords;
   bit                    debug = 1'b0;
 
@@ -39,11 +39,13 @@ module tb_tr;
     read_schedule(sizes[2]);
     if (nwords > 0) $readmemh(path("exp_words.hex"), expect_word, 0, nwords - 1);
     fd = open_read("exp_events.txt");
-    while ($fscanf(fd, "%s %d %d", kind, t, value) == 3) begin
+    while ($fscanf(
+        fd, "%s %d %d", kind, t, value
+    ) == 3) begin
       case (kind)
-        "D": drop_at[t] = int'(value);
-        "T": tone_at[t] = value;
-        "P": period_at[t] = value;
+        "D":     drop_at[t] = int'(value);
+        "T":     tone_at[t] = value;
+        "P":     period_at[t] = value;
         default: $fatal(1, "bad event %s", kind);
       endcase
     end
@@ -74,21 +76,20 @@ module tb_tr;
     logic [EXP_BITS-1:0] e;
     int                  drop_expect;
     drop_expect = drop_at.exists(t) ? drop_at[t] : 0;
-    check(sts.drop === (drop_expect != 0) && int'(sts.drop_count) == drop_expect,
-          $sformatf("clock %0d: drop %0b count %0d, expected %0d", t, sts.drop, sts.drop_count,
-                    drop_expect));
+    check(sts.drop === (drop_expect != 0) && int'(sts.drop_count) == drop_expect, $sformatf(
+          "clock %0d: drop %0b count %0d, expected %0d", t, sts.drop, sts.drop_count, drop_expect));
 
     if (sts.tone_valid !== tone_at.exists(t)) begin
-      fail($sformatf("clock %0d: tone valid %0b, expected %0b", t, sts.tone_valid,
-                     tone_at.exists(t)));
+      fail($sformatf("clock %0d: tone valid %0b, expected %0b", t, sts.tone_valid, tone_at.exists(t)
+           ));
     end
     if (tone_at.exists(t)) begin
-      check(sts.tone === 32'(tone_at[t]),
-            $sformatf("clock %0d: tone %08x, expected %08x", t, sts.tone, 32'(tone_at[t])));
+      check(sts.tone === 32'(tone_at[t]), $sformatf(
+            "clock %0d: tone %08x, expected %08x", t, sts.tone, 32'(tone_at[t])));
     end
     if (period_at.exists(t)) begin
-      check(sts.period === 32'(period_at[t]),
-            $sformatf("clock %0d: period %08x, expected %08x", t, sts.period, 32'(period_at[t])));
+      check(sts.period === 32'(period_at[t]), $sformatf(
+            "clock %0d: period %08x, expected %08x", t, sts.period, 32'(period_at[t])));
     end
 
     e = (word_index < nwords) ? expect_word[word_index] : '0;
@@ -101,15 +102,22 @@ module tb_tr;
       if (word_index >= nwords) begin
         check(1'b0, $sformatf("clock %0d: output word beyond the %0d expected", t, nwords));
       end else begin
-        check(int'(e[OUT_BITS+18+:32]) == t, $sformatf("clock %0d: word %0d expected at clock %0d",
-                                                     t, word_index, e[OUT_BITS+18+:32]));
+        check(int'(e[OUT_BITS+18+:32]) == t, $sformatf(
+              "clock %0d: word %0d expected at clock %0d", t, word_index, e[OUT_BITS+18+:32]));
         if (out_data !== e[OUT_BITS-1:0]) begin
           fail($sformatf("clock %0d: word %0d data differs", t, word_index));
           show_difference(e);
         end
         if (out_sat !== e[OUT_BITS+:16] || out_side !== e[OUT_BITS+16+:2]) begin
-          fail($sformatf("clock %0d: word %0d sat %0d side %0d, expected %0d %0d", t, word_index,
-                         out_sat, out_side, e[OUT_BITS+:16], e[OUT_BITS+16+:2]));
+          fail($sformatf(
+               "clock %0d: word %0d sat %0d side %0d, expected %0d %0d",
+               t,
+               word_index,
+               out_sat,
+               out_side,
+               e[OUT_BITS+:16],
+               e[OUT_BITS+16+:2]
+               ));
         end
       end
       word_index++;

@@ -7,13 +7,13 @@ module tb_tr_loop;
   import ib_pkg::*;
   import ib_regs_pkg::*;
 
-  localparam string TB_NAME      = "tb_tr_loop";
-  localparam int    MAX_CYCLES   = 4096;
-  localparam int    MAX_TX       = 4096 * S + 4096;
-  localparam int    WINDOW_WORDS = 128;
-  localparam int    OFFSET_LOW   = -48;
-  localparam int    OFFSET_HIGH  = 16;
-  localparam int    SEARCH_WORDS = 8;
+  localparam string TB_NAME = "tb_tr_loop";
+  localparam int MAX_CYCLES = 4096;
+  localparam int MAX_TX = 4096 * S + 4096;
+  localparam int WINDOW_WORDS = 128;
+  localparam int OFFSET_LOW = -48;
+  localparam int OFFSET_HIGH = 16;
+  localparam int SEARCH_WORDS = 8;
 
   `include "ib_tr_harness.svh"
 
@@ -129,8 +129,8 @@ module tb_tr_loop;
     int  offset;
     int  first_offset;
     int  slips;
-    worst = 99.0;
-    slips = 0;
+    worst        = 99.0;
+    slips        = 0;
     first_offset = 0;
     for (
         int w = w0; w + WINDOW_WORDS <= w1 + 1 && w + WINDOW_WORDS <= out_words; w += WINDOW_WORDS
@@ -142,15 +142,15 @@ module tb_tr_loop;
     end
     $display("FIGURE snr words %0d to %0d: worst window %.2f dB, alignment changes %0d", w0, w1,
              worst, slips);
-    check(!(worst < limit || slips != 0),
-          $sformatf("symbol SNR %.2f dB below %.1f dB or %0d slips", worst, limit, slips));
+    check(!(worst < limit || slips != 0), $sformatf(
+          "symbol SNR %.2f dB below %.1f dB or %0d slips", worst, limit, slips));
   endtask
 
   task automatic check_settle(int limit_words, real limit);
-    int settle;
-    int count;
-    real snr[$];
-    int offset[$];
+    int  settle;
+    int  count;
+    real snr    [$];
+    int  offset [$];
     count = out_words / WINDOW_WORDS;
     for (int k = 0; k < count; k++) begin
       real s;
@@ -169,8 +169,8 @@ module tb_tr_loop;
                (k + 1) * WINDOW_WORDS - 1, snr[k], offset[k]);
     end
     $display("FIGURE settled from output word %0d", settle * WINDOW_WORDS);
-    check(settle * WINDOW_WORDS <= limit_words,
-          $sformatf("loop settles at word %0d, after %0d", settle * WINDOW_WORDS, limit_words));
+    check(settle * WINDOW_WORDS <= limit_words, $sformatf(
+          "loop settles at word %0d, after %0d", settle * WINDOW_WORDS, limit_words));
   endtask
 
   task automatic check_mean(int w0, int w1, real target, real tol_ppm);
@@ -180,8 +180,8 @@ module tb_tr_loop;
     for (int w = w0; w <= w1; w++) sum += real'(period_at_word[w]);
     ppm = (sum / real'(w1 - w0 + 1) / target - 1.0) * 1.0e6;
     $display("FIGURE mean period words %0d to %0d: %.3f ppm from the channel", w0, w1, ppm);
-    check(!(ppm > tol_ppm || ppm < -tol_ppm),
-          $sformatf("mean period %.3f ppm from the channel, limit %.1f", ppm, tol_ppm));
+    check(!(ppm > tol_ppm || ppm < -tol_ppm), $sformatf(
+          "mean period %.3f ppm from the channel, limit %.1f", ppm, tol_ppm));
   endtask
 
   // The first clock of the range whose period differs from value, or -1
@@ -194,14 +194,16 @@ module tb_tr_loop;
 
   task automatic check_period(int t0, int t1, longint value);
     int t = period_differs(t0, t1, 32'(value));
-    check(t < 0, (t < 0) ? "" : $sformatf("clock %0d: period %08x, expected %08x", t,
-                                          period_at_clock[t], 32'(value)));
+    check(t < 0, (t < 0) ? "" : $sformatf(
+          "clock %0d: period %08x, expected %08x", t, period_at_clock[t], 32'(value)));
   endtask
 
   task automatic check_const(int t0, int t1);
     int t = period_differs(t0 + 1, t1, period_at_clock[t0]);
-    check(t < 0, (t < 0) ? "" : $sformatf("clock %0d: period %08x moved while held (%08x)", t,
-                                          period_at_clock[t], period_at_clock[t0]));
+    check(
+        t < 0, (t < 0) ? "" : $sformatf(
+        "clock %0d: period %08x moved while held (%08x)", t, period_at_clock[t], period_at_clock[t0]
+        ));
   endtask
 
   // Period at every input word and the on-time symbols, for plots
@@ -225,7 +227,9 @@ module tb_tr_loop;
     real x, y;
     write_trace();
     fd = open_read("checks.txt");
-    while ($fscanf(fd, "%s", kind) == 1) begin
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
       case (kind)
         "NODROP": begin
           $display("FIGURE dropped symbols %0d", drops);
