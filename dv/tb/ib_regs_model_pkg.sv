@@ -207,6 +207,7 @@ package ib_regs_model_pkg;
     c.eq.sep_thr      = half(w["EQ_SING"], 1);
     c.cfo.freeze      = w["CFO_CTRL"][0];
     c.cfo.preset      = w["CFO_CTRL"][1];
+    c.cfo.gear        = w["CFO_CTRL"][2];
     c.cfo.gain        = w["CFO_CTRL"][11:8];
     c.cfo.avg         = w["CFO_CTRL"][15:12];
     c.cfo.fine        = w["CFO_CTRL"][19:16];
