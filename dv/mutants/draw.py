@@ -129,6 +129,22 @@ def read_table(path):
     return rows
 
 
+def added_lines(rev):
+    """Lines of rtl/ added since a revision, white space aside, as file:line entries."""
+    diff = subprocess.run(["git", "diff", "-U0", "-w", rev, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    out = set()
+    rel = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            rel = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and rel:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            out.update(f"{rel}:{number}" for number in range(first, first + count))
+    return out
+
+
 def candidates(unit, kind, taken):
     out = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
@@ -210,6 +226,9 @@ def draw(args):
     rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
     pool = candidates(args.unit, args.kind, taken)
+    if args.since:
+        fresh_lines = added_lines(args.since)
+        pool = [entry for entry in pool if entry in fresh_lines]
     if not pool:
         sys.exit(f"no candidate line of kind {args.kind} in rtl/{args.unit}")
 
@@ -379,6 +398,7 @@ def main():
     p_draw.add_argument("--kind", choices=["control", "datapath", "any"], default="any")
     p_draw.add_argument("--test", required=True, help="catching test")
     p_draw.add_argument("--seed", type=int, default=1)
+    p_draw.add_argument("--since", help="draw only lines added since this revision")
     p_apply = sub.add_parser("apply")
     p_apply.add_argument("--table", default=str(TABLE))
     p_apply.add_argument("--id", required=True)
