@@ -365,6 +365,14 @@ def scenario_snapshot(sc):
     b = sc.build
     rng = np.random.default_rng(3)
     window = rng.integers(-30000, 30000, size=(4, EQ_TAPS, 2))
+    # The Y row is the time-reversed conjugate orthogonal of the X row, so the
+    # rows are uncorrelated at every lag and the singularity check never
+    # rewrites them. The leakage keeps that relation, because it truncates
+    # toward zero.
+    window[2, :, 0] = -window[1, ::-1, 0]
+    window[2, :, 1] = window[1, ::-1, 1]
+    window[3, :, 0] = window[0, ::-1, 0]
+    window[3, :, 1] = -window[0, ::-1, 1]
     with open(sc.out / "snap_window.txt", "w") as f:
         for fl in range(4):
             for t in range(EQ_TAPS):
