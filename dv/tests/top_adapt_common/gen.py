@@ -66,6 +66,7 @@ A_TR_PHASE = 0x0CC
 A_TR_PERIOD_RD = 0x0D0
 A_EQ_CTRL = 0x100
 A_EQ_SWITCH = 0x104
+A_EQ_SING = 0x114
 A_EQ_TAP_INDEX = 0x118
 A_EQ_TAP_DATA = 0x11C
 A_EQ_SNAP_CTRL = 0x120
@@ -569,6 +570,8 @@ ROTATIONS = ((0.0, 0.0), (45.0, 45.0), (60.0, -30.0), (90.0, 0.0), (20.0, 70.0))
 # meets within about 100 words
 SWITCH_ERR = 1.5
 SWITCH_MARGIN = 128
+# EQ_SING.SEP of the switch cases
+SWITCH_SEP_OFF = 0
 LEAK = 8
 
 
@@ -686,7 +689,13 @@ def scenario_dgd(sc):
 
 
 def scenario_switch(sc):
-    """CMA to RDE switch by count, by error power, and no switch at all."""
+    """CMA to RDE switch by count, by error power, and no switch at all.
+
+    Every case writes EQ_SING.SEP as 0, which holds the separation switch
+    level at 0. The switch then comes from the word count or the error power
+    alone, as in the float chain, and ERR = 0 with a count of 0xFFFF holds
+    the never case in CMA.
+    """
     cases = (("count", 256, 0.0), ("error", 0xFFFF, SWITCH_ERR), ("never", 0xFFFF, 0.0))
     for index, (tag, count, err) in enumerate(cases):
         loop = spec_loop(switch_words=count, switch_err=err)
@@ -698,7 +707,9 @@ def scenario_switch(sc):
         sc.line("rst 8")
         sc.line(f"load {tag}_adc.hex")
         sc.line(f"gap 2 7 {DUTY_PPM}")
-        sc.regs(tag, program(sc.build, fe=FE_CTRL_AGC_HELD, cfo_hold=True, loop=loop))
+        writes = program(sc.build, fe=FE_CTRL_AGC_HELD, cfo_hold=True, loop=loop)
+        writes.insert(-1, (A_EQ_SING, int(loop["sing_thr"] * 2**15) | SWITCH_SEP_OFF << 16))
+        sc.regs(tag, writes)
         sc.enable()
         sc.line(f"playbg {case['words']}")
         # the first LLR word leaves while the equalizer is well inside its
