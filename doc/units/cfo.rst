@@ -798,7 +798,7 @@ Make target                    N       Cases
 ``make test-cfo_pullin_n448``  448     0, +/-1 and +/-2 GHz, AVG 5, GAIN 4
 ``make test-cfo_loop``         64      FREEZE, run low, singularity and sequencer
                                        restarts, PRESET by commit and by reset,
-                                       resets in mid-traffic, AVG below 5
+                                       resets in mid-traffic, AVG below AVG_MIN
 ``make test-cfo_launch45``     64      +/-2 GHz with a 45-degree launch until the
                                        CMA threshold (DR-16)
 ``make test-cfo_guard``        64      load guard: 4 GHz between the polarizations

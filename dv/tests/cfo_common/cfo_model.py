@@ -15,6 +15,8 @@ MASK32 = (1 << 32) - 1
 GUARD_WAIT = 8
 GUARD_SCALE = (1 << 42) * 53 // 60
 GUARD_FRAC = 20
+AVG_FLOOR = 5
+PAIR_FLOOR = 6144
 
 
 def round_shift(x, n):
@@ -76,9 +78,24 @@ def cordic(ar, ai):
     return theta - (1 << 24) if theta >> 23 else theta
 
 
+def avg_min(s):
+    """AVG_MIN of a build: the smallest AVG of 5 or more whose interval holds
+    PAIR_FLOOR pairs over both polarizations."""
+    avg = AVG_FLOOR
+    while s << avg < PAIR_FLOOR:
+        avg += 1
+    return avg
+
+
+def avg_used(avg, s):
+    """AVG of an interval, AVG_MIN when the setting is below it."""
+    return max(avg, avg_min(s))
+
+
 def guard_limit(pairs, avg):
-    """Largest agreement of the two polarization estimates for a load, Q0.32."""
-    return GUARD_SCALE // math.isqrt(pairs << (max(avg, 5) + GUARD_FRAC))
+    """Largest agreement of the two polarization estimates for a load, Q0.32,
+    for an interval of 2^avg words (avg at AVG_MIN at least)."""
+    return GUARD_SCALE // math.isqrt(pairs << (avg + GUARD_FRAC))
 
 
 def guard_gap(ex, ey):
@@ -99,7 +116,8 @@ class CfoModel:
     """Estimator and loop, one call per valid word (sections 2.3, 3.2 and 4).
 
     cfg is the active copy of the settings after the word has loaded it, a
-    dict with freeze, preset, gain, avg and freq.
+    dict with freeze, preset, gain, avg and freq. The gear and the keep
+    decision are not modelled, so the unit must run with GEAR and FINE at 0.
     """
 
     HOLD, LOAD, TRACK = 0, 1, 2
@@ -112,7 +130,7 @@ class CfoModel:
         self.freq = cfg["freq"] & MASK32 if cfg["preset"] else 0
         self.mode = self.HOLD
         self.pending_acq = False
-        self.pending_load = False
+        self.armed = True
         self._restart()
 
     def _restart(self):
@@ -125,30 +143,32 @@ class CfoModel:
         self.target = None
         self.refused = 0
 
-    def pulse(self, kinds):
-        """Restart pulses of one clock, after its word: 'eq' and 'acq'.
+    def clock(self, kinds, cfo_run):
+        """End of one clock, after its word: the pulses of the clock
+        ('singular', 'acq') and its CFO run level.
 
-        An equalizer pulse arms the gain-1 load. A sequencer restart returns
-        the NCO to its preset and cancels a load armed before it, also in the
-        same clock.
+        A pulse or a low run level arms the start from the next clock. A
+        sequencer restart also returns the NCO to its preset at the next word.
         """
-        if "eq" in kinds:
-            self.pending_load = True
         if "acq" in kinds:
             self.pending_acq = True
-            self.pending_load = False
+        if kinds or not cfo_run:
+            self.armed = True
 
-    def word(self, y, cfg, run, preset_load):
+    def word(self, y, cfg, cfo_run, preset_load):
         """y: complex integer array [2][S]. Returns the frequency of the word."""
-        acq, load = self.pending_acq, self.pending_load
-        self.pending_acq = self.pending_load = False
-        restart = acq or load or preset_load
+        acq = self.pending_acq
+        self.pending_acq = False
+        start = self.armed and bool(cfo_run)
+        if start:
+            self.armed = False
+        restart = acq or start or preset_load
         if restart:
             self._restart()
-            if load:
-                self.mode = self.LOAD
-            elif acq:
+            if acq:
                 self.mode = self.HOLD
+            if start:
+                self.mode = self.LOAD
         # frequency of this word, highest priority first
         if acq:
             self.freq = cfg["freq"] & MASK32 if cfg["preset"] else 0
@@ -159,8 +179,8 @@ class CfoModel:
         self.target = None
         first = self.index == 0
         if first:
-            self.length = 1 << max(cfg["avg"], 5)
-            self.length_log2 = max(cfg["avg"], 5)
+            self.length_log2 = avg_used(cfg["avg"], len(y[0]))
+            self.length = 1 << self.length_log2
         hi = (1 << (W_ACC - 1)) - 1
         for p in range(2):
             sr, si = word_sum(y[p])
@@ -170,7 +190,7 @@ class CfoModel:
             self.acc[p][1] = max(-hi - 1, min(hi, self.acc[p][1] + si))
         if not first and self.index == self.length - 1:
             if self.has_previous:
-                held = cfg["freeze"] or not run
+                held = cfg["freeze"] or not cfo_run
                 est = self.last[2]
                 f = signed32(self.freq)
                 if held or self.mode == self.HOLD:

@@ -67,11 +67,12 @@ def ghz(value):
 
 def build(n, seed):
     sch = GuardSchedule(n, seed)
-    length = 1 << AVG
+    avg = cfo_model.avg_used(AVG, sch.s)
+    length = 1 << avg
     pairs = sch.s // 2
     sigma_pol = SIGMA_POL_20DB * 1e9 / math.sqrt(pairs * length) / pullin.BAUD
     sigma = sigma_pol / math.sqrt(2)
-    limit = cfo_model.guard_limit(pairs, AVG) / 2**32
+    limit = cfo_model.guard_limit(pairs, avg) / 2**32
     sch.limit_mhz = limit * pullin.BAUD / 1e6
     sch.pending_cfg.update(avg=AVG, gain=GAIN, preset=0, freeze=0)
 
@@ -97,7 +98,7 @@ def build(n, seed):
     # Single polarization: Y is silent, its estimate stays zero and never
     # agrees with X at +2 GHz, so the combined estimate loads after the wait.
     # The longer intervals put the limit well below the offset.
-    single = 1 << AVG_SINGLE
+    single = 1 << cfo_model.avg_used(AVG_SINGLE, sch.s)
     sigma_single = SIGMA_POL_20DB * 1e9 / math.sqrt(pairs * single) / pullin.BAUD
     sch.offsets = [ghz(2.0), 0.0]
     sch.gains = [1.0, 0.0]
@@ -106,7 +107,7 @@ def build(n, seed):
     sch.reset()
     sch.idle(2)
     sch.words_for(single + 5, duty=0.9)
-    sch.words_for(1, pulses_at={0: ("singular",)})
+    sch.words_for(1, pulses_at={0: ("singular", "cma_met")})
     waits = cfo_model.GUARD_WAIT
     sch.words_for((2 + waits) * single)
     sch.check(0.0, 0.0, "single polarization, held through the wait")

@@ -127,7 +127,7 @@ def build_pullin(n, seed):
     """Reset, one held interval, restart by cma_met, gain-1 load, tracking."""
     sch = Schedule(n, seed)
     avg, gain, track = (9, 3, 16) if n == 64 else (5, 4, 24)
-    length = 1 << max(avg, 5)
+    length = 1 << cfo_model.avg_used(avg, sch.s)
     pairs = sch.s // 2
     sigma = sigma_turns(pairs, length)
     for index, ghz in enumerate([0.0, 1.0, -1.0, 2.0, -2.0]):
@@ -153,7 +153,7 @@ def build_launch45(n, seed):
     """Mixed polarizations until the equalizer separates them (DR-16)."""
     sch = Schedule(n, seed)
     avg, gain = 9, 3
-    length = 1 << avg
+    length = 1 << cfo_model.avg_used(avg, sch.s)
     sigma = sigma_turns(sch.s // 2, length)
     for ghz in (2.0, -2.0):
         sch.offset = ghz * 1e9 / BAUD
@@ -176,7 +176,7 @@ def build_loop(n, seed):
     """Freeze, run low, singularity restart, sequencer restart and presets."""
     sch = Schedule(n, seed)
     avg, gain = 6, 2
-    length = 1 << avg
+    length = 1 << cfo_model.avg_used(avg, sch.s)
     sch.offset = 1.5e9 / BAUD
     sch.snr_db = 20.0
     preset_freq = q32(-0.5e9 / BAUD)
@@ -227,21 +227,22 @@ def build_loop(n, seed):
     sch.words_for(length)
     sch.check(0.2e9 / BAUD, 0.0, "datapath reset returns to the preset")
     # Resets in mid-traffic: one while an estimate is in flight, one in the
-    # middle of an interval, each of a single clock
+    # middle of an interval, each of a single clock. A reset holds the CFO run
+    # level low until the next CMA pulse.
     sch.words_for(1, pulses_at={0: ("cma_met",)})
     sch.words_for(2 * length)
     sch.words_for(10)
     sch.reset(count=1)
     sch.words_for(length + 20)
     sch.reset(count=1)
-    sch.words_for(3, pulses_at={1: ("singular",)})
+    sch.words_for(3, pulses_at={1: ("singular", "cma_met")})
     sch.words_for(3 * length + 5, duty=0.9)
     sch.check(sch.offset, 4 * sigma_turns(sch.s // 2, length), "load after resets in mid-traffic")
-    # AVG below the minimum runs intervals of 32 words, back to back
+    # AVG below the minimum runs intervals of AVG_MIN, back to back
     sch.pending_cfg.update(avg=2, preset=0)
     sch.cycle(valid=1, toggle=True)
     sch.words_for(3, pulses_at={1: ("cma_met",)})
-    sch.words_for(12 * 32)
+    sch.words_for(4 << cfo_model.avg_min(sch.s))
     sch.idle(IDLE_BEFORE_RESET)
     sch.frozen_at = frozen_at
     return sch
@@ -256,7 +257,14 @@ def replay(sch):
     epoch = 0
     freqs = []
     last_cycles = []          # cycle of the last word of each interval
+    # CFO run level as the testbench drives it in place of the sequencer: high
+    # with run from the clock after a CMA pulse, low from the clock after a
+    # sequencer restart or a reset
+    cma_seen = False
     for t, cyc in enumerate(sch.cycles):
+        pulses = cyc["pulses"]
+        cfo_run = bool(cyc["run"]) and cma_seen
+        cma_seen = (cma_seen or "cma_met" in pulses) and "acq_restart" not in pulses and bool(cyc["rst_n"])
         if not cyc["rst_n"]:
             active = dict(cyc["cfg"])
             epoch = cyc["pending"]
@@ -270,12 +278,12 @@ def replay(sch):
                 active = dict(cyc["cfg"])
                 epoch = cyc["epoch"]
             count = len(model.estimates)
-            freq = model.word(sch.words[cyc["word"]], active, cyc["run"], load and active["preset"])
+            freq = model.word(sch.words[cyc["word"]], active, cfo_run, load and active["preset"])
             freqs.append(freq)
             if len(model.estimates) > count:
                 last_cycles.append(t)
-        if cyc["pulses"]:
-            model.pulse(["acq" if kind == "acq_restart" else "eq" for kind in cyc["pulses"]])
+        # the CMA pulse only raises the run level, the unit does not take it
+        model.clock([{"acq_restart": "acq"}.get(kind, kind) for kind in pulses if kind != "cma_met"], cfo_run)
     # A datapath reset drops the estimates still in the pipeline
     kept = []
     for estimate, t in zip(model.estimates, last_cycles):
