@@ -91,6 +91,22 @@ RESTART_CLOCKS = 4
 SNR_DELAY = 94 - 5 + 12
 WORD_SLACK = 16
 
+# ADC word to the same word at the compensator output at N = 64, front end
+# included (ib_cdc: overlap-save dispersion compensation, section 5)
+CDC_OUTPUT_DELAY = 36
+
+# ADC word to the same word at the equalizer input
+EQ_INPUT_DELAY = CFO_INPUT_DELAY - EQ_LATENCY
+
+# Words into the equalizer after the start whose windows are still discarded
+# (Interface specification, section 3.4)
+STALE_WORDS = 2
+
+# A register change is seen by the next read, which takes three clocks, and a
+# sequencer decision shows in ACQ_STATUS one clock after its cause.
+APB_READ_CLOCKS = 3
+STATE_CLOCKS = 1
+
 
 # Reset value of CFO_CTRL.FINE, the gain shift of the phase-search term
 CFO_FINE_RESET = 6
@@ -535,25 +551,45 @@ def scenario_lock(sc):
     sc(f"r {A_LOSS_COUNT:03x} 00000002 ffffffff")
     sc("waitdone")
 
+    # TRACK once ACQ_CTRL.SETTLE words have left the compensator, counted from
+    # the first word of the play
+    track_at = ACQ_SETTLE - 1 + CDC_OUTPUT_DELAY + STATE_CLOCKS + APB_READ_CLOCKS
+
+    # After the restart, windows that hold a word which entered the equalizer
+    # up to STALE_WORDS words after the start are discarded. The first clean
+    # window starts on the grid at most one window after the first clean word,
+    # and the loops start from their presets as after the release, so the model
+    # lock window counts from it. Counted from the write of the restart.
+    first_clean = RESTART_CLOCKS + STALE_WORDS + 1 - EQ_INPUT_DELAY + window_words - 1
+    relock_at = (first_clean + (lock_window + 1) * window_words - 1 + SNR_DELAY + STATE_CLOCKS
+                 + APB_READ_CLOCKS)
+    sc.log["run_relock.limit_words"] = relock_at
+
+    # A locked polarization loses lock at its WINDOWS-th window below under the
+    # new threshold, the first of them delivered at most one window after the
+    # write, and the loss starts acquisition in the next clock.
+    reacq_at = LOCK_WINDOWS * window_words + 2 * STATE_CLOCKS + APB_READ_CLOCKS
+
     # Sequencer: SETTLE, TRACK and LOCKED, a restart that clears lock without a
     # loss, then a loss with AUTO_REACQ that starts again
     sc.start("high", acq_run=1)
     sc(f"w {A_LOCK_CFG:03x} {lock_cfg(12.0, LOCK_WINDOWS):08x}")
     sc(f"playbg {words}")
     sc(f"r {A_ACQ_STATUS:03x} {STATE_SETTLE:08x} 0000000f")
-    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_TRACK:08x} 0000000f 40 run_track")
+    sc(f"poll {A_ACQ_STATUS:03x} {STATE_TRACK:08x} 0000000f {track_at} run_track 0")
     sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_LOCKED | 0x300:08x} 0000030f {lock_at + 2 * window_words} run_locked")
     sc(f"w {A_IRQ_STATUS:03x} ffffffff")
+    sc("mark")
     sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_ACQ_RESTART:08x}")
     sc(f"r {A_STATUS:03x} 00000000 {lock_mask:08x}")
     sc(f"r {A_ACQ_STATUS:03x} {STATE_SETTLE:08x} 0000030f")
     sc(f"w {A_STATS_CTRL:03x} 00000001")
     sc(f"r {A_LOSS_COUNT:03x} 00000000 ffffffff")
     sc(f"r {A_IRQ_STATUS:03x} 00000000 {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x}")
-    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_LOCKED | 0x300:08x} 0000030f {(LOCK_WINDOWS + 3) * window_words} run_relock")
+    sc(f"pollm {A_ACQ_STATUS:03x} {STATE_LOCKED | 0x300:08x} 0000030f {relock_at} run_relock 0")
     sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_AUTO_REACQ:08x}")
     sc(f"w {A_LOCK_CFG:03x} {lock_cfg(40.0, LOCK_WINDOWS):08x}")
-    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_SETTLE:08x} 0000000f {(LOCK_WINDOWS + 2) * window_words} run_reacq")
+    sc(f"pollrel {A_ACQ_STATUS:03x} {STATE_SETTLE:08x} 0000000f {reacq_at} run_reacq")
     sc(f"r {A_STATUS:03x} 00000000 {lock_mask:08x}")
     sc(f"r {A_IRQ_STATUS:03x} {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x} {IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x}")
     sc(f"w {A_STATS_CTRL:03x} 00000001")
