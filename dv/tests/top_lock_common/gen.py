@@ -84,6 +84,13 @@ EQ_AGE = 64
 EQ_SWITCH_CLOCKS = 10
 EQ_LATENCY = 6
 
+# Separation from the release with loaded taps: the averages hold W_EST kept
+# words at clock t_k + 10 of the last, the test adds four pipeline clocks, and
+# the sequencer raises the CFO run bit in the clock after (Equalizer datasheet,
+# section 5.13, Interface specification, section 3.4).
+EQ_EST_WORDS = 256
+EQ_SEP_CLOCKS = EQ_SWITCH_CLOCKS + 4
+
 # The restart reaches the loops four clocks after the write starts: two APB
 # phases, the sequencer start in the next clock and the restart one clock
 # after that (Interface specification, section 3.4).
@@ -191,6 +198,12 @@ class Case:
         if pulse is None:
             return self.words
         return self.cfo_word_at(pulse)
+
+    def sep_word(self):
+        """First CFO input word with the CFO run bit high after the release, for
+        taps loaded with EQ_CTRL.EST clear, so no start estimate is pending."""
+        enter = self.cfo_arrival(EQ_EST_WORDS - 1) - EQ_LATENCY
+        return self.cfo_word_at(enter + EQ_SEP_CLOCKS)
 
     def run_loop(self, avg, gain, preset=False, freq=0.0, restart=None, cma=(), freeze=False):
         """Frequency loop over every word.

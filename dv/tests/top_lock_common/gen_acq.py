@@ -271,27 +271,29 @@ EDGE_COUNT_WORDS = 6000
 def scenario_cfoedge(sc):
     length = 2**TRACK_AVG
     for tag, cfo, seed in (("edgepos", EDGE_HZ, 61), ("edgeneg", -EDGE_HZ, 62)):
-        # The word count depends on the cma_met word, which a short case gives
+        # The averaging starts with the CFO run bit, raised once the equalizer
+        # reports its loaded taps separated. The word count depends on that
+        # word, which a short case gives.
         probe = ProfileCase(sc.out, tag, 600, seed=seed, snr=20.0, cfo=cfo, diff=False)
-        first_cma = probe.cma_word()
-        settled = first_cma + (2 + EDGE_TRACK) * length + lock.CFO_INPUT_DELAY + 40
+        cfo_start = probe.sep_word()
+        settled = cfo_start + (2 + EDGE_TRACK) * length + lock.CFO_INPUT_DELAY + 40
         words = settled + EDGE_COUNT_WORDS
         case = ProfileCase(sc.out, tag, words + 8, seed=seed, snr=20.0, cfo=cfo, diff=False)
-        first_cma = case.cma_word()
+        cfo_start = case.sep_word()
         ctrl = lock.cfo_ctrl(gain=TRACK_GAIN, avg=TRACK_AVG, fine=lock.CFO_FINE_RESET)
         case.regs([(lock.A_CFO_CTRL, ctrl), (lock.A_CFO_FREQ, 0), (lock.A_DM_CTRL, 0),
                    (lock.A_LOCK_CFG, lock.lock_cfg())], f"{tag}_regs.txt")
         truth = cm.turns(cfo)
         sigma_pol = lock.sigma_turns(case, TRACK_AVG, 16.0)
         sigma = sigma_pol / math.sqrt(2)
-        est_read = case.cfo_arrival(first_cma + length - 1) + 40
-        load_read = case.cfo_arrival(first_cma + 2 * length) + 40
+        est_read = case.cfo_arrival(cfo_start + length - 1) + 40
+        load_read = case.cfo_arrival(cfo_start + 2 * length) + 40
         sc.log[f"{tag}.cfo_hz"] = cfo
-        sc.log[f"{tag}.first_cma_cfo_word"] = first_cma
+        sc.log[f"{tag}.cfo_run_word"] = cfo_start
         sc.log[f"{tag}.sigma_pol_hz"] = round(cm.hz(sigma_pol))
 
         s = case.b.s
-        freqs, _ = case.run_loop(TRACK_AVG, TRACK_GAIN, cma=(first_cma,))
+        freqs, _ = case.run_loop(TRACK_AVG, TRACK_GAIN, cma=(cfo_start,))
         cpr, _, _ = case.downstream(freqs, scale=0x1000)
         sc.log[f"{tag}.model_slips"] = case.count_slips(cpr, settled * s, SLIP_BLOCK)
         sc.log[f"{tag}.model_end_hz"] = round(cm.hz(freqs[-1]))
