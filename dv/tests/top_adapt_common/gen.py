@@ -571,8 +571,11 @@ def reset_bins(n):
 
 def spec_loop(**kw):
     """Loop settings of the scenarios below: the timing detector window and
-    every equalizer field at the register reset values (EQ_SING.THR is 0.25,
-    which no scenario writes), and the gains of the other scenarios."""
+    every equalizer field at the register reset values (EQ_SING.THR is 0.25
+    and EQ_SING.SEP 0.125, which no scenario writes), and the gains of the
+    other scenarios. EQ_CTRL.EST is the exception: eq_ctrl writes it as 0, so
+    that the design starts from the centre spike without a start estimate, as
+    the float chain does."""
     lo, hi = reset_bins(N)
     loop = dict(LOOP, bin_lo=lo, bin_hi=hi, mu_cma=9, mu_rde=11, switch_words=2048, switch_err=1.0, sing_k=4,
                 sing_thr=0.25)
