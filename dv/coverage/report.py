@@ -14,7 +14,7 @@ from pathlib import Path
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-LABEL = re.compile(r"^\s*([A-Za-z_][A-Za-z0-9_]*)\s*:\s*cover\s+property\b")
+LABEL = re.compile(r"\b([A-Za-z_][A-Za-z0-9_]*)\s*:\s*cover\s+property\b")
 
 
 def fields(key):
@@ -204,11 +204,10 @@ def main():
     labels = []
     for source in args.cover:
         name = relative(source, root)
+        # The formatter may put a label and its property on separate lines
         with open(source) as handle:
-            for text in handle:
-                match = LABEL.match(text)
-                if match:
-                    labels.append((name, match.group(1)))
+            text = re.sub(r"//[^\n]*", "", handle.read())
+        labels.extend((name, label) for label in LABEL.findall(text))
     if args.cover and not labels:
         problems.append("no cover property found in " + " ".join(args.cover))
     missed_cover = []
