@@ -338,8 +338,8 @@ The reset step sizes, switch count and singularity settings let a launch at
 45 degrees with 45 degrees of phase between the polarizations separate them
 in CMA before the switch. With the earlier values of 10, 12 and 256 words
 the switch came first and the equalizer stayed near 0 to 3 dB. WORDS is the
-fallback of the switch, which normally comes from the separation level or
-the error power once the outputs are at full power. It is long enough for the
+fallback of the switch, which normally comes from the error power once the
+outputs are at full power. It is long enough for the
 45-degree launches of ``make test-top_lock_time``, at step sizes of 10 and
 12, to separate in CMA.
 

@@ -431,8 +431,7 @@ the reset threshold while the polarizations are still mixed, as it does with
 the spike taps at the reset gain target of the front end. The switch on the
 error power therefore also needs a signal power floor (section 5.9). The
 reset value of EQ_SWITCH.ERR (1.0) is met only by a separated output at a
-high SNR, so the switch also accepts the switch level of section 5.13,
-which does not depend on the SNR.
+high SNR. At a lower SNR the switch comes from EQ_SWITCH.WORDS.
 
 5.9 Mode switch
 ---------------
@@ -448,10 +447,14 @@ the state:
 
 The error condition holds when the age count is 64, the signal power of both
 polarizations is at least the floor F = R1 - floor(R1 / 4), with R1 the
-unsigned value of EQ_RDE_R01.R1, and either the error power of both
-polarizations is below EQ_SWITCH.ERR or the switch level of section 5.13 is
-1. The powers and the switch level are those held at clock t_k + 10. At the reset radii F is 0x0780 (7.5), three quarters of the mean
-power of 16-QAM. The switch condition holds in state CMA when the error
+unsigned value of EQ_RDE_R01.R1, and the error power of both polarizations
+is below EQ_SWITCH.ERR. The powers are those held at clock t_k + 10. At the
+reset radii F is 0x0780 (7.5), three quarters of the mean power of 16-QAM.
+The separation level of section 5.13 does not take part, because it does
+not see intersymbol interference or crosstalk at a lag other than zero.
+With differential group delay an output can pass the separation test while
+its eye is still closed, and RDE started on it can settle at a fraction of
+the signal power. The switch condition holds in state CMA when the error
 condition holds or the CMA word count has reached EQ_SWITCH.WORDS, so a
 WORDS of 0 switches on the first kept word. When it holds the state becomes
 RDE, and ``o_sts.cma_met`` is registered high at clock t_k + 10 for one
@@ -475,7 +478,7 @@ a start estimate is pending, the taps change only by the reset, a restart, a
 tap load with a new epoch or the write of the chosen start. The gradient,
 powers, separation level, counters and switch state keep running, so the
 error power and ``o_sts.sep`` can be read with frozen or loaded taps, and the
-switch can come from the separation level. The CMA word count does not advance
+switch can come from the error power. The CMA word count does not advance
 because no word updates the taps.
 
 5.11 Step gear
@@ -638,7 +641,6 @@ Ym = floor(A_Y / W_EST) and Zm = floor(A_Z / W_EST), the separation test is
    P   = Xm Ym
    D   = G_LMS Zm - P
    sep = (W_EST words added) and |D| 2^15 < SEP P
-   sw  = (W_EST words added) and |D| 2^16 < SEP P
 
 with SEP the unsigned value of EQ_SING.SEP (Q1.15). The test is |D| / P
 below SEP without a divide, and every value in it is exact. The reset value
@@ -646,11 +648,11 @@ below SEP without a divide, and every value in it is exact. The reset value
 pipelined in four stages, so the level held at clock c + 4 is the result for
 the averages and the word count held at clock c.
 
-The switch level sw is the same test at half the threshold (a mix of less
-than about 13 degrees at the reset SEP), because the radius-directed error
-removes residual crosstalk slowly. ``o_sts.sep`` is sep and the switch of
-section 5.9 takes sw, each while no start estimate is pending. Both are 0
-while one is, because the taps are then about to change. The three averages and
+``o_sts.sep`` is this level while no start estimate is pending and 0 while
+one is, because the taps are then about to change. It tests the outputs at
+lag zero only, so it does not see intersymbol interference or crosstalk at
+another lag, and the mode switch of section 5.9 does not use it. The three
+averages and
 the word count are set to zero at a start (section 5.9) and whenever the taps are rewritten (a tap load with a new epoch, the
 write of the chosen start and a singularity recovery), and a contribution
 due in that clock is lost. The level then stays 0 until W_EST words have been
@@ -738,7 +740,6 @@ frozen or held, and that no word updates the taps while a start estimate is
 pending. It also checks that the step gear stays 0 until the first
 input average is complete, that the input average stays in range, and that
 a switch on the error power comes with both signal powers at the floor. The
-separation checks that the switch level implies the separation level, and
-the singularity check that no check starts before the last lag product of
+singularity check asserts that no check starts before the last lag product of
 the one before. The tap span, the latency and the unitary centre taps of the
 nine starts are checked at elaboration.

@@ -483,7 +483,6 @@ module ib_eq_adapt
   // Separation level
   // ---------------------------------------------------------------------------
   logic sep;
-  logic tight;
 
   ib_eq_sep #(
     .NGRAD    (NGRAD),
@@ -496,16 +495,13 @@ module ib_eq_adapt
     .i_clear    (rewrite || lock_loss),
     .i_add      (kept),
     .i_threshold(cfg_r.sep_thr),
-    .o_sep      (sep),
-    .o_tight    (tight)
+    .o_sep      (sep)
   );
 
   // The taps are about to change while an estimate is pending
   logic separated;
-  logic switch_ready;
 
-  assign separated    = sep && !pending_r;
-  assign switch_ready = tight && !pending_r;
+  assign separated = sep && !pending_r;
 
   // ---------------------------------------------------------------------------
   // Powers, step gear and switch
@@ -536,7 +532,6 @@ module ib_eq_adapt
     .i_switch_err   (cfg_r.switch_err),
     .i_switch_words (cfg_r.switch_words),
     .i_radius_middle(cfg_r.rde_r2[1]),
-    .i_sep          (switch_ready),
     .i_power        (power_stat),
     .i_rde_error    (i_rde_error),
     .i_in_power     (i_in_power),

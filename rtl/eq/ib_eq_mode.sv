@@ -19,11 +19,10 @@ module ib_eq_mode
   input logic              i_kept,
   input logic              i_update,
 
-  // Switch settings, middle RDE radius and separation at half the threshold
+  // Switch settings and middle RDE radius
   input logic [15:0] i_switch_err,
   input logic [15:0] i_switch_words,
   input logic [15:0] i_radius_middle,
-  input logic        i_sep,
 
   // Powers of the four statistics lanes
   input logic        [2*W_SYM-1:0] i_power    [4][NPOL],
@@ -204,10 +203,12 @@ module ib_eq_mode
     // An output well below the 16-QAM mean power has every radius near the
     // inner rings, so its error power is low even while it is still mixed.
     // The signal power must therefore reach 3/4 of the middle radius R1. The
-    // separation level stands in for the error power at a low SNR.
+    // separation level is not taken, because it does not see intersymbol
+    // interference or crosstalk at another lag, and RDE started on such an
+    // output can settle at a low power.
     error_low  = (age_nxt == W_AGE'(AGE_FULL)) && (signal_pow[0] >= power_floor_r)
               && (signal_pow[1] >= power_floor_r)
-              && (i_sep || ((error_pow[0] < i_switch_err) && (error_pow[1] < i_switch_err)));
+              && (error_pow[0] < i_switch_err) && (error_pow[1] < i_switch_err);
     switch_now = (state_r == SWITCH_CMA) && (error_low || cma_words_nxt >= i_switch_words);
   end
 

@@ -21,10 +21,9 @@ module ib_eq_sep
   input logic i_clear,
   input logic i_add,
 
-  // Separation level, and the level at half the threshold for the switch
+  // Separation level
   input  logic [15:0] i_threshold,
-  output logic        o_sep,
-  output logic        o_tight
+  output logic        o_sep
 );
 
   // ---------------------------------------------------------------------------
@@ -157,7 +156,6 @@ module ib_eq_sep
   logic        [W_LIMIT-1:0] limit_r;
   logic        [        2:0] full_r;
   logic                      sep_r;
-  logic                      tight_r;
 
   always_ff @(posedge i_clk) begin
     product_r <= W_PROD'(q_acc_r[0] >> AVG_SHIFT) * W_PROD'(q_acc_r[1] >> AVG_SHIFT);
@@ -176,18 +174,15 @@ module ib_eq_sep
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      full_r  <= '0;
-      sep_r   <= 1'b0;
-      tight_r <= 1'b0;
+      full_r <= '0;
+      sep_r  <= 1'b0;
     end else begin
-      full_r  <= {full_r[1:0], full};
-      sep_r   <= full_r[2] && ((W_LIMIT + 2)'(magnitude_r[1]) << 15) < (W_LIMIT + 2)'(limit_r);
-      tight_r <= full_r[2] && ((W_LIMIT + 2)'(magnitude_r[1]) << 16) < (W_LIMIT + 2)'(limit_r);
+      full_r <= {full_r[1:0], full};
+      sep_r  <= full_r[2] && ((W_LIMIT + 2)'(magnitude_r[1]) << 15) < (W_LIMIT + 2)'(limit_r);
     end
   end
 
-  assign o_sep   = sep_r;
-  assign o_tight = tight_r;
+  assign o_sep = sep_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -202,10 +197,7 @@ module ib_eq_sep
     (q_acc_r[0] >> AVG_SHIFT) < (W_AX'(1) << W_MEAN) && (q_acc_r[1] >> AVG_SHIFT) < (W_AX'(1) << W_MEAN));
 
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_sep, o_tight}));
-
-  a_tight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tight |-> o_sep);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sep));
 `endif
 
 endmodule
