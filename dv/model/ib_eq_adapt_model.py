@@ -354,7 +354,6 @@ class EqAdapt:
         held_pow = self.powers()
         held_state = self.state
         held_gear = self.gear()
-        held_sep = 0 if self.est_pending else self.sep_pipe[0]
 
         # Error mode and factors, fixed at t_k + 6
         if w6 is not None:
@@ -472,7 +471,7 @@ class EqAdapt:
             self.age = min(self.age + 1, AGE_MAX)
             if update and self.state == CMA:
                 self.cma_words = min(self.cma_words + 1, 0xFFFF)
-            low_err = all(held_pow[1] < cfg.switch_err) or held_sep
+            low_err = all(held_pow[1] < cfg.switch_err)
             met = self.age == AGE_MAX and low_err and all(held_pow[0] >= self.sig_floor())
             if self.state == CMA and (met or self.cma_words >= cfg.switch_words):
                 self.state = RDE

@@ -135,9 +135,6 @@ class LoopConfig:
     sing_k: int = 6
     sing_thr: float = 0.5
     lms_delay: int = 10
-    # Separation: EQ_SING.SEP and the pipeline of the switch level in words
-    sep_thr: float = 0.125
-    sep_delay: int = 4
     # Step gear from the input power, and the signal power that the switch
     # on the error power needs (R1 - R1 / 4)
     step_gear: bool = True
@@ -160,10 +157,6 @@ class LoopConfig:
     @property
     def lanes(self):
         return self.s // 7
-
-    @property
-    def w_est(self):
-        return {64: 256, 256: 64, 448: 32}[self.n]
 
     @property
     def step_unit(self):
@@ -334,9 +327,7 @@ def equalizer(u, cfg, taps=None, words=None):
     update while LEAK is not zero, and the error power follows the unit's
     average of dR^2 / 4 over four lanes with a 1/16 recursion, one per
     polarization. The switch on the error power also needs the signal power
-    of both outputs at sig_floor, and the separation switch level, the
-    normalized covariance of the two output powers within half of sep_thr,
-    stands in for the error power. The step is raised by the gear of the
+    of both outputs at sig_floor, and the step is raised by the gear of the
     input power, the mean of the first 16 words and then a 1/16 recursion.
     """
     s, t_count = cfg.s, cfg.eq_taps
@@ -355,11 +346,6 @@ def equalizer(u, cfg, taps=None, words=None):
     in_pow = 0.0
     age = 0
     cma_words = 0
-    sep_acc = np.zeros(3)
-    sep_words = 0
-    # The switch of word k - lms_delay takes the level of the averages four
-    # clocks earlier
-    sw_pipe = [False] * (cfg.lms_delay + cfg.sep_delay)
     y_all = np.zeros((NPOL, words * s), complex)
     trace = dict(mode=np.zeros(words, int), err_pow=np.zeros(words), energy=np.zeros(words),
                  corr=np.zeros(words), gear=np.zeros(words, int), singular=[], cma_met=-1)
@@ -376,8 +362,7 @@ def equalizer(u, cfg, taps=None, words=None):
             age = min(age + 1, 64)
             if updates and state == 1:
                 cma_words += 1
-            low_err = err_pow.max() < cfg.switch_err or sw_pipe[0]
-            met = age == 64 and low_err and sig_pow.min() >= cfg.sig_floor
+            met = age == 64 and err_pow.max() < cfg.switch_err and sig_pow.min() >= cfg.sig_floor
             if state == 1 and (met or cma_words >= cfg.switch_words):
                 state = 2
                 trace["cma_met"] = k
@@ -390,8 +375,6 @@ def equalizer(u, cfg, taps=None, words=None):
         if not cfg.eq_freeze and (k + 1) % (1 << cfg.sing_k) == 0 and rho2 > cfg.sing_thr ** 2:
             w = orthogonal_row(w)
             queue = []
-            sep_acc[:] = 0.0
-            sep_words = 0
             trace["singular"].append(k)
         trace["energy"][k] = float(np.sum(np.abs(w) ** 2))
 
@@ -414,24 +397,6 @@ def equalizer(u, cfg, taps=None, words=None):
         err_pow = err_pow + (x_err - err_pow) / 16
         sig_pow = sig_pow + (np.mean(np.abs(yl[:, :4]) ** 2, axis=-1) - sig_pow) / 16
         trace["err_pow"][k] = err_pow.max()
-
-        # Separation averages of the lane powers: a plain sum over the first
-        # W_EST words, then a 1/W_EST recursion. The switch level is the
-        # normalized power covariance below half of SEP.
-        px = np.abs(yl[0]) ** 2
-        py = np.abs(yl[1]) ** 2
-        x_sep = np.array([px.sum(), py.sum(), np.sum(px * py)])
-        if sep_words < cfg.w_est:
-            sep_acc += x_sep
-            sep_words += 1
-        else:
-            sep_acc += x_sep - sep_acc / cfg.w_est
-        sw = False
-        if sep_words == cfg.w_est:
-            xm, ym, zm = sep_acc / cfg.w_est
-            prod = xm * ym
-            sw = prod > 0 and abs(lanes * zm - prod) < cfg.sep_thr / 2 * prod
-        sw_pipe = sw_pipe[1:] + [sw]
 
         # Step gear from the input power of the earlier words, 0 for the first 16
         gear = 0
