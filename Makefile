@@ -359,7 +359,7 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	     echo "mutant:$(1) SURVIVED equivalence not proved, see $(BUILD)/mutants/$(1)/eqy/eqy.log" > $$@; \
 	   fi; \
 	 else \
-	   $(MAKE) --no-print-directory TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
+	   STOP_AT_FAIL=1 $(MAKE) --no-print-directory TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
 	     $(BUILD)/mutants/$(1)/tests/$(2)/sim.result; \
 	   $(CHECK) mutant $(1) $(BUILD)/mutants/$(1)/tests/$(2)/sim.result $$@; \
 	 fi

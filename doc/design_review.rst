@@ -321,10 +321,13 @@ passes.
        output, so below that the switch, ``cma_met`` and the CFO load wait
        for EQ_SWITCH.WORDS (2048 words), three times the lock target at
        N = 448.
-     - The interface specification, section 3.4, states the SNR range in
-       which the error condition holds. A separation test that does not
-       depend on the SNR, and a WORDS reset per build, are open and listed
-       in the README known issues.
+     - The CFO load no longer waits for the switch: the CFO averaging
+       starts on the equalizer's separation level, which does not depend on
+       the SNR (ib_eq: 2x2 butterfly equalizer, section 5.13). The switch
+       itself still comes from the error power or EQ_SWITCH.WORDS, because
+       a switch on the separation level let RDE start on an eye that two
+       symbols of DGD had left closed. The switch at low SNR stays open and
+       listed in the README known issues.
      - open
    * - DR-22
      - medium
@@ -332,10 +335,14 @@ passes.
        the CMA word count never reaches WORDS, and at 14 dB the error
        condition never holds. ``cma_met`` never pulses and the CFO loop
        holds its preset indefinitely.
-     - The interface specification, section 3.4, states the outcome and that
-       the host must preset CFO_FREQ or lower WORDS with frozen taps.
-       Counting frozen words towards WORDS is open.
-     - open
+     - The CFO averaging now starts on the separation level of the
+       outputs, which forms with frozen taps as well (ib_eq: 2x2 butterfly
+       equalizer, section 5.13), so frozen taps no longer hold the CFO loop
+       at its preset. The design review of the redesign worked this case
+       and found no fault.
+     - Not covered by a test with FREEZE set. ``make
+       test-top_lock_cfo_edge`` loads the taps and sees the load come on
+       the separation level.
    * - DR-23
      - medium
      - With CFO_CTRL.PRESET set, every commit (for example of DM_CTRL alone)

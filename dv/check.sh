@@ -83,6 +83,10 @@ test)
       else
         echo "$id PASS" >>"$result.tmp"
       fi
+      # A mutant is killed by its first failing seed, so the rest need not run
+      if [ "${STOP_AT_FAIL:-0}" = 1 ] && grep -q ' FAIL' "$result.tmp"; then
+        break
+      fi
     done
   fi
   mv "$result.tmp" "$result"

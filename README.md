@@ -36,8 +36,12 @@ the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
   lock, slips, singularities, drops, losses and saturation per stage) that
   one snapshot takes at one instant.
 - Acquisition sequencer with lock and loss of lock per polarization,
-  LOSS_COUNT, automatic reacquisition and a restart by register. Lock needs
-  the SNR estimate above its threshold and no longer rising.
+  LOSS_COUNT, automatic reacquisition and a restart by register. The loops
+  start as soon as their input is ready: the timing loop after the
+  front-end preset, the equalizer on the first timing tone, the CFO
+  averaging once the equalizer outputs are separated. Lock needs the SNR
+  estimate above its threshold and no longer rising, over blocks sized per
+  build, and a start drops SNR windows of words equalized before it.
 - Front end: per-lane skew of 0 to 15 samples, DC removal, IQ
   orthogonalization and AGC, preset from block statistics with gear
   shifting.
@@ -51,17 +55,20 @@ the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
   (or only reported while the host owns the banks).
 - Timing recovery: Godard detector with a PI loop on the timing NCO, Farrow
   interpolator (16 taps, cubic) and symbol gearbox with counted overflow.
-- 2x2 butterfly equalizer (7 to 21 taps): CMA, then radius-directed LMS,
-  delayed and decimated with a rotating gradient lane, with leakage,
-  singularity detection and recovery, and an atomic tap snapshot. The
-  switch to RDE needs both outputs near full power, and the step follows
-  the measured input power and the build.
+- 2x2 butterfly equalizer (7 to 21 taps): a start from a Stokes-space
+  polarization estimate, CMA, then radius-directed LMS, delayed and
+  decimated with a rotating gradient lane, with leakage, a singularity
+  check over the whole lag range with recovery, an output separation level,
+  and an atomic tap snapshot. The switch to RDE needs the outputs
+  separated, and the step follows the measured input power and the build.
 - Fourth-power CFO estimator per polarization with a feed-forward load at
   gain 1, taken when both polarizations agree, first-order tracking of one
-  shared NCO, and a fine frequency term from the phase advance that the
-  phase search reports.
+  shared NCO with a gear after the load, a fine frequency term from the
+  phase advance that the phase search reports, and a keep decision from
+  that residual that holds a right NCO across a loss of lock.
 - Two-stage blind phase search with an unwrap that runs across word seams,
-  SNR estimate per polarization with a bias correction, and a max-log
+  SNR estimate per polarization with a bias correction fitted to the
+  chain, and a max-log
   demapper with SNR-scaled LLRs, quadrant-differential decoding and a
   polarization swap.
 
@@ -79,76 +86,135 @@ the target says otherwise.
 | Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 0.08 to 0.2 dB below at N = 64 (18.5 to 18.9 dB against 18.7 to 19.0 dB), converged in 768 to 928 words against 768 to 928 for the float chain, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
 | The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.75 to 18.93 dB against bounds of 18.16 to 18.31 dB, converged in 864 to 1,248 words against bounds of 1,024 to 1,704 | `make test-top_adapt_rotation` |
 | The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | 18.93 to 18.97 dB against 18.44 dB (256), 18.80 to 18.86 dB against 18.30 dB (448), converged in 608 and 480 to 576 words, no drop | `make test-top_adapt_sco_n256`, `-n448` (long) |
-| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain | 18.83 / 18.96 dB against a bound of 18.25 dB (float chain 18.85 dB), converged in 1,184 words against a bound of 1,624 | `make test-top_adapt_converge` |
+| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound now includes the frequency loop | 18.82 / 18.96 dB against a bound of 18.23 dB, converged in 1,088 words against 1,624; at 1 GHz 18.84 / 18.89 dB against 18.27 dB, converged in 1,056 words against 1,504 | `make test-top_adapt_converge` |
 | Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 18.0 to 19.0 dB against bounds of 16.5 to 18.3 dB | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled in 128 and 512 words, mean period within 1 ppm, no drop; within 1.3 ppm at N = 448 | `make test-tr_loop`, `make test-top_adapt_sco_n448` |
-| Lock time from reset, N = 64 | 4,681 words (2^17 symbols), within 0.5 dB of final SNR | every launch of 0, 45/45 and 30/60 degrees at 0 and +/-1.98 GHz locks in 1,721 to 3,801 words; at -1.98 GHz the SNR at word 4,681 is 0.53 dB below final: not met | `make test-top_lock_time` |
-| Lock time from reset, N = 256 | 1,170 words | launches of 0 and 30/60 degrees lock in 543 to 1,087 words; 45/45 launches separate but have not locked by word 1,171: not met | `make test-top_lock_time_n256` |
-| Lock time from reset, N = 448 | 669 words | launches on the axes lock in 369 to 481 words within 0.15 dB of final; one 30/60 launch at 609 words, two after 669, and 45/45 launches after 669: not met | `make test-top_lock_time_n448` (long) |
-| Cycle slips at the SNR of BER 1e-3 (16.94 dB, `make ber-point`) | 1 in 2^20 symbols | 0 in 2^20 symbols per polarization with every loop acquiring from reset at 1 GHz (lock in 2,601 words); 0 in 1.05 million with the taps preset (N = 64) | `make slips` |
+| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | every case locks, worst 1,833 words, median 1,433; SNR at the mark up to 1.53 dB from final: not met | `make test-top_lock_time` |
+| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 751 words, median 575, SNR at the mark within 0.32 dB: met | `make test-top_lock_time_n256` |
+| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 513 words, median 481 (0 degrees 465, 30/60 481, 45/45 513, skew and PDL 465), SNR at the mark within 0.43 dB: met | `make test-top_lock_time_n448` |
+| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 785 to 865 words for three launches, measured before the last fixes of the sequencer and the equalizer switch | `make test-top_lock_scan_n448` (long) |
+| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,810 words (N = 64) and 6,690 (448), measured before the last fixes | `make test-top_lock_nolock`, `-n448` (long) |
+| Cycle slips at the SNR of BER 1e-3 (16.94 dB, `make ber-point`) | 1 in 2^20 symbols | 0 in 2^20 symbols per polarization with every loop acquiring from reset at 1 GHz (N = 64); 0 in 1,068,544 symbols per polarization at N = 448 (lock at 545 words, measured before the last fixes) | `make slips` |
 | CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 87 MHz (N = 64) and 144 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
 | CFO tracking with the phase-search term | not a target | within 0.2 MHz static, -0.25 MHz 400 words after a 60 MHz step, 5 MHz lag on a ramp of 60 MHz in 1,200 words; within 1.0 MHz of the loop model at N = 256 and 448 | `make test-cfo_fine`, `-n256`, `-n448` |
-| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | +1.79 and -2.20 GHz loaded at +1.98 and -1.98 GHz, lock in 3,017 and 3,481 words | `make test-top_lock_launch45` |
-| SNR estimate against the demapper-input SNR | within 0.5 dB | unit: 10.13, 11.88, 13.95, 16.94, 20.03 and 22.99 dB at 10 to 23 dB (N = 64), within 0.06 dB at N = 448; chain: within 0.5 dB from 12.8 to 23.8 dB, 0.6 to 1.3 dB high from 10.4 to 11.8 dB: not met below 12 dB | `make test-demap_snr`, `-n448`, `make test-top_lock_snr`, `make test-top_lock_snr_low` |
+| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,129 to 2,057 words (N = 64) | `make test-top_lock_launch45` |
+| SNR estimate against the demapper-input SNR | within 0.5 dB | chain at N = 64: the mean of eight reads within 0.29 dB from 10.4 to 23.7 dB (one read has about 0.6 dB rms noise at 11 dB); at N = 256 and 448 only on the chain model | `make test-top_lock_snr`, `make test-top_lock_snr_low`, `make snr-calibration` |
 | Dispersion scan | within one step | every link within one step at N = 64, 256 and 448 | `make test-cdc_scan_n64`, `-n256`, `-n448` |
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
 | Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Symbol-path word length | penalty per width | table in the architecture, section 11 | `make sym-study` |
 
-Synthesis at the slow corner and 320 MHz was run unit by unit at N = 448,
-with the lane modules built once (`make synth`). Its figures are given in
-the following table. The estimate includes the sizing and buffering that
-synthesis expects of the layout. The netlist timing is before sizing, with
-high-fanout nets unbuffered. The rows of ib_regs, ib_fe, ib_cdest and
-ib_demap are from runs before the last changes of the loops, which do not
-touch those units except ib_demap's SNR table.
+Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
+(`make synth`), because the whole top does not fit the 23 GB of the build
+machine: ib_cpr alone passes 12 GB, and the top holds about 63 million
+cells. Every unit output leaves a flip-flop and the top holds only wires
+(architecture, section 7), so each path between units is timed in the
+receiving unit against its input delay of 0.3 of the period. That holds
+only if the clock-to-output time and the wire between the two units fit in
+937 ps. No run estimates those wires, and each unit is estimated on its own
+die and clock tree. Inside the units the lane modules are built once and
+kept, so paths across a kept lane border are checked against the shares
+that the estimate sets, not end to end. The estimate includes the sizing
+and buffering that synthesis expects of the layout. The netlist timing is
+before sizing, with high-fanout nets unbuffered. The figures are given in
+the following table. The rows of ib_fe, ib_cdest, ib_tr, ib_cfo and
+ib_demap are from runs before the last changes (the timing NCO now holds
+the true value, and the equalizer and CFO loops changed their acquisition).
 
 | Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
 |---|---|---|---|---|
-| ib_regs | 25,790 | 3,324 | +33 ps | -118 ps |
-| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps |
-| ib_cdest | 774,005 | 100,511 | +1 ps | -655 ps |
-| ib_cdc (commutator, four FFTs, multiply, output) | 6,612,887 | 894,053 | -18 ps | not timed across kept modules |
-| ib_tr | 9,100,104 | 1,229,435 | +15 ps | -997 ps |
-| ib_eq | 22,203,882 | 2,923,131 | -59 ps | -3,005 ps |
-| ib_cfo | 1,520,260 | 189,994 | +57 ps | -744 ps |
-| ib_cpr | 19,776,632 | 2,544,043 | -41 ps | -966 ps |
-| ib_demap | 1,339,861 | 153,741 | +399 ps | -370 ps |
+| ib_regs | 27,113 | 3,445 | +13 ps | -258 ps |
+| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps (older run) |
+| ib_cdest | 774,005 | 100,511 | +1 ps | -655 ps (older run) |
+| ib_cdc (commutator, four FFTs, multiply, output) | 6,636,562 | 895,232 | -17 ps | no negative slack inside the unit |
+| ib_tr | 9,100,104 | 1,229,435 | +15 ps | -997 ps (older run) |
+| ib_eq (gradient lanes kept) | 22,348,394 | 2,955,071 | -24 ps | not reported, out of memory |
+| ib_cfo | 1,520,260 | 189,994 | +57 ps | -744 ps (older run) |
+| ib_cpr | 19,992,737 | 2,620,862 | +11 ps | not reported, out of memory |
+| ib_demap | 1,339,861 | 153,741 | +399 ps | -370 ps (older run) |
 
-The loop modules were also synthesized alone at N = 448, as given in the
-following table (`make synth-MODULE SYNTH_N=448`; ib_eq_adapt was built with
-its 28 gradient lanes by a parameter that make synth does not pass). They
-were built before the last changes to the equalizer's step gear.
+Modules synthesized alone at N = 448 (`make synth-MODULE SYNTH_N=448`) are
+given in the following table.
 
 | Module | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
 |---|---|---|---|---|
-| ib_tr_angle | 2,515 | 295 | +16 ps | -120 ps |
-| ib_tr_loop | 2,224 | 318 | +93 ps | -145 ps |
-| ib_eq_lane | 85,828 | 11,468 | +7 ps | -329 ps |
-| ib_eq_grad_lane | 156,762 | 20,948 | +2 ps | -314 ps |
-| ib_eq_sing | 111,745 | 14,672 | 0 ps | -385 ps |
-| ib_eq_adapt, 28 gradient lanes | 464,215 | 61,908 | +61 ps | -432 ps |
-| ib_cfo_lane | 4,032 | 487 | +32 ps | -48 ps |
+| ib_eq_lane | 85,726 | 11,547 | +20 ps | -353 ps |
+| ib_cmul_lane | 689 | 83 | +897 ps | no negative slack |
+| ib_cpr_metric (16 phases) | 20,354 | 2,687 | +7 ps | -501 ps |
+| ib_cfo_loop | not recorded | not recorded | +105 ps | -23 ps |
+| ib_cfo_keep | not recorded | not recorded | +1,021 ps | not recorded |
+| ib_regs_acq | not recorded | not recorded | +780 ps | not recorded |
+
+The top synthesizes to 9.3 million cells at N = 64 (`make gate`), more than
+one layout run can take, so `make pnr` lays out blocks one at a time at
+N = 64 from one configuration (`syn/config.mk`) and one SDC
+(`syn/ib_rxeq.sdc`). The blocks are the lane modules that synthesis keeps,
+ib_regs, and the modules of the other units that stay below 40,000 cells.
+The equalizer lane is laid out at 7 taps, its smallest tested size. Each
+block goes through synthesis, the OpenROAD flow scripts on ASAP7 at the
+slow and fast corners at 320 MHz with separate minimum and maximum delays
+on every port, and an equivalence check of the routed netlist against its
+RTL. The resets are a false path until the clock tree is built and are
+timed from then on. The figures of `make pnr` (read by `syn/pnr_report.py`)
+are given in the following table. They were taken on the RTL before the
+last changes of the lane ports (lane budget of 0.15 of the period, output
+registers of ib_cmul_lane and ib_eq_lane moved into their units).
+
+| Block | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|
+| ib_ifo_lane | 191 | 18 | +1773 / +1986 | +68 / +7 | 0 | 0 | proved |
+| ib_cmul_lane | 1,025 | 123 | +1698 / +2037 | +17 / +26 | 0 | 0 | proved |
+| ib_demap_lane | 3,101 | 363 | +759 / +1506 | +34 / +34 | 0 | 0 | proved |
+| ib_cfo_lane | 4,965 | 598 | +1329 / +1995 | +27 / +36 | 0 | 0 | proved, X as don't care |
+| ib_fft_r4_lane | 5,228 | 660 | +740 / +1497 | +60 / +38 | 0 | 0 | proved |
+| ib_cpr_metric | 24,910 | 3,153 | +722 / +1495 | +51 / +36 | 0 | 0 | proved |
+| ib_tr_lane | 41,420 | 5,864 | +1135 / +1730 | +48 / +28 | 0 | 0 | proved |
+| ib_eq_lane (7 taps) | 49,912 | 6,436 | +487 / +1385 | +41 / +36 | 0 | 0 | proved |
+| ib_cpr_argmin | 1,247 | 124 | +874 / +1554 | +57 / +38 | 0 | 0 | proved |
+| ib_cfo_fine | 1,106 | 135 | +250 / +1235 | +13 / +33 | 0 | 0 | proved |
+| ib_cfo_loop | 1,217 | 138 | +528 / +1134 | +8 / +28 | 0 | 0 | proved, X as don't care |
+| ib_tr_angle | 2,947 | 358 | +238 / +1194 | +42 / +37 | 0 | 0 | proved |
+| ib_tr_loop | 3,200 | 418 | +1140 / +1693 | +27 / +32 | 0 | 0 | proved |
+| ib_cpr_unwrap | 7,258 | 949 | +1693 / +1978 | +32 / +29 | 0 | 0 | proved |
+| ib_osc | 22,544 | 2,705 | +1827 / +2021 | +39 / +26 | 0 | 0 | proved |
+| ib_regs | 49,853 | 5,604 | +456 / +859 | +50 / +34 | 0 | 0 | proved, X as don't care |
+| ib_tr_nco | 34,877 | 4,664 | +290 / +816 | +50 / +22 | 0 | 0 | proved |
+| ib_tr_gearbox | 41,642 | 4,910 | +1265 / +1744 | +36 / +31 | 0 | 0 | proved |
+| ib_demap_snr | 41,301 | 5,107 | +1141 / +1906 | +38 / +31 | 0 | 0 | proved |
+
+The synthesized netlist of the N = 64 top (9,321,069 cells, lane modules
+kept) passes the chain test in the simulator from unknown register values,
+with every LLR word equal to the model in all five gap patterns, a fixed
+latency of 94 clocks, and o_pready, o_pslverr, o_prdata, o_llr_tvalid and
+o_irq known in every clock after reset (`make gate`, outside continuous
+integration).
 
 ## Use
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` (the 256 and 448-point builds module by module) and slang on the shipped builds |
+| `make lint` | Verilator `-Wall` (the 256 and 448-point builds module by module), slang on the shipped builds, and the Verible format check |
 | `make lint-full` | `make lint` and Verilator `-Wall` on every build |
+| `make format` | rewrites the RTL and testbench files in place under `.verible-format` |
 | `make test` | every test under `dv/tests/` but the long ones; `make test-NAME` runs one |
-| `make long` | the tests too long for continuous integration: `top_lock_slips`, `top_lock_slips_acq`, `top_lock_time_n448`, `top_adapt_sco_n256`, `top_adapt_sco_n448` |
-| `make slips` | cycle slips over 2^20 symbols per polarization |
+| `make long` | the tests too long for continuous integration (LONG_TESTS of the Makefile) |
+| `make slips` | cycle slips over 2^20 symbols per polarization, at N = 64 and 448 |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
-| `make mutants` | one-line RTL faults of every unit against their tests |
-| `make ci` | lint, test, elab and mutants, as continuous integration runs |
+| `make coverage` | line, branch and cover point report of the Verilator test runs, held at 90 % |
+| `make formal` | the proofs under `dv/formal/` |
+| `make mutants` | one-line RTL faults of every unit against their tests or proofs |
+| `make ci` | lint, test, elab, coverage, formal and mutants, as continuous integration runs |
 | `make synth` | synthesis and timing at the slow corner, unit by unit at N = 448 |
+| `make pnr` | layout, sign-off figures and equivalence of every block at N = 64 |
+| `make gate` | the chain test on the synthesized N = 64 netlist from unknown values |
 | `make cd-accuracy` | wrap and penalty of the generated coefficient banks |
 | `make we-study` | CDC output penalty against the output width WE |
 | `make sym-study` | symbol path penalty against each width behind the CDC output |
 | `make loop-study` | float chain convergence over rotations, DGD and clock offset |
 | `make ber-point` | channel SNR of BER 1e-3 in the float chain |
+| `make snr-calibration` | fit of the SNR bias table on the chain model |
+| `make lock-study` | block noise, early-lock and false-fail rates of the lock detector |
 
 Tests are registered as described in `dv/tests/README.rst`. The tools, the
 step each one runs and their versions are listed in `tools/README.rst`.
@@ -158,66 +224,116 @@ Python 3 with NumPy and SciPy is needed for the models and the stimulus.
 
 Targets not met or not measured:
 
-- Lock inside 2^17 symbols is missed at every build (`top_lock_time`,
-  `-n256`, `-n448`). At N = 64 every launch locks in time, but at
-  -1.98 GHz the SNR at the target is 0.53 dB below its final value. At
-  N = 256 the 45/45 launches have not locked by the target. At N = 448 the
-  launches on the axes lock in 369 to 481 words, while the 30/60 and 45/45
-  launches take longer than 669 words, and the budget of the interface
-  specification (section 3.5) adds up to 711 words.
-- The error of the gain-1 CFO load (sigma 158 MHz at N = 448, 418 MHz at
-  N = 64 at reset AVG) often exceeds the 160 MHz that the phase-search term
-  follows, and beyond about 300 MHz only the slow tracking step pulls in.
-  A gear shift of the tracking step after the load is not built.
-- A loss of lock or a singularity reinitialization reloads the CFO at
-  gain 1 from a fresh estimate even when the tracked frequency is right.
+- Lock inside 2^17 symbols with the SNR within 0.5 dB of its final value
+  is missed at N = 64 (`top_lock_time`, listed in
+  `dv/tests/known_failing.txt`). Every one of the 31 cases locks by word
+  1,833 against 4,681, but at the mark the SNR is still up to 1.12 dB
+  (0/0 launch) and 1.53 dB (45/45 launch) away from its final value, mostly
+  at +/-1.98 GHz, where it keeps moving after lock although the NCO is
+  within a few MHz of the channel. The cause is not found. At N = 256 and
+  448 the target is met on the grids that continuous integration runs.
+- The lock budget of the interface specification (section 3.5) closes at
+  N = 448 only at the 95th percentile of the CFO load error at 16 dB (633
+  words against 669). At 13 dB the load sigma is about 200 MHz and about
+  12 % of loads start beyond the 300 MHz where the phase search still pulls
+  the right way (`cfo_load_study.py` under `dv/tests/cfo_common`, integer
+  estimator model, not measured through the chain).
+- The budget assumes a bank generated before release with
+  ACQ_CTRL.KEEP_BANK set, or loaded by the host. With the scan and the
+  generator in acquisition they add about 290 words, and the three launches
+  of `make test-top_lock_scan_n448` (long) lock in 785 to 865 words.
+- SNR_EST and the LLR scale come from one window of 16 words. At N = 64
+  and 11 dB about 41 % of single reads miss the demapper-input SNR by more
+  than 0.5 dB, although the mean of eight reads is within 0.29 dB from
+  10.4 to 23.7 dB (`make test-top_lock_snr`, `-snr_low`).
+- The SNR bias table is fitted to the chain model. Through the RTL chain it
+  was checked at N = 64 only, and with Gaussian noise at the demapper it
+  reads low below 14 dB.
+- The design writes the chosen polarization start at clock c + 11, one
+  clock before the c + 12 of the equalizer datasheet (section 5.12)
+  (`top_adapt_exact_est`, listed).
+- A singularity recovery writes the Y row as the time-reversed conjugate
+  orthogonal of the X row, which doubles on Y a residual dispersion or
+  delay that the X row compensates, and the separation level misses partly
+  mixed or lag-shifted singular pairs and is stale for three clocks after a
+  recovery (design review, DR-36 and DR-37).
+- The equalizer start picks the nearest of nine Stokes directions, which
+  leaves up to about 18 degrees of mix for the CMA to remove.
+- The CMA-to-RDE switch comes from the error power, which at the reset
+  EQ_SWITCH.ERR holds only above about 15.5 dB, or else after
+  EQ_SWITCH.WORDS (2048 words). The CFO averaging no longer waits for it,
+  but the switch itself is late at low SNR (design review, DR-21). A switch
+  on the separation level was tried and removed, because it started RDE on
+  an eye that two symbols of DGD had left closed (`make
+  test-top_adapt_dgd`).
 - With CFO_CTRL.PRESET set every commit reloads CFO_FREQ, also while the
-  loop tracks, so the host must clear PRESET once the loop has locked.
-- With EQ_SWITCH.ERR at its reset value the equalizer's error condition
-  holds only above about 15.5 dB, so at lower SNR the CFO load waits for
-  EQ_SWITCH.WORDS (2048 words). With frozen taps the CFO load never comes
-  unless CFO_FREQ is preset or WORDS lowered.
-- ACQ_CTRL.SETTLE resets to 16 words, before the front-end gain preset
-  reaches the equalizer at word 23.
-- A start does not discard SNR windows of words equalized before it, so
-  with LOCK_CFG.WINDOWS at 1 or 2 a restart can lock again on old data.
-- The SNR estimate reads 0.6 to 1.3 dB high from 10.4 to 11.8 dB through
-  the chain (`top_lock_snr_low`). Its bias table assumes Gaussian noise at
-  the demapper, but the phase search removes part of the noise from the
-  decided error. The LLR scale has no bias correction.
-- Timing at the slow corner: by the synthesis estimate at N = 448 ib_eq
-  misses 3.125 ns by 59 ps (from the history register to the inputs of
-  the kept lane modules), ib_cpr by 41 ps (from the symbol pipeline of a
-  polarization to the metric lanes) and ib_cdc by 18 ps (the
-  wire from the FFT output to the multiply lane), and the netlists show
-  negative slack before sizing on every multiplier stage. The whole top has not been synthesized at N = 448 in
-  one run (it needs more than 23 GB).
+  loop tracks, so the host must clear PRESET once the loop has locked. The
+  NCO is kept only across the restart that follows a loss of lock; a host
+  restart loads the preset.
+- The keep decision of the CFO loop was studied on the phase-search model
+  with white noise only, not through the chain and not with laser phase
+  noise.
+- Timing at the slow corner by the synthesis estimate at N = 448 (`make
+  synth`): ib_eq misses 3.125 ns by 24 ps (from its result register into
+  the kept gradient lanes) and ib_cdc by 17 ps (from the inverse FFT output
+  into the kept output lanes); every other unit meets. ib_eq and ib_cpr
+  were not timed as netlists, because the reports ran out of memory, and
+  ib_fe, ib_cdest, ib_tr, ib_cfo and ib_demap were not synthesized again
+  after the last changes. The timing and area of the equalizer's start and
+  separation stages are not measured. The whole top has not been
+  synthesized at N = 448 in one run.
+- The registers at the kept lane ports now hold the true value. The input
+  budget of a kept lane (0.15 of the period) is set in the constraints only
+  for a lane synthesized alone; in a unit run the estimate splits the
+  border by itself, which the constraints could not move.
+- The unit output check of the synthesis script lists the APB outputs,
+  o_dp_rst_n and o_irq of ib_regs as driven from inputs (the APB and reset
+  exceptions of the architecture, section 7). The outputs of ib_eq and
+  ib_cpr were not checked, because those runs died before the check.
 - W_TAP (filter operand), W_SYM, the phase search phasors and distance and
   the LLR scale fraction are built wider than the word-length study chose
-  (architecture, section 11).
-- Continuous integration aims at ten minutes and took 15.4 minutes on a
-  clean clone on eight cores (`make ci`, 257 checks passed, six known
-  failures).
-
-Features not built yet:
-
-- Coverage, formal proofs, `make pnr`, equivalence of routed netlists and
-  the gate-level test are not run.
+  (architecture, section 11), and `make sym-study` has no row yet for every
+  stage from ADC to LLR.
+- Layout (`make pnr`) covers the lane modules, ib_regs and the modules
+  below 40,000 cells at N = 64. The whole top and the larger modules of
+  ib_fe, ib_cdest, ib_tr (ib_tr_ted), ib_cfo (ib_cfo_est), ib_eq (ib_eq_sing,
+  ib_eq_adapt) and ib_cpr (ib_cpr_pol) are not laid out, the equalizer lane
+  only at 7 taps, and the layout figures predate the last lane port changes.
+  The equivalence proofs of ib_regs, ib_cfo_lane and ib_cfo_loop let an
+  unknown value of the RTL from an out-of-range read match any netlist
+  value.
+- @@CI@@
 
 Verification gaps:
 
 - The split Verilator lint of the 256 and 448-point builds does not see a
   combinational loop that crosses two linted modules. The single lint at
   N = 64 and `make elab` cover such loops.
-- The lock-time runs have no dispersion scan in acquisition, and no slip
-  count exists at N = 448.
+- The full lock grids at N = 256 and 448 (`top_lock_time_n256_full`,
+  `top_lock_time_n448_full`, long) have not been run on the final design.
 - At N = 448 the top tests use 14 dB ADC back-off, because the frozen
   front-end gain clips the forward FFT at 12 dB.
 - The scan runs in acquisition with a fixed bin window. At N = 64 a winner
   can be the second-nearest grid point, and the reset CD_SCAN_CFG covers
   1,600 ps/nm only.
-- The float chain that bounds the adaptive tests has no frequency loop.
-- Mutants M004, M030 and M049 survive, listed with their reasons in
+- The float chain's frequency loop has no phase-search term.
+- Coverage at N = 256 and 448 comes from unit tests only, because the top
+  tests at those sizes run in the simulator, which counts no coverage. The
+  top-level Verilator models count nothing in the lane module files and
+  the packages (a model whose hierarchical blocks count coverage crashes
+  when it writes its data), and the DFT-7 stage is excluded. Three cover
+  points stand in for their event: the 45-degree launch is seen as a
+  refused CFO load, the range edge needs 1.9 GHz or more, and a commit at a
+  block boundary is an epoch change in the clock of an ADC word.
+- The formal proofs cover the index placement of the overlap-save blocks,
+  not the FFT, multiply and IFFT arithmetic, host writes to the banks but
+  not generator writes, and the commit timing of the register side and the
+  demapper only. The commutator proof at N = 112 is bounded at 4 clocks and
+  the sequencer proof at 24 clocks.
+- The gate-level chain test does not check the internal CDC output words,
+  and it needs a 15-minute, 9 GB synthesis, so it runs outside continuous
+  integration.
+- Mutant M004 survives, listed with its reason in
   `dv/mutants/known_survivors.txt`. M005 and M010 are waived in
-  `dv/mutants/waivers.tsv`. M003, M007, M013 and M019 are proved equal by
-  EQY.
+  `dv/mutants/waivers.tsv`. M049 is proved equal by a formal proof, and
+  M003, M007, M013 and M019 by EQY.
