@@ -213,7 +213,8 @@ VERILATOR_CXX  ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT
 # counts next to its log for make coverage. The cover
 # properties are bound into the design from the testbench side.
 COVER_SRCS     := dv/cover/ib_cover_top.sv dv/cover/ib_cover_osc.sv dv/cover/ib_cover_regs.sv \
-                  dv/cover/ib_cover_acq.sv dv/cover/ib_cover_cfo.sv dv/cover/ib_cover_bind.sv
+                  dv/cover/ib_cover_acq.sv dv/cover/ib_cover_cfo.sv dv/cover/ib_cover_stats.sv \
+                  dv/cover/ib_cover_bind.sv
 COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 COVER_FILES     = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVER_SRCS)))
 coverage_file   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+coverage_seed@SEED@.dat)

@@ -814,8 +814,8 @@ tests that hit them.
    * - ``cp_acq_idle_settle`` to ``cp_acq_locked_track``
      - every transition of the state table of the interface specification
        (section 3.4)
-     - ``regs_lock``, ``top_lock_loss``; not hit: ``cp_acq_gen_track`` (no
-       test clears CD_CTRL.SRC in GEN yet)
+     - ``regs_lock`` (``cp_acq_gen_track`` by its case that clears
+       CD_CTRL.SRC in GEN), ``top_lock_loss``
    * - ``cp_acq_restart_settle``, ``cp_acq_track_settle``,
        ``cp_acq_locked_settle``, ``cp_acq_run_cleared``
      - a start in SETTLE, TRACK and LOCKED, and ACQ_CTRL.RUN cleared during
@@ -838,11 +838,12 @@ tests that hit them.
      - gearbox overflow (symbols dropped)
      - ``top_lock_loss``, ``top_rate``
    * - ``cp_sat_fe`` to ``cp_sat_demap``
-     - an increment of each of the ten saturation counters
-     - ``top_cfo_seam``, ``top_chain``, ``top_fullscale``,
-       ``top_lock_loss``, ``top_rate``, ``top_reset``, ``top_timing``; not
-       hit: ``cp_sat_fe``, ``cp_sat_cfo`` (no top-level run in Verilator
-       saturates the front end or the CFO derotator)
+     - an increment of each of the ten saturation counters, seen at the
+       inputs of the statistics unit
+     - ``regs_stats`` (every counter), and in the chain ``top_cfo_seam``,
+       ``top_chain``, ``top_fullscale``, ``top_lock_loss``, ``top_rate``,
+       ``top_reset`` and ``top_timing`` (every counter but the front end and
+       the CFO derotator, which no top-level run in Verilator saturates)
    * - ``cp_commit_on_word``
      - epoch change in the clock of a valid ADC word
      - ``top_lock_loss``

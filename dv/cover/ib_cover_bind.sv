@@ -8,8 +8,6 @@ bind ib_rxeq_top ib_cover_top u_cover (
   .i_adc_valid(i_adc_valid),
   .i_adc      (adc),
   .i_epoch    (epoch),
-  .i_sat      (sat),
-  .i_sat_valid(sat_valid),
   .i_tr_sts   (tr_sts),
   .i_eq_sts   (eq_sts),
   .i_cfo_sts  (cfo_sts),
@@ -46,4 +44,11 @@ bind ib_cfo_loop ib_cover_cfo u_cover (
   .i_clk         (i_clk),
   .i_rst_n       (i_rst_n),
   .i_load_refused(load_refused)
+);
+
+bind ib_regs_stats ib_cover_stats u_cover_stats (
+  .i_clk      (i_clk),
+  .i_rst_n    (i_rst_n),
+  .i_sat      (i_sat),
+  .i_sat_valid(i_sat_valid)
 );
