@@ -199,11 +199,23 @@ class Case:
             return self.words
         return self.cfo_word_at(pulse)
 
-    def sep_word(self):
-        """First CFO input word with the CFO run bit high after the release, for
-        taps loaded with EQ_CTRL.EST clear, so no start estimate is pending."""
-        enter = self.cfo_arrival(EQ_EST_WORDS - 1) - EQ_LATENCY
-        return self.cfo_word_at(enter + EQ_SEP_CLOCKS)
+    def sep_word(self, start=None):
+        """First CFO input word with the CFO run bit high after a start, for
+        taps loaded with EQ_CTRL.EST clear, so no start estimate is pending.
+
+        start is the ADC word count at the clock of a sequencer restart, or
+        None for the release from reset. The restart loads the tap window
+        again and clears the separation averages, which then take the words
+        that enter the equalizer from the start clock on.
+        """
+        kept = 0
+        for w in range(self.words):
+            enter = self.cfo_arrival(w) - EQ_LATENCY
+            if start is None or enter >= start:
+                kept += 1
+                if kept == EQ_EST_WORDS:
+                    return self.cfo_word_at(enter + EQ_SEP_CLOCKS)
+        return self.words
 
     def run_loop(self, avg, gain, preset=False, freq=0.0, restart=None, cma=(), freeze=False):
         """Frequency loop over every word.
@@ -376,17 +388,20 @@ def pull_case(sc, tag, cfo, seed, linewidth=100e3):
     truth = cm.turns(cfo)
     sigma = sigma_turns(case, avg, PULL_SNR)
 
-    # In IDLE the CFO run bit is high from the release, so the first word
-    # starts interval 0 and the word of a restart starts it again (ib_cfo
-    # datasheet, section 4.1)
-    first_cma = 0
+    # In IDLE the CFO run bit rises once the equalizer reports its loaded
+    # taps separated, after the release and again after the restart, which
+    # loads the window and clears the separation averages. The first word
+    # with the bit high starts interval 0 (Interface specification, section
+    # 3.4, ib_cfo datasheet, section 4.1).
+    first_cma = case.sep_word()
     est_read = case.cfo_arrival(first_cma + length - 1) + 40
     restart_words = est_read + 20
+    restart_clock = restart_words + RESTART_CLOCKS
 
     # The restart word is known to a few words, so the model runs each
-    # alignment.
-    restart = case.cfo_word_at(restart_words + RESTART_CLOCKS)
-    cma = restart
+    # alignment. The separation after it moves with the restart clock.
+    restart = case.cfo_word_at(restart_clock)
+    cma = case.sep_word(restart_clock)
     runs = {d: case.run_loop(avg, PULL_GAIN, restart=restart + d, cma=(first_cma, cma + d))
             for d in range(-2, 3)}
     freqs, _ = runs[0]
@@ -404,6 +419,8 @@ def pull_case(sc, tag, cfo, seed, linewidth=100e3):
     load_read = cma + 2 * length + CFO_INPUT_DELAY + 40
     end_read = cma + 4 * length + CFO_INPUT_DELAY + 40
     assert end_read < words
+    if any(runs[d][0][word - CFO_INPUT_DELAY] for d in runs for word in (est_read, kept_read)):
+        raise SystemExit(f"{tag}: the model loads the NCO before the reads that expect it held")
 
     def spread(word):
         values = [runs[d][0][word - CFO_INPUT_DELAY] for d in runs]
@@ -435,7 +452,7 @@ def pull_case(sc, tag, cfo, seed, linewidth=100e3):
     sc(f"waitw {restart_words}")
     sc(f"w {A_CTRL:03x} {CTRL_ENABLE | CTRL_ACQ_RESTART:08x}")
 
-    # The intervals cut short by the restart and by cma_met give no estimate
+    # The intervals cut short by the restart and by the run bit give no estimate
     # (section 3.3), so the estimates of interval 0 stay until the next one
     sc(f"waitw {kept_read}")
     sc(f"field {A_CFO_EST:03x} 0 32 1 0 0 {tag}_nco_held_restart")
