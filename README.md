@@ -302,7 +302,14 @@ Targets not met or not measured:
   The equivalence proofs of ib_regs, ib_cfo_lane and ib_cfo_loop let an
   unknown value of the RTL from an out-of-range read match any netlist
   value.
-- @@CI@@
+- Continuous integration aims at thirty minutes on eight cores and must
+  stay under 200 CPU-minutes. A trial of `.ci/run` on a clean clone took
+  49 minutes and 265 CPU-minutes (246 user, 19 system) while other runs
+  shared the machine. Since that trial a mutant stops at its first failing
+  seed and one top-level test left Verilator; the saving has not been
+  measured. The longest jobs are the lock-time grid at N = 64 in the
+  simulator and `top_cfo_loop_edge` in Verilator with coverage (about 17
+  minutes).
 
 Verification gaps:
 
