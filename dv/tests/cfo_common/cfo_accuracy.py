@@ -22,7 +22,8 @@ BAUD = 60e9
 LEVELS = np.array([-768, -256, 256, 768])
 
 
-def spread(n, words, snr_db, trials, rng):
+def estimate_errors(n, words, snr_db, trials, rng):
+    """Error of the combined estimate of one interval, in turns per symbol."""
     s = 7 * (n // 2) // 8
     offset = 1e9 / BAUD
     sigma = math.sqrt(10 * 65536 / 10 ** (snr_db / 10) / 2)
@@ -41,7 +42,11 @@ def spread(n, words, snr_db, trials, rng):
                 acc[0] += sr
                 acc[1] += si
         errors.append(cfo_model.estimate(*acc) / 2.0 ** 32 - offset)
-    return float(np.std(errors)) * BAUD
+    return np.array(errors)
+
+
+def spread(n, words, snr_db, trials, rng):
+    return float(np.std(estimate_errors(n, words, snr_db, trials, rng))) * BAUD
 
 
 def main():

@@ -15,30 +15,11 @@ import argparse
 
 import numpy as np
 
-from cfo_accuracy import BAUD, LEVELS
-import cfo_model
+from cfo_accuracy import BAUD, estimate_errors
 
 
 def errors(n, words, snr_db, trials, rng):
-    s = 7 * (n // 2) // 8
-    offset = 1e9 / BAUD
-    sigma = np.sqrt(10 * 65536 / 10 ** (snr_db / 10) / 2)
-    out = []
-    for _ in range(trials):
-        acc = [0, 0]
-        phase = rng.uniform(0, 2 * np.pi, 2)
-        for w in range(words):
-            k = w * s + np.arange(s)
-            for p in range(2):
-                a = rng.choice(LEVELS, s) + 1j * rng.choice(LEVELS, s)
-                v = a * np.exp(1j * (2 * np.pi * offset * k + phase[p]))
-                v += sigma * (rng.standard_normal(s) + 1j * rng.standard_normal(s))
-                y = np.clip(np.round(v.real), -2048, 2047) + 1j * np.clip(np.round(v.imag), -2048, 2047)
-                sr, si = cfo_model.word_sum(y)
-                acc[0] += sr
-                acc[1] += si
-        out.append((cfo_model.estimate(*acc) / 2.0 ** 32 - offset) * BAUD / 1e6)
-    return np.array(out)
+    return estimate_errors(n, words, snr_db, trials, rng) * BAUD / 1e6
 
 
 def main():
