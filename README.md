@@ -249,9 +249,6 @@ Targets not met or not measured:
 - The SNR bias table is fitted to the chain model. Through the RTL chain it
   was checked at N = 64 only, and with Gaussian noise at the demapper it
   reads low below 14 dB.
-- The design writes the chosen polarization start at clock c + 11, one
-  clock before the c + 12 of the equalizer datasheet (section 5.12)
-  (`top_adapt_exact_est`, listed).
 - A singularity recovery writes the Y row as the time-reversed conjugate
   orthogonal of the X row, which doubles on Y a residual dispersion or
   delay that the X row compensates, and the separation level misses partly
