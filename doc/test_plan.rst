@@ -42,9 +42,9 @@ bounds. They hold the gain loop at 1.0 and the frequency loop, and program
 the timing detector window and every equalizer field at their reset values
 unless the case sets one. ``top_adapt_exact`` holds the front-end loops, the
 timing NCO and the frequency loop, and compares the tap snapshot after a
-stopped stream with the clock-exact equalizer model, once from the centre
-spike and once from the polarization estimate (EQ_CTRL.EST set) at a 45/45
-launch. ``top_adapt_exact_gear``
+stopped stream with the clock-exact equalizer model from the centre spike,
+and ``top_adapt_exact_est`` does the same from the polarization estimate
+(EQ_CTRL.EST set) at a 45/45 launch. ``top_adapt_exact_gear``
 is ``top_adapt_exact`` at a front-end gain of 0.6875, where the equalizer
 input power raises the step gear, and compares its snapshot with the
 clock-exact model in the same way.
