@@ -75,7 +75,9 @@ the generator in the same way with its winner in place of ``disp``
 
 * D = ``disp`` when ``|disp|`` is at most ``CD_LIMIT_PSNM``,
 * D = +``CD_LIMIT_PSNM`` or -``CD_LIMIT_PSNM`` otherwise, with the sign of
-  ``disp``, and ``clamp`` is pulsed for one clock (the clock after the start).
+  ``disp``, and ``clamp`` is pulsed for one clock (the second clock after the
+  start, because the generator's and the scan's clamps are merged in a
+  flip-flop).
 
 ``disp_used`` shows D from the clock after the start until the next accepted
 start or reset. It is 0 after reset.
@@ -386,16 +388,18 @@ words that the acquisition allocation of Architecture, section 5 gives it.
 
 When the result is final the winner's D_i goes to ``o_scan_disp`` and
 floor(score / 2^8) to ``o_sts.tone`` (``CD_TONE``), and ``clamp`` is pulsed
-if the winner's R_i was beyond the limit. Both outputs hold until the next
-result or ``i_rst_n``.
+in the next clock if the winner's R_i was beyond the limit. Both outputs hold
+until the next result or ``i_rst_n``.
 
-With ``src_gen`` at 0 the scan ends there, and ``scan_done`` is pulsed in that
-clock. With ``src_gen`` at 1 the scan loads the winner into the generator in
+With ``src_gen`` at 0 the scan ends there, and ``scan_done`` is pulsed in the
+next clock. With ``src_gen`` at 1 the scan loads the winner into the generator in
 the first clock from then on in which the generator is idle, ``i_swap_pending``
 is low and ``i_start`` is low, so a host start in the same clock goes first.
-``scan_done`` is pulsed in that clock, and the generator then builds the bank
-and requests its swap as in section 3. ``scan_busy`` is high from the clock
-after the start through the clock of ``scan_done``. The register side refuses
+This is the clock of the load. ``scan_done`` is pulsed in the clock after the
+load, and the generator then builds the bank and requests its swap as in
+section 3. ``scan_busy`` is high from the clock after the start through the
+clock of the load. Both leave flip-flops, so ``scan_done`` comes one clock
+after the decision that it reports. The register side refuses
 host swaps and generator starts while ``scan_busy`` is high, so neither can
 meet the load.
 

@@ -43,6 +43,12 @@ module ib_cdest
   logic                      clamp_r;
   logic signed [ W_DISP-1:0] disp_used_r;
 
+  gen_state_e                state_nxt;
+  logic                      busy_r;
+  logic                      swap_r;
+  logic                      write_r;
+  logic                      clamp_out_r;
+
   logic                      start_ok;
   logic signed [   W_DISP:0] disp_wide;
   logic signed [ W_DISP-1:0] disp_clamped;
@@ -102,6 +108,34 @@ module ib_cdest
     endcase
   end
 
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      GEN_IDLE:  if (start_ok) state_nxt = GEN_INIT;
+      GEN_INIT:  state_nxt = GEN_FILL;
+      GEN_FILL:  if (count_end) state_nxt = GEN_STAGE;
+      GEN_STAGE: if (count_end && stage_final) state_nxt = GEN_WRITE;
+      GEN_WRITE: if (count_end && pass_r) state_nxt = GEN_SWAP;
+      default:   state_nxt = GEN_IDLE;
+    endcase
+  end
+
+  // Status flags decoded from the next state, so that every output of the
+  // unit leaves a flip-flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r      <= 1'b0;
+      swap_r      <= 1'b0;
+      write_r     <= 1'b0;
+      clamp_out_r <= 1'b0;
+    end else begin
+      busy_r      <= (state_nxt != GEN_IDLE);
+      swap_r      <= (state_nxt == GEN_SWAP);
+      write_r     <= (state_nxt == GEN_WRITE);
+      clamp_out_r <= clamp_r || scan_clamp;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= GEN_IDLE;
@@ -117,7 +151,6 @@ module ib_cdest
       unique case (state_r)
         GEN_IDLE: begin
           if (start_ok) begin
-            state_r     <= GEN_INIT;
             bank_r      <= i_bank;
             window_r    <= i_cfg.window;
             disp_used_r <= scan_load ? scan_disp : disp_clamped;
@@ -125,13 +158,11 @@ module ib_cdest
           end
         end
         GEN_INIT: begin
-          state_r <= GEN_FILL;
           count_r <= '0;
         end
         GEN_FILL: begin
           count_r <= count_r + 1'b1;
           if (count_end) begin
-            state_r <= GEN_STAGE;
             stage_r <= '0;
             count_r <= '0;
           end
@@ -141,8 +172,7 @@ module ib_cdest
           if (count_end) begin
             count_r <= '0;
             if (stage_final) begin
-              state_r <= GEN_WRITE;
-              pass_r  <= 1'b0;
+              pass_r <= 1'b0;
             end else begin
               stage_r <= stage_r + 1'b1;
             end
@@ -153,13 +183,11 @@ module ib_cdest
           if (count_end) begin
             count_r <= '0;
             pass_r  <= 1'b1;
-            if (pass_r) state_r <= GEN_SWAP;
           end
         end
-        default: begin
-          state_r <= GEN_IDLE;
-        end
+        default: ;
       endcase
+      state_r <= state_nxt;
     end
   end
 
@@ -476,7 +504,7 @@ module ib_cdest
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int i = 0; i < G_COEF; i++) begin
-      o_wr[i].valid = (state_r == GEN_WRITE);
+      o_wr[i].valid = write_r;
       o_wr[i].bank  = !bank_r;
       o_wr[i].pol   = pass_r;
       o_wr[i].index = LOG2N'(G_COEF * int'(count_r) + i);
@@ -487,10 +515,10 @@ module ib_cdest
 
   always_comb begin
     o_sts           = '0;
-    o_sts.gen_busy  = (state_r != GEN_IDLE);
-    o_sts.gen_done  = (state_r == GEN_SWAP);
-    o_sts.swap_req  = (state_r == GEN_SWAP);
-    o_sts.clamp     = clamp_r || scan_clamp;
+    o_sts.gen_busy  = busy_r;
+    o_sts.gen_done  = swap_r;
+    o_sts.swap_req  = swap_r;
+    o_sts.clamp     = clamp_out_r;
     o_sts.disp_used = disp_used_r;
     o_sts.scan_busy = scan_busy;
     o_sts.scan_done = scan_done;

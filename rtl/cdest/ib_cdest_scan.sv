@@ -355,8 +355,23 @@ module ib_cdest_scan
     end
   end
 
-  assign o_busy  = (state_r != SCAN_IDLE);
-  assign o_done  = finish;
+  // Busy and done leave flip-flops, done one clock after the finish
+  logic busy_r;
+  logic done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_rst_n) begin
+      busy_r <= 1'b0;
+      done_r <= 1'b0;
+    end else begin
+      done_r <= finish;
+      if (start_ok) busy_r <= 1'b1;
+      else if (finish) busy_r <= 1'b0;
+    end
+  end
+
+  assign o_busy  = busy_r;
+  assign o_done  = done_r;
   assign o_load  = finish && i_cfg.src_gen;
   assign o_clamp = clamp_r;
   assign o_disp  = disp_r;
@@ -394,7 +409,7 @@ module ib_cdest_scan
   assert property (@(posedge i_clk) disable iff (!run_rst_n) o_load |-> i_gen_idle && !i_swap_pending && !i_gen_start);
 
   a_done_single :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n) o_done |=> !o_done && !o_busy);
+  assert property (@(posedge i_clk) disable iff (!run_rst_n) o_done |-> !o_busy ##1 !o_done);
 `endif
 
 endmodule

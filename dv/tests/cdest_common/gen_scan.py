@@ -63,7 +63,7 @@ def main():
         if kind == KIND_DP_RESET:
             done = -1
         else:
-            done = res["result_clock"] + (hold if src else 0)
+            done = res["result_clock"] + (hold if src else 0) + 1
         bank_re = bank_im = None
         if src and kind != KIND_DP_RESET:
             bank_re, bank_im, _, _, _ = gen.generate(res["disp"], 0)

@@ -273,8 +273,8 @@ module tb_cdest_scan;
             exp_done
             ));
       check(!sts.scan_busy, $sformatf("case %0d: busy after done", c));
-      check(busy_clocks == exp_done, $sformatf(
-            "case %0d: busy for %0d clocks, expected %0d", c, busy_clocks, exp_done));
+      check(busy_clocks == exp_done - 1, $sformatf(
+            "case %0d: busy for %0d clocks, expected %0d", c, busy_clocks, exp_done - 1));
       check(done_disp == exp_disp, $sformatf(
             "case %0d: winner %0d, expected %0d", c, done_disp, exp_disp));
       check(done_tone == exp_tone, $sformatf(
