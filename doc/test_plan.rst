@@ -1057,6 +1057,19 @@ reset.
        never read
      - N = 64, whole ``ib_cfo``, PDR
      - interval index reset to 1 (step 12)
+   * - ``ib_cdest_stage-bits``
+     - ``ib_cdest`` and a copy whose stages read one row more at the end
+       (mutant M004), from equal inputs, give the same status and scan
+       result in every clock, the same bank write valid in every clock and
+       the same bank write fields while it is asserted, keep the same
+       control state, and read the same words in every clock where both
+       read
+     - N = 64, bounded, 68 clocks from reset (one estimate of 64 clocks and
+       the start of the next), start request held high, scan and phasor
+       outputs free and shared, butterfly words free and shared by the
+       writes of both copies, bit 0 of each real and imaginary part followed
+     - stage held one clock longer, so that the extra result is written in
+       the same stage (step 18)
    * - ``ib_regs_acq``
      - every state change of the sequencer is a transition of the table of
        section 3.4 of the interface specification; SETTLE is left in the
@@ -1070,6 +1083,35 @@ reset.
 The proof of the sequencer follows section 3.4 of the interface
 specification and stands in a file of its own, as the sequencer is being
 reworked. It is rerun whenever the sequencer changes.
+
+The proof ``ib_cdest_stage-bits`` has no reference from a datasheet, and its
+property is not a concurrent assertion of the unit. It compares
+``ib_cdest`` with a copy of itself in which the proof script swaps the
+comparison of the stage read count between ``<`` and ``<=``. On the design
+it therefore compares the design with mutant M004, and on the mutated copy
+that ``make mutants`` builds it compares the mutant with the design.
+The stores have no reset, and they start from independent free values in the
+two copies, so the run from reset also stands for an estimate that follows
+another one or a reset in mid-estimate. The start request is held high so
+that the state of every clock is fixed, which keeps the run within its time.
+The generator runs the same schedule whatever starts it, so a free start
+time would add no case. The butterfly words are cut. The proof script checks
+that the words of ``ib_cdest_bfly`` depend on no valid, no reset and no
+feedback. Words enter only its input register, so its output follows from
+the words read six clocks before and from the stage and factor inputs, and
+the proof shows those equal for every write of both copies. No control
+signal of ``ib_cdest`` reads a data word, and every word moves whole, so
+each bit position moves as every other one does. The proof follows bit 0 of
+each real and imaginary part and holds the other bits at zero. The task
+``ib_cdest_stage-words`` follows every bit. It passed in 4.8 CPU-minutes
+(``make formal FORMAL_PROOFS=ib_cdest_stage-words``), twice the time of
+``ib_cdest_stage-bits``, and is left out of ``make formal``. Neither task
+reaches the seven-point stage, which is built only at N = 448.
+
+The data fields of the bank writes are compared only while valid is
+asserted, because the coefficient banks take a write only then. At other
+times they follow store A, which starts with different contents in the two
+copies.
 
 Three properties of the requirements are proved only in part. The
 overlap-save output equals the linear convolution when the commutator places
@@ -1100,11 +1142,11 @@ in the following table. A mutant is applied to a copy of the design by
      - Result
    * - M004
      - ``ib_cdest`` reads one row more at the end of every stage
-     - survives ``cdest_n64``. The extra read rotates the store that was
-       read, and its butterfly result reaches the other store in the first
-       clock of the next stage or is ignored in GEN_WRITE. Both stores are
-       believed to be overwritten before they are read again. No proof
-       exists yet, and it is a listed known issue.
+     - proved equal by ``ib_cdest_stage-bits`` (section 9), run on the mutated
+       copy, for one estimate at N = 64. The extra read rotates the store
+       that was read, and its butterfly result is written into that same
+       store in the first clock of the next stage, or ignored in GEN_WRITE.
+       The next stage writes that store in full before it is read again.
    * - M030
      - the clip-count tree sizes every level from the level before
      - killed by ``cfo_guard``. With a flag count that is not a power of
