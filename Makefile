@@ -319,8 +319,8 @@ elab: $(ELAB_RESULTS)
 # Mutants
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; only their rows of the table run. A row whose
-# test is formal-NAME is proved equal to the design by the proof NAME of
-# dv/formal, run on the mutated copy.
+# test is formal-NAME is proved equal to the design by the proof NAME (or
+# NAME-TASK) of dv/formal, run on the mutated copy.
 MUTANT_UNITS   ?= fe osc fft cmul ifo cdc cdest regs tr eq cfo cpr demap
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_ROWS    := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
