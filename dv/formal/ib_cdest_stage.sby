@@ -1,17 +1,20 @@
 [tasks]
 bits
 words
+n448
 
 [options]
 mode bmc
-depth 68
+~n448: depth 68
+n448: depth 228
 
 [engines]
 abc bmc3
 
 [script]
 # Butterfly words depend on no valid or reset and take no feedback
-read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_cdest_bfly ib_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_bfly.sv
+~n448: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_cdest_bfly ib_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_bfly.sv
+n448: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=448 --top ib_cdest_bfly ib_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_bfly.sv
 proc
 opt_clean
 select -assert-none w:o_words %ci* w:i_valid w:i_rst_n %u %i
@@ -20,6 +23,7 @@ scc -all_cell_types -expect 0 w:o_words %ci*
 design -reset
 
 bits: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 -DFOLLOW_BITS --top ib_cdest_stage_formal ib_pkg.sv ib_regs_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_store.sv ib_cdest_phasor.sv ib_cdest_bfly.sv ib_cdest_scan_lane.sv ib_cdest_scan.sv ib_cdest.sv ib_cdest_stage_formal.sv
+n448: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=448 -DFOLLOW_BITS --top ib_cdest_stage_formal ib_pkg.sv ib_regs_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_store.sv ib_cdest_phasor.sv ib_cdest_bfly.sv ib_cdest_scan_lane.sv ib_cdest_scan.sv ib_cdest.sv ib_cdest_stage_formal.sv
 words: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_cdest_stage_formal ib_pkg.sv ib_regs_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_store.sv ib_cdest_phasor.sv ib_cdest_bfly.sv ib_cdest_scan_lane.sv ib_cdest_scan.sv ib_cdest.sv ib_cdest_stage_formal.sv
 
 # Stage read comparison of the second copy, < and <= swapped
