@@ -319,8 +319,8 @@ elab: $(ELAB_RESULTS)
 # Mutants
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; only their rows of the table run. A row whose
-# test is formal-NAME is proved equal to the design by the proof NAME of
-# dv/formal, run on the mutated copy.
+# test is formal-NAME is proved equal to the design by the proof NAME (or
+# NAME-TASK) of dv/formal, run on the mutated copy.
 MUTANT_UNITS   ?= fe osc fft cmul ifo cdc cdest regs tr eq cfo cpr demap
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_ROWS    := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
@@ -377,7 +377,7 @@ mutants: $(MUTANT_RESULTS)
 # NAME or NAME-TASK of each proof in dv/formal. The sequencer's proof is kept
 # apart, as it follows the acquisition section of the interface specification.
 FORMAL_PROOFS  ?= ib_osc-n64 ib_osc-n112 ib_ifo ib_tr_gearbox ib_regs_stats ib_regs_shadow ib_regs_taps \
-                  ib_cdc_bank ib_demap_commit ib_cfo_est_acc ib_regs_acq
+                  ib_cdc_bank ib_demap_commit ib_cfo_est_acc ib_cdest_stage-bits ib_regs_acq
 FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(BUILD)/results/formal/$(p).txt)
 
