@@ -187,6 +187,9 @@ lint-full: $(LINT_FULL)
 # Every dv/tests/NAME/test.mk registers test NAME (see dv/tests/README.rst)
 TB_DIR          ?= $(BUILD)/tests
 TEST_TIMEOUT    ?= 1200
+# A shared top-level model takes most of the build time of its tests, and on
+# two cores it can approach the test limit
+BUILD_TIMEOUT   ?= 2400
 VERILATOR_JOBS  ?= 2
 # Every Verilator model counts coverage unless COVERAGE is 0 (see Coverage)
 COVERAGE            ?= 1
@@ -257,7 +260,7 @@ define SHARED_RULES
 $(TB_DIR)/shared/$(1)/build.result: FORCE
 	@rm -rf $(TB_DIR)/shared/$(1)/obj
 	@mkdir -p $(TB_DIR)/shared/$(1)
-	@TIMEOUT=$(TEST_TIMEOUT) $(CHECK) cmd $$@ build:$(1) $(TB_DIR)/shared/$(1)/build.log -- \
+	@TIMEOUT=$(BUILD_TIMEOUT) $(CHECK) cmd $$@ build:$(1) $(TB_DIR)/shared/$(1)/build.log -- \
 	  cd $(call shared_dir,$(1)) '&&' $(call verilator_build,$(call shared_owner,$(1)))
 endef
 $(foreach b,$(SHARED_BUILDS),$(eval $(call SHARED_RULES,$(b))))
