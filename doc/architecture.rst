@@ -78,8 +78,8 @@ to it and flagged.
 
 The other widths are package constants, listed in the following table.
 Section 11 gives the word-length study behind the widths of the symbol path.
-Where the study chose a narrower width, the value below is still the one
-built.
+W_SYM is built at the width that the study chose. Where the study chose a
+narrower width for another constant, the value below is still the one built.
 
 ==========  =====  ===============================================
 Constant    Value  Use
@@ -87,7 +87,7 @@ Constant    Value  Use
 W_ADC       6      ADC sample
 WE          10     CDC output and equalizer input, per real part
 W_TAP       16     equalizer tap, per real part
-W_SYM       12     symbol after the equalizer, CFO and CPR
+W_SYM       10     symbol after the equalizer, CFO and CPR
 W_LLR       6      LLR
 W_PHASE     32     NCO phase, turns in Q0.32
 W_STAT      32     statistics counter
@@ -532,6 +532,8 @@ Three choices are held above what this path alone allows. The symbol path
 admits WE = 9, but the CDC output penalty at N = 448 sets 10 (ib_ifo: overlap-save
 discard and output, section 5). It admits W_SYM = 9, but the phase search
 needs a grid unit of at least 64, which is 10 bits with the same headroom.
+W_SYM is built at 10 bits with a grid unit of 64 LSB, and every power,
+radius and scale that the host sees stays in grid units.
 W_LLR is the width of the LLR port, although 5 bits would meet the budget.
 
 The taps are held in this study, so W_TAP is the width of the multiplier

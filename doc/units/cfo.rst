@@ -150,15 +150,17 @@ and saturate as in section 5.3 and exact integer products, each pair gives
 
 .. code-block:: text
 
-   zr = saturate(round_shift(ur vr + ui vi, 10), 14)
-   zi = saturate(round_shift(ui vr - ur vi, 10), 14)
+   zr = saturate(round_shift(ur vr + ui vi, 6), 14)
+   zi = saturate(round_shift(ui vr - ur vi, 6), 14)
    wr = saturate(round_shift(zr zr - zi zi, 10), 16)
    wi = saturate(round_shift(2 zr zi, 10), 16)
    qr = saturate(round_shift(wr wr - wi wi, 10), 20)
    qi = saturate(round_shift(2 wr wi, 10), 20)
 
 so z is the differential product, w its square and q its fourth power. The
-word sum of a polarization is the exact sum of q over its pairs.
+first shift is 2 log2(SYM_UNIT) - 6, which puts z at 64 per squared grid unit
+for any symbol width, so w, q and everything after them keep their scale.
+The word sum of a polarization is the exact sum of q over its pairs.
 
 3.2 Intervals
 -------------
@@ -682,8 +684,8 @@ x exp(-j 2 pi phi), computed as
 
 .. code-block:: text
 
-   yr = saturate(round_shift(xr C + xi S, 11), 12)
-   yi = saturate(round_shift(xi C - xr S, 11), 12)
+   yr = saturate(round_shift(xr C + xi S, 11), 10)
+   yi = saturate(round_shift(xi C - xr S, 11), 10)
 
 with exact integer products and sums. round_shift(x, n) adds 2^(n-1) and
 shifts right arithmetically by n bits, and saturate(x, n) clips to the range
@@ -728,7 +730,7 @@ Clock  Stage
 1      input register, start phase and frequency of the word
 2      symbol phase theta + k w
 3      rounding to the table index, table lookup and quadrant signs
-4      real products, 12-bit by 13-bit
+4      real products, 10-bit by 13-bit
 5      sums, shift, saturation
 6      result hold
 7      clip count and output register

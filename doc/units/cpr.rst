@@ -59,7 +59,7 @@ and, for each polarization and segment, an unwrapped phase of W_PHASE_CPR
 ----------------
 
 The input carries the 16-QAM grid at the levels -3A, -A, A and 3A per real
-part, where A is the shared grid unit ``SYM_UNIT`` (256 LSB). A must be a
+part, where A is the shared grid unit ``SYM_UNIT`` (64 LSB). A must be a
 power of two of at least 64, which is checked at elaboration. The estimate
 works when the actual grid is somewhat off this scale, but the distance
 metric of section 2.2 clips earlier when the grid is larger.
@@ -79,8 +79,8 @@ NC            16 (BPS_COARSE)        coarse test phases
 NF            8 (BPS_FINE)           fine test phases
 NSEG          ceil(S / W)            segments per word (1, 4 and 7 at N = 64, 256, 448)
 SEG           S / NSEG               symbols per segment (28 at every tested size)
-A             256 (SYM_UNIT)         grid unit of the input
-MS            log2(A) - 6            metric shift (2)
+A             64 (SYM_UNIT)          grid unit of the input
+MS            log2(A) - 6            metric shift (0)
 L             A / 2^MS = 64          grid unit after the metric shift
 D_MAX         31                     largest distance per real part
 ============  =====================  ==================================================

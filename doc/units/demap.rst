@@ -65,9 +65,9 @@ scale[p]    16      LLR scale of polarization p in the latest valid word, Q4.12
 2 Formats
 =========
 
-An input symbol is a complex pair of 12-bit integers on the symbol scale of
-the equalizer, with the 16-QAM levels at -768, -256, 256 and 768
-(SYM_UNIT = 256). An LLR is a 6-bit two's complement integer from -32 to 31.
+An input symbol is a complex pair of W_SYM-bit (10-bit) integers on the
+symbol scale of the equalizer, with the 16-QAM levels at -192, -64, 64 and
+192 (SYM_UNIT = 64). An LLR is a 6-bit two's complement integer from -32 to 31.
 
 The LLR scale g is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
 polarization has its own scale. With DM_CTRL.SCALE_OVR set both use
@@ -80,17 +80,17 @@ DM_SCALE, and with it clear each uses its SNR scale (section 5).
 -----------
 
 For a component v (the real part for bits b0 and b1, the imaginary part for
-b2 and b3) the max-log values in units of 1/256 of the grid are given in the
+b2 and b3) the max-log values in units of 1/64 of the grid are given in the
 following table. They are the interface values (-4x for a sign bit inside
-the outer levels, and so on) multiplied by 256.
+the outer levels, and so on) multiplied by SYM_UNIT (64).
 
 ============================  ============================
 Bit and region                Metric m (integer)
 ============================  ============================
-sign bit, v > 512             -8 (v - 256)
-sign bit, -512 <= v <= 512    -4 v
-sign bit, v < -512            -8 (v + 256)
-inner bit, any v              4 (abs(v) - 512)
+sign bit, v > 128             -8 (v - 64)
+sign bit, -128 <= v <= 128    -4 v
+sign bit, v < -128            -8 (v + 64)
+inner bit, any v              4 (abs(v) - 128)
 ============================  ============================
 
 3.2 Scale and saturation
@@ -100,11 +100,11 @@ Each LLR is
 
 .. code-block:: text
 
-   l = saturate(round_shift(m g, 20), 6)
+   l = saturate(round_shift(m g, 18), 6)
 
-where m g is an exact integer product, round_shift adds 2^19 and shifts right
-arithmetically by 20 bits (12 fraction bits of the scale and 8 of the grid
-unit), and saturate clips to -32 .. 31. At g = 1.0 a point on the grid
+where m g is an exact integer product, round_shift adds 2^17 and shifts right
+arithmetically by 18 bits (12 fraction bits of the scale and log2(SYM_UNIT) = 6
+of the grid unit), and saturate clips to -32 .. 31. At g = 1.0 a point on the grid
 therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR counts once
 in ``o_sat``.
 
@@ -126,15 +126,17 @@ is the nearest 16-QAM level, as given in the following table.
 =======================  ==========
 Component                Decision
 =======================  ==========
-v >= 512                 768
-0 <= v < 512             256
--512 <= v < 0            -256
-v < -512                 -768
+v >= 128                 192
+0 <= v < 128             64
+-128 <= v < 0            -64
+v < -128                 -192
 =======================  ==========
 
 The error power of the symbol is er^2 + ei^2 with e = v - d per component,
-and its signal power is dr^2 + di^2, both in units of 1/65536 of a squared
-grid unit.
+and its signal power is dr^2 + di^2, both in units of 1/4096 (1/SYM_UNIT^2)
+of a squared grid unit. The error power of one symbol is at most
+2 (2^(W_SYM-1) - 3 SYM_UNIT)^2 = 204800 (18 bits) and the signal power at
+most 18 SYM_UNIT^2 = 73728 (17 bits).
 
 4.2 Windows
 -----------
@@ -143,8 +145,9 @@ A window is 16 valid words, K = 16 S symbols per polarization (448, 1792 and
 3136 at N = 64, 256 and 448). The first valid word after reset starts window
 0, and the windows follow each other without a gap. For each window and
 polarization the sums Esum of the error power and Psum of the signal power
-are exact, held in 34-bit unsigned accumulators that saturate at 2^34 - 1
-(they cannot reach it).
+are exact, held in 30-bit unsigned accumulators that saturate at 2^30 - 1
+(they cannot reach it). The accumulator has 12 bits above the error power of
+one symbol, enough for K up to 4095.
 
 4.3 Conversion
 --------------
@@ -266,16 +269,19 @@ For additive white Gaussian noise of variance E per complex symbol (E/2 per
 dimension), the max-log LLR of a bit in natural-log units is the difference
 of the squared distances divided by E. The LLR LSB is half a natural-log
 unit, so the scale that matches the estimate is g = 2 / E, where
-E = Esum / (65536 K) in squared grid units. At the nominal signal power of
+E = Esum / (4096 K) in squared grid units. At the nominal signal power of
 10 squared grid units this is g = SNR / 5 with the SNR as a ratio. In Q4.12
-this is G = 2^29 K / Esum, formed from the normalization of Esum (b and i
+this is G = 2^25 K / Esum, formed from the normalization of Esum (b and i
 as in section 4.3) as
 
 .. code-block:: text
 
    X = K RC(i)
-   G = saturate_u16(round_shift(X, b - 14))    for b > 14
-   G = saturate_u16(X << (14 - b))             for b <= 14
+   G = saturate_u16(round_shift(X, b - 10))    for b > 10
+   G = saturate_u16(X << (10 - b))             for b <= 10
+
+The shift point 10 is 2 log2(SYM_UNIT) - 2, so G is the same for the same
+symbols in grid units at any symbol width.
 
 where saturate_u16 clips to 0 .. 65535. A window with Esum = 0 gives
 G = 65535. The scale then follows the corrected estimate of the same window,
@@ -375,14 +381,14 @@ sideband of the same word. The pipeline stages are listed below.
 =====  ==================================================================
 Clock  Stage
 =====  ==================================================================
-1      scale select, partial products of v g (12 by 9 bits), regions
+1      scale select, partial products of v g (10 by 9 bits), regions
 2      m g from shifts and adds with the rounding offset, saturation
 3      quadrant metrics and best pair per step
 4      differential LLRs, output select
 5      polarization swap, clip count and output register
 =====  ==================================================================
 
-The scale multiply has a stage of its own, split into two 12 by 9 bit
+The scale multiply has a stage of its own, split into two 10 by 9 bit
 halves, because a 16 by 16 product takes about half of the clock period at
 the slow corner and the input word arrives late in the first stage. Stages 3
 and 4 work on values of at most 10 bits, so their several comparison levels

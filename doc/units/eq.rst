@@ -62,12 +62,12 @@ o_sts      out  eq_sts_t                         status
 -----------------------
 
 An input sample is a complex pair of WE-bit (10-bit) two's complement
-integers. An output symbol is a complex pair of W_SYM-bit (12-bit) integers.
+integers. An output symbol is a complex pair of W_SYM-bit (10-bit) integers.
 
 The symbol scale places the 16-QAM levels -3, -1, +1 and +3 at SYM_UNIT times
-these values, with SYM_UNIT = 256, so the outer level is 768 and the full
-scale of 2047 leaves 8.5 dB of headroom above it. The demapper and the phase
-search assume this scale. With the centre spike taps the equalizer gain is 4,
+these values, with SYM_UNIT = 64, so the outer level is 192 and the full
+scale of 511 leaves 8.5 dB of headroom above it. The demapper and the phase
+search assume this scale. With the centre spike taps the equalizer gain is 1,
 so an input grid of 64 per level unit gives the nominal output scale.
 
 2.2 Taps
@@ -86,8 +86,11 @@ and filters yx and yy the Y row.
 Radii, error power and signal power are squared level units in unsigned
 Q8.8, so 256 is one squared level unit. The CMA radius of 16-QAM is 13.2 and
 the three RDE radii are 2, 10 and 18. In the arithmetic below the squared
-magnitude of a symbol, p = re^2 + im^2, is an exact integer with 65536 per
-squared level unit, so a radius R enters as 256 R.
+magnitude of a symbol, p = re^2 + im^2, is an exact integer with SYM_UNIT^2
+(4096) per squared level unit. It is brought to Q8.8 by the power shift
+PS = 2 log2(SYM_UNIT) - 8 = 4, so a radius R enters as 2^PS R = 16 R. Every
+power and radius that the host reads or writes stays in Q8.8 whatever the
+symbol width.
 
 3 Filtering
 ===========
@@ -137,7 +140,7 @@ Each real part of A is rounded and saturated once:
 
 .. code-block:: text
 
-   y = saturate(round_shift(A, 12), 12)
+   y = saturate(round_shift(A, 14), 10)
 
 where round_shift(v, k) adds 2^(k-1) and shifts right arithmetically by k
 bits (floor((v + 2^(k-1)) / 2^k)), and saturate(v, b) clips to the range of
@@ -251,14 +254,14 @@ output polarization, in Q8.8 squared level units, with p = re^2 + im^2 of y:
 
 .. code-block:: text
 
-   d = saturate(round_shift(p - 256 R, 8), 16)
+   d = saturate(round_shift(p - 16 R, 4), 16)
 
 For CMA, R is EQ_RADIUS.CMA_R2. For RDE, R is the radius R_j of EQ_RDE_R01
 and EQ_RDE_R2 chosen as follows, with R0, R1 and R2 taken as unsigned
 integers:
 
-* j = 2 if 2p > 256 (R1 + R2),
-* else j = 0 if 2p <= 256 (R0 + R1),
+* j = 2 if 2p > 16 (R1 + R2),
+* else j = 0 if 2p <= 16 (R0 + R1),
 * else j = 1.
 
 The RDE factor d_R of the four lanes g = 0 to 3 is also formed in CMA mode,
@@ -295,15 +298,16 @@ gradient
    delta = floor(G / 2^M)                                  M = MU + SHIFT_LMS - GEAR
 
 where MU is EQ_CTRL.MU_CMA in CMA mode and EQ_CTRL.MU_RDE in RDE mode,
-SHIFT_LMS = 13 + ceil(ceil(log2(G_LMS)) / 2), which is 14, 15 and 16 at
-N = 64, 256 and 448, and GEAR is the step gear of the word (section 5.11),
+SHIFT_LMS = log2(SYM_UNIT) + 5 + ceil(ceil(log2(G_LMS)) / 2), which is 12, 13
+and 14 at N = 64, 256 and 448, and GEAR is the step gear of the word (section 5.11),
 which is 0 at the unit's input scale. The product q is formed with the
 symbol and sample as integers, its real part y_re u_re + y_im u_im and its
 imaginary part y_im u_re - y_re u_im, and d multiplies both parts. The
 rounding constant 2^(M - 1) is added once per sum, so delta is
 round_shift(sum, M). In level units a lane moves a tap by
-2^-(MU + 6 - GEAR) e conj(u) at N = 64, and by 2^(14 - SHIFT_LMS) times
-that at the larger sizes. A word therefore moves the taps by about
+2^-(MU + 6 - GEAR) e conj(u) at N = 64, and by 2^(12 - SHIFT_LMS) times
+that at the larger sizes. SHIFT_LMS follows the grid unit, so the step in
+level units and the meaning of MU do not depend on the symbol width. A word therefore moves the taps by about
 sqrt(G_LMS / 4) times as much as at N = 64 (2 at N = 256 and 1.75 at
 N = 448). The gradient noise of one word stays about the same at every N,
 and acquisition takes fewer words at the larger sizes. The step does not
@@ -411,7 +415,7 @@ a_k + 14, a_k + 21), whatever the error mode:
 
 .. code-block:: text
 
-   x_sig = floor((p_0 + p_1 + p_2 + p_3) / 2^10)
+   x_sig = floor((p_0 + p_1 + p_2 + p_3) / 2^6)
    x_err = saturate_u(floor((dR_0^2 + dR_1^2 + dR_2^2 + dR_3^2) / 2^12), 16)
    A     = A + x - floor(A / 16)            20 bits, for each of the two
    pow   = floor(A / 16)
@@ -626,7 +630,7 @@ p_Y of section 5.8 of all G_LMS gradient lanes:
 
 .. code-block:: text
 
-   q_o = floor(p_o / 2^12)                      o = X, Y
+   q_o = floor(p_o / 2^8)                       o = X, Y
    X   = sum over the lanes of q_X
    Y   = sum over the lanes of q_Y
    Z   = sum over the lanes of q_X q_Y
@@ -680,7 +684,7 @@ Clock  Stage
 6      clip count and output register
 =====  ==================================================================
 
-The rounding offset 2^11 enters the tree as one more leaf. Each real output
+The rounding offset 2^13 enters the tree as one more leaf. Each real output
 has 4 EQ_TAPS + 1 leaves, at most 85, so two group stages leave at most two
 terms for the last addition.
 
