@@ -30,7 +30,7 @@ module ib_cfo_est_lane
   localparam int W_WRAW = 2 * W_Z + 2;
   localparam int W_QRAW = 2 * W_W + 2;
 
-  localparam logic signed [W_ZRAW-1:0] Z_HALF = W_ZRAW'(1) <<< (SHIFT_POWER - 1);
+  localparam logic signed [W_ZRAW-1:0] Z_HALF = W_ZRAW'(1) <<< (SHIFT_PRODUCT - 1);
   localparam logic signed [W_WRAW-1:0] W_HALF = W_WRAW'(1) <<< (SHIFT_POWER - 1);
   localparam logic signed [W_QRAW-1:0] Q_HALF = W_QRAW'(1) <<< (SHIFT_POWER - 1);
 
@@ -46,7 +46,7 @@ module ib_cfo_est_lane
   // ---------------------------------------------------------------------------
   function automatic z_t clip_z(zraw_t value);
     zraw_t shifted;
-    shifted = value >>> SHIFT_POWER;
+    shifted = value >>> SHIFT_PRODUCT;
     if (shifted > zraw_t'(z_t'({1'b0, {(W_Z - 1) {1'b1}}}))) return {1'b0, {(W_Z - 1) {1'b1}}};
     if (shifted < zraw_t'(z_t'({1'b1, {(W_Z - 1) {1'b0}}}))) return {1'b1, {(W_Z - 1) {1'b0}}};
     return shifted[W_Z-1:0];
@@ -157,7 +157,7 @@ module ib_cfo_est_lane
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  if (W_ZRAW < 2 * W_SYM + 1 || W_QRAW > 64) begin : g_width_check
+  if (W_ZRAW < 2 * W_SYM + 1 || W_QRAW > 64 || SHIFT_PRODUCT < 1) begin : g_width_check
     $error("estimator lane word lengths out of range");
   end
 

@@ -13,7 +13,8 @@ package ib_cfo_pkg;
   localparam int W_Z = 14;  // differential product
   localparam int W_W = 16;  // its square
   localparam int W_Q = 20;  // its fourth power
-  localparam int SHIFT_POWER = 10;  // dropped after every product
+  localparam int SHIFT_POWER = 10;  // dropped after the square and the fourth power
+  localparam int SHIFT_PRODUCT = 2 * LOG2_SYM_UNIT - 6;  // z at 64 per squared grid unit
   localparam int W_WORD_SUM = W_Q + 8;
   localparam int W_ACC = 42;  // interval sum per polarization
   localparam int W_VECTOR = W_ACC + 1;

@@ -60,10 +60,11 @@ package ib_pkg;
   localparam int W_ADC = 6;
   localparam int WE = 10;  // CDC output and equalizer input, per real part
   localparam int W_TAP = 16;  // equalizer tap, per real part
-  localparam int W_SYM = 12;  // symbol after equalizer, CFO and CPR, per real part
+  localparam int W_SYM = 10;  // symbol after equalizer, CFO and CPR, per real part
   localparam int W_LLR = 6;
-  localparam int LOG2_SYM_UNIT = 8;
+  localparam int LOG2_SYM_UNIT = 6;
   localparam int SYM_UNIT = 1 << LOG2_SYM_UNIT;  // 16-QAM levels at +-1, +-3 units
+  localparam int SYM_POWER_SHIFT = 2 * LOG2_SYM_UNIT - 8;  // squared symbol to Q8.8 units
   localparam int W_PHASE = 32;  // NCO phase, turns in Q0.32
   localparam int W_SATWORD = 16;  // saturated components counted in one word
   localparam int W_STAT = 32;  // saturating statistics counters
@@ -79,6 +80,11 @@ package ib_pkg;
   localparam int G_COEF = 16;
   localparam int SKEW_MAX = 15;
   localparam int W_SKEW = 4;
+
+  // Decision error and decided power of one symbol, squared symbol LSBs
+  localparam int SYM_ERR_MAX = (1 << (W_SYM - 1)) - 3 * SYM_UNIT;
+  localparam int W_SYM_ERR_POW = $clog2(2 * SYM_ERR_MAX * SYM_ERR_MAX + 1);
+  localparam int W_SYM_SIG_POW = $clog2(18 * SYM_UNIT * SYM_UNIT + 1);
 
   // ---------------------------------------------------------------------------
   // Dispersion range
@@ -180,6 +186,7 @@ package ib_pkg;
     if (WT < WT_MIN || WT > WT_MAX) ok = 1'b0;
     if (WF < WF_MIN || WF > WF_MAX) ok = 1'b0;
     if (EQ_TAPS < EQ_TAPS_MIN || EQ_TAPS > EQ_TAPS_MAX || EQ_TAPS % 2 == 0) ok = 1'b0;
+    if (W_SYM != LOG2_SYM_UNIT + 4 || SYM_POWER_SHIFT < 1) ok = 1'b0;
     return ok;
   endfunction
 

@@ -24,10 +24,10 @@ module ib_demap_snr
   localparam int LOG2_WINDOW = 4;  // 16 words per window
   localparam int WINDOW = 1 << LOG2_WINDOW;
   localparam int K = WINDOW * S;  // symbols per window and polarization
-  localparam int W_ERR = 22;
-  localparam int W_SIG = 21;
-  localparam int W_WORD = 32;
-  localparam int W_SUM = 34;
+  localparam int W_ERR = W_SYM_ERR_POW;
+  localparam int W_SIG = W_SYM_SIG_POW;
+  localparam int W_SUM = W_ERR + 12;  // K of up to 4095 symbols
+  localparam int W_WORD = W_SUM - 2;
   localparam int W_LENGTH = 6;
   localparam int W_K = $clog2(K + 1);
   localparam int W_DIFF = 20;
@@ -35,7 +35,7 @@ module ib_demap_snr
   localparam int W_RECIP_X = W_K + DM_RECIP_W;
   localparam int DEPTH = 6;  // lane, three tree stages, accumulation
   localparam int ACC = 5;
-  localparam int SCALE_SHIFT = 14;  // bit length with G = K RC(i)
+  localparam int SCALE_SHIFT = 2 * LOG2_SYM_UNIT - 2;  // bit length with G = K RC(i)
   localparam int DB_SHIFT = 16;
 
   localparam logic [15:0] SCALE_ONE = 16'h1000;
@@ -476,6 +476,10 @@ module ib_demap_snr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  if (K >= (1 << (W_SUM - W_ERR)) || S >= (1 << (W_WORD - W_ERR - 1))) begin : g_width_check
+    $error("window sums do not fit their widths");
+  end
+
   // Accumulators move only with a word, and never wrap
   a_acc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

@@ -13,15 +13,15 @@ module ib_demap_snr_lane
 
   input csym_t i_data,
 
-  output logic [21:0] o_err,
-  output logic [20:0] o_sig
+  output logic [W_SYM_ERR_POW-1:0] o_err,
+  output logic [W_SYM_SIG_POW-1:0] o_sig
 );
 
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int W_ERR = 22;
-  localparam int W_SIG = 21;
+  localparam int W_ERR = W_SYM_ERR_POW;
+  localparam int W_SIG = W_SYM_SIG_POW;
   localparam int W_ERROR = W_SYM + 1;
 
   localparam logic signed [W_SYM-1:0] TWO_UNITS = W_SYM'(2) <<< LOG2_SYM_UNIT;
@@ -86,7 +86,7 @@ module ib_demap_snr_lane
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  if (W_ERR < $clog2(2 * 1280 * 1280 + 1) || W_SIG < $clog2(2 * OUTER + 1)) begin : g_width_check
+  if (W_SIG < $clog2(2 * OUTER + 1)) begin : g_width_check
     $error("power word lengths too small");
   end
 
@@ -94,8 +94,8 @@ module ib_demap_snr_lane
   a_error_range :
   assert property (@(posedge i_clk) i_load_error && !$isunknown(
       i_data
-  ) |-> (error[0] <= error_t'(1280)) && (error[0] >= -error_t'(1280)) &&
-      (error[1] <= error_t'(1280)) && (error[1] >= -error_t'(1280)));
+  ) |-> (error[0] <= error_t'(SYM_ERR_MAX)) && (error[0] >= -error_t'(SYM_ERR_MAX)) &&
+      (error[1] <= error_t'(SYM_ERR_MAX)) && (error[1] >= -error_t'(SYM_ERR_MAX)));
 `endif
 
 endmodule

@@ -54,17 +54,21 @@ module ib_eq_adapt
   localparam int NGROUP = (NLEAF + GROUP - 1) / GROUP;
   localparam int W_GRAD = W_TERM + $clog2(NLEAF) + 1;
   localparam int W_FULL = W_GRAD + 2;
-  localparam int SHIFT_LMS = 13 + ($clog2(NGRAD) + 1) / 2;  // 14, 15, 16 at N = 64, 256, 448
+  // 12, 13 and 14 at N = 64, 256 and 448
+  localparam int SHIFT_LMS = LOG2_SYM_UNIT + 5 + ($clog2(NGRAD) + 1) / 2;
   localparam int EST_SHIFT = 10 - $clog2(NGRAD);  // 8, 6, 5 at N = 64, 256, 448
   localparam int W_WORD = 15;  // word count of the check
   localparam int NLAG = TAPS;
   localparam int SING_LAT = 9 + NLAG;
   localparam int W_BUSY = $clog2(NLAG);
   localparam int UPD_LAT = 10;
+  localparam int W_OFFSET = 2 * W_SYM + 2;
+  localparam int W_SPLIT = 2 * W_SYM;
 
   localparam logic [W_TAP-1:0] TAP_ONE = W_TAP'(1) << (W_TAP - 2);
   localparam logic signed [W_FULL-1:0] TAP_MAX = W_FULL'((1 << (W_TAP - 1)) - 1);
   localparam logic signed [W_FULL-1:0] TAP_MIN = -W_FULL'(1 << (W_TAP - 1));
+  localparam logic signed [W_OFFSET-1:0] OFFSET_HALF = W_OFFSET'(1) <<< (SYM_POWER_SHIFT - 1);
 
   // Error modes as reported
   localparam logic [1:0] MODE_CMA = 2'd1;
@@ -115,18 +119,18 @@ module ib_eq_adapt
     end
   end
 
-  // Radius constants, one clock behind the active settings
-  logic signed [2*W_SYM+1:0] offset_r     [4];
-  logic        [2*W_SYM-1:0] split_low_r;
-  logic        [2*W_SYM-1:0] split_high_r;
+  // Radius constants on the squared symbol scale, one clock behind the settings
+  logic signed [W_OFFSET-1:0] offset_r     [4];
+  logic        [ W_SPLIT-1:0] split_low_r;
+  logic        [ W_SPLIT-1:0] split_high_r;
 
   always_ff @(posedge i_clk) begin
-    offset_r[0] <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.cma_r2, 8'h00});
+    offset_r[0] <= OFFSET_HALF - (W_OFFSET'(cfg_r.cma_r2) <<< SYM_POWER_SHIFT);
     for (int j = 0; j < 3; j++) begin
-      offset_r[j+1] <= (2 * W_SYM + 2)'(128) - (2 * W_SYM + 2)'({cfg_r.rde_r2[j], 8'h00});
+      offset_r[j+1] <= OFFSET_HALF - (W_OFFSET'(cfg_r.rde_r2[j]) <<< SYM_POWER_SHIFT);
     end
-    split_low_r  <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[0]) + (17)'(cfg_r.rde_r2[1]), 7'h00});
-    split_high_r <= (2 * W_SYM)'({(17)'(cfg_r.rde_r2[1]) + (17)'(cfg_r.rde_r2[2]), 7'h00});
+    split_low_r <= (W_SPLIT'(cfg_r.rde_r2[0]) + W_SPLIT'(cfg_r.rde_r2[1])) << (SYM_POWER_SHIFT - 1);
+    split_high_r <= (W_SPLIT'(cfg_r.rde_r2[1]) + W_SPLIT'(cfg_r.rde_r2[2])) << (SYM_POWER_SHIFT - 1);
   end
 
   assign o_offset     = offset_r;

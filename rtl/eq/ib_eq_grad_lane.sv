@@ -25,8 +25,8 @@ module ib_eq_grad_lane
   // Symbols of the seven candidate lanes, as they leave the filter
   input csym_t i_symbols[7][NPOL],
 
-  // Error mode of the word, radius offsets 128 - 256 R (CMA, R0, R1, R2)
-  // and ring limits 128 (R0 + R1), 128 (R1 + R2)
+  // Error mode of the word, radius offsets (CMA, R0, R1, R2) and ring limits
+  // on the scale of the squared symbol
   input logic                      i_rde,
   input logic signed [2*W_SYM+1:0] i_offset    [4],
   input logic        [2*W_SYM-1:0] i_split_low,
@@ -47,7 +47,7 @@ module ib_eq_grad_lane
   localparam int W_Q = W_YU + 1;  // real part of y conj(u)
   localparam int W_P = 2 * W_SYM;  // squared magnitude
   localparam int W_DIFF = W_P + 2;
-  localparam int W_RND = W_DIFF - 8;
+  localparam int W_RND = W_DIFF - SYM_POWER_SHIFT;
   localparam int W_TERM = W_ERR + W_Q;
   localparam int NCAND = 4;  // CMA and three RDE radii
   localparam int W_USQ = 2 * WE;  // squared magnitude of a sample
@@ -187,7 +187,7 @@ module ib_eq_grad_lane
       power[o] = W_P'(square_r[o][0] + square_r[o][1]);
       for (int j = 0; j < NCAND; j++) begin
         diff[o][j]    = W_DIFF'(square_r[o][0]) + W_DIFF'(square_r[o][1]) + i_offset[j];
-        rounded[o][j] = W_RND'(diff[o][j] >>> 8);
+        rounded[o][j] = W_RND'(diff[o][j] >>> SYM_POWER_SHIFT);
         if (rounded[o][j] > W_RND'(ERR_MAX)) begin
           clipped[o][j] = ERR_MAX;
         end else if (rounded[o][j] < W_RND'(ERR_MIN)) begin

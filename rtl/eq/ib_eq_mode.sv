@@ -98,7 +98,7 @@ module ib_eq_mode
   always_ff @(posedge i_clk) begin
     if (i_stage[7]) begin
       for (int p = 0; p < NPOL; p++) begin
-        signal_x_r[p] <= 16'(signal_sum_r[p] >> 10);
+        signal_x_r[p] <= 16'(signal_sum_r[p] >> (SYM_POWER_SHIFT + 2));
         error_x_r[p]  <= (error_scaled[p] > (2 * W_ERR - 10)'(16'hFFFF)) ? 16'hFFFF
                                                                          : 16'(error_scaled[p]);
       end

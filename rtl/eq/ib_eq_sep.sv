@@ -29,7 +29,8 @@ module ib_eq_sep
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int W_Q = 2 * W_SYM - 13;  // p / 2^12 is at most 2046
+  localparam int Q_SHIFT = SYM_POWER_SHIFT + 4;  // 16 per squared level unit
+  localparam int W_Q = 2 * W_SYM - 1 - Q_SHIFT;
   localparam int W_Z = 2 * W_Q;
   localparam int GROUP = 8;
   localparam int NGROUP = (NGRAD + GROUP - 1) / GROUP;
@@ -66,9 +67,9 @@ module ib_eq_sep
         z_r[g]    <= '0;
       end
       for (int g = 0; g < NGRAD; g++) begin
-        q_r[0][g] <= W_Q'(i_power[g][0] >> 12);
-        q_r[1][g] <= W_Q'(i_power[g][1] >> 12);
-        z_r[g]    <= W_Z'(i_power[g][0] >> 12) * W_Z'(i_power[g][1] >> 12);
+        q_r[0][g] <= W_Q'(i_power[g][0] >> Q_SHIFT);
+        q_r[1][g] <= W_Q'(i_power[g][1] >> Q_SHIFT);
+        z_r[g]    <= W_Z'(i_power[g][0] >> Q_SHIFT) * W_Z'(i_power[g][1] >> Q_SHIFT);
       end
     end
   end
@@ -191,7 +192,8 @@ module ib_eq_sep
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= W_COUNT'(WORDS));
 
-  // A word power of at most 2 x 2047^2 keeps every mean inside its field
+  // A word power of at most twice the full-scale square keeps every mean
+  // inside its field
   a_mean_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (q_acc_r[0] >> AVG_SHIFT) < (W_AX'(1) << W_MEAN) && (q_acc_r[1] >> AVG_SHIFT) < (W_AX'(1) << W_MEAN));
