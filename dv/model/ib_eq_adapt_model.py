@@ -24,6 +24,18 @@ NPOL = 2
 WE = 10
 W_SYM = 12
 W_TAP = 16
+W_TAP_OP = 16
+LOG2_SYM_UNIT = W_SYM - 4
+LOG2_IN_UNIT = WE - 4
+TAP_ONE = 1 << (W_TAP - 2)
+
+# Output shift of the filter, and the shifts that bring a squared magnitude
+# to Q8.8 (error factor), to the power average and to the separation sums
+EQ_SHIFT = (W_TAP_OP - 2) - (LOG2_SYM_UNIT - LOG2_IN_UNIT)
+P_SHIFT = 2 * LOG2_SYM_UNIT - 8
+POWER_SHIFT = 2 * LOG2_SYM_UNIT - 6
+SEP_SHIFT = 2 * LOG2_SYM_UNIT - 4
+LMS_BASE = 13 - (8 - LOG2_SYM_UNIT)
 LATENCY = 6
 UPDATE_AT = 10
 POWER_AT = 9
@@ -58,6 +70,14 @@ def saturate(x, width):
     hi = (1 << (width - 1)) - 1
     lo = -(1 << (width - 1))
     return np.clip(x, lo, hi)
+
+
+def tap_operand(taps):
+    """Stored taps to the filter operand, range kept."""
+    drop = W_TAP - W_TAP_OP
+    if drop <= 0:
+        return taps
+    return saturate(round_shift(taps, drop), W_TAP_OP)
 
 
 def trunc_shift(x, k):
@@ -125,7 +145,7 @@ class EqAdapt:
         self.taps_n = eq_taps
         self.c = (eq_taps - 1) // 2
         self.dly = (eq_taps - 1) // 4
-        self.shift_lms = 13 + math.ceil(math.ceil(math.log2(self.g)) / 2)
+        self.shift_lms = LMS_BASE + math.ceil(math.ceil(math.log2(self.g)) / 2)
         self.nlag = eq_taps
         self.sing_lat = 9 + self.nlag
         self.w_est = 2 ** EST_LOG[n]
@@ -137,8 +157,8 @@ class EqAdapt:
     # -------------------------------------------------------------------------
     def spike(self):
         w = np.zeros((4, self.taps_n), dtype=complex)
-        w[0, self.c] = 16384
-        w[3, self.c] = 16384
+        w[0, self.c] = TAP_ONE
+        w[3, self.c] = TAP_ONE
         return w
 
     def window_or_spike(self, load, window):
@@ -247,13 +267,15 @@ class EqAdapt:
         ui = np.stack([self.u[1][idx], self.u[3][idx]])
         acc_r = np.zeros((NPOL, s), dtype=np.int64)
         acc_i = np.zeros((NPOL, s), dtype=np.int64)
+        op_r = tap_operand(self.wr)
+        op_i = tap_operand(self.wi)
         for o in range(NPOL):
             for i in range(NPOL):
                 f = 2 * o + i
-                acc_r[o] += ur[i] @ self.wr[f] - ui[i] @ self.wi[f]
-                acc_i[o] += ui[i] @ self.wr[f] + ur[i] @ self.wi[f]
-        yr_raw = round_shift(acc_r, 12)
-        yi_raw = round_shift(acc_i, 12)
+                acc_r[o] += ur[i] @ op_r[f] - ui[i] @ op_i[f]
+                acc_i[o] += ui[i] @ op_r[f] + ur[i] @ op_i[f]
+        yr_raw = round_shift(acc_r, EQ_SHIFT)
+        yi_raw = round_shift(acc_i, EQ_SHIFT)
         yr = saturate(yr_raw, W_SYM)
         yi = saturate(yi_raw, W_SYM)
         clips = int(np.count_nonzero(yr != yr_raw) + np.count_nonzero(yi != yi_raw))
@@ -274,9 +296,9 @@ class EqAdapt:
     def error_factors(self, y, mode):
         p = np.real(y).astype(np.int64) ** 2 + np.imag(y).astype(np.int64) ** 2
         r0, r1, r2 = (int(v) for v in self.cfg.rde_r2)
-        radius = np.where(2 * p > 256 * (r1 + r2), r2, np.where(2 * p <= 256 * (r0 + r1), r0, r1))
-        d_rde = saturate(round_shift(p - 256 * radius, 8), 16)
-        d_cma = saturate(round_shift(p - 256 * int(self.cfg.cma_r2), 8), 16)
+        radius = np.where(2 * p > (r1 + r2) << P_SHIFT, r2, np.where(2 * p <= (r0 + r1) << P_SHIFT, r0, r1))
+        d_rde = saturate(round_shift(p - (radius << P_SHIFT), P_SHIFT), 16)
+        d_cma = saturate(round_shift(p - (int(self.cfg.cma_r2) << P_SHIFT), P_SHIFT), 16)
         return (d_cma if mode == CMA else d_rde), d_rde, p
 
     def delta(self, word):
@@ -439,7 +461,7 @@ class EqAdapt:
         if start or new_load or write_start or recovery:
             self.sep_reset()
         elif kept10:
-            q = w10.p >> 12
+            q = w10.p >> SEP_SHIFT
             x = np.array([np.sum(q[0]), np.sum(q[1]), np.sum(q[0] * q[1])], dtype=np.int64)
             if self.sep_words < self.w_est:
                 self.sep_acc += x
@@ -450,7 +472,7 @@ class EqAdapt:
         # Power averages at t_k + 9
         if w9 is not None and not w9.discarded and not start:
             p4 = w9.p[:, :4]
-            x_sig = np.sum(p4, axis=1) >> 10
+            x_sig = np.sum(p4, axis=1) >> POWER_SHIFT
             x_err = np.minimum(np.sum(w9.d_rde[:, :4].astype(np.int64) ** 2, axis=1) >> 12, 65535)
             self.acc[0] = self.acc[0] + x_sig - (self.acc[0] >> 4)
             self.acc[1] = self.acc[1] + x_err - (self.acc[1] >> 4)

@@ -37,7 +37,14 @@ NPOL = 2
 WE = 10
 W_SYM = 12
 W_LLR = 6
-SYM_UNIT = 256
+W_TAP = 16
+W_TAP_OP = 16
+
+# The grid unit keeps 8.5 dB of headroom above the outer level at any W_SYM
+LOG2_SYM_UNIT = W_SYM - 4
+SYM_UNIT = 1 << LOG2_SYM_UNIT
+LOG2_IN_UNIT = WE - 4
+TAP_ONE = 1 << (W_TAP - 2)
 
 # -----------------------------------------------------------------------------
 # Fixed point
@@ -198,13 +205,28 @@ class Timing:
 def spike_taps(eq_taps):
     taps = np.zeros((4, eq_taps, 2), dtype=np.int64)
     c = (eq_taps - 1) // 2
-    taps[0, c, 0] = 16384
-    taps[3, c, 0] = 16384
+    taps[0, c, 0] = TAP_ONE
+    taps[3, c, 0] = TAP_ONE
     return taps
 
 
 def eq_delay(eq_taps):
     return (eq_taps - 1) // 4
+
+
+def tap_operand(taps, tap_bits=W_TAP_OP):
+    """Stored W_TAP-bit taps to the filter operand of tap_bits bits, range kept."""
+    taps = np.asarray(taps, dtype=np.int64)
+    drop = W_TAP - tap_bits
+    if drop <= 0:
+        return taps
+    operand, _ = sat(rs(taps, drop), tap_bits)
+    return operand
+
+
+def eq_shift(tap_bits=W_TAP_OP, in_bits=WE):
+    """Output shift of the butterfly sum: operand fraction less the gain to the grid."""
+    return (tap_bits - 2) - (LOG2_SYM_UNIT - (in_bits - 4))
 
 
 def requantize_symbol(acc, shift, w_sym=W_SYM):
@@ -219,12 +241,22 @@ def requantize_symbol(acc, shift, w_sym=W_SYM):
     return y << drop, hit
 
 
-def equalize(re, im, taps, exact=False, shift=12, w_sym=W_SYM):
-    """Half-symbol stream (NPOL, J, 2) and taps (4, T, 2) to symbols (NPOL, J).
+def equalize(re, im, taps, exact=False, shift=None, w_sym=W_SYM, tap_bits=W_TAP_OP,
+             in_bits=WE):
+    """Half-symbol stream (NPOL, J, 2) and stored taps (4, T, 2) to symbols (NPOL, J).
 
-    shift is the output shift, WE + 2 for another equalizer input width.
+    tap_bits is the filter operand width and in_bits the input width. shift
+    overrides the output shift that follows from them. The exact chain takes
+    the stored taps unrounded.
     """
-    taps = np.asarray(taps, dtype=float if exact else np.int64)
+    if exact:
+        taps = np.asarray(taps, dtype=float)
+        if shift is None:
+            shift = eq_shift(W_TAP, in_bits)
+    else:
+        taps = tap_operand(taps, tap_bits)
+        if shift is None:
+            shift = eq_shift(tap_bits, in_bits)
     count_taps = taps.shape[1]
     c = (count_taps - 1) // 2
     d = eq_delay(count_taps)
@@ -390,12 +422,18 @@ def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0, w_sym=W_SYM,
 # -----------------------------------------------------------------------------
 # Demapper
 # -----------------------------------------------------------------------------
+# Metrics are in 1/256 of the grid whatever the symbol scale
+METRIC_SHIFT = 8 - LOG2_SYM_UNIT
+
+
 def sign_metric(v):
-    return np.where(v > 512, -8 * (v - 256), np.where(v < -512, -8 * (v + 256), -4 * v))
+    u = SYM_UNIT
+    m = np.where(v > 2 * u, -8 * (v - u), np.where(v < -2 * u, -8 * (v + u), -4 * v))
+    return m * (1 << METRIC_SHIFT)
 
 
 def inner_metric(v):
-    return 4 * (np.abs(v) - 512)
+    return 4 * (np.abs(v) - 2 * SYM_UNIT) * (1 << METRIC_SHIFT)
 
 
 QUADRANT_SIGNS = np.array([(-1, -1), (1, -1), (1, 1), (-1, 1)], dtype=np.int64)

@@ -19,14 +19,16 @@ import numpy as np
 import cfo_model
 
 BAUD = 60e9
-LEVELS = np.array([-768, -256, 256, 768])
+UNIT = 1 << cfo_model.LOG2_SYM_UNIT
+FULL = 1 << (cfo_model.W_SYM - 1)
+LEVELS = np.array([-3, -1, 1, 3]) * UNIT
 
 
 def estimate_errors(n, words, snr_db, trials, rng):
     """Error of the combined estimate of one interval, in turns per symbol."""
     s = 7 * (n // 2) // 8
     offset = 1e9 / BAUD
-    sigma = math.sqrt(10 * 65536 / 10 ** (snr_db / 10) / 2)
+    sigma = math.sqrt(10 * UNIT**2 / 10 ** (snr_db / 10) / 2)
     errors = []
     for _ in range(trials):
         acc = [0, 0]
@@ -37,7 +39,7 @@ def estimate_errors(n, words, snr_db, trials, rng):
                 a = rng.choice(LEVELS, s) + 1j * rng.choice(LEVELS, s)
                 v = a * np.exp(1j * (2 * np.pi * offset * k + phase[p]))
                 v += sigma * (rng.standard_normal(s) + 1j * rng.standard_normal(s))
-                y = np.clip(np.round(v.real), -2048, 2047) + 1j * np.clip(np.round(v.imag), -2048, 2047)
+                y = np.clip(np.round(v.real), -FULL, FULL - 1) + 1j * np.clip(np.round(v.imag), -FULL, FULL - 1)
                 sr, si = cfo_model.word_sum(y)
                 acc[0] += sr
                 acc[1] += si

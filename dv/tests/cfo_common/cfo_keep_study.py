@@ -44,8 +44,8 @@ def segment_diffs(f_hz, snr_db, s, words, rng):
         x = levels[rng.integers(0, 4, n)] + 1j * levels[rng.integers(0, 4, n)]
         x = x * np.exp(2j * np.pi * (f_hz / BAUD * np.arange(n) + rng.random()))
         x = x + np.sqrt(10 * 10 ** (-snr_db / 10) / 2) * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
-        xr = np.round(256 * x.real).astype(np.int64)
-        xi = np.round(256 * x.imag).astype(np.int64)
+        xr = np.round(cpr_model.SYM_UNIT * x.real).astype(np.int64)
+        xi = np.round(cpr_model.SYM_UNIT * x.imag).astype(np.int64)
         res = cpr_model.run_pol(xr, xi, s, [cpr_model.Settings()] * words)
         nseg = -(-s // cpr_model.WINDOW)
         ends = res["phi"].reshape(words, nseg, s // nseg)[:, :, -1].reshape(-1)

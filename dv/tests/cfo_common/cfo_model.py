@@ -8,6 +8,10 @@ import math
 
 import numpy as np
 
+W_SYM = 12
+LOG2_SYM_UNIT = W_SYM - 4
+# Puts the pair product at 64 per squared grid unit for any symbol width
+Z_SHIFT = 2 * LOG2_SYM_UNIT - 6
 W_ACC = 42
 ITER = 15
 ATAN = [math.floor(2.0 ** 24 * math.atan(2.0 ** -i) / (2 * math.pi) + 0.5) for i in range(ITER)]
@@ -44,8 +48,8 @@ def word_sum(y):
     ui = u.imag.astype(np.int64)
     vr = v.real.astype(np.int64)
     vi = v.imag.astype(np.int64)
-    zr = saturate(round_shift(ur * vr + ui * vi, 10), 14)
-    zi = saturate(round_shift(ui * vr - ur * vi, 10), 14)
+    zr = saturate(round_shift(ur * vr + ui * vi, Z_SHIFT), 14)
+    zi = saturate(round_shift(ui * vr - ur * vi, Z_SHIFT), 14)
     wr = saturate(round_shift(zr * zr - zi * zi, 10), 16)
     wi = saturate(round_shift(2 * zr * zi, 10), 16)
     qr = saturate(round_shift(wr * wr - wi * wi, 10), 20)

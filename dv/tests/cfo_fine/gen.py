@@ -29,9 +29,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import ib_carrier_model as cm  # noqa: E402
 
 NPOL = 2
-W_SYM = 12
+W_SYM = cm.sm.W_SYM
+UNIT = cm.sm.SYM_UNIT
+FULL = 1 << (W_SYM - 1)
 BAUD = 60e9
-LEVELS = np.array([-768, -256, 256, 768])
+LEVELS = np.array([-3, -1, 1, 3]) * UNIT
 
 # Settings of the case, AVG at N = 64 (the load of a 32-word interval is too
 # coarse there for a repeatable start) and at the larger sizes
@@ -87,13 +89,13 @@ def channel(s, rng):
     phase = 2 * np.pi * np.cumsum(freq)
     walk = rng.normal(0.0, math.sqrt(2 * math.pi * LINEWIDTH / BAUD), count)
     phase = phase + np.cumsum(walk) + 0.7
-    sigma = math.sqrt(10 * 65536 / 10 ** (SNR_DB / 10) / 2)
+    sigma = math.sqrt(10 * UNIT**2 / 10 ** (SNR_DB / 10) / 2)
     y = np.zeros((NPOL, count), dtype=complex)
     for p in range(NPOL):
         a = rng.choice(LEVELS, count) + 1j * rng.choice(LEVELS, count)
         noise = sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
         y[p] = a * np.exp(1j * (phase + 1.1 * p)) + noise
-    y = np.clip(np.round(y.real), -2048, 2047) + 1j * np.clip(np.round(y.imag), -2048, 2047)
+    y = np.clip(np.round(y.real), -FULL, FULL - 1) + 1j * np.clip(np.round(y.imag), -FULL, FULL - 1)
     return y.reshape(NPOL, TOTAL_WORDS, s).transpose(1, 0, 2)
 
 
@@ -154,7 +156,7 @@ def write(out, s, avg, words, checks):
             for p in range(NPOL):
                 for k in range(s):
                     for i, v in enumerate((y[p, k].real, y[p, k].imag)):
-                        word |= (int(v) & 0xFFF) << (((p * s + k) * 2 + i) * W_SYM)
+                        word |= (int(v) & ((1 << W_SYM) - 1)) << (((p * s + k) * 2 + i) * W_SYM)
             f.write(f"{word:0{digits}x}\n")
     with open(out / "check.hex", "w") as f:
         for word, expected, offset, tolerance in checks:

@@ -52,13 +52,13 @@ class GuardSchedule(pullin.Schedule):
         k = self.symbol + np.arange(s)
         self.symbol += s
         y = np.zeros((pullin.NPOL, s), dtype=complex)
-        sigma = math.sqrt(10 * 65536 / 10 ** (self.snr_db / 10) / 2)
+        sigma = math.sqrt(10 * pullin.UNIT**2 / 10 ** (self.snr_db / 10) / 2)
         for p in range(pullin.NPOL):
             a = self.rng.choice(pullin.LEVELS, s) + 1j * self.rng.choice(pullin.LEVELS, s)
             rot = np.exp(1j * (2 * np.pi * self.offsets[p] * k + self.phase[p]))
             noise = sigma * (self.rng.standard_normal(s) + 1j * self.rng.standard_normal(s))
             y[p] = self.gains[p] * (a * rot + noise)
-        return np.clip(np.round(y.real), -2048, 2047) + 1j * np.clip(np.round(y.imag), -2048, 2047)
+        return np.clip(np.round(y.real), -pullin.FULL, pullin.FULL - 1) + 1j * np.clip(np.round(y.imag), -pullin.FULL, pullin.FULL - 1)
 
 
 def ghz(value):

@@ -24,10 +24,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "cfo_common"))
 import cfo_model  # noqa: E402
 
 NPOL = 2
-W_SYM = 12
+W_SYM = cfo_model.W_SYM
+UNIT = 1 << cfo_model.LOG2_SYM_UNIT
+FULL = 1 << (W_SYM - 1)
 BAUD = 60e9
 MASK32 = (1 << 32) - 1
-LEVELS = np.array([-768, -256, 256, 768])
+LEVELS = np.array([-3, -1, 1, 3]) * UNIT
 IDLE_BEFORE_RESET = 40
 # Clocks from the last word of an interval to its estimate at the output
 EST_LATENCY = 30
@@ -67,7 +69,7 @@ class Schedule:
         k = self.symbol + np.arange(s)
         self.symbol += s
         y = np.zeros((NPOL, s), dtype=complex)
-        sigma = math.sqrt(10 * 65536 / 10 ** (self.snr_db / 10) / 2)
+        sigma = math.sqrt(10 * UNIT**2 / 10 ** (self.snr_db / 10) / 2)
         for p in range(NPOL):
             a = self.rng.choice(LEVELS, s) + 1j * self.rng.choice(LEVELS, s)
             rot = np.exp(1j * (2 * np.pi * self.offset * k + self.phase[p]))
@@ -78,7 +80,7 @@ class Schedule:
             # 45-degree launch with 45 degrees between the polarizations
             phi = np.exp(1j * np.pi / 4)
             y = np.stack([(y[0] + phi * y[1]) / math.sqrt(2), (-np.conj(phi) * y[0] + y[1]) / math.sqrt(2)])
-        return np.clip(np.round(y.real), -2048, 2047) + 1j * np.clip(np.round(y.imag), -2048, 2047)
+        return np.clip(np.round(y.real), -FULL, FULL - 1) + 1j * np.clip(np.round(y.imag), -FULL, FULL - 1)
 
     def cycle(self, rst_n=1, valid=0, pulses=(), toggle=False):
         if toggle:
@@ -325,7 +327,7 @@ def write(out, sch, freqs, estimates):
             for p in range(NPOL):
                 for k in range(s):
                     for i, v in enumerate((y[p, k].real, y[p, k].imag)):
-                        word |= (int(v) & 0xFFF) << (((p * s + k) * 2 + i) * W_SYM)
+                        word |= (int(v) & ((1 << W_SYM) - 1)) << (((p * s + k) * 2 + i) * W_SYM)
             f.write(f"{word:0{digits}x}\n")
     with open(out / "freq.hex", "w") as f:
         for v in freqs:

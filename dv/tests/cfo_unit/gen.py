@@ -24,6 +24,8 @@ N = 64
 S = 7 * (N // 2) // 8
 NPOL = 2
 W_SYM = 12
+FULL = 1 << (W_SYM - 1)
+CONSTANT = FULL * 700 // 2048
 LATENCY = 7
 MASK = (1 << 32) - 1
 
@@ -71,11 +73,12 @@ def build(seed):
                 state["epoch"] ^= 1
             valid = 1 if first else int(rng.random() < duty)
             if kind == "full":
-                data = rng.choice([-2048, 2047], (NPOL, S)) + 1j * rng.choice([-2048, 2047], (NPOL, S))
+                data = rng.choice([-FULL, FULL - 1], (NPOL, S)) + 1j * rng.choice([-FULL, FULL - 1], (NPOL, S))
             elif kind == "constant":
-                data = np.full((NPOL, S), 700 + 0j)
+                data = np.full((NPOL, S), CONSTANT + 0j)
             else:
-                data = rng.integers(-1100, 1100, (NPOL, S)) + 1j * rng.integers(-1100, 1100, (NPOL, S))
+                bound = FULL * 1100 // 2048
+                data = rng.integers(-bound, bound, (NPOL, S)) + 1j * rng.integers(-bound, bound, (NPOL, S))
             fields = []
             for p in range(NPOL):
                 for k in range(S):
@@ -139,7 +142,7 @@ def checks(cycles, freqs, results):
     steps = []
     previous = None
     for yr, yi, _, t, _ in results:
-        if cycles[t]["select"] != 0 or cycles[t]["flags"] != 1 or not np.all(cycles[t]["data"] == 700):
+        if cycles[t]["select"] != 0 or cycles[t]["flags"] != 1 or not np.all(cycles[t]["data"] == CONSTANT):
             previous = None
             continue
         angle = np.unwrap(np.angle(yr[0] + 1j * yi[0]))

@@ -118,8 +118,9 @@ def case_bypass(s_word):
     for w in (5, 37, 66, 100):
         for p in range(2):
             lanes = rng.choice(s_word, 6, replace=False) + w * s_word
-            x[p][0][lanes] = rng.choice([-2048, 2047], 6)
-            x[p][1][lanes] = rng.choice([-2048, 2047], 6)
+            full = 1 << (m.W_SYM - 1)
+            x[p][0][lanes] = rng.choice([-full, full - 1], 6)
+            x[p][1][lanes] = rng.choice([-full, full - 1], 6)
     normal = m.Settings(0, 48, 0x7777)
     fixed_a = m.Settings(1, 48, 0x1234)
     fixed_b = m.Settings(1, 200, 0xE00F)

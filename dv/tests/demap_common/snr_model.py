@@ -11,9 +11,11 @@ import math
 
 import numpy as np
 
-UNIT = 256
+W_SYM = 12
+LOG2_UNIT = W_SYM - 4
+UNIT = 1 << LOG2_UNIT
 WINDOW = 16
-W_SUM = 34
+W_SUM = 2 * W_SYM + 10
 W_LLR = 6
 
 LG = [math.floor(4096 * math.log2(1 + (i + 0.5) / 256) + 0.5) for i in range(256)]
@@ -59,13 +61,19 @@ def _corr_entry(j, xs, cs):
     return math.floor(256 * max(float(np.interp(m, xs, cs)), 0.0) + 0.5)
 
 
+# The error power is in squared symbol LSBs, so the bit length at which the
+# scale 2 / E needs no shift follows the grid unit. Metrics are in 1/256 of
+# the grid whatever the unit.
+SCALE_POINT = 2 * LOG2_UNIT - 2
+METRIC_SHIFT = 8 - LOG2_UNIT
+
 CR = [_corr_entry(j, *_curve()) for j in range(CORR_SIZE)]
 CF = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in CR]
 
 
 def decisions(v):
     v = np.asarray(v, dtype=np.int64)
-    return np.where(v >= 512, 768, np.where(v >= 0, 256, np.where(v >= -512, -256, -768)))
+    return np.where(v >= 2 * UNIT, 3 * UNIT, np.where(v >= 0, UNIT, np.where(v >= -2 * UNIT, -UNIT, -3 * UNIT)))
 
 
 def powers(y):
@@ -113,7 +121,7 @@ def scale(psum, esum, k):
     else:
         b, i = normalize(esum)
         x = k * RC[i]
-        g = min(round_shift(x, b - 14) if b > 14 else x << (14 - b), 65535)
+        g = min(round_shift(x, b - SCALE_POINT) if b > SCALE_POINT else x << (SCALE_POINT - b), 65535)
     return round_shift(g * CF[step(psum, esum)], 15)
 
 
@@ -156,7 +164,7 @@ def plain_llrs(y, g):
         v = np.asarray(comp, dtype=np.int64)
         sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
         inner = 4 * (np.abs(v) - 2 * UNIT)
-        for b, m in enumerate((sign, inner)):
+        for b, m in enumerate((sign << METRIC_SHIFT, inner << METRIC_SHIFT)):
             x = (m * g + (1 << 19)) >> 20
             lo, hi = -(1 << (W_LLR - 1)), (1 << (W_LLR - 1)) - 1
             clips += int(np.count_nonzero((x < lo) | (x > hi)))

@@ -24,10 +24,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "demap_common"))
 import snr_model  # noqa: E402
 
 NPOL = 2
-W_SYM = 12
+W_SYM = snr_model.W_SYM
 W_LLR = 6
 LATENCY = 5
-LEVELS = np.array([-768, -256, 256, 768])
+UNIT = snr_model.UNIT
+FULL = 1 << (W_SYM - 1)
+LEVELS = np.array([-3, -1, 1, 3]) * UNIT
 TOLERANCE_DB = 0.5
 GAUSSIAN_FROM_DB = 14.0
 # Clocks from the last word of a window to its estimate at the output
@@ -45,12 +47,12 @@ def build(n, seed):
     state = dict(epoch=0, ovr=0, scale=4096, snr=14.0)
 
     def word():
-        sigma = math.sqrt(10 * 65536 / 10 ** (state["snr"] / 10) / 2)
+        sigma = math.sqrt(10 * UNIT**2 / 10 ** (state["snr"] / 10) / 2)
         y = np.zeros((NPOL, s), dtype=complex)
         for p in range(NPOL):
             a = rng.choice(LEVELS, s) + 1j * rng.choice(LEVELS, s)
             v = a + sigma * (rng.standard_normal(s) + 1j * rng.standard_normal(s))
-            y[p] = np.clip(np.round(v.real), -2048, 2047) + 1j * np.clip(np.round(v.imag), -2048, 2047)
+            y[p] = np.clip(np.round(v.real), -FULL, FULL - 1) + 1j * np.clip(np.round(v.imag), -FULL, FULL - 1)
         return y
 
     def add(count, rst_n=1, duty=1.0, toggle=False):
@@ -185,7 +187,7 @@ def main():
             for p in range(NPOL):
                 for k in range(s):
                     for i, v in enumerate((y[p, k].real, y[p, k].imag)):
-                        w |= (int(v) & 0xFFF) << (((p * s + k) * 2 + i) * W_SYM)
+                        w |= (int(v) & ((1 << W_SYM) - 1)) << (((p * s + k) * 2 + i) * W_SYM)
             f.write(f"{w:0{digits}x}\n")
     llr_bits = NPOL * s * 4 * W_LLR
     with open(out / "expect.hex", "w") as f:

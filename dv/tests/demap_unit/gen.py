@@ -26,7 +26,11 @@ NPOL = 2
 W_SYM = 12
 W_LLR = 6
 LATENCY = 5
-UNIT = 256
+UNIT = 1 << (W_SYM - 4)
+FULL = 1 << (W_SYM - 1)
+
+# Metrics are in 1/256 of the grid whatever the symbol scale
+METRIC_SHIFT = 8 - (W_SYM - 4)
 
 # Flag of DM_CTRL.SCALE_OVR: this test programs the scale by register
 SCALE_OVR = 4
@@ -46,7 +50,7 @@ def metrics(v):
     v = np.asarray(v, dtype=np.int64)
     sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
     inner = 4 * (np.abs(v) - 2 * UNIT)
-    return sign, inner
+    return sign << METRIC_SHIFT, inner << METRIC_SHIFT
 
 
 def plain_llrs(x, scale):
@@ -155,7 +159,7 @@ def build(seed):
                 data = np.stack([np.resize(rng.permutation(grid), S) for _ in range(NPOL)]) * UNIT
             elif kind == "noisy":
                 sym = rng.choice(levels, (NPOL, S)) + 1j * rng.choice(levels, (NPOL, S))
-                data = np.round(sym * UNIT + rng.normal(0, 60, (NPOL, S)) + 1j * rng.normal(0, 60, (NPOL, S)))
+                data = np.round(sym * UNIT + rng.normal(0, 60 * UNIT / 256, (NPOL, S)) + 1j * rng.normal(0, 60 * UNIT / 256, (NPOL, S)))
             elif kind == "diff":
                 data = np.zeros((NPOL, S), dtype=np.complex128)
                 bits = []
@@ -168,15 +172,15 @@ def build(seed):
                     if slip is not None and i == 0 and valid and rst_n:
                         turn[slip:] += 1
                         info["slips"][len(cycles)] = slip
-                    data[p] = np.round(sym * 1j ** turn * UNIT + rng.normal(0, 40, S)
-                                       + 1j * rng.normal(0, 40, S))
+                    data[p] = np.round(sym * 1j ** turn * UNIT + rng.normal(0, 40 * UNIT / 256, S)
+                                       + 1j * rng.normal(0, 40 * UNIT / 256, S))
                     bits.append(b)
                 if slip is not None and i == 0 and valid and rst_n:
                     rotation += 1
                 info["diff_bits"][len(cycles)] = bits
             else:
-                data = rng.integers(-2048, 2048, (NPOL, S)) + 1j * rng.integers(-2048, 2048, (NPOL, S))
-            data = np.clip(data.real, -2048, 2047) + 1j * np.clip(data.imag, -2048, 2047)
+                data = rng.integers(-FULL, FULL, (NPOL, S)) + 1j * rng.integers(-FULL, FULL, (NPOL, S))
+            data = np.clip(data.real, -FULL, FULL - 1) + 1j * np.clip(data.imag, -FULL, FULL - 1)
             if kind == "grid":
                 info["grid_cycles"].append(len(cycles))
             fields = []

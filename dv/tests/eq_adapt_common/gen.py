@@ -32,7 +32,8 @@ S = 7 * P // 8
 NPOL = 2
 WE = 10
 TAPS_MAX = 21
-IN_UNIT = 64
+IN_UNIT = 1 << em.LOG2_IN_UNIT
+SYM_UNIT = 1 << em.LOG2_SYM_UNIT
 CHAIN_MARGIN_DB = 0.6
 SNR_DB = 20.0
 
@@ -120,7 +121,7 @@ def float_reference(data, cfg, taps=None):
                        cma_r2=cfg.cma_r2 / 256.0, rde_r2=tuple(v / 256.0 for v in cfg.rde_r2),
                        sing_k=cfg.sing_k, sing_thr=cfg.sing_thr / 32768.0)
     u = (data / IN_UNIT).transpose(1, 0, 2, 3).reshape(NPOL, -1)
-    w = None if taps is None else (taps[..., 0] + 1j * taps[..., 1]) / 16384.0
+    w = None if taps is None else (taps[..., 0] + 1j * taps[..., 1]) / em.TAP_ONE
     y, trace = lm.equalizer(u, lc, taps=w)
     z = np.stack([lm.blind_phase(lm.normalize_gain(y[p])) for p in range(NPOL)])
     return z, trace
@@ -211,7 +212,7 @@ def design_snr(snaps, first, last):
     yi = np.concatenate([o[1] for o in ys], axis=1)
     out = []
     for p in range(NPOL):
-        z = (yr[p] + 1j * yi[p]) / 256.0
+        z = (yr[p] + 1j * yi[p]) / SYM_UNIT
         theta = np.angle(-np.sum(z ** 4)) / 4
         z = lm.normalize_gain(z * np.exp(-1j * theta))
         out.append(lm.dd_snr(z))
@@ -224,7 +225,7 @@ def float_snr(z, first_word, last_word):
 
 
 def tap_energy(taps):
-    t = taps.astype(float) / 16384.0
+    t = taps.astype(float) / em.TAP_ONE
     return float(np.sum(t ** 2))
 
 
@@ -239,8 +240,8 @@ def base_cfg(**kw):
 def spike_window():
     w = np.zeros((4, ARGS.taps, 2), dtype=np.int64)
     c = (ARGS.taps - 1) // 2
-    w[0, c, 0] = 16384
-    w[3, c, 0] = 16384
+    w[0, c, 0] = em.TAP_ONE
+    w[3, c, 0] = em.TAP_ONE
     return w
 
 
@@ -432,7 +433,8 @@ def write(sc, snaps, out):
             if c["data"] is not None:
                 f.write(hexline(data_word(c["data"]), data_bits) + "\n")
             else:
-                junk = rng.integers(-512, 512, size=(NPOL, S, 2)) + 1j * rng.integers(-512, 512, size=(NPOL, S, 2))
+                half = 1 << (WE - 1)
+                junk = rng.integers(-half, half, size=(NPOL, S, 2)) + 1j * rng.integers(-half, half, size=(NPOL, S, 2))
                 f.write(hexline(data_word(junk), data_bits) + "\n")
     with open(out / "exp_taps.hex", "w") as f:
         for s in snaps:

@@ -13,8 +13,8 @@ module tb_eq_adapt;
   localparam int MAX_CYCLES = 9000;
   localparam bit FEED_WORDS = 1'b0;
   localparam int MAX_CHK = 32;
-  localparam real TAP_ONE = 16384.0;
-  localparam real SYM_ONE = 256.0;
+  localparam real TAP_ONE = real'(1 << (W_TAP - 2));
+  localparam real SYM_ONE = real'(SYM_UNIT);
 
   `include "ib_sym_harness.svh"
 

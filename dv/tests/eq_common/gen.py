@@ -25,13 +25,14 @@ S = 7 * (N // 2) // 8
 NPOL = 2
 WE = 10
 W_TAP = 16
+W_TAP_OP = 16
 W_SYM = 12
 TAPS_MAX = 21
 LATENCY = 6
-SHIFT = 12
-ONE = 1 << 14
-SYM_UNIT = 256
-IN_UNIT = SYM_UNIT // 4
+ONE = 1 << (W_TAP - 2)
+SYM_UNIT = 1 << (W_SYM - 4)
+IN_UNIT = 1 << (WE - 4)
+SHIFT = (W_TAP_OP - 2) - (W_SYM - WE)
 
 
 # -----------------------------------------------------------------------------
@@ -76,9 +77,10 @@ def taps_word(w):
 # Input words, [pol][2S] complex integers
 # -----------------------------------------------------------------------------
 def random_word(rng, full=False):
+    lo, hi = -(1 << (WE - 1)), (1 << (WE - 1)) - 1
     if full:
-        return rng.choice([-512, 511], (NPOL, 2 * S)) + 1j * rng.choice([-512, 511], (NPOL, 2 * S))
-    return rng.integers(-512, 512, (NPOL, 2 * S)) + 1j * rng.integers(-512, 512, (NPOL, 2 * S))
+        return rng.choice([lo, hi], (NPOL, 2 * S)) + 1j * rng.choice([lo, hi], (NPOL, 2 * S))
+    return rng.integers(lo, hi + 1, (NPOL, 2 * S)) + 1j * rng.integers(lo, hi + 1, (NPOL, 2 * S))
 
 
 def qam_word(rng, jones):
@@ -104,6 +106,16 @@ def word_value(word):
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
+def operand(w):
+    """Stored taps to the filter operand, range kept."""
+    drop = W_TAP - W_TAP_OP
+    if drop == 0:
+        return w
+    re, _ = stim.saturate(stim.round_shift(w.real, drop), W_TAP_OP)
+    im, _ = stim.saturate(stim.round_shift(w.imag, drop), W_TAP_OP)
+    return re + 1j * im
+
+
 def active_taps(cycles, tables, taps):
     """Taps used by each valid cycle, by the load rules of the specification."""
     used = {}
@@ -139,7 +151,7 @@ def equalize(cycles, tables, taps):
         u = np.concatenate([cycles[t]["data"] for t in segment], axis=1)
         u = np.concatenate([np.zeros((NPOL, pad)), u], axis=1)
         for k, t in enumerate(segment):
-            w = used[t]
+            w = operand(used[t])
             out = np.zeros((NPOL, S), dtype=np.complex128)
             for o in range(NPOL):
                 acc = np.convolve(u[0], w[2 * o]) + np.convolve(u[1], w[2 * o + 1])
@@ -166,14 +178,15 @@ def equalize(cycles, tables, taps):
 def build(taps, seed):
     rng = np.random.default_rng(seed)
     w_rot, jones = rotation_inverse(taps, 0.6, 0.9)
-    big = np.full((4, taps), 32767 + 32767j)
+    top = (1 << (W_TAP - 1)) - 1
+    big = np.full((4, taps), top + 1j * top)
     tables = [
         spike(taps),                        # 0 identity
         spike(taps, (1, 2)),                # 1 polarization swap
-        random_taps(rng, taps, 1 << 15),    # 2 random, full range
+        random_taps(rng, taps, 1 << (W_TAP - 1)),    # 2 random, full range
         w_rot,                              # 3 inverse of a static rotation
         big,                                # 4 saturating gain
-        random_taps(rng, taps, 1 << 11),    # 5 random, moderate
+        random_taps(rng, taps, 1 << (W_TAP - 5)),    # 5 random, moderate
     ]
     cycles = []
     state = {"epoch": 0}

@@ -261,7 +261,7 @@ def channel_case(sc, tag, words, loop=None, taps=None, backoff=12.0, fe=None, **
     # (interpolator window and the delay of the compensator bank), plus the
     # half code of the load
     start = -(9 + N // 4) + 2.0 ** -9
-    start_taps = None if taps is None else (taps[..., 0] + 1j * taps[..., 1]) / 16384.0
+    start_taps = None if taps is None else (taps[..., 0] + 1j * taps[..., 1]) / em.TAP_ONE
     result = lm.run(x, float_config(loop), window_words=WINDOW_WORDS, input_power=power, start_phase=start,
                     taps=start_taps)
     summary = lm.summary(result, S)
@@ -659,8 +659,8 @@ def scenario_singular(sc):
     for delay in SINGULAR_DELAYS:
         tag = f"sing{delay}"
         window = np.zeros((4, EQ_TAPS, 2), dtype=np.int64)
-        window[0, c, 0] = 16384
-        window[2, c + delay, 0] = 16384
+        window[0, c, 0] = em.TAP_ONE
+        window[2, c + delay, 0] = em.TAP_ONE
         case = channel_case(sc, tag, 2000, loop=loop, taps=window, theta=30.0, phi=20.0, seed=20 + delay)
         recoveries = case["float"]["singular"]
         if recoveries < 1:
@@ -769,7 +769,7 @@ def scenario_leak(sc):
         result = lm.run(lm.adc_stream(adc), float_config(cfg), window_words=WINDOW_WORDS, input_power=power,
                         start_phase=start)
         energy[name] = result["eq"]["energy"]
-    floor = 4 * EQ_TAPS * 2 * (2.0 ** LEAK / 16384) ** 2
+    floor = 4 * EQ_TAPS * 2 * (2.0 ** LEAK / em.TAP_ONE) ** 2
     sc.log["noise.eq_input_power"] = round(power, 3)
     sc.line("rst 8")
     sc.line("load noise_adc.hex")

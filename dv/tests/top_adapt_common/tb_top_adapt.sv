@@ -11,6 +11,7 @@ module tb_top_adapt;
   `include "ib_top_harness.svh"
 
   localparam int SNAP_LEN = 4 * EQ_TAPS;
+  localparam real TAP_ONE = real'(1 << (W_TAP - 2));
   localparam real INNER_PER_LEVEL = 14.0;  // inner-bit LLR per level at DM_SCALE 0x3800
   localparam real ES_16QAM = 10.0;
 
@@ -164,7 +165,7 @@ module tb_top_adapt;
   task automatic check_energy(real maximum);
     real energy = 0.0;
     for (int i = 0; i < SNAP_LEN; i++) begin
-      energy += (real'(snap_re[i]) ** 2 + real'(snap_im[i]) ** 2) / (16384.0 * 16384.0);
+      energy += (real'(snap_re[i]) ** 2 + real'(snap_im[i]) ** 2) / (TAP_ONE * TAP_ONE);
     end
     $display("tb_top_adapt: snapshot tap energy %0.4f, at most %0.4f", energy, maximum);
     check(energy <= maximum, $sformatf("tap energy %0.4f above %0.4f", energy, maximum));

@@ -176,7 +176,7 @@ def train_taps(build, coef, cfg, chan, offset):
     c = (EQ_TAPS - 1) // 2
     n = np.arange(200, count - 40)
     rows = np.concatenate([np.stack([u[pol, 2 * n + c - t] for t in range(EQ_TAPS)], axis=1)
-                           for pol in range(2)], axis=1) / 4096.0
+                           for pol in range(2)], axis=1) / 2.0 ** sm.eq_shift(sm.W_TAP)
     target = chan["points"][(n + offset) % chan["count"]].T * sm.SYM_UNIT
     # The half-symbol samples leave the band edge empty, so a small ridge
     # keeps the taps bounded on a noiseless record.
@@ -189,7 +189,7 @@ def train_taps(build, coef, cfg, chan, offset):
             wi = w[inp * EQ_TAPS:(inp + 1) * EQ_TAPS]
             taps[2 * out + inp, :, 0] = np.round(wi.real)
             taps[2 * out + inp, :, 1] = np.round(wi.imag)
-    assert np.abs(taps).max() < 32768, np.abs(taps).max()
+    assert np.abs(taps).max() < 1 << (sm.W_TAP - 1), np.abs(taps).max()
     return taps
 
 
