@@ -38,7 +38,7 @@ WE = 10
 W_SYM = 12
 W_LLR = 6
 W_TAP = 16
-W_TAP_OP = 16
+W_TAP_OP = 10
 
 # The grid unit keeps 8.5 dB of headroom above the outer level at any W_SYM
 LOG2_SYM_UNIT = W_SYM - 4
