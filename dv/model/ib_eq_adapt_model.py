@@ -22,7 +22,7 @@ import numpy as np
 
 NPOL = 2
 WE = 10
-W_SYM = 12
+W_SYM = 10
 W_TAP = 16
 W_TAP_OP = 10
 LOG2_SYM_UNIT = W_SYM - 4

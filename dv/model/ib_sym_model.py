@@ -35,7 +35,7 @@ import ib_model
 
 NPOL = 2
 WE = 10
-W_SYM = 12
+W_SYM = 10
 W_LLR = 6
 W_TAP = 16
 W_TAP_OP = 10
@@ -422,24 +422,19 @@ def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0, w_sym=W_SYM,
 # -----------------------------------------------------------------------------
 # Demapper
 # -----------------------------------------------------------------------------
-# Metrics are in 1/256 of the grid whatever the symbol scale
-METRIC_SHIFT = 8 - LOG2_SYM_UNIT
-
-
 def sign_metric(v):
     u = SYM_UNIT
-    m = np.where(v > 2 * u, -8 * (v - u), np.where(v < -2 * u, -8 * (v + u), -4 * v))
-    return m * (1 << METRIC_SHIFT)
+    return np.where(v > 2 * u, -8 * (v - u), np.where(v < -2 * u, -8 * (v + u), -4 * v))
 
 
 def inner_metric(v):
-    return 4 * (np.abs(v) - 2 * SYM_UNIT) * (1 << METRIC_SHIFT)
+    return 4 * (np.abs(v) - 2 * SYM_UNIT)
 
 
 QUADRANT_SIGNS = np.array([(-1, -1), (1, -1), (1, 1), (-1, 1)], dtype=np.int64)
 
 
-def demap(re, im, scale=0x1000, diff=False, pol_swap=False, w_llr=W_LLR, llr_shift=20):
+def demap(re, im, scale=0x1000, diff=False, pol_swap=False, w_llr=W_LLR, llr_shift=12 + LOG2_SYM_UNIT):
     """Symbol streams (NPOL, J) to LLRs (NPOL, J, 4) and clip counts per symbol.
 
     w_llr and llr_shift give another LLR width and LSB; the port uses the
@@ -587,7 +582,7 @@ def run_float(build, fe_re, fe_im, coef, cfg, count, reference, eq_taps=15):
 
 def float_llr(z, scale):
     """Max-log LLRs without rounding or saturation, (NPOL, J, 4)."""
-    g = scale / 2.0**20
+    g = scale / 2.0 ** (12 + LOG2_SYM_UNIT)
     return np.stack([sign_metric(z.real) * g, inner_metric(z.real) * g,
                      sign_metric(z.imag) * g, inner_metric(z.imag) * g], axis=-1)
 

@@ -8,7 +8,7 @@ import math
 
 import numpy as np
 
-W_SYM = 12
+W_SYM = 10
 LOG2_SYM_UNIT = W_SYM - 4
 # Puts the pair product at 64 per squared grid unit for any symbol width
 Z_SHIFT = 2 * LOG2_SYM_UNIT - 6

@@ -23,7 +23,7 @@ import stim  # noqa: E402
 N = 64
 S = 7 * (N // 2) // 8
 NPOL = 2
-W_SYM = 12
+W_SYM = 10
 FULL = 1 << (W_SYM - 1)
 CONSTANT = FULL * 700 // 2048
 LATENCY = 7

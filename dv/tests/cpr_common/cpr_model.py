@@ -7,7 +7,7 @@ given per input word as the pending values with the word's epoch bit."""
 
 import numpy as np
 
-W_SYM = 12
+W_SYM = 10
 WINDOW = 32
 HALF = 16
 COARSE = 16

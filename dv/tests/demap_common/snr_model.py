@@ -11,7 +11,7 @@ import math
 
 import numpy as np
 
-W_SYM = 12
+W_SYM = 10
 LOG2_UNIT = W_SYM - 4
 UNIT = 1 << LOG2_UNIT
 WINDOW = 16
@@ -62,10 +62,8 @@ def _corr_entry(j, xs, cs):
 
 
 # The error power is in squared symbol LSBs, so the bit length at which the
-# scale 2 / E needs no shift follows the grid unit. Metrics are in 1/256 of
-# the grid whatever the unit.
+# scale 2 / E needs no shift follows the grid unit
 SCALE_POINT = 2 * LOG2_UNIT - 2
-METRIC_SHIFT = 8 - LOG2_UNIT
 
 CR = [_corr_entry(j, *_curve()) for j in range(CORR_SIZE)]
 CF = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in CR]
@@ -164,8 +162,8 @@ def plain_llrs(y, g):
         v = np.asarray(comp, dtype=np.int64)
         sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
         inner = 4 * (np.abs(v) - 2 * UNIT)
-        for b, m in enumerate((sign << METRIC_SHIFT, inner << METRIC_SHIFT)):
-            x = (m * g + (1 << 19)) >> 20
+        for b, m in enumerate((sign, inner)):
+            x = (m * g + (1 << (11 + LOG2_UNIT))) >> (12 + LOG2_UNIT)
             lo, hi = -(1 << (W_LLR - 1)), (1 << (W_LLR - 1)) - 1
             clips += int(np.count_nonzero((x < lo) | (x > hi)))
             out[:, 2 * d + b] = np.clip(x, lo, hi)

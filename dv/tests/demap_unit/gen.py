@@ -23,14 +23,11 @@ import stim  # noqa: E402
 N = 64
 S = 7 * (N // 2) // 8
 NPOL = 2
-W_SYM = 12
+W_SYM = 10
 W_LLR = 6
 LATENCY = 5
 UNIT = 1 << (W_SYM - 4)
 FULL = 1 << (W_SYM - 1)
-
-# Metrics are in 1/256 of the grid whatever the symbol scale
-METRIC_SHIFT = 8 - (W_SYM - 4)
 
 # Flag of DM_CTRL.SCALE_OVR: this test programs the scale by register
 SCALE_OVR = 4
@@ -50,7 +47,7 @@ def metrics(v):
     v = np.asarray(v, dtype=np.int64)
     sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
     inner = 4 * (np.abs(v) - 2 * UNIT)
-    return sign << METRIC_SHIFT, inner << METRIC_SHIFT
+    return sign, inner
 
 
 def plain_llrs(x, scale):
@@ -60,7 +57,7 @@ def plain_llrs(x, scale):
     for d, comp in enumerate((x.real, x.imag)):
         sign, inner = metrics(comp)
         for b, m in enumerate((sign, inner)):
-            l, c = stim.saturate(stim.round_shift(m * scale, 20), W_LLR)
+            l, c = stim.saturate(stim.round_shift(m * scale, 12 + W_SYM - 4), W_LLR)
             out[:, 2 * d + b] = l
             clips += c
     return out, clips
