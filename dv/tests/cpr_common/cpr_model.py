@@ -7,12 +7,12 @@ given per input word as the pending values with the word's epoch bit."""
 
 import numpy as np
 
-W_SYM = 12
+W_SYM = 10
 WINDOW = 32
 HALF = 16
 COARSE = 16
 FINE = 8
-SYM_UNIT = 256
+SYM_UNIT = 1 << (W_SYM - 4)
 MS = int(np.log2(SYM_UNIT)) - 6
 LEVEL = SYM_UNIT >> MS
 D_MAX = 31

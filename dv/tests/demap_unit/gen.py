@@ -23,10 +23,11 @@ import stim  # noqa: E402
 N = 64
 S = 7 * (N // 2) // 8
 NPOL = 2
-W_SYM = 12
+W_SYM = 10
 W_LLR = 6
 LATENCY = 5
-UNIT = 256
+UNIT = 1 << (W_SYM - 4)
+FULL = 1 << (W_SYM - 1)
 
 # Flag of DM_CTRL.SCALE_OVR: this test programs the scale by register
 SCALE_OVR = 4
@@ -56,7 +57,7 @@ def plain_llrs(x, scale):
     for d, comp in enumerate((x.real, x.imag)):
         sign, inner = metrics(comp)
         for b, m in enumerate((sign, inner)):
-            l, c = stim.saturate(stim.round_shift(m * scale, 20), W_LLR)
+            l, c = stim.saturate(stim.round_shift(m * scale, 12 + W_SYM - 4), W_LLR)
             out[:, 2 * d + b] = l
             clips += c
     return out, clips
@@ -155,7 +156,7 @@ def build(seed):
                 data = np.stack([np.resize(rng.permutation(grid), S) for _ in range(NPOL)]) * UNIT
             elif kind == "noisy":
                 sym = rng.choice(levels, (NPOL, S)) + 1j * rng.choice(levels, (NPOL, S))
-                data = np.round(sym * UNIT + rng.normal(0, 60, (NPOL, S)) + 1j * rng.normal(0, 60, (NPOL, S)))
+                data = np.round(sym * UNIT + rng.normal(0, 60 * UNIT / 256, (NPOL, S)) + 1j * rng.normal(0, 60 * UNIT / 256, (NPOL, S)))
             elif kind == "diff":
                 data = np.zeros((NPOL, S), dtype=np.complex128)
                 bits = []
@@ -168,15 +169,15 @@ def build(seed):
                     if slip is not None and i == 0 and valid and rst_n:
                         turn[slip:] += 1
                         info["slips"][len(cycles)] = slip
-                    data[p] = np.round(sym * 1j ** turn * UNIT + rng.normal(0, 40, S)
-                                       + 1j * rng.normal(0, 40, S))
+                    data[p] = np.round(sym * 1j ** turn * UNIT + rng.normal(0, 40 * UNIT / 256, S)
+                                       + 1j * rng.normal(0, 40 * UNIT / 256, S))
                     bits.append(b)
                 if slip is not None and i == 0 and valid and rst_n:
                     rotation += 1
                 info["diff_bits"][len(cycles)] = bits
             else:
-                data = rng.integers(-2048, 2048, (NPOL, S)) + 1j * rng.integers(-2048, 2048, (NPOL, S))
-            data = np.clip(data.real, -2048, 2047) + 1j * np.clip(data.imag, -2048, 2047)
+                data = rng.integers(-FULL, FULL, (NPOL, S)) + 1j * rng.integers(-FULL, FULL, (NPOL, S))
+            data = np.clip(data.real, -FULL, FULL - 1) + 1j * np.clip(data.imag, -FULL, FULL - 1)
             if kind == "grid":
                 info["grid_cycles"].append(len(cycles))
             fields = []
