@@ -15,7 +15,7 @@ module tb_cpr;
   localparam int LATENCY = 29;
   localparam int MAX_WORDS = 256;
   localparam int HALF = 16;
-  localparam real MIN_RADIUS = 300.0;
+  localparam real MIN_RADIUS = 1.171875 * real'(SYM_UNIT);  // grid units, inside the inner ring
   localparam real PI = 3.14159265358979323846;
 
   // ---------------------------------------------------------------------------
