@@ -535,10 +535,11 @@ needs a grid unit of at least 64, which is 10 bits with the same headroom.
 W_LLR is the width of the LLR port, although 5 bits would meet the budget.
 
 The taps are held in this study, so W_TAP is the width of the multiplier
-operand only. A stored tap needs further low bits for the LMS update, set by
-the smallest step size of the equalizer. The scale fraction was measured at
-the operating point only, where the scale is near 9, and its error at the
-lock threshold of 12 dB is not covered.
+operand only. The equalizer builds this operand at the chosen 10 bits
+(W_TAP_OP) by rounding the stored tap, which keeps W_TAP = 16 because the LMS
+update needs its low bits, set by the smallest step size of the equalizer.
+The scale fraction was measured at the operating point only, where the scale
+is near 9, and its error at the lock threshold of 12 dB is not covered.
 
 With every width at its package value the symbol SNR penalty is 0.048 dB and
 the GMI penalty 0.33 dB. With the chosen widths together they are 0.073 dB

@@ -16,12 +16,14 @@ The unit is an array of S identical lanes, one per output symbol position,
 and one shared adaptation module. A lane computes both polarizations of its
 symbol with 16 EQ_TAPS real multipliers and a pipelined adder tree. The
 adaptation module holds the taps and adapts them by a delayed, decimated LMS
-update. The error is the constant modulus (CMA) error during acquisition and
-the radius-directed (RDE) error for 16-QAM after the switch. The adaptation
-module also checks the taps for the singular solution, in which both outputs
-carry the same polarization at any delay, measures the error and signal
-power of each output, tells the CFO estimator when the two outputs are
-separated, and counts the clipped components.
+update. Next to each stored tap it holds the filter operand, the tap rounded
+to the narrower width that the lanes multiply by. The error is the constant
+modulus (CMA) error during acquisition and the radius-directed (RDE) error
+for 16-QAM after the switch. The adaptation module also checks the taps for
+the singular solution, in which both outputs carry the same polarization at
+any delay, measures the error and signal power of each output, tells the CFO
+estimator when the two outputs are separated, and counts the clipped
+components.
 
 After a start the taps take one of nine unitary centre-tap settings, chosen
 from a polarization estimate formed in Stokes space over the first words
@@ -80,6 +82,25 @@ Q2.14, so 16384 is 1.0 and the range is -2.0 to 2.0 - 2^-14. Entry
 used, and ``o_taps`` reads zero beyond them. Filters xx and xy form the X row
 and filters yx and yy the Y row.
 
+The lanes do not multiply by the stored tap but by its filter operand, a
+complex pair of W_TAP_OP-bit (10-bit) two's complement integers in Q2.8, so
+256 is 1.0 and the range is -2.0 to 2.0 - 2^-8. Each part of the operand is
+formed from the same part w of the tap as
+
+.. code-block:: text
+
+   v = saturate(round_shift(w, W_TAP - W_TAP_OP), W_TAP_OP)
+     = saturate(floor((w + 32) / 64), 10)
+
+with round_shift and saturate as in section 3.3. Ties are rounded up, toward
+plus infinity (w = 32 gives 1, w = -32 gives 0 and w = -96 gives -1), and
+only taps of 32736 and above are clipped, to 511. The operand is written in
+the same clock as the tap, by every write of section 4.2, from the value the
+tap takes. The centre spike therefore gives 256, and the starts of section
+5.12 give the rounded values of their table (11585 gives 181, -6270 gives
+-98). The stored taps keep all 16 bits for the LMS update, the singularity
+check and ``o_taps``, and the operand is not visible in any register.
+
 2.3 Radii and powers
 --------------------
 
@@ -111,13 +132,14 @@ n = S k + s - D of the stream, and for output polarization o it is
 .. code-block:: text
 
    A_o(n) = sum over t = 0 .. EQ_TAPS-1 of
-            w_o0(t) u_X(2n + c - t) + w_o1(t) u_Y(2n + c - t)
+            v_o0(t) u_X(2n + c - t) + v_o1(t) u_Y(2n + c - t)
 
-where w_00 is xx, w_01 xy, w_10 yx and w_11 yy, all as integers. The centre
-tap multiplies the on-time sample of symbol n, tap 0 the latest sample and
-tap EQ_TAPS - 1 the earliest. Symbols with n < 0 are formed from the zeros
-ahead of the stream. The delay D is the smallest that keeps the latest sample
-inside the current word, and its values are given in the following table.
+where v_00 is the filter operand (section 2.2) of xx, v_01 of xy, v_10 of yx
+and v_11 of yy, all as integers. The centre tap multiplies the on-time sample
+of symbol n, tap 0 the latest sample and tap EQ_TAPS - 1 the earliest.
+Symbols with n < 0 are formed from the zeros ahead of the stream. The delay D
+is the smallest that keeps the latest sample inside the current word, and its
+values are given in the following table.
 
 =========  ======  =====  =====================================
 EQ_TAPS    c       D      Past samples read per polarization
@@ -137,13 +159,14 @@ Each real part of A is rounded and saturated once:
 
 .. code-block:: text
 
-   y = saturate(round_shift(A, 12), 12)
+   y = saturate(round_shift(A, SHIFT_EQ), 12)
 
-where round_shift(v, k) adds 2^(k-1) and shifts right arithmetically by k
-bits (floor((v + 2^(k-1)) / 2^k)), and saturate(v, b) clips to the range of
-a b-bit two's complement integer. A real part that is clipped counts once in
-``o_sat``, which is the number of clipped real parts of both polarizations in
-the word (0 to 4S). No intermediate value is rounded or can wrap.
+where SHIFT_EQ = W_TAP_OP - 2 - (W_SYM - WE), which is 6, round_shift(v, k)
+adds 2^(k-1) and shifts right arithmetically by k bits (floor((v + 2^(k-1)) /
+2^k)), and saturate(v, b) clips to the range of a b-bit two's complement
+integer. A real part that is clipped counts once in ``o_sat``, which is the
+number of clipped real parts of both polarizations in the word (0 to 4S). No
+intermediate value is rounded or can wrap.
 
 3.4 History
 -----------
@@ -198,9 +221,10 @@ tap c of xx and yy, and zero elsewhere. Every output symbol of the word that
 brings a new epoch is formed with the taps that this word loads, including
 the D symbols whose samples arrived with the previous word.
 
-All taps of all four filters change in the same clock, so ``o_taps``, which
-shows the tap registers, never holds a partly updated set. ``o_taps`` shows
-the taps written at clock t from the clock after t.
+All taps of all four filters change in the same clock, together with their
+filter operands, so neither ``o_taps``, which shows the tap registers, nor
+the lanes ever see a partly updated set. ``o_taps`` shows the taps written at
+clock t from the clock after t.
 
 5 Adaptation
 ============
@@ -673,16 +697,16 @@ below.
 Clock  Stage
 =====  ==================================================================
 1      sample window (current word and history)
-2      real products, 16-bit by 10-bit
+2      real products, 10-bit operand by 10-bit sample
 3      sums of groups of eight leaves (three adder levels)
 4      sums of groups of eight group sums
 5      last addition, shift, saturation
 6      clip count and output register
 =====  ==================================================================
 
-The rounding offset 2^11 enters the tree as one more leaf. Each real output
-has 4 EQ_TAPS + 1 leaves, at most 85, so two group stages leave at most two
-terms for the last addition.
+The rounding offset 2^(SHIFT_EQ - 1) enters the tree as one more leaf. Each
+real output has 4 EQ_TAPS + 1 leaves, at most 85, so two group stages leave
+at most two terms for the last addition.
 
 6.2 Adaptation stages
 ---------------------
@@ -729,17 +753,18 @@ sig_pow       2 x 16   signal power per polarization, Q8.8 (section 5.8)
 8 Assertions
 ============
 
-The filter checks the following properties in simulation: the output valid
-is the input valid delayed by the latency, the sideband travels with its
-word, the history changes only with a valid word and is zero after reset,
-and no unknown value leaves with a valid word. The adaptation module checks
-that the taps change only with a kept valid word, a recovery, a restart or a
-load, that the leakage never raises the magnitude of a tap, that a tap which
-leaves the range is clipped to its limit, and that the taps are stable while
-frozen or held, and that no word updates the taps while a start estimate is
-pending. It also checks that the step gear stays 0 until the first
-input average is complete, that the input average stays in range, and that
-a switch on the error power comes with both signal powers at the floor. The
-singularity check asserts that no check starts before the last lag product of
-the one before. The tap span, the latency and the unitary centre taps of the
-nine starts are checked at elaboration.
+The filter checks the following properties in simulation: the output valid is
+the input valid delayed by the latency, the sideband travels with its word,
+the history changes only with a valid word and is zero after reset, and no
+unknown value leaves with a valid word. The adaptation module checks that the
+taps change only with a kept valid word, a recovery, a restart or a load,
+that the leakage never raises the magnitude of a tap, that a tap which leaves
+the range is clipped to its limit, that every filter operand is the rounded
+value of its stored tap, and that the taps are stable while frozen or held,
+and that no word updates the taps while a start estimate is pending. It also
+checks that the step gear stays 0 until the first input average is complete,
+that the input average stays in range, and that a switch on the error power
+comes with both signal powers at the floor. The singularity check asserts
+that no check starts before the last lag product of the one before. The tap
+span, the latency and the unitary centre taps of the nine starts are checked
+at elaboration.
