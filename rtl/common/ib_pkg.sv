@@ -60,6 +60,7 @@ package ib_pkg;
   localparam int W_ADC = 6;
   localparam int WE = 10;  // CDC output and equalizer input, per real part
   localparam int W_TAP = 16;  // equalizer tap, per real part
+  localparam int W_TAP_OP = 10;  // equalizer filter operand, per real part
   localparam int W_SYM = 12;  // symbol after equalizer, CFO and CPR, per real part
   localparam int W_LLR = 6;
   localparam int LOG2_SYM_UNIT = 8;
@@ -127,6 +128,9 @@ package ib_pkg;
     logic signed [W_SYM-1:0] im;
     logic signed [W_SYM-1:0] re;
   } csym_t;
+
+  // Equalizer filter operand, real part in index 0
+  typedef logic [1:0][W_TAP_OP-1:0] tap_operand_t;
 
   typedef logic signed [W_LLR-1:0] llr_t;
 

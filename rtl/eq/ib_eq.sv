@@ -143,11 +143,11 @@ module ib_eq
   // Lane s forms symbol s - DELAY of the word, whose on-time sample sits at
   // window index TAIL + 2 (s - DELAY). Tap t multiplies the sample CENTRE - t
   // half-symbols after it.
-  csym_t [NPOL-1:0][    S-1:0]      lane_result;
-  logic  [   S-1:0][ NPOL-1:0][1:0] lane_clip;
-  csym_t [NPOL-1:0][    S-1:0]      result;
-  logic  [   S-1:0][ NPOL-1:0][1:0] clip;
-  logic  [     1:0][W_TAP-1:0]      lane_taps   [2*NPOL][EQ_TAPS];
+  csym_t        [NPOL-1:0][   S-1:0]      lane_result;
+  logic         [   S-1:0][NPOL-1:0][1:0] lane_clip;
+  csym_t        [NPOL-1:0][   S-1:0]      result;
+  logic         [   S-1:0][NPOL-1:0][1:0] clip;
+  tap_operand_t                           lane_operands[2*NPOL][EQ_TAPS];
 
   for (genvar s = 0; s < S; s++) begin : g_lane
     ce_t              samples_nxt[NPOL][EQ_TAPS];
@@ -166,7 +166,7 @@ module ib_eq
       .i_load_group  (valid_r[1]),
       .i_load_block  (valid_r[2]),
       .i_samples_nxt (samples_nxt),
-      .i_taps        (lane_taps),
+      .i_operands    (lane_operands),
       .o_data        (lane_data),
       .o_clip        (lane_clip[s])
     );
@@ -273,7 +273,7 @@ module ib_eq
     .o_offset    (offset),
     .o_split_low (split_low),
     .o_split_high(split_high),
-    .o_lane_taps (lane_taps),
+    .o_operands  (lane_operands),
     .o_taps      (o_taps),
     .o_sts       (o_sts)
   );

@@ -38,9 +38,9 @@ module ib_eq_adapt
   output logic        [     2*W_SYM-1:0] o_split_high,
 
   // Taps to the lanes and to the register side
-  output logic     [1:0][W_TAP-1:0] o_lane_taps[2*NPOL][TAPS],
-  output eq_taps_t                  o_taps,
-  output eq_sts_t                   o_sts
+  output tap_operand_t o_operands[2*NPOL][TAPS],
+  output eq_taps_t     o_taps,
+  output eq_sts_t      o_sts
 );
 
   // ---------------------------------------------------------------------------
@@ -65,6 +65,14 @@ module ib_eq_adapt
   localparam logic [W_TAP-1:0] TAP_ONE = W_TAP'(1) << (W_TAP - 2);
   localparam logic signed [W_FULL-1:0] TAP_MAX = W_FULL'((1 << (W_TAP - 1)) - 1);
   localparam logic signed [W_FULL-1:0] TAP_MIN = -W_FULL'(1 << (W_TAP - 1));
+
+  // Filter operand rounding
+  localparam int OP_DROP = W_TAP - W_TAP_OP;
+  localparam int W_ROUND = W_FULL + 1;
+  localparam int W_ROUNDED = W_ROUND - OP_DROP;
+  localparam logic signed [W_ROUND-1:0] OP_HALF = W_ROUND'(1) <<< (OP_DROP - 1);
+  localparam logic signed [W_ROUNDED-1:0] OP_MAX = W_ROUNDED'((1 << (W_TAP_OP - 1)) - 1);
+  localparam logic signed [W_ROUNDED-1:0] OP_MIN = -W_ROUNDED'(1 << (W_TAP_OP - 1));
 
   // Error modes as reported
   localparam logic [1:0] MODE_CMA = 2'd1;
@@ -311,15 +319,23 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Tap update
   // ---------------------------------------------------------------------------
-  tap_t                     taps_r     [NFILTER] [TAPS];
-  tap_t                     spike      [NFILTER] [TAPS];
-  tap_t                     window_taps[NFILTER] [TAPS];
-  tap_t                     updated    [NFILTER] [TAPS];
-  tap_t                     orthogonal [NFILTER] [TAPS];
-  tap_t                     chosen     [NFILTER] [TAPS];
-  tap_t                     centre     [NFILTER];
-  logic signed [W_FULL-1:0] tap_full   [NFILTER] [TAPS] [2];
-  logic signed [ W_TAP-1:0] leak       [NFILTER] [TAPS] [2];
+  tap_t                      taps_r             [NFILTER] [TAPS];
+  tap_t                      spike              [NFILTER] [TAPS];
+  tap_t                      window_taps        [NFILTER] [TAPS];
+  tap_t                      updated            [NFILTER] [TAPS];
+  tap_t                      orthogonal         [NFILTER] [TAPS];
+  tap_t                      chosen             [NFILTER] [TAPS];
+  tap_t                      centre             [NFILTER];
+  logic signed  [W_FULL-1:0] tap_full           [NFILTER] [TAPS] [2];
+  logic signed  [ W_TAP-1:0] leak               [NFILTER] [TAPS] [2];
+  tap_operand_t              operands_r         [NFILTER] [TAPS];
+  tap_operand_t              updated_operands   [NFILTER] [TAPS];
+  tap_operand_t              rewritten_operands [NFILTER] [TAPS];
+  tap_operand_t              window_operands    [NFILTER] [TAPS];
+  tap_operand_t              spike_operands     [NFILTER] [TAPS];
+  tap_operand_t              chosen_operands    [NFILTER] [TAPS];
+  tap_operand_t              orthogonal_operands[NFILTER] [TAPS];
+  tap_t                      rewritten          [NFILTER] [TAPS];
 
   function automatic logic [W_TAP-1:0] negate(input logic [W_TAP-1:0] value);
     logic signed [W_TAP:0] wide;
@@ -340,6 +356,14 @@ module ib_eq_adapt
     return floor + W_TAP'(value[W_TAP-1] && (lost != '0));
   endfunction
 
+  function automatic logic [W_TAP_OP-1:0] operand_of(input logic signed [W_ROUND-1:0] value);
+    logic signed [W_ROUNDED-1:0] rounded;
+    rounded = W_ROUNDED'((value + OP_HALF) >>> OP_DROP);
+    if (rounded > OP_MAX) return OP_MAX[W_TAP_OP-1:0];
+    if (rounded < OP_MIN) return OP_MIN[W_TAP_OP-1:0];
+    return rounded[W_TAP_OP-1:0];
+  endfunction
+
   always_comb begin
     for (int f = 0; f < NFILTER; f++) begin
       for (int t = 0; t < TAPS; t++) begin
@@ -356,6 +380,11 @@ module ib_eq_adapt
           end else begin
             updated[f][t][r] = tap_full[f][t][r][W_TAP-1:0];
           end
+
+          // Round the unclipped sum, which gives the operand of the clipped
+          // tap because any clipped tap rounds to the operand limit. The
+          // rounder then runs beside the tap saturation and not after it.
+          updated_operands[f][t][r] = operand_of(W_ROUND'(tap_full[f][t][r]));
         end
       end
     end
@@ -382,21 +411,51 @@ module ib_eq_adapt
 
   assign update_fire = live_r[UPD_LAT-1] && !discard && !hold;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      taps_r <= i_cfg.load_taps ? window_taps : spike;
-    end else if (restart) begin
-      taps_r <= load_flag ? window_taps : spike;
-    end else if (load) begin
-      if (i_cfg.load_taps) begin
-        taps_r <= window_taps;
+  // Operands of every tap source, rounded ahead of the source select so
+  // that the rounders do not wait for the event decode
+  always_comb begin
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        for (int r = 0; r < 2; r++) begin
+          window_operands[f][t][r]     = operand_of(W_ROUND'($signed(window_taps[f][t][r])));
+          spike_operands[f][t][r]      = operand_of(W_ROUND'($signed(spike[f][t][r])));
+          chosen_operands[f][t][r]     = operand_of(W_ROUND'($signed(chosen[f][t][r])));
+          orthogonal_operands[f][t][r] = operand_of(W_ROUND'($signed(orthogonal[f][t][r])));
+        end
       end
+    end
+  end
+
+  // Rewritten taps, in falling priority. A load without the tap window
+  // leaves the taps alone, and rewrite is then low.
+  always_comb begin
+    if (!i_rst_n) begin
+      rewritten          = i_cfg.load_taps ? window_taps : spike;
+      rewritten_operands = i_cfg.load_taps ? window_operands : spike_operands;
+    end else if (restart) begin
+      rewritten          = load_flag ? window_taps : spike;
+      rewritten_operands = load_flag ? window_operands : spike_operands;
+    end else if (load) begin
+      rewritten          = window_taps;
+      rewritten_operands = window_operands;
     end else if (start_fire) begin
-      taps_r <= chosen;
-    end else if (sing_fire) begin
-      taps_r <= orthogonal;
+      rewritten          = chosen;
+      rewritten_operands = chosen_operands;
+    end else begin
+      rewritten          = orthogonal;
+      rewritten_operands = orthogonal_operands;
+    end
+  end
+
+  // Taps and filter operands. The update is never due in a clock with a
+  // load, because the load discards the words in flight.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || rewrite) begin
+      taps_r     <= rewritten;
+      operands_r <= rewritten_operands;
     end else if (update_fire) begin
-      taps_r <= updated;
+      taps_r     <= updated;
+      operands_r <= updated_operands;
     end
   end
 
@@ -409,7 +468,7 @@ module ib_eq_adapt
     end
   end
 
-  assign o_lane_taps = taps_r;
+  assign o_operands = operands_r;
 
   // ---------------------------------------------------------------------------
   // Singularity check
@@ -559,13 +618,34 @@ module ib_eq_adapt
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [  UPD_LAT:0]           out_of_reset_r;
-  logic                         leak_ok;
-  logic                         clip_ok;
-  tap_t [NFILTER-1:0][TAPS-1:0] taps_flat;
+  logic        [  UPD_LAT:0]           out_of_reset_r;
+  logic                                leak_ok;
+  logic                                clip_ok;
+  logic                                operand_ok;
+  logic signed [ W_TAP_OP:0]           expected;
+  tap_t        [NFILTER-1:0][TAPS-1:0] taps_flat;
 
   always_ff @(posedge i_clk) begin
     out_of_reset_r <= {out_of_reset_r[UPD_LAT-1:0], i_rst_n};
+  end
+
+  // Operand from the kept bits plus the first dropped bit, with the one
+  // value that rounds past the top clipped back
+  always_comb begin
+    operand_ok = 1'b1;
+    expected   = '0;
+    for (int f = 0; f < NFILTER; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        for (int r = 0; r < 2; r++) begin
+          expected = (W_TAP_OP + 1)'($signed(taps_r[f][t][r][W_TAP-1:OP_DROP])) +
+              (W_TAP_OP + 1)'(taps_r[f][t][r][OP_DROP-1]);
+          if (expected == (W_TAP_OP + 1)'(1 << (W_TAP_OP - 1))) begin
+            expected = expected - 1'b1;
+          end
+          operand_ok &= (operands_r[f][t][r] == expected[W_TAP_OP-1:0]);
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -645,6 +725,9 @@ module ib_eq_adapt
 
   a_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(singular_r && $past(singular_r)));
+
+  a_operand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) operand_ok);
 
   a_known_taps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(taps_flat));

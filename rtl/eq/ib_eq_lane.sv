@@ -13,9 +13,9 @@ module ib_eq_lane
   input logic i_load_block,
 
   // Sample under tap t of each input polarization on the next clock, and
-  // the taps
-  input ce_t                   i_samples_nxt[  NPOL][EQ_TAPS],
-  input logic [1:0][W_TAP-1:0] i_taps       [2*NPOL][EQ_TAPS],
+  // the filter operands
+  input ce_t          i_samples_nxt[  NPOL][EQ_TAPS],
+  input tap_operand_t i_operands   [2*NPOL][EQ_TAPS],
 
   output csym_t [NPOL-1:0]      o_data,
   output logic  [NPOL-1:0][1:0] o_clip
@@ -27,7 +27,7 @@ module ib_eq_lane
   // Sizes come from the package only, so that the lane can be built once as
   // a hierarchical block for every instance.
   localparam int TAPS = EQ_TAPS;
-  localparam int SHIFT = W_TAP - 2 - (W_SYM - WE);
+  localparam int SHIFT = W_TAP_OP - 2 - (W_SYM - WE);
   localparam int NFILTER = 2 * NPOL;
   localparam int NOUT = 2 * NPOL;  // x re, x im, y re, y im
   localparam int NPART = 4;  // real products per complex tap
@@ -35,7 +35,7 @@ module ib_eq_lane
   localparam int GROUP = 8;
   localparam int NGROUP = (NLEAF + GROUP - 1) / GROUP;
   localparam int NBLOCK = (NGROUP + GROUP - 1) / GROUP;
-  localparam int W_PROD = WE + W_TAP;
+  localparam int W_PROD = WE + W_TAP_OP;
   localparam int W_ACC = W_PROD + $clog2(NLEAF);
   localparam int W_SHIFT = W_ACC - SHIFT;
 
@@ -75,13 +75,13 @@ module ib_eq_lane
     for (int f = 0; f < NFILTER; f++) begin
       for (int t = 0; t < TAPS; t++) begin
         prod_nxt[f][t][PART_RR] = W_PROD'(samples_r[f%NPOL][t].re) *
-            W_PROD'($signed(i_taps[f][t][0]));
+            W_PROD'($signed(i_operands[f][t][0]));
         prod_nxt[f][t][PART_II] = W_PROD'(samples_r[f%NPOL][t].im) *
-            W_PROD'($signed(i_taps[f][t][1]));
+            W_PROD'($signed(i_operands[f][t][1]));
         prod_nxt[f][t][PART_RI] = W_PROD'(samples_r[f%NPOL][t].re) *
-            W_PROD'($signed(i_taps[f][t][1]));
+            W_PROD'($signed(i_operands[f][t][1]));
         prod_nxt[f][t][PART_IR] = W_PROD'(samples_r[f%NPOL][t].im) *
-            W_PROD'($signed(i_taps[f][t][0]));
+            W_PROD'($signed(i_operands[f][t][0]));
       end
     end
   end
