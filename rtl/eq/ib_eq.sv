@@ -205,7 +205,7 @@ module ib_eq
         assign grad_window[p][j] = window[p][TAIL+2*(7*g-DELAY)-CENTRE+j];
       end
       for (genvar a = 0; a < 7; a++) begin : g_symbol
-        assign grad_symbols[a][p] = result[p][7*g+a];
+        assign grad_symbols[a][p] = lane_result[p][7*g+a];
       end
     end
 

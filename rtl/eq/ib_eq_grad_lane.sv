@@ -22,7 +22,8 @@ module ib_eq_grad_lane
   input logic [2:0] i_start,
   input ce_t        i_window[NPOL][TAPS+12],
 
-  // Symbols of the seven candidate lanes, as they leave the filter
+  // Symbols of the seven candidate lanes, as they leave the filter lanes and
+  // before the result register of the parent
   input csym_t i_symbols[7][NPOL],
 
   // Error mode of the word, radius offsets 128 - 256 R (CMA, R0, R1, R2)
@@ -70,7 +71,7 @@ module ib_eq_grad_lane
   // Candidate a reads window index 2a + CENTRE - t for tap t.
   ce_t        select_nxt[NPOL] [TAPS];
   ce_t        sample_r  [   4] [NPOL] [TAPS];
-  logic [2:0] start_r   [   4];
+  logic [2:0] start_r   [   3];
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -93,36 +94,59 @@ module ib_eq_grad_lane
     for (int h = 0; h < 3; h++) begin
       if (i_load_hold[h]) begin
         sample_r[h+1] <= sample_r[h];
-        start_r[h+1]  <= start_r[h];
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      if (i_load_hold[h]) begin
+        start_r[h+1] <= start_r[h];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Symbol select, squares and y conj(u) products
+  // Symbol select
   // ---------------------------------------------------------------------------
-  csym_t                 symbol    [NPOL];
-  logic signed [W_P-1:0] square_nxt[NPOL] [   2];
-  logic signed [W_P-1:0] square_r  [NPOL] [   2];
-  yu_t                   yu_nxt    [NPOL] [NPOL] [TAPS][4];
-  yu_t                   yu_r      [NPOL] [NPOL] [TAPS][4];
+  // The symbol is selected from the lane outputs in the clock of the result
+  // register and held in a register of its own. The select then stays off
+  // the path from the symbol into the products, which fans out to every tap.
+  csym_t symbol_nxt[NPOL];
+  csym_t symbol_r  [NPOL];
 
   always_comb begin
     for (int o = 0; o < NPOL; o++) begin
-      symbol[o] = i_symbols[0][o];
+      symbol_nxt[o] = i_symbols[0][o];
       for (int a = 1; a < 7; a++) begin
-        if (start_r[3] == 3'(a)) begin
-          symbol[o] = i_symbols[a][o];
+        if (start_r[2] == 3'(a)) begin
+          symbol_nxt[o] = i_symbols[a][o];
         end
       end
-      square_nxt[o][0] = W_P'(symbol[o].re) * W_P'(symbol[o].re);
-      square_nxt[o][1] = W_P'(symbol[o].im) * W_P'(symbol[o].im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_hold[2]) begin
+      symbol_r <= symbol_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Squares and y conj(u) products
+  // ---------------------------------------------------------------------------
+  logic signed [W_P-1:0] square_nxt[NPOL][   2];
+  logic signed [W_P-1:0] square_r  [NPOL][   2];
+  yu_t                   yu_nxt    [NPOL][NPOL] [TAPS][4];
+  yu_t                   yu_r      [NPOL][NPOL] [TAPS][4];
+
+  always_comb begin
+    for (int o = 0; o < NPOL; o++) begin
+      square_nxt[o][0] = W_P'(symbol_r[o].re) * W_P'(symbol_r[o].re);
+      square_nxt[o][1] = W_P'(symbol_r[o].im) * W_P'(symbol_r[o].im);
       for (int i = 0; i < NPOL; i++) begin
         for (int t = 0; t < TAPS; t++) begin
-          yu_nxt[o][i][t][PART_RR] = W_YU'(symbol[o].re) * W_YU'(sample_r[3][i][t].re);
-          yu_nxt[o][i][t][PART_II] = W_YU'(symbol[o].im) * W_YU'(sample_r[3][i][t].im);
-          yu_nxt[o][i][t][PART_IR] = W_YU'(symbol[o].im) * W_YU'(sample_r[3][i][t].re);
-          yu_nxt[o][i][t][PART_RI] = W_YU'(symbol[o].re) * W_YU'(sample_r[3][i][t].im);
+          yu_nxt[o][i][t][PART_RR] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[3][i][t].re);
+          yu_nxt[o][i][t][PART_II] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[3][i][t].im);
+          yu_nxt[o][i][t][PART_IR] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[3][i][t].re);
+          yu_nxt[o][i][t][PART_RI] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[3][i][t].im);
         end
       end
     end
