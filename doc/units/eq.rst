@@ -244,7 +244,8 @@ following table.
 Clock          Step
 =============  ================================================================
 t_k + 1        gradient lanes selected, their samples registered
-t_k + 4        output symbols of the word (lane result)
+t_k + 4        output symbols of the word (lane result), symbols of the gradient
+               lanes selected from the lane outputs
 t_k + 5        squared magnitudes, products y conj(u)
 t_k + 6        error factors d, input power of each lane, mode and gear of the
                word fixed
