@@ -330,12 +330,10 @@ module ib_eq_adapt
   logic signed  [ W_TAP-1:0] leak               [NFILTER] [TAPS] [2];
   tap_operand_t              operands_r         [NFILTER] [TAPS];
   tap_operand_t              updated_operands   [NFILTER] [TAPS];
-  tap_operand_t              rewritten_operands [NFILTER] [TAPS];
   tap_operand_t              window_operands    [NFILTER] [TAPS];
   tap_operand_t              spike_operands     [NFILTER] [TAPS];
   tap_operand_t              chosen_operands    [NFILTER] [TAPS];
   tap_operand_t              orthogonal_operands[NFILTER] [TAPS];
-  tap_t                      rewritten          [NFILTER] [TAPS];
 
   function automatic logic [W_TAP-1:0] negate(input logic [W_TAP-1:0] value);
     logic signed [W_TAP:0] wide;
@@ -426,33 +424,25 @@ module ib_eq_adapt
     end
   end
 
-  // Rewritten taps, in falling priority. A load without the tap window
-  // leaves the taps alone, and rewrite is then low.
-  always_comb begin
-    if (!i_rst_n) begin
-      rewritten          = i_cfg.load_taps ? window_taps : spike;
-      rewritten_operands = i_cfg.load_taps ? window_operands : spike_operands;
-    end else if (restart) begin
-      rewritten          = load_flag ? window_taps : spike;
-      rewritten_operands = load_flag ? window_operands : spike_operands;
-    end else if (load) begin
-      rewritten          = window_taps;
-      rewritten_operands = window_operands;
-    end else if (start_fire) begin
-      rewritten          = chosen;
-      rewritten_operands = chosen_operands;
-    end else begin
-      rewritten          = orthogonal;
-      rewritten_operands = orthogonal_operands;
-    end
-  end
-
-  // Taps and filter operands. The update is never due in a clock with a
-  // load, because the load discards the words in flight.
+  // Taps and filter operands
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || rewrite) begin
-      taps_r     <= rewritten;
-      operands_r <= rewritten_operands;
+    if (!i_rst_n) begin
+      taps_r     <= i_cfg.load_taps ? window_taps : spike;
+      operands_r <= i_cfg.load_taps ? window_operands : spike_operands;
+    end else if (restart) begin
+      taps_r     <= load_flag ? window_taps : spike;
+      operands_r <= load_flag ? window_operands : spike_operands;
+    end else if (load) begin
+      if (i_cfg.load_taps) begin
+        taps_r     <= window_taps;
+        operands_r <= window_operands;
+      end
+    end else if (start_fire) begin
+      taps_r     <= chosen;
+      operands_r <= chosen_operands;
+    end else if (sing_fire) begin
+      taps_r     <= orthogonal;
+      operands_r <= orthogonal_operands;
     end else if (update_fire) begin
       taps_r     <= updated;
       operands_r <= updated_operands;
@@ -622,7 +612,7 @@ module ib_eq_adapt
   logic                                leak_ok;
   logic                                clip_ok;
   logic                                operand_ok;
-  logic signed [ W_TAP_OP:0]           expected;
+  logic signed [ W_TAP_OP:0]           expected_operand;
   tap_t        [NFILTER-1:0][TAPS-1:0] taps_flat;
 
   always_ff @(posedge i_clk) begin
@@ -632,17 +622,17 @@ module ib_eq_adapt
   // Operand from the kept bits plus the first dropped bit, with the one
   // value that rounds past the top clipped back
   always_comb begin
-    operand_ok = 1'b1;
-    expected   = '0;
+    operand_ok       = 1'b1;
+    expected_operand = '0;
     for (int f = 0; f < NFILTER; f++) begin
       for (int t = 0; t < TAPS; t++) begin
         for (int r = 0; r < 2; r++) begin
-          expected = (W_TAP_OP + 1)'($signed(taps_r[f][t][r][W_TAP-1:OP_DROP])) +
+          expected_operand = (W_TAP_OP + 1)'($signed(taps_r[f][t][r][W_TAP-1:OP_DROP])) +
               (W_TAP_OP + 1)'(taps_r[f][t][r][OP_DROP-1]);
-          if (expected == (W_TAP_OP + 1)'(1 << (W_TAP_OP - 1))) begin
-            expected = expected - 1'b1;
+          if (expected_operand == (W_TAP_OP + 1)'(1 << (W_TAP_OP - 1))) begin
+            expected_operand = expected_operand - 1'b1;
           end
-          operand_ok &= (operands_r[f][t][r] == expected[W_TAP_OP-1:0]);
+          operand_ok &= (operands_r[f][t][r] == expected_operand[W_TAP_OP-1:0]);
         end
       end
     end
