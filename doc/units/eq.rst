@@ -159,14 +159,14 @@ Each real part of A is rounded and saturated once:
 
 .. code-block:: text
 
-   y = saturate(round_shift(A, SHIFT_EQ), 12)
+   y = saturate(round_shift(A, SHIFT_EQ), W_SYM)
 
-where SHIFT_EQ = W_TAP_OP - 2 - (W_SYM - WE), which is 6, round_shift(v, k)
-adds 2^(k-1) and shifts right arithmetically by k bits (floor((v + 2^(k-1)) /
-2^k)), and saturate(v, b) clips to the range of a b-bit two's complement
-integer. A real part that is clipped counts once in ``o_sat``, which is the
-number of clipped real parts of both polarizations in the word (0 to 4S). No
-intermediate value is rounded or can wrap.
+where SHIFT_EQ = W_TAP_OP - 2 - (W_SYM - WE), which is 6 at W_SYM = 12,
+round_shift(v, k) adds 2^(k-1) and shifts right arithmetically by k bits
+(floor((v + 2^(k-1)) / 2^k)), and saturate(v, b) clips to the range of a
+b-bit two's complement integer. A real part that is clipped counts once in
+``o_sat``, which is the number of clipped real parts of both polarizations in
+the word (0 to 4S). No intermediate value is rounded or can wrap.
 
 3.4 History
 -----------
