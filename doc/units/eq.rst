@@ -717,6 +717,10 @@ adder levels. The gradient sum has G_LMS + 1 leaves (with the rounding
 constant) per real part, at most 29, which two stages of groups of eight
 add. The tap update stage holds the two shifters, one three-input addition
 and the saturation, and it is the only stage that reads the taps it writes.
+The filter operands are registered in the same clock as the taps, and the
+lanes read them from that register. The operand of an update is rounded from
+the sum ahead of the tap saturation, in parallel with it, and the operands of
+the other tap sources are rounded ahead of the event select.
 The input power takes one multiplier stage for the squares of the on-time
 samples, one addition per lane, a sum of four lanes and the average, each
 in a stage of its own.
