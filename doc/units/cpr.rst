@@ -82,7 +82,10 @@ SEG           S / NSEG               symbols per segment (28 at every tested siz
 A             256 (SYM_UNIT)         grid unit of the input
 MS            log2(A) - 6            metric shift (2)
 L             A / 2^MS = 64          grid unit after the metric shift
-D_MAX         31                     largest distance per real part
+UT            64                     test phasor unit, 8-bit phasor
+DS            2                      distance shift, log2(L) - 4
+D_MAX         15                     largest distance per real part, 4 bits
+UD            64                     derotation phasor unit, 8-bit phasor
 ============  =====================  ==================================================
 
 S must be a multiple of NSEG, and SEG must lie between 15 and W. Both are
@@ -117,16 +120,19 @@ The metric of symbol x at test phase a (in phase units) is formed as follows,
 with rs(v, k) = floor((v + 2^(k-1)) / 2^k), the package function
 ``round_shift``.
 
-1. The test phasor is Ct(a) = floor(128 cos(2 pi a / 2048) + 0.5) and
-   St(a) = floor(128 sin(2 pi a / 2048) + 0.5), 9 bits signed.
-2. The rotated components are vr = rs(xr Ct + xi St, 7 + MS) and
-   vi = rs(xi Ct - xr St, 7 + MS).
+1. The test phasor is Ct(a) = floor(64 cos(2 pi a / 2048) + 0.5) and
+   St(a) = floor(64 sin(2 pi a / 2048) + 0.5), 8 bits signed (UT = 64).
+2. The rotated components are vr = rs(xr Ct + xi St, 6 + MS) and
+   vi = rs(xi Ct - xr St, 6 + MS), on the grid unit L.
 3. For each component v, with u = \|v\|, the distance to the nearest level is
    e = \|u - L\| when u < 2L and e = \|u - 3L\| otherwise.
-4. The clipped distance is d = min(floor(e / 2), D_MAX), 5 bits.
-5. The metric is m = dr^2 + di^2, at most 1922, 11 bits.
+4. The clipped distance is d = min(floor(e / 4), D_MAX), 4 bits. The shift
+   DS = 2 drops the low bits of e with truncation, and D_MAX = 15 clips it.
+5. The metric is m = dr^2 + di^2, at most 450, 9 bits.
 
-A zero symbol has the metric 1922 at every test phase.
+A zero symbol has the metric 450 at every test phase. The products of step 2
+are W_SYM + 8 bits wide and their sum W_SYM + 9 bits, so no step saturates
+except the clip of step 4.
 
 2.3 Segments and coarse search
 ------------------------------
@@ -138,7 +144,7 @@ t0 + SEG/2.
 
 The coarse test phases are ac(k) = 32k for k = 0 to 15, that is 0 to 84.375
 degrees in steps of 5.625 degrees. The coarse sum Sc(k) is the sum of the
-metrics of the coarse window at ac(k), 16 bits. The coarse winner k* of the
+metrics of the coarse window at ac(k), 14 bits. The coarse winner k* of the
 segment is the k with the smallest Sc(k), the smallest such k on a tie.
 
 2.4 Fine search
@@ -152,7 +158,7 @@ grid spans one coarse step (32 units) either side with a fine step of 10 units
 
 Every symbol from t0 - 15 to t0 + SEG - 1 + 16 (SEG + 31 symbols) is evaluated
 at the eight fine phases of its segment. For each centre c of the segment the
-fine sum Sf(c, j) is the sum of the metrics of its window at af(j), 16 bits.
+fine sum Sf(c, j) is the sum of the metrics of its window at af(j), 14 bits.
 The fine winner j*(c) is the j with the smallest Sf(c, j), the smallest such
 j on a tie.
 
@@ -219,13 +225,14 @@ slip appears in them as a step of 512 units.
 ============
 
 The derotation phasor of an unwrapped phase phi is
-C(phi) = floor(4096 cos(2 pi phi / 2048) + 0.5) and
-S(phi) = floor(4096 sin(2 pi phi / 2048) + 0.5), 14 bits signed. The output
-symbol of centre c with input symbol x is
+C(phi) = floor(64 cos(2 pi phi / 2048) + 0.5) and
+S(phi) = floor(64 sin(2 pi phi / 2048) + 0.5), 8 bits signed (UD = 64). The
+output symbol of centre c with input symbol x is
 
-    yr = sat(rs(xr C + xi S, 12)),  yi = sat(rs(xi C - xr S, 12))
+    yr = sat(rs(xr C + xi S, 6)),  yi = sat(rs(xi C - xr S, 6))
 
-where sat clips to [-2^(W_SYM-1), 2^(W_SYM-1) - 1]. Every clipped real
+where sat clips to [-2^(W_SYM-1), 2^(W_SYM-1) - 1]. The sum is formed at
+W_SYM + 9 bits, so only the final saturation clips. Every clipped real
 component counts one in ``o_sat``, summed over both polarizations and all
 lanes of the word. The design reads C and S from a table of the 128 fine
 phases and a quadrant rotation, which gives the values above for every
