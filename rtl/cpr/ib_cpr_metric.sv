@@ -35,11 +35,11 @@ module ib_cpr_metric
   typedef logic signed [W_ROT-1:0] rot_t;
   typedef logic [W_DIST-1:0] dist_t;
 
-  // Distance of one component to the nearest level, halved and clipped
+  // Distance of one component to the nearest level, scaled and clipped
   function automatic dist_t distance(rot_t value);
     logic [W_MAG-1:0] magnitude;
     logic [W_MAG-1:0] error;
-    logic [W_MAG-1:0] halved;
+    logic [W_MAG-1:0] scaled;
     magnitude = value[W_ROT-1] ? W_MAG'(-value) : W_MAG'(value);
     if (magnitude < W_MAG'(2 * LEVEL)) begin
       error = (magnitude < W_MAG'(LEVEL)) ? W_MAG'(LEVEL) - magnitude : magnitude - W_MAG'(LEVEL);
@@ -47,8 +47,8 @@ module ib_cpr_metric
       error = (magnitude < W_MAG'(3 * LEVEL)) ? W_MAG'(3 * LEVEL) - magnitude
                                               : magnitude - W_MAG'(3 * LEVEL);
     end
-    halved = error >> 1;
-    return (halved > W_MAG'(DIST_MAX)) ? dist_t'(DIST_MAX) : halved[W_DIST-1:0];
+    scaled = error >> DIST_SHIFT;
+    return (scaled > W_MAG'(DIST_MAX)) ? dist_t'(DIST_MAX) : scaled[W_DIST-1:0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -137,6 +137,10 @@ module ib_cpr_metric
 `ifndef SYNTHESIS
   if (MET_SHIFT < 0 || (1 << LOG2_SYM_UNIT) != SYM_UNIT) begin : g_unit_check
     $error("symbol unit must be a power of two of at least 64");
+  end
+
+  if (DIST_SHIFT < 0 || (1 << $clog2(LEVEL)) != LEVEL) begin : g_shift_check
+    $error("distance wider than the grid unit after the metric shift");
   end
 
   if (W_MET < 2 * W_DIST + 1) begin : g_width_check

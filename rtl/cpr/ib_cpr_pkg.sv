@@ -45,13 +45,14 @@ package ib_cpr_pkg;
   // ---------------------------------------------------------------------------
   // Metric
   // ---------------------------------------------------------------------------
-  localparam int W_TEST = 9;
-  localparam int TEST_FRAC = 7;
+  localparam int W_TEST = 8;
+  localparam int TEST_FRAC = W_TEST - 2;
   localparam int W_TEST_PRODUCT = W_SYM + W_TEST;
   localparam int W_TURN = W_TEST_PRODUCT + 1;
   localparam int ROT_SHIFT = TEST_FRAC + MET_SHIFT;
   localparam int W_ROT = W_TURN - ROT_SHIFT;
-  localparam int W_DIST = 5;
+  localparam int W_DIST = 4;
+  localparam int DIST_SHIFT = $clog2(LEVEL) - W_DIST;
   localparam int DIST_MAX = (1 << W_DIST) - 1;
   localparam int W_MET = 2 * W_DIST + 1;
   localparam int MET_ZERO = 2 * DIST_MAX * DIST_MAX;
@@ -62,8 +63,8 @@ package ib_cpr_pkg;
   // ---------------------------------------------------------------------------
   // Derotation
   // ---------------------------------------------------------------------------
-  localparam int W_DEROT = 14;
-  localparam int DEROT_FRAC = 12;
+  localparam int W_DEROT = 8;
+  localparam int DEROT_FRAC = W_DEROT - 2;
   localparam int W_PRODUCT = W_SYM + W_DEROT + 1;
 
   // ---------------------------------------------------------------------------

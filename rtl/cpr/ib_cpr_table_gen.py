@@ -6,9 +6,10 @@
 
 Phases are in units of 1/2048 turn. A phasor entry is
 floor(U cos(2 pi a / 2048) + 0.5) and the same with sin, for the unit U of
-its table. The script refuses a value within 1e-9 of a rounding tie and
-checks that a quadrant rotation of the fine table gives the phasor of every
-phase it stands for.
+its table, which is a quarter of the signed range of the phasor width. The
+script refuses a value within 1e-9 of a rounding tie and checks that a
+quadrant rotation of the fine table gives the phasor of every phase it
+stands for.
 """
 
 import math
@@ -25,8 +26,10 @@ FINE_STEP = 10
 FINE_OFFSET = -35
 QUARTER = 512
 TURN = 2048
-TEST_UNIT = 128
-DEROT_UNIT = 4096
+W_TEST = 8
+W_DEROT = 8
+TEST_UNIT = 1 << (W_TEST - 2)
+DEROT_UNIT = 1 << (W_DEROT - 2)
 
 PER_LINE = 8
 
@@ -77,6 +80,12 @@ def check_quadrants():
                 raise ValueError(f"quarter table rotation differs at f = {f}, n = {n}")
 
 
+def check_width(name, values, width):
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    if min(values) < low or max(values) > high:
+        raise ValueError(f"{name} does not fit in {width} bits")
+
+
 # -----------------------------------------------------------------------------
 # Text
 # -----------------------------------------------------------------------------
@@ -103,6 +112,9 @@ def main():
     derot = [phasor(fine_phase(k, j), DEROT_UNIT) for k in range(COARSE) for j in range(FINE)]
     quarter_cos = [quantize(math.cos(2.0 * math.pi * f / TURN), DEROT_UNIT) for f in range(QUARTER)]
     quarter_sin = [quantize(math.sin(2.0 * math.pi * f / TURN), DEROT_UNIT) for f in range(QUARTER)]
+    check_width("test phasor", [v for pair in coarse + fine for v in pair], W_TEST)
+    check_width("derotation phasor", [v for pair in derot for v in pair] + quarter_cos + quarter_sin,
+                W_DEROT)
 
     text = [
         "// " + "=" * 77,
