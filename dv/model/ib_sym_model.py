@@ -291,7 +291,6 @@ CPR_NC = 16
 CPR_NF = 8
 CPR_MS = int(math.log2(SYM_UNIT)) - 6
 CPR_L = SYM_UNIT >> CPR_MS
-CPR_DMAX = 31
 
 
 def cpr_phasor(a, scale):
@@ -300,9 +299,9 @@ def cpr_phasor(a, scale):
             round_half_up(scale * np.sin(2 * np.pi * a / 2048)))
 
 
-CPR_PHASOR_BITS = 9
-CPR_DIST_BITS = 5
-CPR_DEROT_BITS = 14
+CPR_PHASOR_BITS = 8
+CPR_DIST_BITS = 4
+CPR_DEROT_BITS = 8
 
 
 def cpr_metric(xr, xi, a, phasor_bits=CPR_PHASOR_BITS, dist_bits=CPR_DIST_BITS):

@@ -15,10 +15,18 @@ FINE = 8
 SYM_UNIT = 256
 MS = int(np.log2(SYM_UNIT)) - 6
 LEVEL = SYM_UNIT >> MS
-D_MAX = 31
 TURN = 2048
 QUARTER = 512
 FINE_STEP_DEG = 10 * 360.0 / TURN
+
+# Phasor units and the clipped distance
+TEST_UNIT = 64
+TEST_SHIFT = int(np.log2(TEST_UNIT)) + MS
+DIST_BITS = 4
+DIST_SHIFT = int(np.log2(LEVEL)) - DIST_BITS
+D_MAX = (1 << DIST_BITS) - 1
+DEROT_UNIT = 64
+DEROT_SHIFT = int(np.log2(DEROT_UNIT))
 
 
 def rs(v, k):
@@ -38,15 +46,14 @@ def phasor(a, unit):
 
 def metric(xr, xi, a):
     """Metric of symbols (xr, xi) at test phases a; broadcasting."""
-    c, s = phasor(a, 128)
-    k = 7 + MS
-    vr = rs(xr * c + xi * s, k)
-    vi = rs(xi * c - xr * s, k)
+    c, s = phasor(a, TEST_UNIT)
+    vr = rs(xr * c + xi * s, TEST_SHIFT)
+    vi = rs(xi * c - xr * s, TEST_SHIFT)
 
     def dist(v):
         u = np.abs(v)
         e = np.where(u < 2 * LEVEL, np.abs(u - LEVEL), np.abs(u - 3 * LEVEL))
-        return np.minimum(e >> 1, D_MAX)
+        return np.minimum(e >> DIST_SHIFT, D_MAX)
 
     dr, di = dist(vr), dist(vi)
     return dr * dr + di * di
@@ -125,10 +132,10 @@ def run_pol(xr, xi, s_word, active):
     bypass = np.array([active[c // s_word].bypass for c in range(len(centres))], bool)
     pb = np.array([((active[c // s_word].phase + 16) >> 5) % TURN for c in range(len(centres))])
     use = np.where(bypass, pb, phi)
-    cc, ss = phasor(use, 4096)
+    cc, ss = phasor(use, DEROT_UNIT)
     xcr, xci = pr[sym(centres)], pi[sym(centres)]
-    yr, clr = sat(rs(xcr * cc + xci * ss, 12))
-    yi, cli = sat(rs(xci * cc - xcr * ss, 12))
+    yr, clr = sat(rs(xcr * cc + xci * ss, DEROT_SHIFT))
+    yi, cli = sat(rs(xci * cc - xcr * ss, DEROT_SHIFT))
     slip &= ~bypass
     return dict(yr=yr, yi=yi, clip=clr.astype(int) + cli.astype(int), slip=slip,
                 phi=phi, raw=raw, step=step, coarse=coarse_win, fine=fine_win,
