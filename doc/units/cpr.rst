@@ -346,10 +346,10 @@ Ramp 0.45 degrees per symbol, phase noise  24 dB   4.09 deg     1.00 deg
 =========================================  ======  ===========  ==========
 
 At 30 dB the worst error of the static and ramp cases comes close to one fine
-step (1.76 degrees), where the estimate of some centres settles on the second-nearest
-fine phase. The metric and phasor widths were set by their penalty at the
-operating SNR of the symbol path (Architecture, section 11), not by this
-error.
+step (1.76 degrees), where the estimate of some centres settles on the
+second-nearest fine phase. The metric and phasor widths were set by their
+penalty at the operating SNR of the symbol path (Architecture, section 11),
+not by this error.
 
 The phase noise of the last case is a random walk of 0.15 degrees RMS per
 symbol. A residual frequency is tracked without a cycle slip up to about 0.5
