@@ -374,8 +374,8 @@ DM_CTRL        0       SCALE_OVR   RW    0           use DM_SCALE instead of the
 DM_CTRL        1       POL_SWAP    RW    0           swap the polarizations of the LLRs
 DM_CTRL        2       DIFF        RW    0           quadrant-differential decoding
 DM_SCALE       15:0    SCALE       RW    0x1000      LLR scale, Q4.12 (1.0)
-DM_SCALE_RD    15:0    X           RO    live        LLR scale in use for X, Q4.12
-DM_SCALE_RD    31:16   Y           RO    live        LLR scale in use for Y, Q4.12
+DM_SCALE_RD    15:0    X           RO    live        LLR scale selected for X, Q4.12
+DM_SCALE_RD    31:16   Y           RO    live        LLR scale selected for Y, Q4.12
 =============  ======  ==========  ====  ==========  =========================================
 
 CFO_EST, CFO_EST_X, CFO_EST_Y and DM_SCALE_RD read live. CFO_EST_X and
@@ -384,8 +384,11 @@ polarization and read 0 until the first one after the datapath leaves reset.
 The gain-1 load waits until these two agree within a limit that CFO_CTRL.AVG
 sets (ib_cfo: carrier frequency offset removal, section 4.5), and is skipped
 while the phase search shows the NCO to be right (section 4.6 of the same).
-DM_SCALE_RD holds the scale that the demapper applies to each polarization,
+DM_SCALE_RD holds the scale that the demapper selects for each polarization,
 DM_SCALE while DM_CTRL.SCALE_OVR is set and the SNR-driven scale otherwise.
+The LLR multiply takes this scale rounded to two fraction bits (ib_demap:
+16-QAM decisions and soft bits, section 3.2), so DM_SCALE and DM_SCALE_RD
+read back every bit that was written or estimated.
 
 4.10 Acquisition and lock
 -------------------------

@@ -7,10 +7,10 @@ ib_demap: 16-QAM decisions and soft bits
 
 ``ib_demap`` turns every symbol of both polarizations into four max-log LLRs
 of Gray-mapped 16-QAM. The LLRs are computed per dimension from the symbol
-component, multiplied by the LLR scale and saturated to W_LLR (6) bits. With
-DM_CTRL.DIFF set the quadrant bits are decoded differentially across
-consecutive symbols, and with DM_CTRL.POL_SWAP set the two polarizations
-change places at the output.
+component, multiplied by the LLR scale rounded to two fraction bits, and
+saturated to W_LLR (6) bits. With DM_CTRL.DIFF set the quadrant bits are
+decoded differentially across consecutive symbols, and with DM_CTRL.POL_SWAP
+set the two polarizations change places at the output.
 
 The LLR scale of each polarization comes from its own SNR estimate unless
 DM_CTRL.SCALE_OVR selects the register scale. The estimate is formed at the
@@ -59,7 +59,7 @@ Field       Width   Meaning
 ==========  ======  ==============================================================
 valid       1       pulse, snr_db was written in this clock (one per window)
 snr_db[p]   16      SNR estimate of polarization p, dB, signed Q8.8
-scale[p]    16      LLR scale of polarization p in the latest valid word, Q4.12
+scale[p]    16      LLR scale selected for polarization p in the latest valid word, Q4.12
 ==========  ======  ==============================================================
 
 2 Formats
@@ -69,9 +69,22 @@ An input symbol is a complex pair of 12-bit integers on the symbol scale of
 the equalizer, with the 16-QAM levels at -768, -256, 256 and 768
 (SYM_UNIT = 256). An LLR is a 6-bit two's complement integer from -32 to 31.
 
-The LLR scale g is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
+The LLR scale G is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
 polarization has its own scale. With DM_CTRL.SCALE_OVR set both use
-DM_SCALE, and with it clear each uses its SNR scale (section 5).
+DM_SCALE, and with it clear each uses its SNR scale (section 5). The selected
+scale keeps all 16 bits up to the lanes, where the LLR multiply takes it
+rounded to SCALE_OP_FRAC = 2 fraction bits (section 3.2).
+
+The widths of the scale are listed in the following table.
+
+=============  =====  =======  =====================================================
+Constant       Value  Format   Use
+=============  =====  =======  =====================================================
+W_SCALE        16     Q4.12    DM_SCALE, the SNR scale, ``o_snr.scale``
+SCALE_FRAC     12              fraction bits of W_SCALE
+SCALE_OP_FRAC  2               fraction bits of the multiplier operand
+W_SCALE_OP     6      Q4.2     multiplier operand gq, unsigned
+=============  =====  =======  =====================================================
 
 3 Plain LLRs
 ============
@@ -96,23 +109,30 @@ inner bit, any v              4 (abs(v) - 512)
 3.2 Scale and saturation
 ------------------------
 
-Each LLR is
+The selected scale G is first rounded half up to the operand gq in Q4.2,
+saturated to the 6-bit unsigned range. Each LLR is then
 
 .. code-block:: text
 
-   l = saturate(round_shift(m g, 20), 6)
+   gq = min(floor((G + 512) / 1024), 63)
+   l  = saturate(round_shift(m gq, 10), 6)
 
-where m g is an exact integer product, round_shift adds 2^19 and shifts right
-arithmetically by 20 bits (12 fraction bits of the scale and 8 of the grid
-unit), and saturate clips to -32 .. 31. At g = 1.0 a point on the grid
-therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR counts once
-in ``o_sat``.
+where m gq is an exact integer product, round_shift adds 2^9 and shifts right
+arithmetically by 10 bits (2 fraction bits of the operand and 8 of the grid
+unit), and saturate clips to -32 .. 31. At G = 4096 (gq = 4, 1.0) a point on
+the grid therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR
+counts once in ``o_sat``.
+
+A scale of 65024 (0xFE00) or more gives gq = 63 (15.75) instead of 16.0.
+This changes no LLR of a grid point, because all of them are clipped at
+either value. A scale below 512 gives gq = 0 and LLRs of zero.
 
 Every symbol of a word uses the scale of its polarization for that word, so
-the scale changes only between words. The product v g is formed per
-component as two partial products with the low and high bytes of g, and
-m g is then assembled from them and g by shifts and adds. The result is the
-exact product m g of the formula above.
+the scale changes only between words. The rounding is done once per
+polarization ahead of the lanes. Each lane forms the product v gq per
+component as one product of the symbol component and the 6-bit operand, and
+assembles m gq from it and gq by shifts and adds. The result is the exact
+product m gq of the formula above.
 
 4 SNR estimate
 ==============
@@ -299,7 +319,8 @@ w uses G(w - 2). Windows 0 and 1 after reset use 4096 (1.0). With
 DM_CTRL.SCALE_OVR set in the settings of a word, every symbol of that word
 uses DM_SCALE, and the SNR scale keeps being computed and replaced as above.
 ``o_snr.scale`` holds the scales that the latest valid word used, after this
-selection, and 4096 for both polarizations before the first word.
+selection and before the rounding of section 3.2, and 4096 for both
+polarizations before the first word.
 
 6 Differential decoding
 =======================
@@ -375,18 +396,17 @@ sideband of the same word. The pipeline stages are listed below.
 =====  ==================================================================
 Clock  Stage
 =====  ==================================================================
-1      scale select, partial products of v g (12 by 9 bits), regions
-2      m g from shifts and adds with the rounding offset, saturation
+1      scale select and rounding to gq, product v gq, regions
+2      m gq from shifts and adds with the rounding offset, saturation
 3      quadrant metrics and best pair per step
 4      differential LLRs, output select
 5      polarization swap, clip count and output register
 =====  ==================================================================
 
-The scale multiply has a stage of its own, split into two 12 by 9 bit
-halves, because a 16 by 16 product takes about half of the clock period at
-the slow corner and the input word arrives late in the first stage. Stages 3
-and 4 work on values of at most 10 bits, so their several comparison levels
-fit the clock period.
+The scale multiply has a stage of its own because the input word arrives
+late in the first stage. The rounding of the scale depends on registers only
+and settles ahead of the word. Stages 3 and 4 work on values of at most 10
+bits, so their several comparison levels fit the clock period.
 
 The SNR estimator takes the same input words. Its stages are listed below,
 counted from the clock in which the last word of a window enters.
@@ -422,6 +442,7 @@ one with a window estimate in flight and one in mid-window.
 Make target                    N       Cases
 =============================  ======  ===================================================
 ``make test-demap_unit``       64      LLRs at every grid point, DM_SCALE extremes,
+                                       rounding and saturation of gq,
                                        differential decoding, slips, swap
 ``make test-demap_snr``        64      SNR steps, SNR scale, override, saturation,
                                        resets in mid-traffic
@@ -453,9 +474,10 @@ estimates were within 0.29 dB from 10.4 to 23.7 dB on both polarizations.
 The module checks the following properties in simulation: the output valid
 is the input valid delayed by the latency, the sideband travels with its
 word, the differential history changes only with a word and is zero after
-reset, the scale in use changes only with a valid word, and no unknown value
-leaves with a valid word. Each lane checks the range of its step metrics.
-The SNR estimator checks that its accumulators change only with a valid word
-and never wrap, that a scale is ready at every application word, and that
-the bias correction is at most CR(0) and zero above the table. The stage
-tags of the estimator are checked in their own module.
+reset, the scale in use changes only with a valid word, the operand gq lies
+within half a step of the selected scale unless it is saturated, and no
+unknown value leaves with a valid word. Each lane checks the range of its
+step metrics. The SNR estimator checks that its accumulators change only
+with a valid word and never wrap, that a scale is ready at every application
+word, and that the bias correction is at most CR(0) and zero above the
+table. The stage tags of the estimator are checked in their own module.
