@@ -70,6 +70,16 @@ package ib_pkg;
   localparam int W_EPOCH = 1;
 
   // ---------------------------------------------------------------------------
+  // LLR scale
+  // ---------------------------------------------------------------------------
+  // DM_SCALE and the SNR scale keep the register format. The LLR multiply
+  // takes the scale rounded to LLR_OP_FRAC fraction bits.
+  localparam int W_LLR_SCALE = 16;  // unsigned Q4.12
+  localparam int LLR_SCALE_FRAC = 12;
+  localparam int LLR_OP_FRAC = 2;
+  localparam int W_LLR_OP = W_LLR_SCALE - LLR_SCALE_FRAC + LLR_OP_FRAC;
+
+  // ---------------------------------------------------------------------------
   // Blind phase search and symbol path constants
   // ---------------------------------------------------------------------------
   localparam int BPS_COARSE = 16;
@@ -129,6 +139,8 @@ package ib_pkg;
   } csym_t;
 
   typedef logic signed [W_LLR-1:0] llr_t;
+  typedef logic [W_LLR_SCALE-1:0] llr_scale_t;
+  typedef logic [W_LLR_OP-1:0] llr_op_t;
 
   // Block sideband, set by the commutator
   typedef struct packed {

@@ -28,12 +28,17 @@ module ib_demap
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int LATENCY = 5;
-  localparam int W_SCALE = 16;  // LLR scale, unsigned Q4.12
-  localparam int SCALE_FRAC = 12;
   localparam int NFLAG = NPOL * S * 6;
+  localparam int SCALE_DROP = LLR_SCALE_FRAC - LLR_OP_FRAC;
+
+  localparam llr_op_t OPERAND_MAX = '1;
 
   if (LATENCY > LAT_DEMAP) begin : g_latency_check
     $error("ib_demap latency exceeds its budget");
+  end
+
+  if (SCALE_DROP < 1) begin : g_scale_check
+    $error("LLR operand must drop fraction bits of the scale");
   end
 
   // ---------------------------------------------------------------------------
@@ -97,11 +102,11 @@ module ib_demap
   // ---------------------------------------------------------------------------
   // SNR estimate and scale of each word
   // ---------------------------------------------------------------------------
-  logic                         snr_valid;
-  logic [NPOL-1:0][       15:0] snr_db;
-  logic [NPOL-1:0][W_SCALE-1:0] snr_scale;
-  logic [NPOL-1:0][W_SCALE-1:0] word_scale;
-  logic [NPOL-1:0][W_SCALE-1:0] scale_used_r;
+  logic                        snr_valid;
+  logic       [NPOL-1:0][15:0] snr_db;
+  llr_scale_t [NPOL-1:0]       snr_scale;
+  llr_scale_t [NPOL-1:0]       word_scale;
+  llr_scale_t [NPOL-1:0]       scale_used_r;
 
   ib_demap_snr u_snr (
     .i_clk   (i_clk),
@@ -121,7 +126,7 @@ module ib_demap
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scale_used_r <= {NPOL{W_SCALE'(1) << SCALE_FRAC}};
+      scale_used_r <= {NPOL{W_LLR_SCALE'(1) << LLR_SCALE_FRAC}};
     end else if (i_valid) begin
       scale_used_r <= word_scale;
     end
@@ -130,6 +135,22 @@ module ib_demap
   assign o_snr.valid  = snr_valid;
   assign o_snr.snr_db = snr_db;
   assign o_snr.scale  = scale_used_r;
+
+  // ---------------------------------------------------------------------------
+  // LLR operand
+  // ---------------------------------------------------------------------------
+  // Round half up to the operand and saturate. The scale comes from
+  // registers, so this adds no depth ahead of the late input word.
+  logic    [NPOL-1:0][W_LLR_OP:0] operand_round;
+  llr_op_t [NPOL-1:0]             word_operand;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      operand_round[p] = (W_LLR_OP + 1)'(word_scale[p][W_LLR_SCALE-1:SCALE_DROP]) +
+          (W_LLR_OP + 1)'(word_scale[p][SCALE_DROP-1]);
+      word_operand[p] = operand_round[p][W_LLR_OP] ? OPERAND_MAX : operand_round[p][W_LLR_OP-1:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -158,7 +179,7 @@ module ib_demap
         .i_load_pair  (valid_r[1]),
         .i_load_result(valid_r[2]),
         .i_data       (i_data[p][s]),
-        .i_scale      (word_scale[p]),
+        .i_scale      (word_operand[p]),
         .i_diff       (word_cfg.diff),
         .i_prev       (prev),
         .o_plain      (plain[p][s]),
@@ -256,6 +277,29 @@ module ib_demap
   ) |-> $stable(
       scale_used_r
   ));
+
+  // Operand within half a step of the scale, or saturated
+  localparam int W_OPERAND_ERROR = W_LLR_SCALE + 2;
+
+  typedef logic signed [W_OPERAND_ERROR-1:0] operand_error_t;
+
+  localparam operand_error_t HALF_STEP = operand_error_t'(1) <<< (SCALE_DROP - 1);
+
+  operand_error_t [NPOL-1:0] operand_error;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      operand_error[p] = operand_error_t'({word_operand[p], SCALE_DROP'(0)}) -
+          operand_error_t'(word_scale[p]);
+    end
+  end
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_operand_check
+    a_operand :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
+      (operand_error[p] > -HALF_STEP && operand_error[p] <= HALF_STEP)
+      || (word_operand[p] == OPERAND_MAX && operand_error[p] < 0));
+  end
 
   // No unknown value leaves with a valid word
   a_known :

@@ -13,9 +13,9 @@ module ib_demap_lane
   input logic i_load_pair,
   input logic i_load_result,
 
-  input csym_t        i_data,
-  input logic  [15:0] i_scale,  // Q4.12
-  input logic         i_diff,
+  input csym_t   i_data,
+  input llr_op_t i_scale,
+  input logic    i_diff,
 
   // Sign-bit LLRs (l0, l2) of the previous symbol, and of this one
   input  llr_t [1:0] i_prev,
@@ -30,12 +30,10 @@ module ib_demap_lane
   // ---------------------------------------------------------------------------
   // The lane takes no parameters so that a hierarchical build can share it
   localparam int LOG2_UNIT = LOG2_SYM_UNIT;
-  localparam int W_SCALE = 16;  // LLR scale, unsigned Q4.12
-  localparam int SCALE_FRAC = 12;
   localparam int W_METRIC = W_SYM + 4;
-  localparam int W_PROD = W_METRIC + W_SCALE + 1;
-  localparam int W_HALF = W_SYM + W_SCALE / 2 + 1;
-  localparam int SHIFT = SCALE_FRAC + LOG2_UNIT;
+  localparam int W_PROD = W_METRIC + W_LLR_OP + 1;
+  localparam int W_COMPONENT_PROD = W_SYM + W_LLR_OP + 1;
+  localparam int SHIFT = LLR_OP_FRAC + LOG2_UNIT;
   localparam int W_SHIFT = W_PROD - SHIFT;
   localparam int W_PAIR = W_LLR + 3;
   localparam int W_DIFF = W_PAIR + 1;
@@ -50,7 +48,7 @@ module ib_demap_lane
   localparam int DIM_Q = 1;
 
   typedef logic signed [W_PROD-1:0] prod_t;
-  typedef logic signed [W_HALF-1:0] half_t;
+  typedef logic signed [W_COMPONENT_PROD-1:0] component_prod_t;
   typedef logic signed [W_PAIR-1:0] pair_t;
   typedef logic signed [W_DIFF-1:0] diff_t;
 
@@ -58,35 +56,29 @@ module ib_demap_lane
   // Scale products and regions
   // ---------------------------------------------------------------------------
   // The metric is piecewise linear in v, so m g is assembled in the next stage
-  // from v g and g. The product is split into two 12 by 9 bit halves because
-  // the input arrives late in the first stage.
-  logic signed [        1:0][W_SYM-1:0] component;
-  half_t       [        1:0]            low_nxt;
-  half_t       [        1:0]            high_nxt;
-  half_t       [        1:0]            low_r;
-  half_t       [        1:0]            high_r;
-  logic        [        1:0]            negative_r;
-  logic        [        1:0]            above_r;
-  logic        [        1:0]            below_r;
-  logic        [W_SCALE-1:0]            scale_r;
-  logic                                 diff_metric_r;
+  // from v g and g.
+  logic signed     [1:0][W_SYM-1:0] component;
+  component_prod_t [1:0]            product_nxt;
+  component_prod_t [1:0]            product_r;
+  logic            [1:0]            negative_r;
+  logic            [1:0]            above_r;
+  logic            [1:0]            below_r;
+  llr_op_t                          scale_r;
+  logic                             diff_metric_r;
 
   assign component[DIM_I] = i_data.re;
   assign component[DIM_Q] = i_data.im;
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
-      low_nxt[d] = W_HALF'($signed(component[d])) *
-          W_HALF'($signed({1'b0, i_scale[W_SCALE/2-1:0]}));
-      high_nxt[d] = W_HALF'($signed(component[d])) *
-          W_HALF'($signed({1'b0, i_scale[W_SCALE-1:W_SCALE/2]}));
+      product_nxt[d] = W_COMPONENT_PROD'($signed(component[d])) *
+          W_COMPONENT_PROD'($signed({1'b0, i_scale}));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_load_metric) begin
-      low_r          <= low_nxt;
-      high_r         <= high_nxt;
+      product_r      <= product_nxt;
       negative_r     <= {component[DIM_Q][W_SYM-1], component[DIM_I][W_SYM-1]};
       above_r[DIM_I] <= $signed(component[DIM_I]) > TWO_UNITS;
       above_r[DIM_Q] <= $signed(component[DIM_Q]) > TWO_UNITS;
@@ -101,11 +93,9 @@ module ib_demap_lane
   // Plain LLRs: assemble m g, round and saturate
   // ---------------------------------------------------------------------------
   // Sign bit: -8 v g + 8 u g above, -8 v g - 8 u g below, -4 v g between.
-  // Inner bit: 4 |v| g - 8 u g, with u the grid unit. Each sum is one adder
-  // tree over the two halves, the unit term and the rounding offset.
+  // Inner bit: 4 |v| g - 8 u g, with u the grid unit.
   prod_t                     unit_scale;
-  prod_t       [        1:0] low;
-  prod_t       [        1:0] high;
+  prod_t       [        1:0] product;
   prod_t                     scaled           [4];
   logic signed [W_SHIFT-1:0] shifted          [4];
   logic        [        3:0] over;
@@ -120,19 +110,18 @@ module ib_demap_lane
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
-      low[d]  = W_PROD'(low_r[d]);
-      high[d] = W_PROD'(high_r[d]) <<< (W_SCALE / 2);
+      product[d] = W_PROD'(product_r[d]);
       if (above_r[d]) begin
-        scaled[2*d] = -(high[d] <<< 3) - (low[d] <<< 3) + unit_scale + HALF;
+        scaled[2*d] = -(product[d] <<< 3) + unit_scale + HALF;
       end else if (below_r[d]) begin
-        scaled[2*d] = -(high[d] <<< 3) - (low[d] <<< 3) - unit_scale + HALF;
+        scaled[2*d] = -(product[d] <<< 3) - unit_scale + HALF;
       end else begin
-        scaled[2*d] = -(high[d] <<< 2) - (low[d] <<< 2) + HALF;
+        scaled[2*d] = -(product[d] <<< 2) + HALF;
       end
       if (negative_r[d]) begin
-        scaled[2*d+1] = -(high[d] <<< 2) - (low[d] <<< 2) - unit_scale + HALF;
+        scaled[2*d+1] = -(product[d] <<< 2) - unit_scale + HALF;
       end else begin
-        scaled[2*d+1] = (high[d] <<< 2) + (low[d] <<< 2) - unit_scale + HALF;
+        scaled[2*d+1] = (product[d] <<< 2) - unit_scale + HALF;
       end
     end
     for (int b = 0; b < 4; b++) begin
