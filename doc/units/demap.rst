@@ -73,18 +73,19 @@ The LLR scale G is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
 polarization has its own scale. With DM_CTRL.SCALE_OVR set both use
 DM_SCALE, and with it clear each uses its SNR scale (section 5). The selected
 scale keeps all 16 bits up to the lanes, where the LLR multiply takes it
-rounded to SCALE_OP_FRAC = 2 fraction bits (section 3.2).
+rounded to LLR_OP_FRAC = 2 fraction bits (section 3.2).
 
-The widths of the scale are listed in the following table.
+The widths of the scale are listed in the following table. They are defined
+in the common package.
 
-=============  =====  =======  =====================================================
-Constant       Value  Format   Use
-=============  =====  =======  =====================================================
-W_SCALE        16     Q4.12    DM_SCALE, the SNR scale, ``o_snr.scale``
-SCALE_FRAC     12              fraction bits of W_SCALE
-SCALE_OP_FRAC  2               fraction bits of the multiplier operand
-W_SCALE_OP     6      Q4.2     multiplier operand gq, unsigned
-=============  =====  =======  =====================================================
+==============  =====  =======  =====================================================
+Constant        Value  Format   Use
+==============  =====  =======  =====================================================
+W_LLR_SCALE     16     Q4.12    DM_SCALE, the SNR scale, ``o_snr.scale``
+LLR_SCALE_FRAC  12              fraction bits of W_LLR_SCALE
+LLR_OP_FRAC     2               fraction bits of the multiplier operand
+W_LLR_OP        6      Q4.2     multiplier operand gq, unsigned
+==============  =====  =======  =====================================================
 
 3 Plain LLRs
 ============
