@@ -116,11 +116,11 @@ saturated to the 6-bit unsigned range. Each LLR is then
 .. code-block:: text
 
    gq = min(floor((G + 512) / 1024), 63)
-   l  = saturate(round_shift(m gq, 10), 6)
+   l  = saturate(round_shift(m gq, 8), 6)
 
-where m gq is an exact integer product, round_shift adds 2^9 and shifts right
-arithmetically by 10 bits (2 fraction bits of the operand and 8 of the grid
-unit), and saturate clips to -32 .. 31. At G = 4096 (gq = 4, 1.0) a point on
+where m gq is an exact integer product, round_shift adds 2^7 and shifts right
+arithmetically by 8 bits (2 fraction bits of the operand and log2(SYM_UNIT) =
+6 of the grid unit), and saturate clips to -32 .. 31. At G = 4096 (gq = 4, 1.0) a point on
 the grid therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR
 counts once in ``o_sat``.
 
