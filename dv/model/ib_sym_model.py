@@ -399,17 +399,34 @@ def inner_metric(v):
 
 QUADRANT_SIGNS = np.array([(-1, -1), (1, -1), (1, 1), (-1, 1)], dtype=np.int64)
 
+# Scale register and multiplier operand
+SCALE_FRAC = 12
+SCALE_OP_FRAC = 2
+SCALE_INT = 4
+LLR_SHIFT = SCALE_FRAC + int(math.log2(SYM_UNIT))
 
-def demap(re, im, scale=0x1000, diff=False, pol_swap=False, w_llr=W_LLR, llr_shift=20):
+
+def scale_operand(scale, frac=SCALE_OP_FRAC):
+    """Q4.12 scale rounded half up to frac fraction bits and saturated."""
+    top = (1 << (SCALE_INT + frac)) - 1
+    return min(int(rs(int(scale), SCALE_FRAC - frac)), top)
+
+
+def demap(re, im, scale=0x1000, diff=False, pol_swap=False, w_llr=W_LLR, llr_shift=LLR_SHIFT,
+          scale_frac=SCALE_OP_FRAC):
     """Symbol streams (NPOL, J) to LLRs (NPOL, J, 4) and clip counts per symbol.
 
-    w_llr and llr_shift give another LLR width and LSB; the port uses the
-    defaults.
+    scale is the selected Q4.12 scale, which the multiply takes rounded to
+    scale_frac fraction bits (12 keeps every bit). w_llr and llr_shift give
+    another LLR width and LSB, the shift counted for the Q4.12 scale. The
+    port uses the defaults.
     """
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
+    operand = scale_operand(scale, scale_frac)
+    shift = llr_shift - (SCALE_FRAC - scale_frac)
     metrics = [sign_metric(re), inner_metric(re), sign_metric(im), inner_metric(im)]
-    plain, hits = zip(*(sat(rs(m * int(scale), llr_shift), w_llr) for m in metrics))
+    plain, hits = zip(*(sat(rs(m * operand, shift), w_llr) for m in metrics))
     plain = np.stack(plain, axis=-1)
     clips = np.stack(hits, axis=-1).sum(axis=(0, 2))
     llr = plain.copy()

@@ -148,8 +148,22 @@ class SnrModel:
         return used
 
 
+# Q4.12 scale to the Q4.2 multiplier operand
+SCALE_FRAC = 12
+OPERAND_FRAC = 2
+OPERAND_MAX = (1 << (4 + OPERAND_FRAC)) - 1
+LLR_SHIFT = OPERAND_FRAC + UNIT.bit_length() - 1
+
+
+def operand(g):
+    """Selected scale rounded half up to two fraction bits, saturated to 6 bits."""
+    drop = SCALE_FRAC - OPERAND_FRAC
+    return min((int(g) + (1 << (drop - 1))) >> drop, OPERAND_MAX)
+
+
 def plain_llrs(y, g):
-    """y: complex integer array [S], g: scale -> LLRs [S][4] and clip count."""
+    """y: complex integer array [S], g: selected scale -> LLRs [S][4] and clip count."""
+    gq = operand(g)
     out = np.zeros((len(y), 4), dtype=np.int64)
     clips = 0
     for d, comp in enumerate((y.real, y.imag)):
@@ -157,7 +171,7 @@ def plain_llrs(y, g):
         sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
         inner = 4 * (np.abs(v) - 2 * UNIT)
         for b, m in enumerate((sign, inner)):
-            x = (m * g + (1 << 19)) >> 20
+            x = (m * gq + (1 << (LLR_SHIFT - 1))) >> LLR_SHIFT
             lo, hi = -(1 << (W_LLR - 1)), (1 << (W_LLR - 1)) - 1
             clips += int(np.count_nonzero((x < lo) | (x > hi)))
             out[:, 2 * d + b] = np.clip(x, lo, hi)

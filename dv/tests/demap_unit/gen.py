@@ -42,6 +42,18 @@ QUAD_SIGN = [(-1, -1), (1, -1), (1, 1), (-1, 1)]
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
+# Q4.12 scale to the Q4.2 multiplier operand
+SCALE_FRAC = 12
+OPERAND_FRAC = 2
+OPERAND_MAX = (1 << (4 + OPERAND_FRAC)) - 1
+LLR_SHIFT = OPERAND_FRAC + UNIT.bit_length() - 1
+
+
+def operand(scale):
+    drop = SCALE_FRAC - OPERAND_FRAC
+    return min((int(scale) + (1 << (drop - 1))) >> drop, OPERAND_MAX)
+
+
 def metrics(v):
     v = np.asarray(v, dtype=np.int64)
     sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
@@ -56,7 +68,7 @@ def plain_llrs(x, scale):
     for d, comp in enumerate((x.real, x.imag)):
         sign, inner = metrics(comp)
         for b, m in enumerate((sign, inner)):
-            l, c = stim.saturate(stim.round_shift(m * scale, 20), W_LLR)
+            l, c = stim.saturate(stim.round_shift(m * operand(scale), LLR_SHIFT), W_LLR)
             out[:, 2 * d + b] = l
             clips += c
     return out, clips
@@ -138,6 +150,9 @@ def differential_symbols(rng, count, quadrant):
 def build(seed):
     rng = np.random.default_rng(seed)
     scales = [4096, 0xFFFF, 1, int(rng.integers(0, 1 << 16)), 2048 + 1024]
+    # Operand rounding on both sides of its ties, and its saturation
+    rounding = [511, 512, 1535, 1536, 0xF9FF, 0xFA00, 0xFDFF, 0xFE00]
+    scales += rounding
     levels = [-3, -1, 1, 3]
     grid = np.array([(i + 1j * q) for i in levels for q in levels])
     cycles = []
@@ -156,6 +171,8 @@ def build(seed):
             elif kind == "noisy":
                 sym = rng.choice(levels, (NPOL, S)) + 1j * rng.choice(levels, (NPOL, S))
                 data = np.round(sym * UNIT + rng.normal(0, 60, (NPOL, S)) + 1j * rng.normal(0, 60, (NPOL, S)))
+            elif kind == "uniform":
+                data = (rng.integers(-700, 701, (NPOL, S)) + 1j * rng.integers(-700, 701, (NPOL, S)))
             elif kind == "diff":
                 data = np.zeros((NPOL, S), dtype=np.complex128)
                 bits = []
@@ -211,6 +228,9 @@ def build(seed):
     # Random symbols and scales, tiny and random scale
     add(6, duty=0.6, select=2, flags=1, toggle=True)
     add(8, duty=0.6, select=3, flags=0, toggle=True)
+    # Scales next to the operand ties, on components where few LLRs clip
+    for index in range(len(scales) - len(rounding), len(scales)):
+        add(3, duty=0.8, select=index, flags=0, toggle=True, kind="uniform")
     add(LATENCY + 4, duty=0.0)
     return cycles, scales, info
 
