@@ -63,12 +63,16 @@ def metrics(v):
 
 def plain_llrs(x, scale):
     """x [S] complex -> l [S][4] and clip count."""
+    return llrs_at(x, operand(scale))
+
+
+def llrs_at(x, gq):
     out = np.zeros((len(x), 4), dtype=np.int64)
     clips = 0
     for d, comp in enumerate((x.real, x.imag)):
         sign, inner = metrics(comp)
         for b, m in enumerate((sign, inner)):
-            l, c = stim.saturate(stim.round_shift(m * operand(scale), LLR_SHIFT), W_LLR)
+            l, c = stim.saturate(stim.round_shift(m * gq, LLR_SHIFT), W_LLR)
             out[:, 2 * d + b] = l
             clips += c
     return out, clips
@@ -157,7 +161,7 @@ def build(seed):
     grid = np.array([(i + 1j * q) for i in levels for q in levels])
     cycles = []
     state = {"epoch": 0, "quad": [0, 0]}
-    info = {"diff_bits": {}, "grid_cycles": [], "slips": {}}
+    info = {"diff_bits": {}, "grid_cycles": [], "slips": {}, "rounding_cycles": []}
 
     def add(count, rst_n=1, duty=1.0, select=0, flags=0, pending=None, toggle=False, kind="random",
             rotation=0, slip=None):
@@ -172,7 +176,8 @@ def build(seed):
                 sym = rng.choice(levels, (NPOL, S)) + 1j * rng.choice(levels, (NPOL, S))
                 data = np.round(sym * UNIT + rng.normal(0, 60, (NPOL, S)) + 1j * rng.normal(0, 60, (NPOL, S)))
             elif kind == "uniform":
-                data = (rng.integers(-700, 701, (NPOL, S)) + 1j * rng.integers(-700, 701, (NPOL, S)))
+                edge = 11 * UNIT // 4
+                data = rng.integers(-edge, edge + 1, (NPOL, S)) + 1j * rng.integers(-edge, edge + 1, (NPOL, S))
             elif kind == "diff":
                 data = np.zeros((NPOL, S), dtype=np.complex128)
                 bits = []
@@ -196,6 +201,8 @@ def build(seed):
             data = np.clip(data.real, -2048, 2047) + 1j * np.clip(data.imag, -2048, 2047)
             if kind == "grid":
                 info["grid_cycles"].append(len(cycles))
+            if kind == "uniform":
+                info["rounding_cycles"].append(len(cycles))
             fields = []
             for p in range(NPOL):
                 for k in range(S):
@@ -238,7 +245,7 @@ def build(seed):
 # -----------------------------------------------------------------------------
 # Properties independent of the LLR arithmetic
 # -----------------------------------------------------------------------------
-def check_properties(cycles, results, info):
+def check_properties(cycles, results, info, scales):
     by_cycle = {r[2]: r for r in results}
     # Plain decisions on every grid point
     count = 0
@@ -289,6 +296,20 @@ def check_properties(cycles, results, info):
         raise SystemExit("slip symbol not checked")
     if sum(r[1] for r in results) == 0:
         raise SystemExit("scale case clipped nothing")
+    # Every word of the rounding case tells its operand from the neighbours
+    count = 0
+    for t in info["rounding_cycles"]:
+        if t not in by_cycle:
+            continue
+        gq = operand(scales[cycles[t]["select"]])
+        for p in range(NPOL):
+            llrs = by_cycle[t][0][p]
+            for other in (gq - 1, gq + 1):
+                if other >= 0 and np.array_equal(llrs_at(cycles[t]["data"][p], other)[0], llrs):
+                    raise SystemExit(f"cycle {t}: operand {gq} and {other} give the same LLRs")
+        count += 1
+    if count < len(info["rounding_cycles"]) // 2:
+        raise SystemExit("too few rounding words checked")
 
 
 def main():
@@ -299,7 +320,7 @@ def main():
 
     cycles, scales, info = build(args.seed)
     results = model(cycles, scales)
-    check_properties(cycles, results, info)
+    check_properties(cycles, results, info, scales)
 
     out_bits = NPOL * S * 4 * W_LLR
     expect = []
