@@ -54,6 +54,12 @@ def operand(scale):
     return min((int(scale) + (1 << (drop - 1))) >> drop, OPERAND_MAX)
 
 
+def distinct(x, gq):
+    """True when the LLRs of x at operand gq differ from those at gq - 1 and gq + 1."""
+    own = llrs_at(x, gq)[0]
+    return all(not np.array_equal(llrs_at(x, other)[0], own) for other in (gq - 1, gq + 1) if other >= 0)
+
+
 def metrics(v):
     v = np.asarray(v, dtype=np.int64)
     sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
@@ -176,8 +182,17 @@ def build(seed):
                 sym = rng.choice(levels, (NPOL, S)) + 1j * rng.choice(levels, (NPOL, S))
                 data = np.round(sym * UNIT + rng.normal(0, 60, (NPOL, S)) + 1j * rng.normal(0, 60, (NPOL, S)))
             elif kind == "uniform":
+                # Near a saturated operand few components tell it from its
+                # neighbours on a small grid unit, so the word is drawn again
+                # until both polarizations do.
                 edge = 11 * UNIT // 4
-                data = rng.integers(-edge, edge + 1, (NPOL, S)) + 1j * rng.integers(-edge, edge + 1, (NPOL, S))
+                gq = operand(scales[select])
+                for _ in range(10000):
+                    data = rng.integers(-edge, edge + 1, (NPOL, S)) + 1j * rng.integers(-edge, edge + 1, (NPOL, S))
+                    if all(distinct(data[p], gq) for p in range(NPOL)):
+                        break
+                else:
+                    raise SystemExit(f"no word tells operand {gq} from its neighbours")
             elif kind == "diff":
                 data = np.zeros((NPOL, S), dtype=np.complex128)
                 bits = []
@@ -303,10 +318,10 @@ def check_properties(cycles, results, info, scales):
             continue
         gq = operand(scales[cycles[t]["select"]])
         for p in range(NPOL):
-            llrs = by_cycle[t][0][p]
-            for other in (gq - 1, gq + 1):
-                if other >= 0 and np.array_equal(llrs_at(cycles[t]["data"][p], other)[0], llrs):
-                    raise SystemExit(f"cycle {t}: operand {gq} and {other} give the same LLRs")
+            if not np.array_equal(llrs_at(cycles[t]["data"][p], gq)[0], by_cycle[t][0][p]):
+                raise SystemExit(f"cycle {t}: rounding word is not a plain word")
+            if not distinct(cycles[t]["data"][p], gq):
+                raise SystemExit(f"cycle {t}: operand {gq} gives the LLRs of a neighbour")
         count += 1
     if count < len(info["rounding_cycles"]) // 2:
         raise SystemExit("too few rounding words checked")
