@@ -223,6 +223,7 @@ module tb_cpr;
     real est;
     real err;
     real off;
+    real slack;
     centre = w * S + s - HALF;
     if (centre < 0 || truth_check[w][p][s] == 0) return;
     cw = centre / S;
@@ -236,7 +237,12 @@ module tb_cpr;
     err = wrap(est - truth_deg[w][p][s], 90.0);
     if (magnitude(err) > worst_deg) worst_deg = magnitude(err);
     accuracy_checks++;
-    check(magnitude(err) <= tol_deg, $sformatf(
+
+    // The output is rounded to half an LSB per part, which turns the estimate
+    // read back from it by up to this angle. At a grid unit of 64 that is
+    // about 0.5 degree on the inner ring, so it is allowed on top of the bound.
+    slack = $asin(0.5 * $sqrt(2.0) / $sqrt(yr * yr + yi * yi)) * 180.0 / PI;
+    check(magnitude(err) <= tol_deg + slack, $sformatf(
           "word %0d pol %0d lane %0d: estimate %.3f deg, true %.3f deg, error %.3f",
           w,
           p,
@@ -251,7 +257,7 @@ module tb_cpr;
         offset_ref[p] = 90.0 * $floor(off / 90.0 + 0.5);
         offset_set[p] = 1'b1;
       end
-      check(magnitude(wrap(off - offset_ref[p], 360.0)) <= tol_deg, $sformatf(
+      check(magnitude(wrap(off - offset_ref[p], 360.0)) <= tol_deg + slack, $sformatf(
             "word %0d pol %0d lane %0d: unwrapped estimate left its quadrant (%.3f deg)",
             w,
             p,
