@@ -536,9 +536,13 @@ W_LLR is the width of the LLR port, although 5 bits would meet the budget.
 
 The taps are held in this study, so W_TAP is the width of the multiplier
 operand only. A stored tap needs further low bits for the LMS update, set by
-the smallest step size of the equalizer. The scale fraction was measured at
-the operating point only, where the scale is near 9, and its error at the
-lock threshold of 12 dB is not covered.
+the smallest step size of the equalizer.
+
+The LLR multiply takes the scale rounded half up to the chosen 2 fraction
+bits (LLR_OP_FRAC), and DM_SCALE and the SNR scale keep 12. The sweep drops
+the low bits instead, and it runs at the operating point only, where the
+scale is near 9. The penalty at the lock threshold of 12 dB, where the scale
+is near 3, is not part of ``make sym-study``.
 
 With every width at its package value the symbol SNR penalty is 0.048 dB and
 the GMI penalty 0.33 dB. With the chosen widths together they are 0.073 dB
