@@ -338,18 +338,18 @@ The results are listed below.
 =========================================  ======  ===========  ==========
 Case                                       SNR     Worst error  RMS error
 =========================================  ======  ===========  ==========
-Static 8.4 degrees                         30 dB   1.62 deg     0.16 deg
-Static 87.3 degrees                        30 dB   0.29 deg     0.12 deg
-Ramp 0.03 degrees per symbol               30 dB   1.54 deg     0.56 deg
-Step of -50 degrees, 24 symbols excluded   30 dB   1.39 deg     0.70 deg
-Ramp 0.45 degrees per symbol, phase noise  24 dB   3.73 deg     0.97 deg
+Static 8.4 degrees                         30 dB   1.55 deg     0.42 deg
+Static 87.3 degrees                        30 dB   0.29 deg     0.21 deg
+Ramp 0.03 degrees per symbol               30 dB   1.74 deg     0.60 deg
+Step of -50 degrees, 24 symbols excluded   30 dB   1.39 deg     0.88 deg
+Ramp 0.45 degrees per symbol, phase noise  24 dB   4.09 deg     1.00 deg
 =========================================  ======  ===========  ==========
 
 At 30 dB the worst error of the static and ramp cases comes close to one fine
 step (1.76 degrees), where the estimate of some centres settles on the
-second-nearest fine phase. The clipped distance and the derotation phasor
-were set by their penalty at the operating SNR of the symbol path, and the
-test phasor by this error (Architecture, section 11).
+second-nearest fine phase. The metric and phasor widths were set by their
+penalty at the operating SNR of the symbol path (Architecture, section 11),
+not by this error.
 
 The phase noise of the last case is a random walk of 0.15 degrees RMS per
 symbol. A residual frequency is tracked without a cycle slip up to about 0.5
