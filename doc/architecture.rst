@@ -528,13 +528,9 @@ W_LLR                   GMI         6        6       0.339        0.326        0
 LLR scale fraction      GMI         12       2       not swept    0.318        0.326 (12 bits)
 ======================  ==========  =======  ======  ===========  ===========  ===============
 
-The phase search builds the clipped distance and the derotation phasor at
-their chosen widths of 4 and 8 bits, and keeps the test phasor at 9 bits
-(ib_cpr: carrier phase recovery, sections 2.2 and 4). With an 8-bit test
-phasor and 10-bit symbols, the slow ramp of ``make test-cpr_n64`` (0.03
-degrees per symbol at 30 dB) has a worst estimate error of 1.80 degrees on
-the bit-exact model, more than the fine step of 1.76 degrees that the phase
-search must hold. At 9 bits the error is 1.63 degrees.
+The phase search is built at the chosen widths of its three rows, with test
+and derotation phasors of 8 bits (unit 64) and a clipped distance of 4 bits
+(ib_cpr: carrier phase recovery, sections 2.2 and 4).
 
 Three choices are held above what this path alone allows. The symbol path
 admits WE = 9, but the CDC output penalty at N = 448 sets 10 (ib_ifo: overlap-save
