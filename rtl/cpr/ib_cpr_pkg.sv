@@ -45,7 +45,7 @@ package ib_cpr_pkg;
   // ---------------------------------------------------------------------------
   // Metric
   // ---------------------------------------------------------------------------
-  localparam int W_TEST = 9;
+  localparam int W_TEST = 8;
   localparam int TEST_FRAC = W_TEST - 2;
   localparam int W_TEST_PRODUCT = W_SYM + W_TEST;
   localparam int W_TURN = W_TEST_PRODUCT + 1;
