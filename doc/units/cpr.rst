@@ -82,7 +82,7 @@ SEG           S / NSEG               symbols per segment (28 at every tested siz
 A             256 (SYM_UNIT)         grid unit of the input
 MS            log2(A) - 6            metric shift (2)
 L             A / 2^MS = 64          grid unit after the metric shift
-UT            128                    test phasor unit, 9-bit phasor
+UT            64                     test phasor unit, 8-bit phasor
 DS            2                      distance shift, log2(L) - 4
 D_MAX         15                     largest distance per real part, 4 bits
 UD            64                     derotation phasor unit, 8-bit phasor
@@ -120,10 +120,10 @@ The metric of symbol x at test phase a (in phase units) is formed as follows,
 with rs(v, k) = floor((v + 2^(k-1)) / 2^k), the package function
 ``round_shift``.
 
-1. The test phasor is Ct(a) = floor(128 cos(2 pi a / 2048) + 0.5) and
-   St(a) = floor(128 sin(2 pi a / 2048) + 0.5), 9 bits signed (UT = 128).
-2. The rotated components are vr = rs(xr Ct + xi St, 7 + MS) and
-   vi = rs(xi Ct - xr St, 7 + MS), on the grid unit L.
+1. The test phasor is Ct(a) = floor(64 cos(2 pi a / 2048) + 0.5) and
+   St(a) = floor(64 sin(2 pi a / 2048) + 0.5), 8 bits signed (UT = 64).
+2. The rotated components are vr = rs(xr Ct + xi St, 6 + MS) and
+   vi = rs(xi Ct - xr St, 6 + MS), on the grid unit L.
 3. For each component v, with u = \|v\|, the distance to the nearest level is
    e = \|u - L\| when u < 2L and e = \|u - 3L\| otherwise.
 4. The clipped distance is d = min(floor(e / 4), D_MAX), 4 bits. The shift
@@ -131,7 +131,7 @@ with rs(v, k) = floor((v + 2^(k-1)) / 2^k), the package function
 5. The metric is m = dr^2 + di^2, at most 450, 9 bits.
 
 A zero symbol has the metric 450 at every test phase. The products of step 2
-are W_SYM + 9 bits wide and their sum W_SYM + 10 bits, so no step saturates
+are W_SYM + 8 bits wide and their sum W_SYM + 9 bits, so no step saturates
 except the clip of step 4.
 
 2.3 Segments and coarse search
