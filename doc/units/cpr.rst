@@ -238,6 +238,12 @@ lanes of the word. The design reads C and S from a table of the 128 fine
 phases and a quadrant rotation, which gives the values above for every
 phase that occurs.
 
+The derotation phasor has the unit of the test phasor, so a symbol is turned
+by exactly the phasor whose metric won its search. The two units must be
+changed together, because a rounded phasor is off its nominal angle by up to
+0.55 degrees at unit 64, and with different units that error reaches the
+output.
+
 5 Settings
 ==========
 
