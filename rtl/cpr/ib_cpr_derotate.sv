@@ -131,6 +131,11 @@ module ib_cpr_derotate
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The symbol is turned by the phasor whose metric won only if both share a unit
+  if (DEROT_FRAC != TEST_FRAC) begin : g_unit_check
+    $error("derotation and test phasors must share their unit");
+  end
+
   // A phasor never exceeds one in magnitude per component
   a_phasor_range :
   assert property (@(posedge i_clk) i_load[LOAD_PRODUCT] && !$isunknown(

@@ -105,6 +105,8 @@ def array(name, values):
 
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).with_name("ib_cpr_table_pkg.sv")
+    if TEST_UNIT != DEROT_UNIT:
+        raise ValueError("the test and derotation phasors must share their unit")
     check_quadrants()
 
     coarse = [phasor(coarse_phase(k), TEST_UNIT) for k in range(COARSE)]
