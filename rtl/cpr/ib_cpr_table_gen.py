@@ -26,7 +26,7 @@ FINE_STEP = 10
 FINE_OFFSET = -35
 QUARTER = 512
 TURN = 2048
-W_TEST = 9
+W_TEST = 8
 W_DEROT = 8
 TEST_UNIT = 1 << (W_TEST - 2)
 DEROT_UNIT = 1 << (W_DEROT - 2)
@@ -105,6 +105,8 @@ def array(name, values):
 
 def main():
     out = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(__file__).with_name("ib_cpr_table_pkg.sv")
+    if TEST_UNIT != DEROT_UNIT:
+        raise ValueError("the test and derotation phasors must share their unit")
     check_quadrants()
 
     coarse = [phasor(coarse_phase(k), TEST_UNIT) for k in range(COARSE)]
