@@ -72,8 +72,8 @@ the equalizer, with the 16-QAM levels at -768, -256, 256 and 768
 The LLR scale G is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
 polarization has its own scale. With DM_CTRL.SCALE_OVR set both use
 DM_SCALE, and with it clear each uses its SNR scale (section 5). The selected
-scale keeps all 16 bits up to the lanes, where the LLR multiply takes it
-rounded to LLR_OP_FRAC = 2 fraction bits (section 3.2).
+scale keeps all 16 bits in the registers and in ``o_snr.scale``, and the LLR
+multiply takes it rounded to LLR_OP_FRAC = 2 fraction bits (section 3.2).
 
 The widths of the scale are listed in the following table. They are defined
 in the common package.
