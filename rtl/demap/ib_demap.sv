@@ -139,16 +139,33 @@ module ib_demap
   // ---------------------------------------------------------------------------
   // LLR operand
   // ---------------------------------------------------------------------------
-  // Round half up to the operand and saturate. The scale comes from
-  // registers, so this adds no depth ahead of the late input word.
-  logic    [NPOL-1:0][W_LLR_OP:0] operand_round;
-  llr_op_t [NPOL-1:0]             word_operand;
+  // Each source is rounded before the select, so that only the select lies
+  // between the epoch compare of i_valid and the lane multipliers.
+  llr_op_t            pending_operand;
+  llr_op_t            active_operand;
+  llr_op_t [NPOL-1:0] snr_operand;
+  llr_op_t [NPOL-1:0] word_operand;
+
+  function automatic llr_op_t scale_operand(llr_scale_t scale);
+    logic [W_LLR_OP:0] rounded;
+    rounded = (W_LLR_OP + 1)'(scale[W_LLR_SCALE-1:SCALE_DROP]) +
+        (W_LLR_OP + 1)'(scale[SCALE_DROP-1]);
+    return rounded[W_LLR_OP] ? OPERAND_MAX : rounded[W_LLR_OP-1:0];
+  endfunction
+
+  assign pending_operand = scale_operand(i_cfg.scale);
+  assign active_operand  = scale_operand(cfg_r.scale);
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      operand_round[p] = (W_LLR_OP + 1)'(word_scale[p][W_LLR_SCALE-1:SCALE_DROP]) +
-          (W_LLR_OP + 1)'(word_scale[p][SCALE_DROP-1]);
-      word_operand[p] = operand_round[p][W_LLR_OP] ? OPERAND_MAX : operand_round[p][W_LLR_OP-1:0];
+      snr_operand[p] = scale_operand(snr_scale[p]);
+      if (!word_cfg.scale_ovr) begin
+        word_operand[p] = snr_operand[p];
+      end else if (load) begin
+        word_operand[p] = pending_operand;
+      end else begin
+        word_operand[p] = active_operand;
+      end
     end
   end
 
