@@ -129,11 +129,12 @@ This changes no LLR of a grid point, because all of them are clipped at
 either value. A scale below 512 gives gq = 0 and LLRs of zero.
 
 Every symbol of a word uses the scale of its polarization for that word, so
-the scale changes only between words. The rounding is done once per
-polarization ahead of the lanes. Each lane forms the product v gq per
-component as one product of the symbol component and the 6-bit operand, and
-assembles m gq from it and gq by shifts and adds. The result is the exact
-product m gq of the formula above.
+the scale changes only between words. Each source of the scale (DM_SCALE
+pending and active, and the SNR scale of each polarization) is rounded ahead
+of the selection, so the selection alone lies between the input word and the
+lanes. Each lane forms the product v gq per component as one product of the
+symbol component and the 6-bit operand, and assembles m gq from it and gq by
+shifts and adds. The result is the exact product m gq of the formula above.
 
 4 SNR estimate
 ==============
@@ -397,7 +398,7 @@ sideband of the same word. The pipeline stages are listed below.
 =====  ==================================================================
 Clock  Stage
 =====  ==================================================================
-1      scale select and rounding to gq, product v gq, regions
+1      rounded scale sources, select of gq, product v gq, regions
 2      m gq from shifts and adds with the rounding offset, saturation
 3      quadrant metrics and best pair per step
 4      differential LLRs, output select
