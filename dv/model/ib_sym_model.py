@@ -299,7 +299,7 @@ def cpr_phasor(a, scale):
             round_half_up(scale * np.sin(2 * np.pi * a / 2048)))
 
 
-CPR_PHASOR_BITS = 9
+CPR_PHASOR_BITS = 8
 CPR_DIST_BITS = 4
 CPR_DEROT_BITS = 8
 

@@ -20,7 +20,7 @@ QUARTER = 512
 FINE_STEP_DEG = 10 * 360.0 / TURN
 
 # Phasor units and the clipped distance
-TEST_UNIT = 128
+TEST_UNIT = 64
 TEST_SHIFT = int(np.log2(TEST_UNIT)) + MS
 DIST_BITS = 4
 DIST_SHIFT = int(np.log2(LEVEL)) - DIST_BITS
