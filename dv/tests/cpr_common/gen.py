@@ -46,13 +46,6 @@ def wrap(v, period):
     return (v + period / 2) % period - period / 2
 
 
-def derotation_angle_error():
-    """Largest angle between a derotation phasor and its phase, degrees."""
-    phase = np.arange(m.TURN)
-    c, s = m.phasor(phase, m.DEROT_UNIT)
-    return float(np.max(np.abs(np.angle((c + 1j * s) * np.exp(-2j * np.pi * phase / m.TURN), deg=True))))
-
-
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -236,14 +229,9 @@ def write_case(name, n, out):
     nwords = nsym // s_word
     yr, yi, satw, slipw, phi, res = expected(c, s_word)
 
-    # The testbench reads the estimate back from the derotated symbols, which
-    # carry the angle error of the derotation phasor on top of that of the
-    # estimate, so its bound gets that error added. The model estimate itself
-    # is held to the bound alone below.
-    read_back_tol = c["tol"] + derotation_angle_error() if c["tol"] > 0 else 0.0
     with open(os.path.join(out, "params.txt"), "w") as f:
         rc = c["reset_cfg"]
-        f.write(f"{nwords} {s_word} {read_back_tol:.6f} {c['continuity']} "
+        f.write(f"{nwords} {s_word} {c['tol']:.6f} {c['continuity']} "
                 f"{rc.bypass} {rc.slip_thr} {rc.phase} 0 {c.get('reset_at', -1)}\n")
 
     with open(os.path.join(out, "stim.txt"), "w") as f:
