@@ -241,22 +241,23 @@ def requantize_symbol(acc, shift, w_sym=W_SYM):
     return y << drop, hit
 
 
-def equalize(re, im, taps, exact=False, shift=None, w_sym=W_SYM, tap_bits=W_TAP_OP,
-             in_bits=WE):
+EQ_SHIFT = eq_shift()
+
+
+def equalize(re, im, taps, exact=False, shift=EQ_SHIFT, w_sym=W_SYM, tap_bits=W_TAP_OP):
     """Half-symbol stream (NPOL, J, 2) and stored taps (4, T, 2) to symbols (NPOL, J).
 
-    tap_bits is the filter operand width and in_bits the input width. shift
-    overrides the output shift that follows from them. The exact chain takes
-    the stored taps unrounded.
+    The taps are rounded to a filter operand of tap_bits bits. shift is the
+    output shift of the built operand, one more for each bit of a wider
+    input, and it follows tap_bits by itself. The exact chain takes the
+    stored taps unrounded.
     """
     if exact:
         taps = np.asarray(taps, dtype=float)
-        if shift is None:
-            shift = eq_shift(W_TAP, in_bits)
+        shift = shift + (W_TAP - W_TAP_OP)
     else:
         taps = tap_operand(taps, tap_bits)
-        if shift is None:
-            shift = eq_shift(tap_bits, in_bits)
+        shift = shift + (tap_bits - W_TAP_OP)
     count_taps = taps.shape[1]
     c = (count_taps - 1) // 2
     d = eq_delay(count_taps)
