@@ -75,7 +75,7 @@ def taps_word(taps):
                 fields += [int(taps[f, t, 0]), int(taps[f, t, 1])]
             else:
                 fields += [0, 0]
-    return pack(fields, 16)
+    return pack(fields, em.W_TAP)
 
 
 def out_word(yr, yi):
@@ -83,7 +83,7 @@ def out_word(yr, yi):
     for p in range(NPOL):
         for s in range(S):
             fields += [int(yr[p, s]), int(yi[p, s])]
-    return pack(fields, 12)
+    return pack(fields, em.W_SYM)
 
 
 # -----------------------------------------------------------------------------
@@ -410,8 +410,8 @@ def write(sc, snaps, out):
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(7)
     data_bits = NPOL * S * 2 * 2 * WE
-    taps_bits = 4 * TAPS_MAX * 2 * 16
-    out_bits = NPOL * S * 2 * 12
+    taps_bits = 4 * TAPS_MAX * 2 * em.W_TAP
+    out_bits = NPOL * S * 2 * em.W_SYM
     with open(out / "sizes.txt", "w") as f:
         f.write(f"{len(sc.clocks)} {len(sc.cfgs)} {len(sc.windows)} {len(sc.checks)}\n")
     with open(out / "ctrl.txt", "w") as f:
