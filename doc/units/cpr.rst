@@ -357,6 +357,13 @@ second-nearest fine phase. The metric and phasor widths were set by their
 penalty at the operating SNR of the symbol path (Architecture, section 11),
 not by this error.
 
+The testbench takes the error from the angle of each output symbol against
+its input, so its figure includes the phasor and output rounding. Over both
+polarizations the worst such error in ``make test-cpr_n64`` is 1.37 degrees
+in the static case, 1.57 degrees in the ramp and step case and 4.38 degrees
+with phase noise, against bounds of one fine step (1.76 degrees) for the
+first two and three fine steps for the last.
+
 The phase noise of the last case is a random walk of 0.15 degrees RMS per
 symbol. A residual frequency is tracked without a cycle slip up to about 0.5
 degrees per symbol (83 MHz at 60 GBd). Past 0.6 degrees per symbol the phase
