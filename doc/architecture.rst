@@ -528,10 +528,6 @@ W_LLR                   GMI         6        6       0.339        0.326        0
 LLR scale fraction      GMI         12       2       not swept    0.318        0.326 (12 bits)
 ======================  ==========  =======  ======  ===========  ===========  ===============
 
-The phase search is built at the chosen widths of its three rows, with test
-and derotation phasors of 8 bits (unit 64) and a clipped distance of 4 bits
-(ib_cpr: carrier phase recovery, sections 2.2 and 4).
-
 Three choices are held above what this path alone allows. The symbol path
 admits WE = 9, but the CDC output penalty at N = 448 sets 10 (ib_ifo: overlap-save
 discard and output, section 5). It admits W_SYM = 9, but the phase search
