@@ -536,6 +536,12 @@ W_SYM is built at 10 bits with a grid unit of 64 LSB, and every power,
 radius and scale that the host sees stays in grid units.
 W_LLR is the width of the LLR port, although 5 bits would meet the budget.
 
+The clipped distance of the phase search is built at 5 bits, one above the
+study's choice. With the 10-bit symbol, 4 bits leave an estimate error of
+1.797 degrees in the ramp case of ``make test-cpr_n64`` against its bound of
+one fine step (1.758 degrees), while 5 bits give 1.737 degrees for 4.4 % more
+area of ib_cpr at N = 64 (``make synth-ib_cpr SYNTH_N=64``).
+
 The taps are held in this study, so W_TAP is the width of the multiplier
 operand only. The equalizer builds this operand at the chosen 10 bits
 (W_TAP_OP) by rounding the stored tap, which keeps W_TAP = 16 because the LMS

@@ -83,8 +83,8 @@ A             64 (SYM_UNIT)          grid unit of the input
 MS            log2(A) - 6            metric shift (0)
 L             A / 2^MS = 64          grid unit after the metric shift
 UT            64                     test phasor unit, 8-bit phasor
-DS            2                      distance shift, log2(L) - 4
-D_MAX         15                     largest distance per real part, 4 bits
+DS            1                      distance shift, log2(L) - 5
+D_MAX         31                     largest distance per real part, 5 bits
 UD            64                     derotation phasor unit, 8-bit phasor
 ============  =====================  ==================================================
 
@@ -126,11 +126,11 @@ with rs(v, k) = floor((v + 2^(k-1)) / 2^k), the package function
    vi = rs(xi Ct - xr St, 6 + MS), on the grid unit L.
 3. For each component v, with u = \|v\|, the distance to the nearest level is
    e = \|u - L\| when u < 2L and e = \|u - 3L\| otherwise.
-4. The clipped distance is d = min(floor(e / 4), D_MAX), 4 bits. The shift
-   DS = 2 drops the low bits of e with truncation, and D_MAX = 15 clips it.
-5. The metric is m = dr^2 + di^2, at most 450, 9 bits.
+4. The clipped distance is d = min(floor(e / 2), D_MAX), 5 bits. The shift
+   DS = 1 drops the low bit of e with truncation, and D_MAX = 31 clips it.
+5. The metric is m = dr^2 + di^2, at most 1922, 11 bits.
 
-A zero symbol has the metric 450 at every test phase. The products of step 2
+A zero symbol has the metric 1922 at every test phase. The products of step 2
 are W_SYM + 8 bits wide and their sum W_SYM + 9 bits, so no step saturates
 except the clip of step 4.
 
@@ -144,7 +144,7 @@ t0 + SEG/2.
 
 The coarse test phases are ac(k) = 32k for k = 0 to 15, that is 0 to 84.375
 degrees in steps of 5.625 degrees. The coarse sum Sc(k) is the sum of the
-metrics of the coarse window at ac(k), 14 bits. The coarse winner k* of the
+metrics of the coarse window at ac(k), 16 bits. The coarse winner k* of the
 segment is the k with the smallest Sc(k), the smallest such k on a tie.
 
 2.4 Fine search
@@ -158,7 +158,7 @@ grid spans one coarse step (32 units) either side with a fine step of 10 units
 
 Every symbol from t0 - 15 to t0 + SEG - 1 + 16 (SEG + 31 symbols) is evaluated
 at the eight fine phases of its segment. For each centre c of the segment the
-fine sum Sf(c, j) is the sum of the metrics of its window at af(j), 14 bits.
+fine sum Sf(c, j) is the sum of the metrics of its window at af(j), 16 bits.
 The fine winner j*(c) is the j with the smallest Sf(c, j), the smallest such
 j on a tie.
 

@@ -51,7 +51,7 @@ package ib_cpr_pkg;
   localparam int W_TURN = W_TEST_PRODUCT + 1;
   localparam int ROT_SHIFT = TEST_FRAC + MET_SHIFT;
   localparam int W_ROT = W_TURN - ROT_SHIFT;
-  localparam int W_DIST = 4;
+  localparam int W_DIST = 5;
   localparam int DIST_SHIFT = $clog2(LEVEL) - W_DIST;
   localparam int DIST_MAX = (1 << W_DIST) - 1;
   localparam int W_MET = 2 * W_DIST + 1;
