@@ -465,16 +465,16 @@ as section 4.4 explains, and they are not held to the channel there.
 Channel     N = 64 (``demap_snr``)    N = 448 (``demap_snr_n448``)
 ==========  ========================  ==============================
 10.0 dB     8.74 dB                   8.66 dB
-12.0 dB     10.68 dB                  10.90 dB
-14.0 dB     13.78 dB                  13.90 dB
-17.0 dB     16.92 dB                  16.95 dB
+12.0 dB     10.66 dB                  10.90 dB
+14.0 dB     13.79 dB                  13.89 dB
+17.0 dB     16.92 dB                  16.94 dB
 20.0 dB     20.03 dB                  20.00 dB
-23.0 dB     23.00 dB                  22.97 dB
+23.0 dB     22.99 dB                  22.97 dB
 ==========  ========================  ==============================
 
 Through the chain the tests ``top_lock_snr`` and ``top_lock_snr_low`` (N = 64)
 compare the mean of 8 reads of SNR_EST with the demapper-input SNR. The
-estimates were within 0.29 dB from 10.4 to 23.7 dB on both polarizations.
+estimates were within 0.25 dB from 10.5 to 23.7 dB on both polarizations.
 
 11 Assertions
 =============
