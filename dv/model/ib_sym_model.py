@@ -300,7 +300,7 @@ def cpr_phasor(a, scale):
 
 
 CPR_PHASOR_BITS = 8
-CPR_DIST_BITS = 4
+CPR_DIST_BITS = 5
 CPR_DEROT_BITS = 8
 
 

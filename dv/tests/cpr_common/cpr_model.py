@@ -22,7 +22,7 @@ FINE_STEP_DEG = 10 * 360.0 / TURN
 # Phasor units and the clipped distance
 TEST_UNIT = 64
 TEST_SHIFT = int(np.log2(TEST_UNIT)) + MS
-DIST_BITS = 4
+DIST_BITS = 5
 DIST_SHIFT = int(np.log2(LEVEL)) - DIST_BITS
 D_MAX = (1 << DIST_BITS) - 1
 DEROT_UNIT = 64
