@@ -359,10 +359,13 @@ not by this error.
 
 The testbench takes the error from the angle of each output symbol against
 its input, so its figure includes the phasor and output rounding. Over both
-polarizations the worst such error in ``make test-cpr_n64`` is 1.37 degrees
-in the static case, 1.57 degrees in the ramp and step case and 4.38 degrees
+polarizations the worst such error in ``make test-cpr_n64`` is 1.59 degrees
+in the static case, 1.88 degrees in the ramp and step case and 4.35 degrees
 with phase noise, against bounds of one fine step (1.76 degrees) for the
-first two and three fine steps for the last.
+first two and three fine steps for the last. Each bound is widened by the
+angle that the rounding of the output can add, asin(0.707 / \|y\|) for an
+output y in LSBs, which is about 0.45 degrees on the inner ring at a grid
+unit of 64.
 
 The phase noise of the last case is a random walk of 0.15 degrees RMS per
 symbol. A residual frequency is tracked without a cycle slip up to about 0.5
