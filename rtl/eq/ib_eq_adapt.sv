@@ -409,8 +409,8 @@ module ib_eq_adapt
 
   assign update_fire = live_r[UPD_LAT-1] && !discard && !hold;
 
-  // Operands of every tap source, rounded ahead of the source select so
-  // that the rounders do not wait for the event decode
+  // Every tap source is rounded ahead of the event select, so that the
+  // rounders do not wait for the event decode.
   always_comb begin
     for (int f = 0; f < NFILTER; f++) begin
       for (int t = 0; t < TAPS; t++) begin
