@@ -474,7 +474,7 @@ Channel     N = 64 (``demap_snr``)    N = 448 (``demap_snr_n448``)
 
 Through the chain the tests ``top_lock_snr`` and ``top_lock_snr_low`` (N = 64)
 compare the mean of 8 reads of SNR_EST with the demapper-input SNR. The
-estimates were within 0.25 dB from 10.5 to 23.7 dB on both polarizations.
+estimates were within 0.24 dB from 10.5 to 23.7 dB on both polarizations.
 
 11 Assertions
 =============
