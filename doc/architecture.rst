@@ -78,8 +78,8 @@ to it and flagged.
 
 The other widths are package constants, listed in the following table.
 Section 11 gives the word-length study behind the widths of the symbol path.
-Where the study chose a narrower width, the value below is still the one
-built.
+W_SYM is built at the width that the study chose. Where the study chose a
+narrower width for another constant, the value below is still the one built.
 
 ==========  =====  ===============================================
 Constant    Value  Use
@@ -87,7 +87,7 @@ Constant    Value  Use
 W_ADC       6      ADC sample
 WE          10     CDC output and equalizer input, per real part
 W_TAP       16     equalizer tap, per real part
-W_SYM       12     symbol after the equalizer, CFO and CPR
+W_SYM       10     symbol after the equalizer, CFO and CPR
 W_LLR       6      LLR
 W_PHASE     32     NCO phase, turns in Q0.32
 W_STAT      32     statistics counter
@@ -532,13 +532,26 @@ Three choices are held above what this path alone allows. The symbol path
 admits WE = 9, but the CDC output penalty at N = 448 sets 10 (ib_ifo: overlap-save
 discard and output, section 5). It admits W_SYM = 9, but the phase search
 needs a grid unit of at least 64, which is 10 bits with the same headroom.
+W_SYM is built at 10 bits with a grid unit of 64 LSB, and every power,
+radius and scale that the host sees stays in grid units.
 W_LLR is the width of the LLR port, although 5 bits would meet the budget.
 
+The clipped distance of the phase search is built at 5 bits, one above the
+study's choice. With the 10-bit symbol, 4 bits leave an estimate error of
+1.797 degrees in the ramp case of ``make test-cpr_n64`` against its bound of
+one fine step (1.758 degrees), while 5 bits give 1.737 degrees for 4.4 % more
+area of ib_cpr at N = 64 (``make synth-ib_cpr SYNTH_N=64``).
+
 The taps are held in this study, so W_TAP is the width of the multiplier
-operand only. A stored tap needs further low bits for the LMS update, set by
-the smallest step size of the equalizer. The scale fraction was measured at
-the operating point only, where the scale is near 9, and its error at the
-lock threshold of 12 dB is not covered.
+operand only. The equalizer builds this operand at the chosen 10 bits
+(W_TAP_OP) by rounding the stored tap, which keeps W_TAP = 16 because the LMS
+update needs its low bits, set by the smallest step size of the equalizer.
+
+The LLR multiply takes the scale rounded half up to the chosen 2 fraction
+bits (LLR_OP_FRAC), and DM_SCALE and the SNR scale keep 12. The sweep drops
+the low bits instead, and it runs at the operating point only, where the
+scale is near 9. The penalty at the lock threshold of 12 dB, where the scale
+is near 3, is not part of ``make sym-study``.
 
 With every width at its package value the symbol SNR penalty is 0.048 dB and
 the GMI penalty 0.33 dB. With the chosen widths together they are 0.073 dB

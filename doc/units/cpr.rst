@@ -59,7 +59,7 @@ and, for each polarization and segment, an unwrapped phase of W_PHASE_CPR
 ----------------
 
 The input carries the 16-QAM grid at the levels -3A, -A, A and 3A per real
-part, where A is the shared grid unit ``SYM_UNIT`` (256 LSB). A must be a
+part, where A is the shared grid unit ``SYM_UNIT`` (64 LSB). A must be a
 power of two of at least 64, which is checked at elaboration. The estimate
 works when the actual grid is somewhat off this scale, but the distance
 metric of section 2.2 clips earlier when the grid is larger.
@@ -79,10 +79,13 @@ NC            16 (BPS_COARSE)        coarse test phases
 NF            8 (BPS_FINE)           fine test phases
 NSEG          ceil(S / W)            segments per word (1, 4 and 7 at N = 64, 256, 448)
 SEG           S / NSEG               symbols per segment (28 at every tested size)
-A             256 (SYM_UNIT)         grid unit of the input
-MS            log2(A) - 6            metric shift (2)
+A             64 (SYM_UNIT)          grid unit of the input
+MS            log2(A) - 6            metric shift (0)
 L             A / 2^MS = 64          grid unit after the metric shift
-D_MAX         31                     largest distance per real part
+UT            64                     test phasor unit, 8-bit phasor
+DS            1                      distance shift, log2(L) - 5
+D_MAX         31                     largest distance per real part, 5 bits
+UD            64                     derotation phasor unit, 8-bit phasor
 ============  =====================  ==================================================
 
 S must be a multiple of NSEG, and SEG must lie between 15 and W. Both are
@@ -117,16 +120,19 @@ The metric of symbol x at test phase a (in phase units) is formed as follows,
 with rs(v, k) = floor((v + 2^(k-1)) / 2^k), the package function
 ``round_shift``.
 
-1. The test phasor is Ct(a) = floor(128 cos(2 pi a / 2048) + 0.5) and
-   St(a) = floor(128 sin(2 pi a / 2048) + 0.5), 9 bits signed.
-2. The rotated components are vr = rs(xr Ct + xi St, 7 + MS) and
-   vi = rs(xi Ct - xr St, 7 + MS).
+1. The test phasor is Ct(a) = floor(64 cos(2 pi a / 2048) + 0.5) and
+   St(a) = floor(64 sin(2 pi a / 2048) + 0.5), 8 bits signed (UT = 64).
+2. The rotated components are vr = rs(xr Ct + xi St, 6 + MS) and
+   vi = rs(xi Ct - xr St, 6 + MS), on the grid unit L.
 3. For each component v, with u = \|v\|, the distance to the nearest level is
    e = \|u - L\| when u < 2L and e = \|u - 3L\| otherwise.
-4. The clipped distance is d = min(floor(e / 2), D_MAX), 5 bits.
+4. The clipped distance is d = min(floor(e / 2), D_MAX), 5 bits. The shift
+   DS = 1 drops the low bit of e with truncation, and D_MAX = 31 clips it.
 5. The metric is m = dr^2 + di^2, at most 1922, 11 bits.
 
-A zero symbol has the metric 1922 at every test phase.
+A zero symbol has the metric 1922 at every test phase. The products of step 2
+are W_SYM + 8 bits wide and their sum W_SYM + 9 bits, so no step saturates
+except the clip of step 4.
 
 2.3 Segments and coarse search
 ------------------------------
@@ -219,17 +225,24 @@ slip appears in them as a step of 512 units.
 ============
 
 The derotation phasor of an unwrapped phase phi is
-C(phi) = floor(4096 cos(2 pi phi / 2048) + 0.5) and
-S(phi) = floor(4096 sin(2 pi phi / 2048) + 0.5), 14 bits signed. The output
-symbol of centre c with input symbol x is
+C(phi) = floor(64 cos(2 pi phi / 2048) + 0.5) and
+S(phi) = floor(64 sin(2 pi phi / 2048) + 0.5), 8 bits signed (UD = 64). The
+output symbol of centre c with input symbol x is
 
-    yr = sat(rs(xr C + xi S, 12)),  yi = sat(rs(xi C - xr S, 12))
+    yr = sat(rs(xr C + xi S, 6)),  yi = sat(rs(xi C - xr S, 6))
 
-where sat clips to [-2^(W_SYM-1), 2^(W_SYM-1) - 1]. Every clipped real
+where sat clips to [-2^(W_SYM-1), 2^(W_SYM-1) - 1]. The sum is formed at
+W_SYM + 9 bits, so only the final saturation clips. Every clipped real
 component counts one in ``o_sat``, summed over both polarizations and all
 lanes of the word. The design reads C and S from a table of the 128 fine
 phases and a quadrant rotation, which gives the values above for every
 phase that occurs.
+
+The derotation phasor has the unit of the test phasor, so a symbol is turned
+by exactly the phasor whose metric won its search. The two units must be
+changed together, because a rounded phasor is off its nominal angle by up to
+0.55 degrees at unit 64, and with different units that error reaches the
+output.
 
 5 Settings
 ==========
@@ -321,21 +334,38 @@ elaboration.
 7 Performance
 =============
 
-The estimate was measured on the bit-exact model, with 16-QAM at the assumed
-grid unit, additive white Gaussian noise at the stated SNR (symbol energy to
-noise), and the unit tests repeat the check on the design output. The error is
-the estimate minus the true phase, modulo 90 degrees, over every centre after
-the first two words. The results are listed below.
+The estimate was measured on the bit-exact model by the stimulus generator of
+``make test-cpr_n64``, with 16-QAM at the assumed grid unit and additive white
+Gaussian noise at the stated SNR (symbol energy to noise). The unit tests
+repeat the check on the design output. The error is the estimate minus the
+true phase, modulo 90 degrees, over every centre after the first two words.
+The results are listed below.
 
 =========================================  ======  ===========  ==========
 Case                                       SNR     Worst error  RMS error
 =========================================  ======  ===========  ==========
-Static 8.4 degrees                         30 dB   0.21 deg     0.16 deg
-Static 87.3 degrees                        30 dB   0.29 deg     0.11 deg
-Ramp 0.03 degrees per symbol               30 dB   1.48 deg     0.56 deg
-Step of -50 degrees, 24 symbols excluded   30 dB   1.39 deg     0.69 deg
-Ramp 0.45 degrees per symbol, phase noise  24 dB   3.70 deg     0.95 deg
+Static 8.4 degrees                         30 dB   1.55 deg     0.42 deg
+Static 87.3 degrees                        30 dB   0.29 deg     0.21 deg
+Ramp 0.03 degrees per symbol               30 dB   1.74 deg     0.60 deg
+Step of -50 degrees, 24 symbols excluded   30 dB   1.39 deg     0.88 deg
+Ramp 0.45 degrees per symbol, phase noise  24 dB   4.09 deg     1.00 deg
 =========================================  ======  ===========  ==========
+
+At 30 dB the worst error of the static and ramp cases comes close to one fine
+step (1.76 degrees), where the estimate of some centres settles on the
+second-nearest fine phase. The metric and phasor widths were set by their
+penalty at the operating SNR of the symbol path (Architecture, section 11),
+not by this error.
+
+The testbench takes the error from the angle of each output symbol against
+its input, so its figure includes the phasor and output rounding. Over both
+polarizations the worst such error in ``make test-cpr_n64`` is 1.59 degrees
+in the static case, 1.88 degrees in the ramp and step case and 4.35 degrees
+with phase noise, against bounds of one fine step (1.76 degrees) for the
+first two and three fine steps for the last. Each bound is widened by the
+angle that the rounding of the output can add, asin(0.707 / \|y\|) for an
+output y in LSBs, which is about 0.45 degrees on the inner ring at a grid
+unit of 64.
 
 The phase noise of the last case is a random walk of 0.15 degrees RMS per
 symbol. A residual frequency is tracked without a cycle slip up to about 0.5

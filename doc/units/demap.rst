@@ -7,10 +7,10 @@ ib_demap: 16-QAM decisions and soft bits
 
 ``ib_demap`` turns every symbol of both polarizations into four max-log LLRs
 of Gray-mapped 16-QAM. The LLRs are computed per dimension from the symbol
-component, multiplied by the LLR scale and saturated to W_LLR (6) bits. With
-DM_CTRL.DIFF set the quadrant bits are decoded differentially across
-consecutive symbols, and with DM_CTRL.POL_SWAP set the two polarizations
-change places at the output.
+component, multiplied by the LLR scale rounded to two fraction bits, and
+saturated to W_LLR (6) bits. With DM_CTRL.DIFF set the quadrant bits are
+decoded differentially across consecutive symbols, and with DM_CTRL.POL_SWAP
+set the two polarizations change places at the output.
 
 The LLR scale of each polarization comes from its own SNR estimate unless
 DM_CTRL.SCALE_OVR selects the register scale. The estimate is formed at the
@@ -59,19 +59,33 @@ Field       Width   Meaning
 ==========  ======  ==============================================================
 valid       1       pulse, snr_db was written in this clock (one per window)
 snr_db[p]   16      SNR estimate of polarization p, dB, signed Q8.8
-scale[p]    16      LLR scale of polarization p in the latest valid word, Q4.12
+scale[p]    16      LLR scale selected for polarization p in the latest valid word, Q4.12
 ==========  ======  ==============================================================
 
 2 Formats
 =========
 
-An input symbol is a complex pair of 12-bit integers on the symbol scale of
-the equalizer, with the 16-QAM levels at -768, -256, 256 and 768
-(SYM_UNIT = 256). An LLR is a 6-bit two's complement integer from -32 to 31.
+An input symbol is a complex pair of W_SYM-bit (10-bit) integers on the
+symbol scale of the equalizer, with the 16-QAM levels at -192, -64, 64 and
+192 (SYM_UNIT = 64). An LLR is a 6-bit two's complement integer from -32 to 31.
 
-The LLR scale g is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
+The LLR scale G is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
 polarization has its own scale. With DM_CTRL.SCALE_OVR set both use
-DM_SCALE, and with it clear each uses its SNR scale (section 5).
+DM_SCALE, and with it clear each uses its SNR scale (section 5). The selected
+scale keeps all 16 bits in the registers and in ``o_snr.scale``, and the LLR
+multiply takes it rounded to LLR_OP_FRAC = 2 fraction bits (section 3.2).
+
+The widths of the scale are listed in the following table. They are defined
+in the common package.
+
+==============  =====  =======  =====================================================
+Constant        Value  Format   Use
+==============  =====  =======  =====================================================
+W_LLR_SCALE     16     Q4.12    DM_SCALE, the SNR scale, ``o_snr.scale``
+LLR_SCALE_FRAC  12              fraction bits of W_LLR_SCALE
+LLR_OP_FRAC     2               fraction bits of the multiplier operand
+W_LLR_OP        6      Q4.2     multiplier operand gq, unsigned
+==============  =====  =======  =====================================================
 
 3 Plain LLRs
 ============
@@ -80,39 +94,47 @@ DM_SCALE, and with it clear each uses its SNR scale (section 5).
 -----------
 
 For a component v (the real part for bits b0 and b1, the imaginary part for
-b2 and b3) the max-log values in units of 1/256 of the grid are given in the
+b2 and b3) the max-log values in units of 1/64 of the grid are given in the
 following table. They are the interface values (-4x for a sign bit inside
-the outer levels, and so on) multiplied by 256.
+the outer levels, and so on) multiplied by SYM_UNIT (64).
 
 ============================  ============================
 Bit and region                Metric m (integer)
 ============================  ============================
-sign bit, v > 512             -8 (v - 256)
-sign bit, -512 <= v <= 512    -4 v
-sign bit, v < -512            -8 (v + 256)
-inner bit, any v              4 (abs(v) - 512)
+sign bit, v > 128             -8 (v - 64)
+sign bit, -128 <= v <= 128    -4 v
+sign bit, v < -128            -8 (v + 64)
+inner bit, any v              4 (abs(v) - 128)
 ============================  ============================
 
 3.2 Scale and saturation
 ------------------------
 
-Each LLR is
+The selected scale G is first rounded half up to the operand gq in Q4.2,
+saturated to the 6-bit unsigned range. Each LLR is then
 
 .. code-block:: text
 
-   l = saturate(round_shift(m g, 20), 6)
+   gq = min(floor((G + 512) / 1024), 63)
+   l  = saturate(round_shift(m gq, 8), 6)
 
-where m g is an exact integer product, round_shift adds 2^19 and shifts right
-arithmetically by 20 bits (12 fraction bits of the scale and 8 of the grid
-unit), and saturate clips to -32 .. 31. At g = 1.0 a point on the grid
-therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR counts once
-in ``o_sat``.
+where m gq is an exact integer product, round_shift adds 2^7 and shifts right
+arithmetically by 8 bits (2 fraction bits of the operand and log2(SYM_UNIT) =
+6 of the grid unit), and saturate clips to -32 .. 31. At G = 4096 (gq = 4, 1.0) a point on
+the grid therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR
+counts once in ``o_sat``.
+
+A scale of 65024 (0xFE00) or more gives gq = 63 (15.75) instead of 16.0.
+This changes no LLR of a grid point, because all of them are clipped at
+either value. A scale below 512 gives gq = 0 and LLRs of zero.
 
 Every symbol of a word uses the scale of its polarization for that word, so
-the scale changes only between words. The product v g is formed per
-component as two partial products with the low and high bytes of g, and
-m g is then assembled from them and g by shifts and adds. The result is the
-exact product m g of the formula above.
+the scale changes only between words. Each source of the scale (DM_SCALE
+pending and active, and the SNR scale of each polarization) is rounded ahead
+of the selection, so the selection alone lies between the input word and the
+lanes. Each lane forms the product v gq per component as one product of the
+symbol component and the 6-bit operand, and assembles m gq from it and gq by
+shifts and adds. The result is the exact product m gq of the formula above.
 
 4 SNR estimate
 ==============
@@ -126,15 +148,17 @@ is the nearest 16-QAM level, as given in the following table.
 =======================  ==========
 Component                Decision
 =======================  ==========
-v >= 512                 768
-0 <= v < 512             256
--512 <= v < 0            -256
-v < -512                 -768
+v >= 128                 192
+0 <= v < 128             64
+-128 <= v < 0            -64
+v < -128                 -192
 =======================  ==========
 
 The error power of the symbol is er^2 + ei^2 with e = v - d per component,
-and its signal power is dr^2 + di^2, both in units of 1/65536 of a squared
-grid unit.
+and its signal power is dr^2 + di^2, both in units of 1/4096 (1/SYM_UNIT^2)
+of a squared grid unit. The error power of one symbol is at most
+2 (2^(W_SYM-1) - 3 SYM_UNIT)^2 = 204800 (18 bits) and the signal power at
+most 18 SYM_UNIT^2 = 73728 (17 bits).
 
 4.2 Windows
 -----------
@@ -143,8 +167,9 @@ A window is 16 valid words, K = 16 S symbols per polarization (448, 1792 and
 3136 at N = 64, 256 and 448). The first valid word after reset starts window
 0, and the windows follow each other without a gap. For each window and
 polarization the sums Esum of the error power and Psum of the signal power
-are exact, held in 34-bit unsigned accumulators that saturate at 2^34 - 1
-(they cannot reach it).
+are exact, held in 30-bit unsigned accumulators that saturate at 2^30 - 1
+(they cannot reach it). The accumulator has 12 bits above the error power of
+one symbol, enough for K up to 4095.
 
 4.3 Conversion
 --------------
@@ -266,16 +291,19 @@ For additive white Gaussian noise of variance E per complex symbol (E/2 per
 dimension), the max-log LLR of a bit in natural-log units is the difference
 of the squared distances divided by E. The LLR LSB is half a natural-log
 unit, so the scale that matches the estimate is g = 2 / E, where
-E = Esum / (65536 K) in squared grid units. At the nominal signal power of
+E = Esum / (4096 K) in squared grid units. At the nominal signal power of
 10 squared grid units this is g = SNR / 5 with the SNR as a ratio. In Q4.12
-this is G = 2^29 K / Esum, formed from the normalization of Esum (b and i
+this is G = 2^25 K / Esum, formed from the normalization of Esum (b and i
 as in section 4.3) as
 
 .. code-block:: text
 
    X = K RC(i)
-   G = saturate_u16(round_shift(X, b - 14))    for b > 14
-   G = saturate_u16(X << (14 - b))             for b <= 14
+   G = saturate_u16(round_shift(X, b - 10))    for b > 10
+   G = saturate_u16(X << (10 - b))             for b <= 10
+
+The shift point 10 is 2 log2(SYM_UNIT) - 2, so G is the same for the same
+symbols in grid units at any symbol width.
 
 where saturate_u16 clips to 0 .. 65535. A window with Esum = 0 gives
 G = 65535. The scale then follows the corrected estimate of the same window,
@@ -299,7 +327,8 @@ w uses G(w - 2). Windows 0 and 1 after reset use 4096 (1.0). With
 DM_CTRL.SCALE_OVR set in the settings of a word, every symbol of that word
 uses DM_SCALE, and the SNR scale keeps being computed and replaced as above.
 ``o_snr.scale`` holds the scales that the latest valid word used, after this
-selection, and 4096 for both polarizations before the first word.
+selection and before the rounding of section 3.2, and 4096 for both
+polarizations before the first word.
 
 6 Differential decoding
 =======================
@@ -375,18 +404,17 @@ sideband of the same word. The pipeline stages are listed below.
 =====  ==================================================================
 Clock  Stage
 =====  ==================================================================
-1      scale select, partial products of v g (12 by 9 bits), regions
-2      m g from shifts and adds with the rounding offset, saturation
+1      rounded scale sources, select of gq, product v gq, regions
+2      m gq from shifts and adds with the rounding offset, saturation
 3      quadrant metrics and best pair per step
 4      differential LLRs, output select
 5      polarization swap, clip count and output register
 =====  ==================================================================
 
-The scale multiply has a stage of its own, split into two 12 by 9 bit
-halves, because a 16 by 16 product takes about half of the clock period at
-the slow corner and the input word arrives late in the first stage. Stages 3
-and 4 work on values of at most 10 bits, so their several comparison levels
-fit the clock period.
+The scale multiply has a stage of its own because the input word arrives
+late in the first stage. The rounding of the scale depends on registers only
+and settles ahead of the word. Stages 3 and 4 work on values of at most 10
+bits, so their several comparison levels fit the clock period.
 
 The SNR estimator takes the same input words. Its stages are listed below,
 counted from the clock in which the last word of a window enters.
@@ -422,6 +450,7 @@ one with a window estimate in flight and one in mid-window.
 Make target                    N       Cases
 =============================  ======  ===================================================
 ``make test-demap_unit``       64      LLRs at every grid point, DM_SCALE extremes,
+                                       rounding and saturation of gq,
                                        differential decoding, slips, swap
 ``make test-demap_snr``        64      SNR steps, SNR scale, override, saturation,
                                        resets in mid-traffic
@@ -436,16 +465,16 @@ as section 4.4 explains, and they are not held to the channel there.
 Channel     N = 64 (``demap_snr``)    N = 448 (``demap_snr_n448``)
 ==========  ========================  ==============================
 10.0 dB     8.74 dB                   8.66 dB
-12.0 dB     10.68 dB                  10.90 dB
-14.0 dB     13.78 dB                  13.90 dB
-17.0 dB     16.92 dB                  16.95 dB
+12.0 dB     10.66 dB                  10.90 dB
+14.0 dB     13.79 dB                  13.89 dB
+17.0 dB     16.92 dB                  16.94 dB
 20.0 dB     20.03 dB                  20.00 dB
-23.0 dB     23.00 dB                  22.97 dB
+23.0 dB     22.99 dB                  22.97 dB
 ==========  ========================  ==============================
 
 Through the chain the tests ``top_lock_snr`` and ``top_lock_snr_low`` (N = 64)
 compare the mean of 8 reads of SNR_EST with the demapper-input SNR. The
-estimates were within 0.29 dB from 10.4 to 23.7 dB on both polarizations.
+estimates were within 0.24 dB from 10.5 to 23.7 dB on both polarizations.
 
 11 Assertions
 =============
@@ -453,9 +482,10 @@ estimates were within 0.29 dB from 10.4 to 23.7 dB on both polarizations.
 The module checks the following properties in simulation: the output valid
 is the input valid delayed by the latency, the sideband travels with its
 word, the differential history changes only with a word and is zero after
-reset, the scale in use changes only with a valid word, and no unknown value
-leaves with a valid word. Each lane checks the range of its step metrics.
-The SNR estimator checks that its accumulators change only with a valid word
-and never wrap, that a scale is ready at every application word, and that
-the bias correction is at most CR(0) and zero above the table. The stage
-tags of the estimator are checked in their own module.
+reset, the scale in use changes only with a valid word, the operand gq lies
+within half a step of the selected scale unless it is saturated, and no
+unknown value leaves with a valid word. Each lane checks the range of its
+step metrics. The SNR estimator checks that its accumulators change only
+with a valid word and never wrap, that a scale is ready at every application
+word, and that the bias correction is at most CR(0) and zero above the
+table. The stage tags of the estimator are checked in their own module.

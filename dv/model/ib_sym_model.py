@@ -35,9 +35,16 @@ import ib_model
 
 NPOL = 2
 WE = 10
-W_SYM = 12
+W_SYM = 10
 W_LLR = 6
-SYM_UNIT = 256
+W_TAP = 16
+W_TAP_OP = 10
+
+# The grid unit keeps 8.5 dB of headroom above the outer level at any W_SYM
+LOG2_SYM_UNIT = W_SYM - 4
+SYM_UNIT = 1 << LOG2_SYM_UNIT
+LOG2_IN_UNIT = WE - 4
+TAP_ONE = 1 << (W_TAP - 2)
 
 # -----------------------------------------------------------------------------
 # Fixed point
@@ -198,13 +205,28 @@ class Timing:
 def spike_taps(eq_taps):
     taps = np.zeros((4, eq_taps, 2), dtype=np.int64)
     c = (eq_taps - 1) // 2
-    taps[0, c, 0] = 16384
-    taps[3, c, 0] = 16384
+    taps[0, c, 0] = TAP_ONE
+    taps[3, c, 0] = TAP_ONE
     return taps
 
 
 def eq_delay(eq_taps):
     return (eq_taps - 1) // 4
+
+
+def tap_operand(taps, tap_bits=W_TAP_OP):
+    """Stored W_TAP-bit taps to the filter operand of tap_bits bits, range kept."""
+    taps = np.asarray(taps, dtype=np.int64)
+    drop = W_TAP - tap_bits
+    if drop <= 0:
+        return taps
+    operand, _ = sat(rs(taps, drop), tap_bits)
+    return operand
+
+
+def eq_shift(tap_bits=W_TAP_OP, in_bits=WE):
+    """Output shift of the butterfly sum: operand fraction less the gain to the grid."""
+    return (tap_bits - 2) - (LOG2_SYM_UNIT - (in_bits - 4))
 
 
 def requantize_symbol(acc, shift, w_sym=W_SYM):
@@ -219,12 +241,23 @@ def requantize_symbol(acc, shift, w_sym=W_SYM):
     return y << drop, hit
 
 
-def equalize(re, im, taps, exact=False, shift=12, w_sym=W_SYM):
-    """Half-symbol stream (NPOL, J, 2) and taps (4, T, 2) to symbols (NPOL, J).
+EQ_SHIFT = eq_shift()
 
-    shift is the output shift, WE + 2 for another equalizer input width.
+
+def equalize(re, im, taps, exact=False, shift=EQ_SHIFT, w_sym=W_SYM, tap_bits=W_TAP_OP):
+    """Half-symbol stream (NPOL, J, 2) and stored taps (4, T, 2) to symbols (NPOL, J).
+
+    The taps are rounded to a filter operand of tap_bits bits. shift is the
+    output shift of the built operand, one more for each bit of a wider
+    input, and it follows tap_bits by itself. The exact chain takes the
+    stored taps unrounded.
     """
-    taps = np.asarray(taps, dtype=float if exact else np.int64)
+    if exact:
+        taps = np.asarray(taps, dtype=float)
+        shift = shift + (W_TAP - W_TAP_OP)
+    else:
+        taps = tap_operand(taps, tap_bits)
+        shift = shift + (tap_bits - W_TAP_OP)
     count_taps = taps.shape[1]
     c = (count_taps - 1) // 2
     d = eq_delay(count_taps)
@@ -291,7 +324,6 @@ CPR_NC = 16
 CPR_NF = 8
 CPR_MS = int(math.log2(SYM_UNIT)) - 6
 CPR_L = SYM_UNIT >> CPR_MS
-CPR_DMAX = 31
 
 
 def cpr_phasor(a, scale):
@@ -300,9 +332,9 @@ def cpr_phasor(a, scale):
             round_half_up(scale * np.sin(2 * np.pi * a / 2048)))
 
 
-CPR_PHASOR_BITS = 9
+CPR_PHASOR_BITS = 8
 CPR_DIST_BITS = 5
-CPR_DEROT_BITS = 14
+CPR_DEROT_BITS = 8
 
 
 def cpr_metric(xr, xi, a, phasor_bits=CPR_PHASOR_BITS, dist_bits=CPR_DIST_BITS):
@@ -391,26 +423,44 @@ def cpr_run(re, im, s, slip_thr=16, bypass=False, fixed_phase=0, w_sym=W_SYM,
 # Demapper
 # -----------------------------------------------------------------------------
 def sign_metric(v):
-    return np.where(v > 512, -8 * (v - 256), np.where(v < -512, -8 * (v + 256), -4 * v))
+    u = SYM_UNIT
+    return np.where(v > 2 * u, -8 * (v - u), np.where(v < -2 * u, -8 * (v + u), -4 * v))
 
 
 def inner_metric(v):
-    return 4 * (np.abs(v) - 512)
+    return 4 * (np.abs(v) - 2 * SYM_UNIT)
 
 
 QUADRANT_SIGNS = np.array([(-1, -1), (1, -1), (1, 1), (-1, 1)], dtype=np.int64)
 
+# Scale register and multiplier operand
+SCALE_FRAC = 12
+SCALE_OP_FRAC = 2
+SCALE_INT = 4
+LLR_SHIFT = SCALE_FRAC + int(math.log2(SYM_UNIT))
 
-def demap(re, im, scale=0x1000, diff=False, pol_swap=False, w_llr=W_LLR, llr_shift=20):
+
+def scale_operand(scale, frac=SCALE_OP_FRAC):
+    """Q4.12 scale rounded half up to frac fraction bits and saturated."""
+    top = (1 << (SCALE_INT + frac)) - 1
+    return min(int(rs(int(scale), SCALE_FRAC - frac)), top)
+
+
+def demap(re, im, scale=0x1000, diff=False, pol_swap=False, w_llr=W_LLR, llr_shift=LLR_SHIFT,
+          scale_frac=SCALE_OP_FRAC):
     """Symbol streams (NPOL, J) to LLRs (NPOL, J, 4) and clip counts per symbol.
 
-    w_llr and llr_shift give another LLR width and LSB; the port uses the
-    defaults.
+    scale is the selected Q4.12 scale, which the multiply takes rounded to
+    scale_frac fraction bits (12 keeps every bit). w_llr and llr_shift give
+    another LLR width and LSB, the shift counted for the Q4.12 scale. The
+    port uses the defaults.
     """
     re = np.asarray(re, dtype=np.int64)
     im = np.asarray(im, dtype=np.int64)
+    operand = scale_operand(scale, scale_frac)
+    shift = llr_shift - (SCALE_FRAC - scale_frac)
     metrics = [sign_metric(re), inner_metric(re), sign_metric(im), inner_metric(im)]
-    plain, hits = zip(*(sat(rs(m * int(scale), llr_shift), w_llr) for m in metrics))
+    plain, hits = zip(*(sat(rs(m * operand, shift), w_llr) for m in metrics))
     plain = np.stack(plain, axis=-1)
     clips = np.stack(hits, axis=-1).sum(axis=(0, 2))
     llr = plain.copy()
@@ -549,7 +599,7 @@ def run_float(build, fe_re, fe_im, coef, cfg, count, reference, eq_taps=15):
 
 def float_llr(z, scale):
     """Max-log LLRs without rounding or saturation, (NPOL, J, 4)."""
-    g = scale / 2.0**20
+    g = scale / 2.0 ** (12 + LOG2_SYM_UNIT)
     return np.stack([sign_metric(z.real) * g, inner_metric(z.real) * g,
                      sign_metric(z.imag) * g, inner_metric(z.imag) * g], axis=-1)
 

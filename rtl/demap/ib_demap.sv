@@ -28,12 +28,17 @@ module ib_demap
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int LATENCY = 5;
-  localparam int W_SCALE = 16;  // LLR scale, unsigned Q4.12
-  localparam int SCALE_FRAC = 12;
   localparam int NFLAG = NPOL * S * 6;
+  localparam int SCALE_DROP = LLR_SCALE_FRAC - LLR_OP_FRAC;
+
+  localparam llr_op_t OPERAND_MAX = '1;
 
   if (LATENCY > LAT_DEMAP) begin : g_latency_check
     $error("ib_demap latency exceeds its budget");
+  end
+
+  if (SCALE_DROP < 1) begin : g_scale_check
+    $error("LLR operand must drop fraction bits of the scale");
   end
 
   // ---------------------------------------------------------------------------
@@ -97,11 +102,11 @@ module ib_demap
   // ---------------------------------------------------------------------------
   // SNR estimate and scale of each word
   // ---------------------------------------------------------------------------
-  logic                         snr_valid;
-  logic [NPOL-1:0][       15:0] snr_db;
-  logic [NPOL-1:0][W_SCALE-1:0] snr_scale;
-  logic [NPOL-1:0][W_SCALE-1:0] word_scale;
-  logic [NPOL-1:0][W_SCALE-1:0] scale_used_r;
+  logic                        snr_valid;
+  logic       [NPOL-1:0][15:0] snr_db;
+  llr_scale_t [NPOL-1:0]       snr_scale;
+  llr_scale_t [NPOL-1:0]       word_scale;
+  llr_scale_t [NPOL-1:0]       scale_used_r;
 
   ib_demap_snr u_snr (
     .i_clk   (i_clk),
@@ -121,7 +126,7 @@ module ib_demap
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scale_used_r <= {NPOL{W_SCALE'(1) << SCALE_FRAC}};
+      scale_used_r <= {NPOL{W_LLR_SCALE'(1) << LLR_SCALE_FRAC}};
     end else if (i_valid) begin
       scale_used_r <= word_scale;
     end
@@ -130,6 +135,39 @@ module ib_demap
   assign o_snr.valid  = snr_valid;
   assign o_snr.snr_db = snr_db;
   assign o_snr.scale  = scale_used_r;
+
+  // ---------------------------------------------------------------------------
+  // LLR operand
+  // ---------------------------------------------------------------------------
+  // Each source is rounded before the select, so that only the select lies
+  // between the epoch compare of i_valid and the lane multipliers.
+  llr_op_t            pending_operand;
+  llr_op_t            active_operand;
+  llr_op_t [NPOL-1:0] snr_operand;
+  llr_op_t [NPOL-1:0] word_operand;
+
+  function automatic llr_op_t scale_operand(llr_scale_t scale);
+    logic [W_LLR_OP:0] rounded;
+    rounded = (W_LLR_OP + 1)'(scale[W_LLR_SCALE-1:SCALE_DROP]) +
+        (W_LLR_OP + 1)'(scale[SCALE_DROP-1]);
+    return rounded[W_LLR_OP] ? OPERAND_MAX : rounded[W_LLR_OP-1:0];
+  endfunction
+
+  assign pending_operand = scale_operand(i_cfg.scale);
+  assign active_operand  = scale_operand(cfg_r.scale);
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      snr_operand[p] = scale_operand(snr_scale[p]);
+      if (!word_cfg.scale_ovr) begin
+        word_operand[p] = snr_operand[p];
+      end else if (load) begin
+        word_operand[p] = pending_operand;
+      end else begin
+        word_operand[p] = active_operand;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -158,7 +196,7 @@ module ib_demap
         .i_load_pair  (valid_r[1]),
         .i_load_result(valid_r[2]),
         .i_data       (i_data[p][s]),
-        .i_scale      (word_scale[p]),
+        .i_scale      (word_operand[p]),
         .i_diff       (word_cfg.diff),
         .i_prev       (prev),
         .o_plain      (plain[p][s]),
@@ -256,6 +294,29 @@ module ib_demap
   ) |-> $stable(
       scale_used_r
   ));
+
+  // Operand within half a step of the scale, or saturated
+  localparam int W_OPERAND_ERROR = W_LLR_SCALE + 2;
+
+  typedef logic signed [W_OPERAND_ERROR-1:0] operand_error_t;
+
+  localparam operand_error_t HALF_STEP = operand_error_t'(1) <<< (SCALE_DROP - 1);
+
+  operand_error_t [NPOL-1:0] operand_error;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      operand_error[p] = operand_error_t'({word_operand[p], SCALE_DROP'(0)}) -
+          operand_error_t'(word_scale[p]);
+    end
+  end
+
+  for (genvar p = 0; p < NPOL; p++) begin : g_operand_check
+    a_operand :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
+      (operand_error[p] > -HALF_STEP && operand_error[p] <= HALF_STEP)
+      || (word_operand[p] == OPERAND_MAX && operand_error[p] < 0));
+  end
 
   // No unknown value leaves with a valid word
   a_known :

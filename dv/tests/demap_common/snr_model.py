@@ -11,9 +11,11 @@ import math
 
 import numpy as np
 
-UNIT = 256
+W_SYM = 10
+LOG2_UNIT = W_SYM - 4
+UNIT = 1 << LOG2_UNIT
 WINDOW = 16
-W_SUM = 34
+W_SUM = 2 * W_SYM + 10
 W_LLR = 6
 
 LG = [math.floor(4096 * math.log2(1 + (i + 0.5) / 256) + 0.5) for i in range(256)]
@@ -59,13 +61,17 @@ def _corr_entry(j, xs, cs):
     return math.floor(256 * max(float(np.interp(m, xs, cs)), 0.0) + 0.5)
 
 
+# The error power is in squared symbol LSBs, so the bit length at which the
+# scale 2 / E needs no shift follows the grid unit
+SCALE_POINT = 2 * LOG2_UNIT - 2
+
 CR = [_corr_entry(j, *_curve()) for j in range(CORR_SIZE)]
 CF = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in CR]
 
 
 def decisions(v):
     v = np.asarray(v, dtype=np.int64)
-    return np.where(v >= 512, 768, np.where(v >= 0, 256, np.where(v >= -512, -256, -768)))
+    return np.where(v >= 2 * UNIT, 3 * UNIT, np.where(v >= 0, UNIT, np.where(v >= -2 * UNIT, -UNIT, -3 * UNIT)))
 
 
 def powers(y):
@@ -113,7 +119,7 @@ def scale(psum, esum, k):
     else:
         b, i = normalize(esum)
         x = k * RC[i]
-        g = min(round_shift(x, b - 14) if b > 14 else x << (14 - b), 65535)
+        g = min(round_shift(x, b - SCALE_POINT) if b > SCALE_POINT else x << (SCALE_POINT - b), 65535)
     return round_shift(g * CF[step(psum, esum)], 15)
 
 
@@ -148,8 +154,22 @@ class SnrModel:
         return used
 
 
+# Q4.12 scale to the Q4.2 multiplier operand
+SCALE_FRAC = 12
+OPERAND_FRAC = 2
+OPERAND_MAX = (1 << (4 + OPERAND_FRAC)) - 1
+LLR_SHIFT = OPERAND_FRAC + UNIT.bit_length() - 1
+
+
+def operand(g):
+    """Selected scale rounded half up to two fraction bits, saturated to 6 bits."""
+    drop = SCALE_FRAC - OPERAND_FRAC
+    return min((int(g) + (1 << (drop - 1))) >> drop, OPERAND_MAX)
+
+
 def plain_llrs(y, g):
-    """y: complex integer array [S], g: scale -> LLRs [S][4] and clip count."""
+    """y: complex integer array [S], g: selected scale -> LLRs [S][4] and clip count."""
+    gq = operand(g)
     out = np.zeros((len(y), 4), dtype=np.int64)
     clips = 0
     for d, comp in enumerate((y.real, y.imag)):
@@ -157,7 +177,7 @@ def plain_llrs(y, g):
         sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
         inner = 4 * (np.abs(v) - 2 * UNIT)
         for b, m in enumerate((sign, inner)):
-            x = (m * g + (1 << 19)) >> 20
+            x = (m * gq + (1 << (LLR_SHIFT - 1))) >> LLR_SHIFT
             lo, hi = -(1 << (W_LLR - 1)), (1 << (W_LLR - 1)) - 1
             clips += int(np.count_nonzero((x < lo) | (x > hi)))
             out[:, 2 * d + b] = np.clip(x, lo, hi)

@@ -23,10 +23,11 @@ import stim  # noqa: E402
 N = 64
 S = 7 * (N // 2) // 8
 NPOL = 2
-W_SYM = 12
+W_SYM = 10
 W_LLR = 6
 LATENCY = 5
-UNIT = 256
+UNIT = 1 << (W_SYM - 4)
+FULL = 1 << (W_SYM - 1)
 
 # Flag of DM_CTRL.SCALE_OVR: this test programs the scale by register
 SCALE_OVR = 4
@@ -42,6 +43,24 @@ QUAD_SIGN = [(-1, -1), (1, -1), (1, 1), (-1, 1)]
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
+# Q4.12 scale to the Q4.2 multiplier operand
+SCALE_FRAC = 12
+OPERAND_FRAC = 2
+OPERAND_MAX = (1 << (4 + OPERAND_FRAC)) - 1
+LLR_SHIFT = OPERAND_FRAC + UNIT.bit_length() - 1
+
+
+def operand(scale):
+    drop = SCALE_FRAC - OPERAND_FRAC
+    return min((int(scale) + (1 << (drop - 1))) >> drop, OPERAND_MAX)
+
+
+def distinct(x, gq):
+    """True when the LLRs of x at operand gq differ from those at gq - 1 and gq + 1."""
+    own = llrs_at(x, gq)[0]
+    return all(not np.array_equal(llrs_at(x, other)[0], own) for other in (gq - 1, gq + 1) if other >= 0)
+
+
 def metrics(v):
     v = np.asarray(v, dtype=np.int64)
     sign = np.where(v > 2 * UNIT, -8 * (v - UNIT), np.where(v < -2 * UNIT, -8 * (v + UNIT), -4 * v))
@@ -51,12 +70,16 @@ def metrics(v):
 
 def plain_llrs(x, scale):
     """x [S] complex -> l [S][4] and clip count."""
+    return llrs_at(x, operand(scale))
+
+
+def llrs_at(x, gq):
     out = np.zeros((len(x), 4), dtype=np.int64)
     clips = 0
     for d, comp in enumerate((x.real, x.imag)):
         sign, inner = metrics(comp)
         for b, m in enumerate((sign, inner)):
-            l, c = stim.saturate(stim.round_shift(m * scale, 20), W_LLR)
+            l, c = stim.saturate(stim.round_shift(m * gq, LLR_SHIFT), W_LLR)
             out[:, 2 * d + b] = l
             clips += c
     return out, clips
@@ -138,11 +161,14 @@ def differential_symbols(rng, count, quadrant):
 def build(seed):
     rng = np.random.default_rng(seed)
     scales = [4096, 0xFFFF, 1, int(rng.integers(0, 1 << 16)), 2048 + 1024]
+    # Operand rounding on both sides of its ties, and its saturation
+    rounding = [511, 512, 1535, 1536, 0xF9FF, 0xFA00, 0xFDFF, 0xFE00]
+    scales += rounding
     levels = [-3, -1, 1, 3]
     grid = np.array([(i + 1j * q) for i in levels for q in levels])
     cycles = []
     state = {"epoch": 0, "quad": [0, 0]}
-    info = {"diff_bits": {}, "grid_cycles": [], "slips": {}}
+    info = {"diff_bits": {}, "grid_cycles": [], "slips": {}, "rounding_cycles": []}
 
     def add(count, rst_n=1, duty=1.0, select=0, flags=0, pending=None, toggle=False, kind="random",
             rotation=0, slip=None):
@@ -156,6 +182,18 @@ def build(seed):
             elif kind == "noisy":
                 sym = rng.choice(levels, (NPOL, S)) + 1j * rng.choice(levels, (NPOL, S))
                 data = np.round(sym * UNIT + rng.normal(0, 60, (NPOL, S)) + 1j * rng.normal(0, 60, (NPOL, S)))
+            elif kind == "uniform":
+                # Near a saturated operand few components tell it from its
+                # neighbours on a small grid unit, so the word is drawn again
+                # until both polarizations do.
+                edge = 11 * UNIT // 4
+                gq = operand(scales[select])
+                for _ in range(10000):
+                    data = rng.integers(-edge, edge + 1, (NPOL, S)) + 1j * rng.integers(-edge, edge + 1, (NPOL, S))
+                    if all(distinct(data[p], gq) for p in range(NPOL)):
+                        break
+                else:
+                    raise SystemExit(f"no word tells operand {gq} from its neighbours")
             elif kind == "diff":
                 data = np.zeros((NPOL, S), dtype=np.complex128)
                 bits = []
@@ -168,17 +206,19 @@ def build(seed):
                     if slip is not None and i == 0 and valid and rst_n:
                         turn[slip:] += 1
                         info["slips"][len(cycles)] = slip
-                    data[p] = np.round(sym * 1j ** turn * UNIT + rng.normal(0, 40, S)
-                                       + 1j * rng.normal(0, 40, S))
+                    data[p] = np.round(sym * 1j ** turn * UNIT + rng.normal(0, 40 * UNIT / 256, S)
+                                       + 1j * rng.normal(0, 40 * UNIT / 256, S))
                     bits.append(b)
                 if slip is not None and i == 0 and valid and rst_n:
                     rotation += 1
                 info["diff_bits"][len(cycles)] = bits
             else:
-                data = rng.integers(-2048, 2048, (NPOL, S)) + 1j * rng.integers(-2048, 2048, (NPOL, S))
-            data = np.clip(data.real, -2048, 2047) + 1j * np.clip(data.imag, -2048, 2047)
+                data = rng.integers(-FULL, FULL, (NPOL, S)) + 1j * rng.integers(-FULL, FULL, (NPOL, S))
+            data = np.clip(data.real, -FULL, FULL - 1) + 1j * np.clip(data.imag, -FULL, FULL - 1)
             if kind == "grid":
                 info["grid_cycles"].append(len(cycles))
+            if kind == "uniform":
+                info["rounding_cycles"].append(len(cycles))
             fields = []
             for p in range(NPOL):
                 for k in range(S):
@@ -211,6 +251,9 @@ def build(seed):
     # Random symbols and scales, tiny and random scale
     add(6, duty=0.6, select=2, flags=1, toggle=True)
     add(8, duty=0.6, select=3, flags=0, toggle=True)
+    # Scales next to the operand ties, on components where few LLRs clip
+    for index in range(len(scales) - len(rounding), len(scales)):
+        add(3, duty=0.8, select=index, flags=0, toggle=True, kind="uniform")
     add(LATENCY + 4, duty=0.0)
     return cycles, scales, info
 
@@ -218,7 +261,7 @@ def build(seed):
 # -----------------------------------------------------------------------------
 # Properties independent of the LLR arithmetic
 # -----------------------------------------------------------------------------
-def check_properties(cycles, results, info):
+def check_properties(cycles, results, info, scales):
     by_cycle = {r[2]: r for r in results}
     # Plain decisions on every grid point
     count = 0
@@ -269,6 +312,20 @@ def check_properties(cycles, results, info):
         raise SystemExit("slip symbol not checked")
     if sum(r[1] for r in results) == 0:
         raise SystemExit("scale case clipped nothing")
+    # Every word of the rounding case tells its operand from the neighbours
+    count = 0
+    for t in info["rounding_cycles"]:
+        if t not in by_cycle:
+            continue
+        gq = operand(scales[cycles[t]["select"]])
+        for p in range(NPOL):
+            if not np.array_equal(llrs_at(cycles[t]["data"][p], gq)[0], by_cycle[t][0][p]):
+                raise SystemExit(f"cycle {t}: rounding word is not a plain word")
+            if not distinct(cycles[t]["data"][p], gq):
+                raise SystemExit(f"cycle {t}: operand {gq} gives the LLRs of a neighbour")
+        count += 1
+    if count < len(info["rounding_cycles"]) // 2:
+        raise SystemExit("too few rounding words checked")
 
 
 def main():
@@ -279,7 +336,7 @@ def main():
 
     cycles, scales, info = build(args.seed)
     results = model(cycles, scales)
-    check_properties(cycles, results, info)
+    check_properties(cycles, results, info, scales)
 
     out_bits = NPOL * S * 4 * W_LLR
     expect = []
