@@ -558,9 +558,12 @@ cd-accuracy:
 we-study:
 	$(PYTHON) dv/model/we_study.py
 
-# Symbol path penalty against each width
+# Chain penalty against each width from the ADC to the LLR, with the CDC output
+# study at N = 448 for the WE floor
+STUDY_JOBS ?= 2
+
 sym-study:
-	$(PYTHON) dv/model/sym_study.py
+	$(PYTHON) dv/model/sym_study.py --jobs $(STUDY_JOBS)
 
 # Channel SNR of BER 1e-3 in the float chain, the operating point of the slip target
 ber-point:

@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
 # =============================================================================
-# sym_study.py : symbol path penalty against each word length
+# sym_study.py : chain penalty against each word length, ADC to LLR
 # =============================================================================
 
 import argparse
+import inspect
 import math
 import os
 import sys
+from contextlib import contextmanager
+from dataclasses import dataclass
+from multiprocessing import Pool
 
 import numpy as np
 
@@ -16,6 +20,7 @@ sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(ROOT, "dv", "tests", "top_common"))
 
 import gen as top  # noqa: E402
+import ib_eq_adapt_model as em  # noqa: E402
 import ib_model as model  # noqa: E402
 import ib_sym_model as sm  # noqa: E402
 
@@ -28,54 +33,201 @@ WORDS = 760
 SEEDS = 6
 SKIP_WORDS = 6
 TARGET_BER = 1e-3
-CHANNEL = dict(disp=400.0, theta=35.0, phi=25.0, phase=0.3, linewidth=100e3, carrier_deg=27.0)
+BAUD = 60e9
+CHANNEL = dict(disp=400.0, theta=35.0, phi=25.0, phase=0.3, cfo=30e6, linewidth=100e3,
+               carrier_deg=27.0)
+BANK_SCALE = 0.9
 ROTATION_BLOCK = 256
 SLOPE_STEP_DB = 0.5
-
-PACKAGE = dict(we=10, w_tap=16, w_sym=12, phasor=9, dist=5, derot=14)
-SWEEPS = dict(
-    we=(8, 9, 10, 11, 12),
-    w_tap=(8, 9, 10, 11, 12, 14, 16),
-    w_sym=(8, 9, 10, 11, 12),
-    phasor=(6, 7, 8, 9, 10),
-    dist=(3, 4, 5, 6),
-    derot=(6, 7, 8, 9, 10, 12, 14),
-)
-LLR_WIDTHS = (3, 4, 5, 6, 7, 8)
-LLR_SHIFTS = (18, 19, 20, 21, 22)
-SCALE_FRACTIONS = (2, 3, 4, 5, 6, 8, 12)
-NAMES = dict(we="WE (equalizer input)", w_tap="W_TAP (equalizer tap)",
-             w_sym="W_SYM (symbol)", phasor="CPR test phasor", dist="CPR distance",
-             derot="CPR derotation phasor", w_llr="W_LLR (at best LSB)",
-             scale="DM_SCALE fraction bits")
 BUDGET_DB = 0.02
+TARGET = "make sym-study"
 
-# Floors set outside this path: WE by the CDC output penalty at N = 448, W_SYM
-# by the grid unit of at least 64 that the phase search needs, W_LLR by the port
-FLOORS = dict(we=10, w_sym=10, w_llr=6)
+# DM_SCALE is Q4.12. The equalizer shift and the LLR shift of the port are the
+# models' defaults, and an LLR step of the port is half a natural-log unit.
+SCALE_FRAC = 12
+EQ_SHIFT = inspect.signature(sm.equalize).parameters["shift"].default
+LLR_SHIFT = inspect.signature(sm.demap).parameters["llr_shift"].default
+LLR_SHIFTS = tuple(LLR_SHIFT + k for k in (-2, -1, 0, 1, 2))
+
+# Equalizer adapting, steps at their reset values: in RDE from the trained taps,
+# or acquiring from the polarization start on longer draws
+TRACK_CFG = dict(load_taps=1, mode=2)
+ACQUIRE_CFG = dict(est=1)
+ACQUIRE_WORDS = 1600
+ACQUIRE_SKIP = 1000
+
+
+# -----------------------------------------------------------------------------
+# Widths
+# -----------------------------------------------------------------------------
+def signed_width(values):
+    """Two's complement width that holds every value."""
+    v = np.asarray(values, dtype=np.int64)
+    return max(int(v.max()).bit_length(), int(-v.min() - 1).bit_length()) + 1
+
+
+def built_widths():
+    """Widths the models carry, which are those of the packages."""
+    build = model.Build()
+    return dict(w_adc=model.W_ADC, wd=build.wd, wt=build.wt, wf=build.wf, we=model.WE,
+                coef=signed_width(sm.TR_COEF), interp=sm.WE, w_tap=em.W_TAP, store=em.W_TAP,
+                w_sym=sm.W_SYM, cfo=signed_width(sm.CFO_TABLE), phasor=sm.CPR_PHASOR_BITS,
+                dist=sm.CPR_DIST_BITS, derot=sm.CPR_DEROT_BITS, w_llr=sm.W_LLR, scale=SCALE_FRAC)
+
+
+BUILT = built_widths()
+
+
+@dataclass
+class Row:
+    key: str
+    stage: str
+    name: str
+    measure: str
+    sweep: tuple
+    adaptive: bool = False
+
+    @property
+    def values(self):
+        """The sweep with the built width, where the model can build each value."""
+        built = BUILT[self.key]
+        values = set(self.sweep) | {built}
+        if self.key in NARROW_ONLY:
+            values = {v for v in values if v <= built}
+        return tuple(sorted(values))
+
+
+# Widths that the models can only narrow: the tables have no bits below their
+# own, the symbol keeps its scale and the operand comes from the stored tap
+NARROW_ONLY = ("coef", "cfo", "w_sym", "w_tap", "store", "scale")
+
+SNR = "symbol SNR"
+GMI = "GMI"
+ROWS = (
+    Row("w_adc", "ADC sample", "W_ADC", SNR, (4, 5, 6, 7, 8, 10)),
+    Row("wd", "Front end and FFT data", "WD", SNR, (8, 9, 10, 11, 12, 14)),
+    Row("wt", "FFT twiddle", "WT", SNR, (6, 7, 8, 9, 10, 12)),
+    Row("wf", "CDC coefficient", "WF", SNR, (4, 5, 6, 7, 8)),
+    Row("we", "CDC output", "WE", SNR, (8, 9, 10, 11, 12)),
+    Row("coef", "Interpolator coefficient", "coefficient", SNR, (9, 10, 11, 12, 13, 14)),
+    Row("interp", "Interpolator output", "WE (interpolant)", SNR, (6, 7, 8, 9, 10, 11, 12, 13)),
+    Row("w_tap", "Equalizer filter operand", "W_TAP", SNR, (8, 9, 10, 11, 12, 14, 16)),
+    Row("w_sym", "Equalizer, CFO, CPR symbol", "W_SYM", SNR, (8, 9, 10, 11, 12)),
+    Row("cfo", "CFO derotation phasor", "phasor (C, S)", SNR, (7, 8, 9, 10, 11, 12, 13)),
+    Row("phasor", "CPR test phasor", "W_TEST", SNR, (6, 7, 8, 9, 10)),
+    Row("dist", "CPR clipped distance", "W_DIST", SNR, (3, 4, 5, 6)),
+    Row("derot", "CPR derotation phasor", "W_DEROT", SNR, (6, 7, 8, 9, 10, 12, 14)),
+    Row("w_llr", "Demapper LLR", "W_LLR", GMI, (3, 4, 5, 6, 7, 8)),
+    Row("scale", "LLR scale operand", "scale fraction", GMI, (0, 1, 2, 3, 4, 6, 8, 12)),
+    Row("w_tap", "Equalizer filter operand, adapting", "W_TAP", SNR, (8, 9, 10, 11, 12, 16), True),
+    Row("store", "Equalizer stored tap, acquiring", "W_TAP (stored)", SNR, (12, 13, 14, 15, 16), True),
+    Row("w_sym", "Equalizer symbol, adapting", "W_SYM", SNR, (8, 9, 10, 11, 12), True),
+)
+
+# Widths that the requirements fix, and floors set outside this chain: W_SYM by
+# the grid unit of at least 64 that the phase search needs, W_LLR by the port.
+# The CDC output floor comes from the CDC's own study at N = 448.
+FIXED = dict(w_adc=BUILT["w_adc"], wd=BUILT["wd"], wt=BUILT["wt"], wf=BUILT["wf"])
+FLOORS = dict(w_sym=BUILT["w_sym"] - (int(math.log2(sm.SYM_UNIT)) - 6), w_llr=BUILT["w_llr"])
+
+# Rows measured against a float chain that starts ahead of the quantity swept:
+# the ADC row from the unrounded samples, the coefficient row from the unrounded
+# response
+REFERENCE = dict(w_adc="analog", wf="response", store="acquire")
+
+
+# -----------------------------------------------------------------------------
+# Front end and interpolator at other widths
+# -----------------------------------------------------------------------------
+def farrow(x, mu, coef, in_exp, out_width):
+    """Interpolants as the model forms them, with another coefficient table,
+    an input 2^in_exp times the package scale and an output of out_width bits.
+
+    A narrower output keeps the range and drops low bits, a wider one adds
+    fraction bits, so the output is 2^(out_width - WE) times the package
+    scale when wider and on the package scale otherwise.
+    """
+    x = np.asarray(x, dtype=np.int64)
+    even = x[..., :8] + x[..., 15:7:-1]
+    odd = x[..., :8] - x[..., 15:7:-1]
+    v = [sm.rs((even if p % 2 == 0 else odd) @ coef[p], 9) for p in range(4)]
+    m = np.asarray(mu, dtype=np.int64) - 128
+    a = v[3]
+    for p in (2, 1, 0):
+        a = sm.rs(a * m, 8) + v[p]
+    out_exp = out_width - BUILT["interp"]
+    y, hit = sm.sat(sm.rs(a, 3 + in_exp - out_exp), out_width)
+    return (y << -out_exp if out_exp < 0 else y), hit
+
+
+def narrow_table(table, width, built):
+    """Constants rounded to width bits on the same scale."""
+    drop = built - width
+    assert drop >= 0
+    return sm.rs(table, drop) << drop if drop else np.asarray(table, dtype=np.int64)
+
+
+@contextmanager
+def patched(module, **values):
+    saved = {name: getattr(module, name) for name in values}
+    for name, value in values.items():
+        setattr(module, name, value)
+    try:
+        yield
+    finally:
+        for name, value in saved.items():
+            setattr(module, name, value)
+
+
+def adc_codes(lanes, scale, bits):
+    """ADC codes of bits bits at the back-off of the channel's own codes."""
+    full_scale = 2 ** (bits - 1)
+    codes = np.round(lanes * scale * 2 ** (bits - model.W_ADC))
+    return np.clip(codes, -full_scale, full_scale - 1).astype(np.int64)
 
 
 # -----------------------------------------------------------------------------
 # Records
 # -----------------------------------------------------------------------------
 class Record:
-    """One channel draw with its trained taps and float chain."""
+    """One channel draw with its trained taps and the chain at any widths."""
 
-    def __init__(self, seed, snr):
+    def __init__(self, seed, snr, words=WORDS, skip=SKIP_WORDS):
         b = model.Build(n=N)
+        self.skip = skip
         self.b = b
-        self.coef = model.cd_bank(b, CHANNEL["disp"])
+        self.coef = model.cd_bank(b, CHANNEL["disp"], BANK_SCALE)
         period, phase, self.offset = top.timing_preset(b, CHANNEL["phase"])
         self.cfg = sm.ChainConfig(period=period, phase=phase)
-        args = dict(words=WORDS, disp=CHANNEL["disp"], seed=seed, theta=CHANNEL["theta"],
+        args = dict(words=words, disp=CHANNEL["disp"], seed=seed, theta=CHANNEL["theta"],
                     phi=CHANNEL["phi"], phase=CHANNEL["phase"])
         clean = top.make_channel(snr=None, **args)
         self.cfg.taps = top.train_taps(b, self.coef, self.cfg, clean, self.offset)
-        self.chan = top.make_channel(snr=snr, linewidth=CHANNEL["linewidth"],
-                                     carrier_deg=CHANNEL["carrier_deg"], **args)
+        self.cfg.cfo_freq = int(round(CHANNEL["cfo"] / BAUD * 2**32))
+
+        # Keep the samples ahead of the ADC for the ADC row
+        captured = {}
+        quantize = top.channel.quantize
+
+        def capture(lanes, backoff_db, bits=model.W_ADC):
+            codes, scale = quantize(lanes, backoff_db, bits)
+            captured.update(lanes=lanes, scale=scale)
+            return codes, scale
+
+        with patched(top.channel, quantize=capture):
+            self.chan = top.make_channel(snr=snr, cfo=CHANNEL["cfo"], linewidth=CHANNEL["linewidth"],
+                                         carrier_deg=CHANNEL["carrier_deg"], **args)
+        self.lanes = captured["lanes"]
+        self.adc_scale = captured["scale"]
+        assert np.array_equal(self.adc_codes(model.W_ADC), self.chan["adc"])
         self.fe_re, self.fe_im, _ = model.FrontEnd(b, self.cfg.fe).run(self.chan["adc"])
-        self.timing_cache = {}
-        self.fixed_cache = {}
+        self.count = None
+        self.package = None
+
+    def adc_codes(self, bits):
+        words = self.chan["adc"].shape[0]
+        codes = adc_codes(self.lanes, self.adc_scale, bits)
+        return codes.reshape(4, words, self.b.p).transpose(1, 0, 2)
 
     def index(self, count):
         """Channel symbol of each output stream position."""
@@ -83,51 +235,177 @@ class Record:
         return (np.arange(count) - delay + self.offset) % self.chan["count"]
 
     def window(self, count):
-        return slice(SKIP_WORDS * self.b.s, count - SKIP_WORDS * self.b.s)
+        return slice(self.skip * self.b.s, count - SKIP_WORDS * self.b.s)
 
-    def float_chain(self, count):
-        reference = self.chan["points"][(np.arange(count) - sm.eq_delay(EQ_TAPS) + self.offset)
-                                        % self.chan["count"]].T
-        return sm.run_float(self.b, self.fe_re, self.fe_im, self.coef, self.cfg, count, reference)
+    def points(self, count):
+        return self.chan["points"][self.index(count)].T
 
-    def symbols(self, we):
-        """Gearbox output at equalizer input width we."""
-        if we not in self.timing_cache:
-            saved = (model.WE, sm.WE)
-            model.WE = sm.WE = we
-            try:
-                words = self.fe_re.shape[0]
-                coefs = np.broadcast_to(self.coef, (words,) + self.coef.shape)
-                cdc = model.cdc_run(self.b, self.fe_re, self.fe_im, coefs)
-                timing = sm.Timing(self.b, self.cfg.period, self.cfg.phase)
-                tr = timing.run(cdc["out_re"], cdc["out_im"])
-                kept, _, _ = timing.gearbox(tr.counts)
-            finally:
-                model.WE, sm.WE = saved
-            self.timing_cache[we] = (tr.re[:, kept], tr.im[:, kept])
-        return self.timing_cache[we]
+    # Float chains
+    def float_chain(self, reference="float"):
+        count = self.count
+        points = self.chan["points"][(np.arange(count) - sm.eq_delay(EQ_TAPS) + self.offset)
+                                     % self.chan["count"]].T
+        fe_re, fe_im, coef = self.fe_re, self.fe_im, self.coef
+        if reference == "analog":
+            # Unrounded, unclipped samples on the front-end output scale
+            gain = self.adc_scale * 2 ** (self.b.wd - model.W_ADC)
+            words = self.chan["adc"].shape[0]
+            lanes = (self.lanes * gain).reshape(4, words, self.b.p).transpose(1, 0, 2)
+            fe_re, fe_im = lanes[:, 0::2], lanes[:, 1::2]
+        elif reference == "response":
+            taps = model.cd_compensation_taps(self.b, CHANNEL["disp"])
+            response = np.fft.fft(np.stack([taps, taps]), n=self.b.n, axis=-1)
+            response = response * 2 ** (self.b.wf - 1) * BANK_SCALE
+            coef = np.stack([response.real, response.imag], axis=-1)
+        return sm.run_float(self.b, fe_re, fe_im, coef, self.cfg, count, points)
 
-    def fixed_chain(self, widths):
-        """CPR output at the given widths, on the 12-bit symbol scale."""
-        key = tuple(sorted(widths.items()))
-        if key not in self.fixed_cache:
-            self.fixed_cache[key] = self.run_fixed(widths)
-        return self.fixed_cache[key]
+    # Fixed chain
+    def symbols(self, widths):
+        """Gearbox output at the widths of the front end, CDC and interpolator."""
+        b = model.Build(n=N, wt=widths["wt"], wf=widths["wf"])
+        b.wd = widths["wd"]
+        coef = self.coef if b.wf == self.b.wf else model.cd_bank(b, CHANNEL["disp"], BANK_SCALE)
+        adc = self.chan["adc"]
+        fe_cfg = self.cfg.fe
+        if widths["w_adc"] != model.W_ADC:
+            adc = self.adc_codes(widths["w_adc"])
+            shift = widths["w_adc"] - model.W_ADC
+            gain = fe_cfg.agc_init[0] >> shift if shift > 0 else fe_cfg.agc_init[0] << -shift
+            fe_cfg = model.FeConfig(agc_init=[gain] * 4)
+        if (b.wd, widths["w_adc"]) == (self.b.wd, model.W_ADC):
+            fe_re, fe_im = self.fe_re, self.fe_im
+        else:
+            fe_re, fe_im, _ = model.FrontEnd(b, fe_cfg).run(adc)
+        coef_words = np.broadcast_to(coef, (fe_re.shape[0],) + coef.shape)
+        with patched(model, WE=widths["we"]):
+            cdc = model.cdc_run(b, fe_re, fe_im, coef_words)
+        table = narrow_table(sm.TR_COEF, widths["coef"], BUILT["coef"])
 
-    def run_fixed(self, widths):
-        sym_re, sym_im = self.symbols(widths["we"])
-        drop = 16 - widths["w_tap"]
+        def interpolate(x, mu):
+            return farrow(x, mu, table, widths["we"] - BUILT["we"], widths["interp"])
+
+        timing = sm.Timing(b, self.cfg.period, self.cfg.phase)
+        with patched(sm, farrow=interpolate):
+            tr = timing.run(cdc["out_re"], cdc["out_im"])
+        kept, _, _ = timing.gearbox(tr.counts)
+        return tr.re[:, kept], tr.im[:, kept]
+
+    def check_interpolator(self):
+        """The interpolator above must equal the model's at the built widths."""
+        words = self.fe_re.shape[0]
+        coef_words = np.broadcast_to(self.coef, (words,) + self.coef.shape)
+        cdc = model.cdc_run(self.b, self.fe_re, self.fe_im, coef_words)
+        timing = sm.Timing(self.b, self.cfg.period, self.cfg.phase)
+        tr = timing.run(cdc["out_re"], cdc["out_im"])
+        kept, _, _ = timing.gearbox(tr.counts)
+        mine = self.symbols(BUILT)
+        assert np.array_equal(mine[0], tr.re[:, kept]) and np.array_equal(mine[1], tr.im[:, kept])
+
+    def operand_taps(self, width):
+        """Trained taps as a filter operand of width bits, range kept."""
+        drop = em.W_TAP - width
         taps = np.asarray(self.cfg.taps, dtype=np.int64)
-        if drop:
-            taps, _ = sm.sat(sm.rs(taps, drop), widths["w_tap"])
+        if drop > 0:
+            taps, _ = sm.sat(sm.rs(taps, drop), width)
             taps = taps << drop
-        eq_re, eq_im, _ = sm.equalize(sym_re, sym_im, taps, shift=widths["we"] + 2,
-                                      w_sym=widths["w_sym"])
-        cfo_re, cfo_im, _ = sm.cfo_derotate(eq_re, eq_im, 0, w_sym=widths["w_sym"])
+        return taps
+
+    def back_end(self, sym_re, sym_im, widths, eq=None):
+        """Equalizer (unless given), CFO and phase search at the widths."""
+        interp_exp = max(widths["interp"] - BUILT["interp"], 0)
+        if eq is None:
+            eq = sm.equalize(sym_re, sym_im, self.operand_taps(widths["w_tap"]),
+                             shift=EQ_SHIFT + interp_exp, w_sym=widths["w_sym"])
+        eq_re, eq_im = eq[0], eq[1]
+        table = narrow_table(sm.CFO_TABLE, widths["cfo"], BUILT["cfo"])
+        with patched(sm, CFO_TABLE=table):
+            cfo_re, cfo_im, _ = sm.cfo_derotate(eq_re, eq_im, self.cfg.cfo_freq, w_sym=widths["w_sym"])
         cpr = sm.cpr_run(cfo_re, cfo_im, self.b.s, w_sym=widths["w_sym"],
                          phasor_bits=widths["phasor"], dist_bits=widths["dist"],
                          derot_bits=widths["derot"])
         return cpr.re + 1j * cpr.im
+
+    def fixed_chain(self, widths):
+        front = ("w_adc", "wd", "wt", "wf", "we", "coef", "interp")
+        if all(widths[k] == BUILT[k] for k in front):
+            if self.package is None:
+                self.package = self.symbols(BUILT)
+            sym = self.package
+        else:
+            sym = self.symbols(widths)
+        return self.back_end(*sym, widths)
+
+    # Adaptive equalizer
+    def adapt_chain(self, widths, acquire=False):
+        """The chain with the equalizer tracking from the trained taps, or acquiring."""
+        if self.package is None:
+            self.package = self.symbols(BUILT)
+        symbols = self.package[0] + 1j * self.package[1]
+        s = self.b.s
+        window = self.cfg.taps[..., 0] + 1j * self.cfg.taps[..., 1]
+        eq = StudyEqAdapt(self.b.n, EQ_TAPS, widths)
+        cfg = em.EqConfig(**(ACQUIRE_CFG if acquire else TRACK_CFG))
+        eq.step(em.EqInputs(rst_n=0, cfg=cfg, window=window))
+        outputs = []
+        words = symbols.shape[1] // s
+        for k in range(words + em.LATENCY + 2):
+            data = symbols[:, k * s:(k + 1) * s] if k < words else None
+            snap = eq.step(em.EqInputs(valid=int(k < words), data=data, cfg=cfg, window=window))
+            if snap["out"] is not None:
+                outputs.append(snap["out"][:2])
+        eq_re = np.concatenate([o[0] for o in outputs], axis=1)
+        eq_im = np.concatenate([o[1] for o in outputs], axis=1)
+        return self.back_end(None, None, widths, eq=(eq_re, eq_im))
+
+
+class StudyEqAdapt(em.EqAdapt):
+    """The adaptive equalizer model with another operand, stored tap and symbol.
+
+    The operand is the stored tap rounded to its width with the range kept,
+    a narrower stored tap rounds every write and update to its own LSB, and a
+    narrower symbol drops low bits at the filter's rounding point.
+    """
+
+    def __init__(self, n, eq_taps, widths):
+        self.widths = widths
+        super().__init__(n, eq_taps)
+
+    def filter_word(self, k, data):
+        stored = (self.wr, self.wi)
+        drop = em.W_TAP - self.widths["w_tap"]
+        if drop > 0:
+            self.wr = sm.sat(sm.rs(self.wr, drop), self.widths["w_tap"])[0] << drop
+            self.wi = sm.sat(sm.rs(self.wi, drop), self.widths["w_tap"])[0] << drop
+        # The filter's own rounding and saturation are swapped for the study's
+        try:
+            with patched(em, W_SYM=64, round_shift=self.symbol_round):
+                yr, yi, clips, lanes, uq = super().filter_word(k, data)
+        finally:
+            self.wr, self.wi = stored
+        return yr, yi, clips, lanes, uq
+
+    def symbol_round(self, x, shift):
+        """Filter rounding and saturation at the study's symbol width."""
+        y, _ = sm.requantize_symbol(x, shift, self.widths["w_sym"])
+        return y
+
+    def set_taps(self, w):
+        super().set_taps(w)
+        drop = em.W_TAP - self.widths["store"]
+        if drop > 0:
+            self.wr = sm.rs(self.wr, drop) << drop
+            self.wi = sm.rs(self.wi, drop) << drop
+
+    def delta(self, word):
+        drop = em.W_TAP - self.widths["store"]
+        if drop <= 0:
+            return super().delta(word)
+        self.shift_lms += drop
+        try:
+            out_r, out_i = super().delta(word)
+        finally:
+            self.shift_lms -= drop
+        return out_r << drop, out_i << drop
 
 
 # -----------------------------------------------------------------------------
@@ -148,7 +426,7 @@ def rotations(z, points):
 
 def gray_bits(points):
     """Bits b0 to b3 of grid points (NPOL, J), (NPOL, J, 4)."""
-    out = np.zeros(points.shape + (4,), dtype=np.int64)
+    out = np.zeros(points.shape + (4,), dtype=np.int8)
     for level, (first, second) in sm.GRAY.items():
         for dim, part in enumerate((points.real, points.imag)):
             hit = np.round(part).astype(np.int64) == level
@@ -189,7 +467,15 @@ def llr_scale(z, points):
     decided = (np.clip(2 * np.floor(x.real / 2) + 1, -3, 3)
                + 1j * np.clip(2 * np.floor(x.imag / 2) + 1, -3, 3))
     e = np.mean(np.abs(x - decided) ** 2)
-    return min(int(round(2.0 / e * 4096)), 0xFFFF)
+    return min(int(round(2.0 / e * 2**SCALE_FRAC)), 0xFFFF)
+
+
+def scale_operand(scale, fraction):
+    """Q4.12 scale rounded to fraction bits, clipped to 4 integer bits."""
+    drop = SCALE_FRAC - fraction
+    if drop == 0:
+        return scale
+    return min((scale + (1 << (drop - 1))) >> drop, (1 << (4 + fraction)) - 1) << drop
 
 
 class Measure:
@@ -204,6 +490,7 @@ class Measure:
         self.ref = []
         self.slips = 0
         self.nats = None
+        self.rate = None
 
     def add_symbols(self, z, points):
         self.signal += float(np.sum(np.abs(points) ** 2))
@@ -215,6 +502,17 @@ class Measure:
         self.llr.append(llr.reshape(-1))
         self.ref.append(bits.reshape(-1))
 
+    def merge(self, other):
+        self.signal += other.signal
+        self.noise += other.noise
+        self.errors += other.errors
+        self.bits += other.bits
+        self.llr += other.llr
+        self.ref += other.ref
+        self.slips += other.slips
+        self.nats = other.nats
+        self.rate = None
+
     def snr(self):
         return 10 * math.log10(self.signal / self.noise)
 
@@ -222,76 +520,125 @@ class Measure:
         return self.errors / self.bits
 
     def gmi(self):
-        return gmi(np.concatenate(self.llr), np.concatenate(self.ref), self.nats)
+        if self.rate is None:
+            self.rate = gmi(np.concatenate(self.llr), np.concatenate(self.ref), self.nats)
+        return self.rate
 
 
-def float_measure(records):
+def float_measure(rec, reference="float"):
     result = Measure()
-    for rec in records:
-        count = rec.fixed_count
-        z = rec.float_chain(count)
-        points = rec.chan["points"][rec.index(count)].T
-        part = rec.window(count)
-        result.add_symbols(z[:, part], points[:, part])
-        result.add_llr(sm.float_llr(z[:, part], 0x1000), gray_bits(points[:, part]))
+    z = rec.float_chain(reference)
+    points = rec.points(rec.count)
+    part = rec.window(rec.count)
+    result.add_symbols(z[:, part], points[:, part])
+    result.add_llr(sm.float_llr(z[:, part], 1 << SCALE_FRAC), gray_bits(points[:, part]))
     return result
 
 
-def fixed_measure(records, widths, llr=None):
-    """Fixed chain at widths; llr = (w_llr, llr_shift, scale fraction bits) or None."""
+def fixed_measure(rec, z, llr=None):
+    """Fixed chain output z; llr = (w_llr, llr_shift, scale fraction) or the built LLR path."""
     result = Measure()
-    for rec in records:
-        z = rec.fixed_chain(widths)
-        count = z.shape[-1]
-        part = rec.window(count)
-        points = rec.chan["points"][rec.index(count)].T
-        rot = rotations(z, points)
-        rotated = points * 1j ** rot
-        result.slips += int(np.count_nonzero(np.diff(rot[:, ::ROTATION_BLOCK], axis=1)))
-        result.add_symbols(z[:, part], rotated[:, part])
-        w_llr, shift, fraction = llr if llr is not None else (sm.W_LLR, 20, 12)
-        result.nats = 0.5 * 2.0 ** (shift - 20)
-        scale = llr_scale(z[:, part], rotated[:, part])
-        scale = (scale >> (12 - fraction)) << (12 - fraction)
-        zi = np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
-        values, _ = sm.demap(*zi, scale, w_llr=w_llr, llr_shift=shift)
-        result.add_llr(values[:, part], gray_bits(rotated[:, part]))
+    count = z.shape[-1]
+    part = rec.window(count)
+    points = rec.points(count)
+    rot = rotations(z, points)
+    rotated = points * 1j ** rot
+    result.slips += int(np.count_nonzero(np.diff(rot[:, part][:, ::ROTATION_BLOCK], axis=1)))
+    result.add_symbols(z[:, part], rotated[:, part])
+    w_llr, shift, fraction = llr if llr is not None else (BUILT["w_llr"], LLR_SHIFT, BUILT["scale"])
+    result.nats = 0.5 * 2.0 ** (shift - LLR_SHIFT)
+    scale = scale_operand(llr_scale(z[:, part], rotated[:, part]), fraction)
+    zi = np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
+    values, _ = sm.demap(*zi, scale, w_llr=w_llr, llr_shift=shift)
+    result.add_llr(values[:, part].astype(np.int8), gray_bits(rotated[:, part]))
     return result
+
+
+# -----------------------------------------------------------------------------
+# Work per channel draw
+# -----------------------------------------------------------------------------
+def float_point(task):
+    """Float chain BER and GMI of one draw at one SNR."""
+    seed, snr = task
+    rec = Record(seed, snr)
+    rec.count = rec.fixed_chain(BUILT).shape[-1]
+    return float_measure(rec)
+
+
+def draw(task):
+    """Every row of one draw: measures keyed by (row, width) and the references."""
+    seed, snr, adaptive = task
+    rec = Record(seed, snr)
+    rec.check_interpolator()
+    package = rec.fixed_chain(BUILT)
+    rec.count = package.shape[-1]
+    out = {("reference", name): float_measure(rec, name) for name in ("float", "analog", "response")}
+    if adaptive:
+        acq = Record(seed, snr, ACQUIRE_WORDS, ACQUIRE_SKIP)
+        acq.package = acq.symbols(BUILT)
+        acq.count = acq.fixed_chain(BUILT).shape[-1]
+        out[("reference", "acquire")] = float_measure(acq)
+    for row in ROWS:
+        if row.measure != SNR or (row.adaptive and not adaptive):
+            continue
+        for bits in row.values:
+            widths = dict(BUILT, **{row.key: bits})
+            if row.key == "store":
+                z = acq.adapt_chain(widths, acquire=True)
+                out[(row.key, row.adaptive, bits)] = fixed_measure(acq, z)
+                continue
+            if row.adaptive:
+                z = rec.adapt_chain(widths)
+            elif widths == BUILT:
+                z = package
+            else:
+                z = rec.fixed_chain(widths)
+            out[(row.key, row.adaptive, bits)] = fixed_measure(rec, z)
+    for bits in ROWS_BY_KEY["w_llr"].values:
+        for shift in LLR_SHIFTS:
+            out[("w_llr", shift, bits)] = fixed_measure(rec, package, (bits, shift, BUILT["scale"]))
+    for fraction in ROWS_BY_KEY["scale"].values:
+        out[("scale", False, fraction)] = fixed_measure(rec, package, (BUILT["w_llr"], LLR_SHIFT, fraction))
+    return out
+
+
+def together(task):
+    """The chain of one draw with the given widths together, and with the built ones."""
+    seed, snr, chosen = task
+    rec = Record(seed, snr)
+    widths = dict(BUILT, **chosen)
+    z = rec.fixed_chain(widths)
+    return {"chosen": fixed_measure(rec, z, (widths["w_llr"], LLR_SHIFT, widths["scale"])),
+            "built": fixed_measure(rec, rec.fixed_chain(BUILT))}
+
+
+ROWS_BY_KEY = {row.key: row for row in ROWS if not row.adaptive}
+
+
+def merge(parts):
+    total = {}
+    for part in parts:
+        for key, value in part.items():
+            total.setdefault(key, Measure()).merge(value)
+    return total
 
 
 # -----------------------------------------------------------------------------
 # Study
 # -----------------------------------------------------------------------------
-def float_ber(snr, seeds):
-    records = [Record(seed, snr) for seed in seeds]
-    for rec in records:
-        rec.fixed_count = rec.fixed_chain(PACKAGE).shape[-1]
-    return float_measure(records), records
-
-
-def operating_snr(seeds):
+def operating_snr(pool, seeds):
     """Channel SNR at which the float chain gives the target BER, by secant on log BER."""
-    points = []
-    for snr in (16.0, 17.0):
-        points.append((snr, math.log10(float_measure_cached(snr, seeds).ber())))
+    def log_ber(snr):
+        return math.log10(merge([{0: m} for m in pool.map(float_point, [(s, snr) for s in seeds])])[0].ber())
+
+    points = [(snr, log_ber(snr)) for snr in (16.0, 17.0)]
     for _ in range(3):
         (s0, l0), (s1, l1) = points[-2:]
-        snr = s1 + (math.log10(TARGET_BER) - l1) * (s1 - s0) / (l1 - l0)
-        snr = round(snr, 2)
-        points.append((snr, math.log10(float_measure_cached(snr, seeds).ber())))
+        snr = round(s1 + (math.log10(TARGET_BER) - l1) * (s1 - s0) / (l1 - l0), 2)
+        points.append((snr, log_ber(snr)))
         if abs(points[-1][1] - math.log10(TARGET_BER)) < 0.02:
             break
     return points[-1][0]
-
-
-CACHE = {}
-
-
-def float_measure_cached(snr, seeds):
-    key = (snr, tuple(seeds))
-    if key not in CACHE:
-        CACHE[key] = float_ber(snr, seeds)
-    return CACHE[key][0]
 
 
 def choose(results, measure):
@@ -303,71 +650,115 @@ def choose(results, measure):
     return max(results)
 
 
+def we_floor():
+    """Smallest CDC output width within the budget at N = 448, by the CDC's own study."""
+    import we_study
+    rows = we_study.penalties(448)
+    return choose({width: penalty for width, (penalty, _) in rows.items()}, lambda p: p), rows
+
+
+def print_table(lines):
+    sizes = [max(len(line[i]) for line in lines) for i in range(len(lines[0]))]
+    rule = "  ".join("=" * size for size in sizes)
+    print(rule)
+    for i, line in enumerate(lines):
+        print("  ".join(cell.ljust(size) for cell, size in zip(line, sizes)).rstrip())
+        if i == 0:
+            print(rule)
+    print(rule)
+
+
 def main():
-    parser = argparse.ArgumentParser(description="word-length study of the symbol path")
+    parser = argparse.ArgumentParser(description="word-length study of the chain from ADC to LLR")
     parser.add_argument("--snr", type=float, default=None, help="channel SNR; found if omitted")
     parser.add_argument("--seeds", type=int, default=SEEDS, help="channel draws")
     parser.add_argument("--first-seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
+    parser.add_argument("--no-adaptive", action="store_true",
+                        help="leave out the rows with the equalizer adapting")
     args = parser.parse_args()
     seeds = tuple(range(args.first_seed, args.first_seed + args.seeds))
+    adaptive = not args.no_adaptive
 
-    snr = args.snr if args.snr is not None else operating_snr(seeds[:2])
-    reference, records = float_ber(snr, seeds)
-    higher, _ = float_ber(snr + SLOPE_STEP_DB, seeds)
-    slope = (higher.gmi() - reference.gmi()) / SLOPE_STEP_DB
-    ref_snr = reference.snr()
-    ref_gmi = reference.gmi()
-    symbols = sum(rec.window(rec.fixed_count).stop - rec.window(rec.fixed_count).start
-                  for rec in records)
-    print(f"channel SNR {snr:.2f} dB, {symbols} symbols per polarization, N = {N}, "
-          f"seeds {seeds[0]} to {seeds[-1]}")
-    print(f"float chain: symbol SNR {ref_snr:.3f} dB, BER {reference.ber():.3e}, "
-          f"GMI {ref_gmi:.5f}, GMI slope {slope:.5f} per dB")
+    with Pool(args.jobs) as pool:
+        snr = args.snr if args.snr is not None else operating_snr(pool, seeds[:2])
+        higher = merge([{0: m} for m in pool.map(float_point, [(s, snr + SLOPE_STEP_DB) for s in seeds])])[0]
+        results = merge(pool.map(draw, [(s, snr, adaptive) for s in seeds]))
+        floor_we, we_rows = we_floor()
+        FLOORS["we"] = floor_we
+
+        # Sweeps
+        reference = results[("reference", "float")]
+        slope = (higher.gmi() - reference.gmi()) / SLOPE_STEP_DB
+        symbols = reference.bits // (4 * sm.NPOL)
+        print(f"channel SNR {snr:.2f} dB, {symbols} symbols per polarization, N = {N}, "
+              f"seeds {seeds[0]} to {seeds[-1]}")
+        for name in ("float", "analog", "response") + (("acquire",) if adaptive else ()):
+            ref = results[("reference", name)]
+            print(f"float chain ({name}): symbol SNR {ref.snr():.3f} dB, BER {ref.ber():.3e}, "
+                  f"GMI {ref.gmi():.5f}")
+        print(f"GMI slope {slope:.5f} per dB")
+        print()
+
+        def penalty(row, result):
+            ref = results[("reference", REFERENCE.get(row.key, "float"))]
+            if row.measure == GMI:
+                return (ref.gmi() - result.gmi()) / slope
+            return ref.snr() - result.snr()
+
+        print(f"{'stage':<38} {'bits':>5} {'SNR pen.':>9} {'GMI pen.':>9} {'BER':>10} {'slips':>6}")
+        table = []
+        chosen_all = {}
+        for row in ROWS:
+            if row.adaptive and not adaptive:
+                continue
+            if row.key == "w_llr":
+                sweep = {bits: max((results[("w_llr", shift, bits)] for shift in LLR_SHIFTS),
+                                   key=lambda r: r.gmi()) for bits in row.values}
+            else:
+                sweep = {bits: results[(row.key, row.adaptive, bits)] for bits in row.values}
+            ref = results[("reference", REFERENCE.get(row.key, "float"))]
+            for bits, result in sweep.items():
+                mark = "*" if bits == BUILT[row.key] else " "
+                print(f"{row.stage:<38} {bits:>4}{mark} {ref.snr() - result.snr():6.3f} dB "
+                      f"{(ref.gmi() - result.gmi()) / slope:6.3f} dB {result.ber():10.3e} "
+                      f"{result.slips:6d}", flush=True)
+            smallest = choose(sweep, lambda r, row=row: penalty(row, r))
+            chosen = FIXED.get(row.key, max(smallest, FLOORS.get(row.key, 0)))
+            less = sweep.get(chosen - 1)
+            widest = max(sweep)
+            table.append((row, smallest, chosen,
+                          f"{penalty(row, less):.3f}" if less is not None else "not swept",
+                          f"{penalty(row, sweep[chosen]):.3f}",
+                          f"{penalty(row, sweep[widest]):.3f} ({widest})"))
+            if not row.adaptive:
+                chosen_all[row.key] = chosen
+
+        # Chosen widths together
+        parts = pool.map(together, [(s, snr, chosen_all) for s in seeds])
+        both = merge(parts)
+
     print()
-    print(f"{'width':<24} {'bits':>4} {'SNR pen.':>9} {'GMI pen.':>9} {'BER':>10} {'slips':>6}")
-
-    def snr_penalty(result):
-        return ref_snr - result.snr()
-
-    def gmi_penalty(result):
-        return (ref_gmi - result.gmi()) / slope
-
-    def row(name, bits, result, package):
-        mark = "*" if bits == package else " "
-        print(f"{NAMES[name]:<24} {bits:>3}{mark} {snr_penalty(result):6.3f} dB "
-              f"{gmi_penalty(result):6.3f} dB {result.ber():10.3e} {result.slips:6d}", flush=True)
-
-    chosen = {}
-    for name, values in SWEEPS.items():
-        results = {bits: fixed_measure(records, dict(PACKAGE, **{name: bits})) for bits in values}
-        for bits, result in results.items():
-            row(name, bits, result, PACKAGE[name])
-        chosen[name] = choose(results, snr_penalty)
-
-    llr_results = {}
-    for bits in LLR_WIDTHS:
-        llr_results[bits] = max((fixed_measure(records, PACKAGE, (bits, shift, 12))
-                                 for shift in LLR_SHIFTS), key=lambda r: r.gmi())
-        row("w_llr", bits, llr_results[bits], sm.W_LLR)
-    chosen["w_llr"] = choose(llr_results, gmi_penalty)
-    scale_results = {}
-    for fraction in SCALE_FRACTIONS:
-        scale_results[fraction] = fixed_measure(records, PACKAGE, (sm.W_LLR, 20, fraction))
-        row("scale", fraction, scale_results[fraction], 12)
-    chosen["scale"] = choose(scale_results, gmi_penalty)
-
+    print("CDC output study at N = 448 (make we-study): " + ", ".join(
+        f"{width} bits {penalty:.3f} dB" for width, (penalty, _) in we_rows.items()))
     print()
-    print(f"budget {BUDGET_DB} dB per width over the widest swept (symbol SNR; GMI for the LLR path)")
-    final = {name: max(bits, FLOORS.get(name, 0)) for name, bits in chosen.items()}
-    for name, bits in chosen.items():
-        print(f"chosen {NAMES[name]:<24} {bits:3d}, with its floor {final[name]:3d}")
-    combined = {name: final[name] for name in PACKAGE}
-    together = fixed_measure(records, combined, (final["w_llr"], 20, final["scale"]))
-    package = fixed_measure(records, PACKAGE)
-    print(f"package widths together: symbol SNR penalty {snr_penalty(package):.3f} dB, "
-          f"GMI penalty {gmi_penalty(package):.3f} dB")
-    print(f"chosen widths together:  symbol SNR penalty {snr_penalty(together):.3f} dB, "
-          f"GMI penalty {gmi_penalty(together):.3f} dB, BER {together.ber():.3e}")
+    print(f"Penalties in dB against the float chain, budget {BUDGET_DB} dB per width over the widest swept.")
+    print("The ADC row is against the float chain from the unrounded samples, the coefficient row")
+    print("against the float chain with the unrounded response, the stored tap row against the")
+    print("float chain on the longer draws of the acquisition.")
+    print()
+    header = ("Stage", "Width", "Measure", "Package", "Chosen", "Chosen less one bit", "Chosen",
+              "Widest swept", "Make target")
+    print_table([header] + [(row.stage, row.name, row.measure, str(BUILT[row.key]), str(chosen), less, at,
+                             widest, TARGET) for row, _, chosen, less, at, widest in table])
+    print()
+    for row, smallest, chosen, *_ in table:
+        if smallest != chosen:
+            print(f"{row.stage}: smallest width within the budget {smallest}, held at {chosen}")
+    for name, label in (("built", "package widths together"), ("chosen", "chosen widths together")):
+        result = both[name]
+        print(f"{label}: symbol SNR penalty {reference.snr() - result.snr():.3f} dB, "
+              f"GMI penalty {(reference.gmi() - result.gmi()) / slope:.3f} dB, BER {result.ber():.3e}")
 
 
 if __name__ == "__main__":
