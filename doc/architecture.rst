@@ -484,66 +484,148 @@ passes layout with no DRC violation and no negative setup or hold slack at
 the slow and fast corners, an equivalence check of each routed netlist
 against its RTL, and a top-level test of the synthesized netlist.
 
-11 Word length of the symbol path
-==================================
+11 Word length
+===============
 
-The widths behind the CDC output are chosen by their penalty against the
+Every width from the ADC to the LLR port is set by its penalty against the
 floating-point chain, measured on the bit-exact model with ``make
 sym-study``. The model runs at N = 64 with the loops preset: the timing NCO
 at the channel's sampling phase, equalizer taps trained by least squares on
 a noiseless record, the CFO NCO at the channel's offset, and the phase search
 running. The channel has 400 ps/nm of dispersion, a polarization rotation of
-35 degrees with 25 degrees of phase, a linewidth of 100 kHz and a static
-carrier phase of 27 degrees. Its SNR is 16.88 dB, where the float chain gives
-a BER of 1e-3 (9.97e-4 measured), and six draws give 125,664 symbols per
-polarization.
+35 degrees with 25 degrees of phase, a frequency offset of 30 MHz, a
+linewidth of 100 kHz, a static carrier phase of 27 degrees and 12 dB of ADC
+back-off. Its SNR is 16.92 dB, where the float chain gives a BER of 1e-3
+(9.61e-4 measured), and six draws give 125,664 symbols per polarization. The
+offset is kept small because the dispersion turns it into a timing error
+that the preset NCO and taps do not follow.
+
+11.1 Widths
+-----------
+
+The widths of the study and the place of each are listed in the following
+table.
+
+=================  ==================================================================
+Width              Place
+=================  ==================================================================
+W_ADC              ADC sample at the input of ``ib_fe``
+WD                 ``ib_fe`` output, FFT data and the coefficient multiply output
+WT                 FFT twiddles and DFT-7 constants
+WF                 coefficient bank of ``ib_cmul``
+WE                 ``ib_ifo`` output, which is the CDC output
+coefficient        Farrow coefficients of ``ib_tr``, 14 bits held in W_COEF = 15
+WE (interpolant)   ``ib_tr`` output and equalizer input
+W_TAP              equalizer lane multiplier operand
+W_TAP (stored)     equalizer tap registers, which the LMS update writes
+W_SYM              output of ``ib_eq``, ``ib_cfo`` and ``ib_cpr``
+phasor (C, S)      derotation phasor of ``ib_cfo``, signed, from the 12-bit sine table
+W_TEST             phase search test phasor
+W_DIST             phase search clipped distance
+W_DEROT            phase search derotation phasor
+W_LLR              LLR port
+scale fraction     fraction bits of the LLR scale at the ``ib_demap`` multiply
+=================  ==================================================================
+
+11.2 Method
+-----------
 
 Each width is swept with every other width at its package value. A narrower
-symbol keeps the 8.5 dB of headroom above the outer level and drops low bits,
-and a narrower tap keeps the range of +/-2. The penalty of a width ahead of
-the demapper is the loss of symbol SNR at the demapper input against the
-float chain. The penalty of the LLR path is the loss of bitwise GMI, with the
-LLRs read at their nominal step of half a natural-log unit, converted to dB
-by the slope of the float chain's GMI against SNR (0.0033 per dB).
+word keeps its range and drops low bits, and a wider one adds fraction bits.
+The front end runs at unit gain, so its output is the ADC code times
+2^(WD - 6), and the ADC row requantizes the channel samples at the same
+back-off. The Farrow coefficients and the CFO phasor are rounded from their
+built values, so they are swept only below them.
+
+The penalty of a width ahead of the demapper is the loss of symbol SNR at the
+demapper input. The penalty of the LLR path is the loss of bitwise GMI, with
+the LLRs read at their nominal step of half a natural-log unit, converted to
+dB by the slope of the float chain's GMI against SNR (0.0035 per dB). The
+W_LLR row takes the best of five LLR steps around the nominal one.
+
+The float chain takes the 6-bit ADC codes and the 6-bit coefficient bank. Its
+symbol SNR is 16.66 dB. The ADC row is therefore measured against a float
+chain fed with the unrounded samples (16.89 dB), and the WF row against one
+with the unrounded response (16.72 dB).
+
+The equalizer rows are repeated on the clock-exact adaptation model. For the
+filter operand and the symbol the equalizer starts from the trained taps and
+adapts in RDE at the reset step sizes. A stored tap that is too narrow stops
+the update of a converged equalizer, which hides its cost, so the stored tap
+is measured in acquisition instead: from the polarization start, on draws of
+1,600 words, over words 1,000 to 1,594, against the float chain on the same
+draws. The acquisition is not complete at word 1,000, so only the
+differences between the widths of that row are meaningful.
+
+11.3 Choice
+-----------
 
 The chain target is 0.6 dB after convergence, and the CDC has its own target
-of 0.3 dB. Of the remaining 0.3 dB the word length of the symbol path is
-allowed 0.02 dB per width, so that the eight widths together stay within
-about 0.15 dB and the rest is left to the phase search and the adaptive
-loops. The width chosen is the smallest whose penalty exceeds that of the
-widest value swept by at most 0.02 dB. The penalties are given in the
-following table, in dB against the float chain.
+of 0.3 dB. Each width is allowed 0.02 dB over the widest value swept, and the
+width chosen is the smallest within that. The specification fixes the ADC at
+6 bits and the defaults WD = 11, WT = 9 and WF = 6, and their rows give the
+penalty of those values. Three widths have a floor set outside this chain:
 
-======================  ==========  =======  ======  ===========  ===========  ===============
-Width                   Measure     Package  Chosen  Chosen less  Chosen       Widest swept
-                                                     one bit
-======================  ==========  =======  ======  ===========  ===========  ===============
-WE, equalizer input     symbol SNR  10       10      0.054        0.048        0.045 (12 bits)
-W_TAP, filter operand   symbol SNR  16       10      0.081        0.059        0.048 (16 bits)
-W_SYM, symbol           symbol SNR  12       10      0.054        0.050        0.048 (12 bits)
-CPR test phasor         symbol SNR  9        8       0.078        0.057        0.048 (10 bits)
-CPR clipped distance    symbol SNR  5        4       0.079        0.057        0.046 (6 bits)
-CPR derotation phasor   symbol SNR  14       8       0.077        0.060        0.048 (14 bits)
-W_LLR                   GMI         6        6       0.339        0.326        0.323 (8 bits)
-LLR scale fraction      GMI         12       2       not swept    0.318        0.326 (12 bits)
-======================  ==========  =======  ======  ===========  ===========  ===============
+* WE takes the smallest width within the budget of the CDC output study at
+  N = 448 (``make we-study``), which measures 0.034 dB at 9 bits, 0.019 dB
+  at 10 bits and 0.015 dB at 12 bits.
+* W_SYM must give the phase search a grid unit of at least 64, which is
+  10 bits with the 8.5 dB of headroom above the outer level.
+* W_LLR is the width of the LLR port.
 
-Three choices are held above what this path alone allows. The symbol path
-admits WE = 9, but the CDC output penalty at N = 448 sets 10 (ib_ifo: overlap-save
-discard and output, section 5). It admits W_SYM = 9, but the phase search
-needs a grid unit of at least 64, which is 10 bits with the same headroom.
-W_LLR is the width of the LLR port, although 5 bits would meet the budget.
+11.4 Results
+------------
 
-The taps are held in this study, so W_TAP is the width of the multiplier
-operand only. A stored tap needs further low bits for the LMS update, set by
-the smallest step size of the equalizer. The scale fraction was measured at
-the operating point only, where the scale is near 9, and its error at the
-lock threshold of 12 dB is not covered.
+The penalties are given in the following table, in dB against the float
+chain, as ``make sym-study`` prints them. Package is the width built when
+the study was run, before W_TAP, W_SYM, the phase search widths and the LLR
+scale were narrowed.
 
-With every width at its package value the symbol SNR penalty is 0.048 dB and
-the GMI penalty 0.33 dB. With the chosen widths together they are 0.073 dB
-and 0.36 dB. The GMI penalty stays near 0.32 dB even at the widest values,
-because the float chain takes the carrier phase from the transmitted symbols
-where the design uses the blind phase search, so it belongs to the phase
-search and not to word length. Where a chosen width is below its package
-value, the package value is the one built today.
+==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
+Stage                               Width             Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target
+==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
+ADC sample                          W_ADC             symbol SNR  6        6       0.905                0.281   0.053 (10)    make sym-study
+Front end and FFT data              WD                symbol SNR  11       11      0.054                0.050   0.046 (14)    make sym-study
+FFT twiddle                         WT                symbol SNR  9        9       0.051                0.050   0.046 (12)    make sym-study
+CDC coefficient                     WF                symbol SNR  6        6       0.214                0.112   0.051 (8)     make sym-study
+CDC output                          WE                symbol SNR  10       9       0.070                0.056   0.047 (12)    make sym-study
+Interpolator coefficient            coefficient       symbol SNR  14       10      0.089                0.060   0.050 (14)    make sym-study
+Interpolator output                 WE (interpolant)  symbol SNR  10       8       0.093                0.062   0.050 (13)    make sym-study
+Equalizer filter operand            W_TAP             symbol SNR  16       10      0.086                0.061   0.050 (16)    make sym-study
+Equalizer, CFO, CPR symbol          W_SYM             symbol SNR  12       10      0.061                0.053   0.050 (12)    make sym-study
+CFO derotation phasor               phasor (C, S)     symbol SNR  13       8       0.085                0.060   0.050 (13)    make sym-study
+CPR test phasor                     W_TEST            symbol SNR  9        8       0.079                0.061   0.050 (10)    make sym-study
+CPR clipped distance                W_DIST            symbol SNR  5        4       0.082                0.060   0.049 (6)     make sym-study
+CPR derotation phasor               W_DEROT           symbol SNR  14       8       0.081                0.062   0.050 (14)    make sym-study
+Demapper LLR                        W_LLR             GMI         6        6       0.295                0.289   0.285 (8)     make sym-study
+LLR scale operand                   scale fraction    GMI         12       0       not swept            0.280   0.289 (12)    make sym-study
+Equalizer filter operand, adapting  W_TAP             symbol SNR  16       10      0.114                0.088   0.077 (16)    make sym-study
+Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       16      1.577                1.534   1.534 (16)    make sym-study
+Equalizer symbol, adapting          W_SYM             symbol SNR  12       10      0.085                0.079   0.077 (12)    make sym-study
+==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
+
+Where the chosen width is below the package width the study admits the
+narrower word. That holds for WE (9 bits), the Farrow coefficient (10), the
+interpolant (8), W_TAP (10), W_SYM (10), the CFO phasor (8), W_TEST (8),
+W_DIST (4), W_DEROT (8) and the scale fraction (0). With every width at its
+package value the symbol SNR penalty is 0.050 dB and the GMI penalty
+0.289 dB. With the chosen widths together they are 0.108 dB and 0.357 dB,
+because the budget holds each width alone and ten narrowings of up to
+0.012 dB each add up. Neighbouring wide values differ by up to 0.005 dB,
+which is the resolution of the measurement.
+
+Below the chosen widths the penalty rises steeply. The 6-bit ADC costs
+0.28 dB against unrounded samples and WF = 6 costs 0.06 dB more than 8 bits,
+and both are fixed by the specification.
+
+With the equalizer adapting, a 10-bit filter operand costs 0.011 dB over
+16 bits and a 10-bit symbol 0.002 dB over 12 bits, so these choices hold
+with the taps moving. The stored tap needs its 16 bits: at word 1,000 of the
+acquisition a 15-bit tap is 0.043 dB behind and a 12-bit tap 0.80 dB.
+
+The GMI penalty stays near 0.29 dB even at the widest values, because the
+float chain takes the carrier phase from the transmitted symbols where the
+design uses the blind phase search, so it belongs to the phase search and
+not to word length. The scale fraction is measured at the operating point
+only, where the scale is near 9. Its error at the lock threshold of 12 dB,
+where the scale is near 3.2, is not covered by this table.
