@@ -262,11 +262,14 @@ class Record:
     # Fixed chain
     def symbols(self, widths):
         """Gearbox output at the widths of the front end, CDC and interpolator."""
+        # WD is set after the build's range check, so that 8 bits can be swept
         b = model.Build(n=N, wt=widths["wt"], wf=widths["wf"])
         b.wd = widths["wd"]
         coef = self.coef if b.wf == self.b.wf else model.cd_bank(b, CHANNEL["disp"], BANK_SCALE)
         adc = self.chan["adc"]
         fe_cfg = self.cfg.fe
+        # A wider ADC code is scaled back by the gain preset, a power of two, so
+        # the front-end output keeps its scale
         if widths["w_adc"] != model.W_ADC:
             adc = self.adc_codes(widths["w_adc"])
             shift = widths["w_adc"] - model.W_ADC
