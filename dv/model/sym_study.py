@@ -4,7 +4,6 @@
 # =============================================================================
 
 import argparse
-import inspect
 import math
 import os
 import sys
@@ -42,12 +41,8 @@ SLOPE_STEP_DB = 0.5
 BUDGET_DB = 0.02
 TARGET = "make sym-study"
 
-# DM_SCALE is Q4.12. The equalizer shift and the LLR shift of the port are the
-# models' defaults, and an LLR step of the port is half a natural-log unit.
-SCALE_FRAC = 12
-EQ_SHIFT = inspect.signature(sm.equalize).parameters["shift"].default
-LLR_SHIFT = inspect.signature(sm.demap).parameters["llr_shift"].default
-LLR_SHIFTS = tuple(LLR_SHIFT + k for k in (-2, -1, 0, 1, 2))
+# An LLR step of the port is half a natural-log unit
+LLR_SHIFTS = tuple(sm.LLR_SHIFT + k for k in (-2, -1, 0, 1, 2))
 
 # Equalizer adapting, steps at their reset values: in RDE from the trained taps,
 # or acquiring from the polarization start on longer draws
@@ -70,9 +65,9 @@ def built_widths():
     """Widths the models carry, which are those of the packages."""
     build = model.Build()
     return dict(w_adc=model.W_ADC, wd=build.wd, wt=build.wt, wf=build.wf, we=model.WE,
-                coef=signed_width(sm.TR_COEF), interp=sm.WE, w_tap=em.W_TAP, store=em.W_TAP,
+                coef=signed_width(sm.TR_COEF), interp=sm.WE, w_tap=sm.W_TAP_OP, store=sm.W_TAP,
                 w_sym=sm.W_SYM, cfo=signed_width(sm.CFO_TABLE), phasor=sm.CPR_PHASOR_BITS,
-                dist=sm.CPR_DIST_BITS, derot=sm.CPR_DEROT_BITS, w_llr=sm.W_LLR, scale=SCALE_FRAC)
+                dist=sm.CPR_DIST_BITS, derot=sm.CPR_DEROT_BITS, w_llr=sm.W_LLR, scale=sm.SCALE_OP_FRAC)
 
 
 BUILT = built_widths()
@@ -98,8 +93,8 @@ class Row:
 
 
 # Widths that the models can only narrow: the tables have no bits below their
-# own, the symbol keeps its scale and the operand comes from the stored tap
-NARROW_ONLY = ("coef", "cfo", "w_sym", "w_tap", "store", "scale")
+# own, the symbol keeps its scale and the stored tap sets the operand's range
+NARROW_ONLY = ("coef", "cfo", "w_sym", "store")
 
 SNR = "symbol SNR"
 GMI = "GMI"
@@ -304,21 +299,12 @@ class Record:
         mine = self.symbols(BUILT)
         assert np.array_equal(mine[0], tr.re[:, kept]) and np.array_equal(mine[1], tr.im[:, kept])
 
-    def operand_taps(self, width):
-        """Trained taps as a filter operand of width bits, range kept."""
-        drop = em.W_TAP - width
-        taps = np.asarray(self.cfg.taps, dtype=np.int64)
-        if drop > 0:
-            taps, _ = sm.sat(sm.rs(taps, drop), width)
-            taps = taps << drop
-        return taps
-
     def back_end(self, sym_re, sym_im, widths, eq=None):
         """Equalizer (unless given), CFO and phase search at the widths."""
         interp_exp = max(widths["interp"] - BUILT["interp"], 0)
         if eq is None:
-            eq = sm.equalize(sym_re, sym_im, self.operand_taps(widths["w_tap"]),
-                             shift=EQ_SHIFT + interp_exp, w_sym=widths["w_sym"])
+            eq = sm.equalize(sym_re, sym_im, self.cfg.taps, shift=sm.EQ_SHIFT + interp_exp,
+                             w_sym=widths["w_sym"], tap_bits=widths["w_tap"])
         eq_re, eq_im = eq[0], eq[1]
         table = narrow_table(sm.CFO_TABLE, widths["cfo"], BUILT["cfo"])
         with patched(sm, CFO_TABLE=table):
@@ -364,8 +350,8 @@ class Record:
 class StudyEqAdapt(em.EqAdapt):
     """The adaptive equalizer model with another operand, stored tap and symbol.
 
-    The operand is the stored tap rounded to its width with the range kept,
-    a narrower stored tap rounds every write and update to its own LSB, and a
+    The operand is rounded from the stored tap as the model does it, a
+    narrower stored tap rounds every write and update to its own LSB, and a
     narrower symbol drops low bits at the filter's rounding point.
     """
 
@@ -374,18 +360,11 @@ class StudyEqAdapt(em.EqAdapt):
         super().__init__(n, eq_taps)
 
     def filter_word(self, k, data):
-        stored = (self.wr, self.wi)
-        drop = em.W_TAP - self.widths["w_tap"]
-        if drop > 0:
-            self.wr = sm.sat(sm.rs(self.wr, drop), self.widths["w_tap"])[0] << drop
-            self.wi = sm.sat(sm.rs(self.wi, drop), self.widths["w_tap"])[0] << drop
         # The filter's own rounding and saturation are swapped for the study's
-        try:
-            with patched(em, W_SYM=64, round_shift=self.symbol_round):
-                yr, yi, clips, lanes, uq = super().filter_word(k, data)
-        finally:
-            self.wr, self.wi = stored
-        return yr, yi, clips, lanes, uq
+        operand = self.widths["w_tap"]
+        shift = em.EQ_SHIFT + operand - em.W_TAP_OP
+        with patched(em, W_TAP_OP=operand, EQ_SHIFT=shift, W_SYM=64, round_shift=self.symbol_round):
+            return super().filter_word(k, data)
 
     def symbol_round(self, x, shift):
         """Filter rounding and saturation at the study's symbol width."""
@@ -470,15 +449,7 @@ def llr_scale(z, points):
     decided = (np.clip(2 * np.floor(x.real / 2) + 1, -3, 3)
                + 1j * np.clip(2 * np.floor(x.imag / 2) + 1, -3, 3))
     e = np.mean(np.abs(x - decided) ** 2)
-    return min(int(round(2.0 / e * 2**SCALE_FRAC)), 0xFFFF)
-
-
-def scale_operand(scale, fraction):
-    """Q4.12 scale rounded to fraction bits, clipped to 4 integer bits."""
-    drop = SCALE_FRAC - fraction
-    if drop == 0:
-        return scale
-    return min((scale + (1 << (drop - 1))) >> drop, (1 << (4 + fraction)) - 1) << drop
+    return min(int(round(2.0 / e * 2**sm.SCALE_FRAC)), 0xFFFF)
 
 
 class Measure:
@@ -534,7 +505,7 @@ def float_measure(rec, reference="float"):
     points = rec.points(rec.count)
     part = rec.window(rec.count)
     result.add_symbols(z[:, part], points[:, part])
-    result.add_llr(sm.float_llr(z[:, part], 1 << SCALE_FRAC), gray_bits(points[:, part]))
+    result.add_llr(sm.float_llr(z[:, part], 1 << sm.SCALE_FRAC), gray_bits(points[:, part]))
     return result
 
 
@@ -548,11 +519,11 @@ def fixed_measure(rec, z, llr=None):
     rotated = points * 1j ** rot
     result.slips += int(np.count_nonzero(np.diff(rot[:, part][:, ::ROTATION_BLOCK], axis=1)))
     result.add_symbols(z[:, part], rotated[:, part])
-    w_llr, shift, fraction = llr if llr is not None else (BUILT["w_llr"], LLR_SHIFT, BUILT["scale"])
-    result.nats = 0.5 * 2.0 ** (shift - LLR_SHIFT)
-    scale = scale_operand(llr_scale(z[:, part], rotated[:, part]), fraction)
+    w_llr, shift, fraction = llr if llr is not None else (BUILT["w_llr"], sm.LLR_SHIFT, BUILT["scale"])
+    result.nats = 0.5 * 2.0 ** (shift - sm.LLR_SHIFT)
+    scale = llr_scale(z[:, part], rotated[:, part])
     zi = np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
-    values, _ = sm.demap(*zi, scale, w_llr=w_llr, llr_shift=shift)
+    values, _ = sm.demap(*zi, scale, w_llr=w_llr, llr_shift=shift, scale_frac=fraction)
     result.add_llr(values[:, part].astype(np.int8), gray_bits(rotated[:, part]))
     return result
 
@@ -601,7 +572,7 @@ def draw(task):
         for shift in LLR_SHIFTS:
             out[("w_llr", shift, bits)] = fixed_measure(rec, package, (bits, shift, BUILT["scale"]))
     for fraction in ROWS_BY_KEY["scale"].values:
-        out[("scale", False, fraction)] = fixed_measure(rec, package, (BUILT["w_llr"], LLR_SHIFT, fraction))
+        out[("scale", False, fraction)] = fixed_measure(rec, package, (BUILT["w_llr"], sm.LLR_SHIFT, fraction))
     return out
 
 
@@ -611,7 +582,7 @@ def together(task):
     rec = Record(seed, snr)
     widths = dict(BUILT, **chosen)
     z = rec.fixed_chain(widths)
-    return {"chosen": fixed_measure(rec, z, (widths["w_llr"], LLR_SHIFT, widths["scale"])),
+    return {"chosen": fixed_measure(rec, z, (widths["w_llr"], sm.LLR_SHIFT, widths["scale"])),
             "built": fixed_measure(rec, rec.fixed_chain(BUILT))}
 
 
