@@ -576,10 +576,9 @@ penalty of those values. Three widths have a floor set outside this chain:
 11.4 Results
 ------------
 
-The penalties are given in the following table, in dB against the float
-chain, as ``make sym-study`` prints them. Package is the width built when
-the study was run, before W_TAP, W_SYM, the phase search widths and the LLR
-scale were narrowed.
+The penalties on the package before W_TAP, W_SYM, the phase search widths
+and the LLR scale fraction were narrowed are given in the following table,
+in dB against the float chain, as ``make sym-study`` prints them.
 
 ==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
 Stage                               Width             Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target
@@ -629,3 +628,42 @@ design uses the blind phase search, so it belongs to the phase search and
 not to word length. The scale fraction is measured at the operating point
 only, where the scale is near 9. Its error at the lock threshold of 12 dB,
 where the scale is near 3.2, is not covered by this table.
+
+11.5 Narrowed package
+---------------------
+
+The same study on the narrowed package (W_TAP operand 10, W_SYM 10, W_TEST 8,
+W_DIST 4, W_DEROT 8 and a scale fraction of 2) gives the penalties in the
+following table. The symbol can only be narrowed there, so its figures above
+10 bits are those of the table in section 11.4.
+
+==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
+Stage                               Width             Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target
+==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
+ADC sample                          W_ADC             symbol SNR  6        6       0.929                0.304   0.076 (10)    make sym-study
+Front end and FFT data              WD                symbol SNR  11       11      0.077                0.074   0.070 (14)    make sym-study
+FFT twiddle                         WT                symbol SNR  9        9       0.073                0.074   0.066 (12)    make sym-study
+CDC coefficient                     WF                symbol SNR  6        6       0.234                0.135   0.072 (8)     make sym-study
+CDC output                          WE                symbol SNR  10       9       0.092                0.076   0.070 (12)    make sym-study
+Interpolator coefficient            coefficient       symbol SNR  14       10      0.117                0.083   0.074 (14)    make sym-study
+Interpolator output                 WE (interpolant)  symbol SNR  10       8       0.117                0.084   0.072 (13)    make sym-study
+Equalizer filter operand            W_TAP             symbol SNR  10       10      0.100                0.074   0.065 (16)    make sym-study
+Equalizer, CFO, CPR symbol          W_SYM             symbol SNR  10       10      0.082                0.074   0.074 (10)    make sym-study
+CFO derotation phasor               phasor (C, S)     symbol SNR  13       8       0.109                0.085   0.074 (13)    make sym-study
+CPR test phasor                     W_TEST            symbol SNR  8        8       0.111                0.074   0.079 (10)    make sym-study
+CPR clipped distance                W_DIST            symbol SNR  4        4       0.094                0.074   0.064 (6)     make sym-study
+CPR derotation phasor               W_DEROT           symbol SNR  8        8       0.119                0.074   0.081 (14)    make sym-study
+Demapper LLR                        W_LLR             GMI         6        6       0.331                0.318   0.318 (8)     make sym-study
+LLR scale operand                   scale fraction    GMI         2        0       not swept            0.311   0.317 (12)    make sym-study
+Equalizer filter operand, adapting  W_TAP             symbol SNR  10       10      0.123                0.096   0.085 (16)    make sym-study
+Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       15      1.707                1.577   1.559 (16)    make sym-study
+Equalizer symbol, adapting          W_SYM             symbol SNR  10       10      0.128                0.096   0.096 (10)    make sym-study
+==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
+
+The narrowed package costs 0.074 dB of symbol SNR and 0.318 dB of GMI,
+against 0.050 dB and 0.289 dB before. With the chosen widths together both
+runs give the same figures (0.108 dB, 0.357 dB and a BER of 1.223e-3),
+because the narrowed words are the ones that the first run swept. The stored
+tap row moves with the other widths while the acquisition is incomplete: at
+15 bits it is 0.043 dB behind 16 bits in the first run and 0.018 dB in the
+second.
