@@ -44,10 +44,14 @@ TARGET = "make sym-study"
 # An LLR step of the port is half a natural-log unit
 LLR_SHIFTS = tuple(sm.LLR_SHIFT + k for k in (-2, -1, 0, 1, 2))
 
-# Equalizer adapting, steps at their reset values: in RDE from the trained taps,
-# or acquiring from the polarization start on longer draws
-TRACK_CFG = dict(load_taps=1, mode=2)
-ACQUIRE_CFG = dict(est=1)
+# Equalizer adapting at the reset values of EQ_CTRL, EQ_SWITCH and EQ_SING: in
+# RDE from the trained taps, or acquiring from the polarization start on
+# longer draws. The acquisition switches to RDE after 256 CMA words, as the
+# chain tests do, so that RDE runs inside the draw.
+EQ_RESET = dict(mu_cma=9, mu_rde=11, sing_k=4, sing_thr=0x2000, sep_thr=0x1000, switch_words=2048,
+                switch_err=0x0100)
+TRACK_CFG = dict(EQ_RESET, load_taps=1, mode=2)
+ACQUIRE_CFG = dict(EQ_RESET, est=1, switch_words=256)
 ACQUIRE_WORDS = 1600
 ACQUIRE_SKIP = 1000
 
