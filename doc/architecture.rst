@@ -552,10 +552,11 @@ The equalizer rows are repeated on the clock-exact adaptation model. For the
 filter operand and the symbol the equalizer starts from the trained taps and
 adapts in RDE at the reset step sizes. A stored tap that is too narrow stops
 the update of a converged equalizer, which hides its cost, so the stored tap
-is measured in acquisition instead: from the polarization start, on draws of
-1,600 words, over words 1,000 to 1,594, against the float chain on the same
-draws. The acquisition is not complete at word 1,000, so only the
-differences between the widths of that row are meaningful.
+is measured in acquisition instead: from the polarization start with the
+switch to RDE after 256 CMA words, on draws of 1,600 words, over words 1,000
+to 1,594, against the float chain on the same draws. The acquisition is not
+complete at word 1,000, so only the differences between the widths of that
+row are meaningful.
 
 11.3 Choice
 -----------
@@ -598,9 +599,9 @@ CPR clipped distance                W_DIST            symbol SNR  5        4    
 CPR derotation phasor               W_DEROT           symbol SNR  14       8       0.081                0.062   0.050 (14)    make sym-study
 Demapper LLR                        W_LLR             GMI         6        6       0.295                0.289   0.285 (8)     make sym-study
 LLR scale operand                   scale fraction    GMI         12       0       not swept            0.280   0.289 (12)    make sym-study
-Equalizer filter operand, adapting  W_TAP             symbol SNR  16       10      0.114                0.088   0.077 (16)    make sym-study
-Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       16      1.577                1.534   1.534 (16)    make sym-study
-Equalizer symbol, adapting          W_SYM             symbol SNR  12       10      0.085                0.079   0.077 (12)    make sym-study
+Equalizer filter operand, adapting  W_TAP             symbol SNR  16       10      0.194                0.158   0.147 (16)    make sym-study
+Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       16      1.126                1.096   1.096 (16)    make sym-study
+Equalizer symbol, adapting          W_SYM             symbol SNR  12       10      0.156                0.147   0.147 (12)    make sym-study
 ==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
 
 Where the chosen width is below the package width the study admits the
@@ -617,10 +618,12 @@ Below the chosen widths the penalty rises steeply. The 6-bit ADC costs
 0.28 dB against unrounded samples and WF = 6 costs 0.06 dB more than 8 bits,
 and both are fixed by the specification.
 
-With the equalizer adapting, a 10-bit filter operand costs 0.011 dB over
-16 bits and a 10-bit symbol 0.002 dB over 12 bits, so these choices hold
-with the taps moving. The stored tap needs its 16 bits: at word 1,000 of the
-acquisition a 15-bit tap is 0.043 dB behind and a 12-bit tap 0.80 dB.
+With the equalizer adapting, the RDE update at the reset step adds about
+0.1 dB at every width (0.147 dB at the package widths). A 10-bit filter
+operand then costs 0.011 dB over 16 bits and a 10-bit symbol nothing over
+12 bits, so these choices hold with the taps moving. The stored tap needs its
+16 bits: at word 1,000 of the acquisition a 15-bit tap is 0.030 dB behind and
+a 12-bit tap 0.98 dB.
 
 The GMI penalty stays near 0.29 dB even at the widest values, because the
 float chain takes the carrier phase from the transmitted symbols where the
@@ -632,10 +635,19 @@ where the scale is near 3.2, is not covered by this table.
 11.5 Narrowed package
 ---------------------
 
-The same study on the narrowed package (W_TAP operand 10, W_SYM 10, W_TEST 8,
-W_DIST 4, W_DEROT 8 and a scale fraction of 2) gives the penalties in the
-following table. The symbol can only be narrowed there, so its figures above
-10 bits are those of the table in section 11.4.
+The narrowed widths are built as follows. The equalizer lanes multiply by a
+10-bit operand (W_TAP_OP) rounded from the stored tap, which keeps
+W_TAP = 16 for the low bits of the LMS update. W_SYM is 10 bits with a grid
+unit of 64 LSB, and every power, radius and scale that the host sees stays in
+grid units. The phase search uses W_TEST = 8, W_DIST = 4 and W_DEROT = 8
+(ib_cpr: carrier phase recovery, sections 2.2 and 4). Its test and
+derotation phasors share the unit 64, so each symbol is turned by exactly the
+phasor that won its search. The LLR multiply takes the scale rounded half up
+to LLR_OP_FRAC = 2 fraction bits, while DM_SCALE and the SNR scale keep 12.
+
+The same study on the narrowed package gives the penalties in the following
+table. The symbol can only be narrowed there, so its figures above 10 bits
+are those of the table in section 11.4.
 
 ==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
 Stage                               Width             Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target
@@ -655,9 +667,9 @@ CPR clipped distance                W_DIST            symbol SNR  4        4    
 CPR derotation phasor               W_DEROT           symbol SNR  8        8       0.119                0.074   0.081 (14)    make sym-study
 Demapper LLR                        W_LLR             GMI         6        6       0.331                0.318   0.318 (8)     make sym-study
 LLR scale operand                   scale fraction    GMI         2        0       not swept            0.311   0.317 (12)    make sym-study
-Equalizer filter operand, adapting  W_TAP             symbol SNR  10       10      0.123                0.096   0.085 (16)    make sym-study
-Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       15      1.707                1.577   1.559 (16)    make sym-study
-Equalizer symbol, adapting          W_SYM             symbol SNR  10       10      0.128                0.096   0.096 (10)    make sym-study
+Equalizer filter operand, adapting  W_TAP             symbol SNR  10       10      0.193                0.165   0.150 (16)    make sym-study
+Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       15      1.120                1.102   1.095 (16)    make sym-study
+Equalizer symbol, adapting          W_SYM             symbol SNR  10       10      0.204                0.165   0.165 (10)    make sym-study
 ==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
 
 The narrowed package costs 0.074 dB of symbol SNR and 0.318 dB of GMI,
@@ -665,5 +677,5 @@ against 0.050 dB and 0.289 dB before. With the chosen widths together both
 runs give the same figures (0.108 dB, 0.357 dB and a BER of 1.223e-3),
 because the narrowed words are the ones that the first run swept. The stored
 tap row moves with the other widths while the acquisition is incomplete: at
-15 bits it is 0.043 dB behind 16 bits in the first run and 0.018 dB in the
-second.
+15 bits it is 0.030 dB behind 16 bits on the earlier package and 0.007 dB on
+the narrowed one.
