@@ -639,11 +639,16 @@ The narrowed widths are built as follows. The equalizer lanes multiply by a
 10-bit operand (W_TAP_OP) rounded from the stored tap, which keeps
 W_TAP = 16 for the low bits of the LMS update. W_SYM is 10 bits with a grid
 unit of 64 LSB, and every power, radius and scale that the host sees stays in
-grid units. The phase search uses W_TEST = 8, W_DIST = 4 and W_DEROT = 8
+grid units. The phase search uses W_TEST = 8, W_DIST = 5 and W_DEROT = 8
 (ib_cpr: carrier phase recovery, sections 2.2 and 4). Its test and
 derotation phasors share the unit 64, so each symbol is turned by exactly the
-phasor that won its search. The LLR multiply takes the scale rounded half up
-to LLR_OP_FRAC = 2 fraction bits, while DM_SCALE and the SNR scale keep 12.
+phasor that won its search. The clipped distance is kept one bit above the
+study's choice, because with the 10-bit symbol 4 bits leave an estimate error
+of 1.797 degrees in the ramp case of ``make test-cpr_n64`` against its bound
+of one fine step (1.758 degrees). With 5 bits the error is 1.737 degrees, for
+4.4 % more area of ib_cpr at N = 64 (``make synth-ib_cpr SYNTH_N=64``). The
+LLR multiply takes the scale rounded half up to LLR_OP_FRAC = 2 fraction
+bits, while DM_SCALE and the SNR scale keep 12.
 
 The same study on the narrowed package gives the penalties in the following
 table. The symbol can only be narrowed there, so its figures above 10 bits
@@ -652,30 +657,30 @@ are those of the table in section 11.4.
 ==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
 Stage                               Width             Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target
 ==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
-ADC sample                          W_ADC             symbol SNR  6        6       0.929                0.304   0.076 (10)    make sym-study
-Front end and FFT data              WD                symbol SNR  11       11      0.077                0.074   0.070 (14)    make sym-study
-FFT twiddle                         WT                symbol SNR  9        9       0.073                0.074   0.066 (12)    make sym-study
-CDC coefficient                     WF                symbol SNR  6        6       0.234                0.135   0.072 (8)     make sym-study
-CDC output                          WE                symbol SNR  10       9       0.092                0.076   0.070 (12)    make sym-study
-Interpolator coefficient            coefficient       symbol SNR  14       10      0.117                0.083   0.074 (14)    make sym-study
-Interpolator output                 WE (interpolant)  symbol SNR  10       8       0.117                0.084   0.072 (13)    make sym-study
-Equalizer filter operand            W_TAP             symbol SNR  10       10      0.100                0.074   0.065 (16)    make sym-study
-Equalizer, CFO, CPR symbol          W_SYM             symbol SNR  10       10      0.082                0.074   0.074 (10)    make sym-study
-CFO derotation phasor               phasor (C, S)     symbol SNR  13       8       0.109                0.085   0.074 (13)    make sym-study
-CPR test phasor                     W_TEST            symbol SNR  8        8       0.111                0.074   0.079 (10)    make sym-study
-CPR clipped distance                W_DIST            symbol SNR  4        4       0.094                0.074   0.064 (6)     make sym-study
-CPR derotation phasor               W_DEROT           symbol SNR  8        8       0.119                0.074   0.081 (14)    make sym-study
-Demapper LLR                        W_LLR             GMI         6        6       0.331                0.318   0.318 (8)     make sym-study
-LLR scale operand                   scale fraction    GMI         2        0       not swept            0.311   0.317 (12)    make sym-study
-Equalizer filter operand, adapting  W_TAP             symbol SNR  10       10      0.193                0.165   0.150 (16)    make sym-study
-Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       15      1.120                1.102   1.095 (16)    make sym-study
-Equalizer symbol, adapting          W_SYM             symbol SNR  10       10      0.204                0.165   0.165 (10)    make sym-study
+ADC sample                          W_ADC             symbol SNR  6        6       0.920                0.298   0.069 (10)    make sym-study
+Front end and FFT data              WD                symbol SNR  11       11      0.068                0.067   0.061 (14)    make sym-study
+FFT twiddle                         WT                symbol SNR  9        9       0.064                0.067   0.059 (12)    make sym-study
+CDC coefficient                     WF                symbol SNR  6        6       0.225                0.129   0.066 (8)     make sym-study
+CDC output                          WE                symbol SNR  10       9       0.084                0.070   0.062 (12)    make sym-study
+Interpolator coefficient            coefficient       symbol SNR  14       10      0.108                0.075   0.067 (14)    make sym-study
+Interpolator output                 WE (interpolant)  symbol SNR  10       8       0.109                0.075   0.065 (13)    make sym-study
+Equalizer filter operand            W_TAP             symbol SNR  10       10      0.092                0.067   0.057 (16)    make sym-study
+Equalizer, CFO, CPR symbol          W_SYM             symbol SNR  10       10      0.075                0.067   0.067 (10)    make sym-study
+CFO derotation phasor               phasor (C, S)     symbol SNR  13       8       0.101                0.076   0.067 (13)    make sym-study
+CPR test phasor                     W_TEST            symbol SNR  8        8       0.105                0.067   0.071 (10)    make sym-study
+CPR clipped distance                W_DIST            symbol SNR  5        4       0.094                0.074   0.064 (6)     make sym-study
+CPR derotation phasor               W_DEROT           symbol SNR  8        8       0.112                0.067   0.074 (14)    make sym-study
+Demapper LLR                        W_LLR             GMI         6        6       0.310                0.301   0.299 (8)     make sym-study
+LLR scale operand                   scale fraction    GMI         2        0       not swept            0.294   0.299 (12)    make sym-study
+Equalizer filter operand, adapting  W_TAP             symbol SNR  10       10      0.184                0.156   0.141 (16)    make sym-study
+Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       15      1.113                1.093   1.088 (16)    make sym-study
+Equalizer symbol, adapting          W_SYM             symbol SNR  10       10      0.194                0.156   0.156 (10)    make sym-study
 ==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
 
-The narrowed package costs 0.074 dB of symbol SNR and 0.318 dB of GMI,
+The narrowed package costs 0.067 dB of symbol SNR and 0.301 dB of GMI,
 against 0.050 dB and 0.289 dB before. With the chosen widths together both
 runs give the same figures (0.108 dB, 0.357 dB and a BER of 1.223e-3),
 because the narrowed words are the ones that the first run swept. The stored
 tap row moves with the other widths while the acquisition is incomplete: at
-15 bits it is 0.030 dB behind 16 bits on the earlier package and 0.007 dB on
+15 bits it is 0.030 dB behind 16 bits on the earlier package and 0.005 dB on
 the narrowed one.
