@@ -655,7 +655,7 @@ p_Y of section 5.8 of all G_LMS gradient lanes:
 
 .. code-block:: text
 
-   q_o = floor(p_o / 2^8)                       o = X, Y
+   q_o = min(floor(p_o / 2^8), 2047)            o = X, Y
    X   = sum over the lanes of q_X
    Y   = sum over the lanes of q_Y
    Z   = sum over the lanes of q_X q_Y

@@ -35,6 +35,7 @@ EQ_SHIFT = (W_TAP_OP - 2) - (LOG2_SYM_UNIT - LOG2_IN_UNIT)
 P_SHIFT = 2 * LOG2_SYM_UNIT - 8
 POWER_SHIFT = 2 * LOG2_SYM_UNIT - 6
 SEP_SHIFT = 2 * LOG2_SYM_UNIT - 4
+SEP_Q_MAX = 2 ** (2 * W_SYM - 1 - SEP_SHIFT) - 1  # q saturates at 11 bits
 LMS_BASE = 13 - (8 - LOG2_SYM_UNIT)
 LATENCY = 6
 UPDATE_AT = 10
@@ -461,7 +462,7 @@ class EqAdapt:
         if start or new_load or write_start or recovery:
             self.sep_reset()
         elif kept10:
-            q = w10.p >> SEP_SHIFT
+            q = np.minimum(w10.p >> SEP_SHIFT, SEP_Q_MAX)
             x = np.array([np.sum(q[0]), np.sum(q[1]), np.sum(q[0] * q[1])], dtype=np.int64)
             if self.sep_words < self.w_est:
                 self.sep_acc += x

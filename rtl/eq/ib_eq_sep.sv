@@ -59,6 +59,14 @@ module ib_eq_sep
   logic [W_Q-1:0] q_r[        NPOL] [NGROUP*GROUP];
   logic [W_Z-1:0] z_r[NGROUP*GROUP];
 
+  // Both parts at the negative limit give p = 2^(2 W_SYM - 1), one past the
+  // range of q, so q saturates instead of wrapping to zero
+  function automatic logic [W_Q-1:0] clip_q(input logic [2*W_SYM-1:0] power);
+    logic [2*W_SYM-1:0] shifted;
+    shifted = power >> Q_SHIFT;
+    return (shifted > (2 * W_SYM)'((1 << W_Q) - 1)) ? '1 : W_Q'(shifted);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (i_load[0]) begin
       for (int g = 0; g < NGROUP * GROUP; g++) begin
@@ -67,9 +75,9 @@ module ib_eq_sep
         z_r[g]    <= '0;
       end
       for (int g = 0; g < NGRAD; g++) begin
-        q_r[0][g] <= W_Q'(i_power[g][0] >> Q_SHIFT);
-        q_r[1][g] <= W_Q'(i_power[g][1] >> Q_SHIFT);
-        z_r[g]    <= W_Z'(i_power[g][0] >> Q_SHIFT) * W_Z'(i_power[g][1] >> Q_SHIFT);
+        q_r[0][g] <= clip_q(i_power[g][0]);
+        q_r[1][g] <= clip_q(i_power[g][1]);
+        z_r[g]    <= W_Z'(clip_q(i_power[g][0])) * W_Z'(clip_q(i_power[g][1]));
       end
     end
   end
