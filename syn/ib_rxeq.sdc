@@ -27,6 +27,11 @@ set output_min  [expr {-0.02 * $clock_period}]
 # Outputs that leave logic of the lane end at flip-flops of the unit over one
 # wire. Both are given 0.15 of the period. Inputs that end at a flip-flop of
 # the lane, such as the operand copies, have room to spare.
+#
+# This budget holds only for a lane built alone. A unit build splits each
+# border of a kept lane by its own estimate and reads no port delay set on a
+# pin of the lane, so a border path in a unit report is checked against that
+# split and not against 0.15 of the period.
 set kept_lanes {ib_fft_r4_lane ib_cmul_lane ib_ifo_lane ib_tr_lane ib_eq_lane
                 ib_cfo_lane ib_cpr_metric ib_demap_lane}
 set design_name {}
