@@ -2,14 +2,18 @@
 # synth.tcl : synthesis and slow-corner timing with gatesyn
 # =============================================================================
 # gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..] [keep=MODULE,MODULE ..]
+#   [box=MODULE,MODULE ..]
 
 set top      [lindex $argv 0]
 set out      [lindex $argv 1]
 set defines  {}
 set keep     {}
+set boxes    {}
 foreach word [lrange $argv 2 end] {
   if {[string match keep=* $word]} {
     set keep [split [string range $word 5 end] ,]
+  } elseif {[string match box=* $word]} {
+    set boxes [split [string range $word 4 end] ,]
   } else {
     lappend defines $word
   }
@@ -58,7 +62,11 @@ set_thread_count 4
 if {[llength $keep] > 0} {
   set_keep_hierarchy -ports {*}$keep
 }
-read_rtl -top $top {*}$define_args {*}$sources
+set box_args {}
+foreach box $boxes {
+  lappend box_args -blackbox $box
+}
+read_rtl -top $top {*}$box_args {*}$define_args {*}$sources
 read_sdc $sdc
 
 # -----------------------------------------------------------------------------
@@ -133,3 +141,32 @@ report_tns -max
 report_checks -path_delay max -path_count 5
 report_checks -path_delay min -path_count 2
 check_outputs $out/outputs.txt
+
+# -----------------------------------------------------------------------------
+# Lane borders
+# -----------------------------------------------------------------------------
+# Paths into and out of the lane boxes, against the limits of the constraints
+set box_inputs  {}
+set box_outputs {}
+foreach box $boxes {
+  foreach cell [get_cells -quiet -hierarchical -filter "ref_name == $box"] {
+    foreach pin [get_pins -of_objects $cell] {
+      if {[string match */i_clk [get_full_name $pin]]} {
+        continue
+      }
+      if {[get_property $pin direction] eq "input"} {
+        lappend box_inputs $pin
+      } else {
+        lappend box_outputs $pin
+      }
+    }
+  }
+}
+if {[llength $boxes] > 0} {
+  puts "Lane borders: [llength $box_inputs] input pins, [llength $box_outputs] output pins"
+  if {[llength $box_inputs] == 0 || [llength $box_outputs] == 0} {
+    error "lane borders: no pins found on the boxes $boxes"
+  }
+  report_checks -path_delay max -to $box_inputs -path_count 2
+  report_checks -path_delay max -from $box_outputs -path_count 2
+}
