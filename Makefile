@@ -437,10 +437,14 @@ ci: $(CI_ORDER)
 # Full-size synthesis and timing, outside CI
 # -----------------------------------------------------------------------------
 # The whole top does not fit in memory at N = 448, so every unit is built on
-# its own, with its lane modules kept and built once.
+# its own, with its lane modules built once. A kept lane is built with its
+# unit. A boxed lane is built alone first, and the unit is then built with
+# the lane as a box, so that both sides of each lane border are checked
+# against the split of the constraints.
+comma              := ,
 SYNTH_UNITS        ?= ib_regs ib_fe ib_cdest ib_cdc ib_tr ib_eq ib_cfo ib_cpr ib_demap
 SYNTH_KEEP_ib_cdc  := ib_fft_r4_lane,ib_cmul_lane,ib_ifo_lane
-SYNTH_KEEP_ib_tr   := ib_tr_lane
+SYNTH_BOX_ib_tr    := ib_tr_lane
 SYNTH_KEEP_ib_eq   := ib_eq_lane,ib_eq_grad_lane
 SYNTH_KEEP_ib_cfo  := ib_cfo_lane
 SYNTH_KEEP_ib_cpr  := ib_cpr_pol,ib_cpr_metric
@@ -450,7 +454,10 @@ synth:
 	@for unit in $(SYNTH_UNITS); do $(MAKE) --no-print-directory synth-$$unit || exit 1; done
 
 synth-%:
-	$(call SYNTH_RUN,$*,IB_N=$(SYNTH_N) $(if $(SYNTH_KEEP_$*),keep=$(SYNTH_KEEP_$*)),$(BUILD)/synth/$*)
+	@for lane in $(subst $(comma), ,$(SYNTH_BOX_$*)); do \
+	   ( $(call SYNTH_RUN,$$lane,IB_N=$(SYNTH_N),$(BUILD)/synth/$*/$$lane) ) || exit 1; \
+	 done
+	$(call SYNTH_RUN,$*,IB_N=$(SYNTH_N) $(if $(SYNTH_KEEP_$*),keep=$(SYNTH_KEEP_$*)) $(if $(SYNTH_BOX_$*),box=$(SYNTH_BOX_$*)),$(BUILD)/synth/$*)
 
 # -----------------------------------------------------------------------------
 # Layout, outside CI
