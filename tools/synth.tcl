@@ -145,28 +145,42 @@ check_outputs $out/outputs.txt
 # -----------------------------------------------------------------------------
 # Lane borders
 # -----------------------------------------------------------------------------
-# Paths into and out of the lane boxes, against the limits of the constraints
-set box_inputs  {}
-set box_outputs {}
-foreach box $boxes {
+# Paths into and out of each lane box, against the limits of the constraints.
+# A box pin that the constraints leave without a limit has no timed path, and
+# its border would pass unchecked, so that stops the run.
+proc report_box {box out} {
+  set inputs  {}
+  set outputs {}
   foreach cell [get_cells -quiet -hierarchical -filter "ref_name == $box"] {
     foreach pin [get_pins -of_objects $cell] {
       if {[string match */i_clk [get_full_name $pin]]} {
         continue
       }
       if {[get_property $pin direction] eq "input"} {
-        lappend box_inputs $pin
+        lappend inputs $pin
       } else {
-        lappend box_outputs $pin
+        lappend outputs $pin
       }
     }
   }
-}
-if {[llength $boxes] > 0} {
-  puts "Lane borders: [llength $box_inputs] input pins, [llength $box_outputs] output pins"
-  if {[llength $box_inputs] == 0 || [llength $box_outputs] == 0} {
-    error "lane borders: no pins found on the boxes $boxes"
+  puts "Lane borders of $box: [llength $inputs] input pins, [llength $outputs] output pins"
+  if {[llength $inputs] == 0 || [llength $outputs] == 0} {
+    error "lane borders: no pins found on the box $box"
   }
-  report_checks -path_delay max -to $box_inputs -path_count 2
-  report_checks -path_delay max -from $box_outputs -path_count 2
+  report_checks -path_delay max -to $inputs -path_count 2 > $out/borders_${box}_in.txt
+  report_checks -path_delay max -from $outputs -path_count 2 > $out/borders_${box}_out.txt
+
+  foreach file [list $out/borders_${box}_in.txt $out/borders_${box}_out.txt] {
+    set fh [open $file r]
+    set text [read $fh]
+    close $fh
+    puts -nonewline $text
+    if {![regexp {slack \((met|violated)\)} $text]} {
+      error "lane borders: no timed path in $file, the constraints set no limit at the pins of $box"
+    }
+  }
+}
+
+foreach box $boxes {
+  report_box $box $out
 }
