@@ -2,14 +2,18 @@
 # synth.tcl : synthesis and slow-corner timing with gatesyn
 # =============================================================================
 # gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..] [keep=MODULE,MODULE ..]
+#   [box=MODULE,MODULE ..]
 
 set top      [lindex $argv 0]
 set out      [lindex $argv 1]
 set defines  {}
 set keep     {}
+set boxes    {}
 foreach word [lrange $argv 2 end] {
   if {[string match keep=* $word]} {
     set keep [split [string range $word 5 end] ,]
+  } elseif {[string match box=* $word]} {
+    set boxes [split [string range $word 4 end] ,]
   } else {
     lappend defines $word
   }
@@ -58,7 +62,11 @@ set_thread_count 4
 if {[llength $keep] > 0} {
   set_keep_hierarchy -ports {*}$keep
 }
-read_rtl -top $top {*}$define_args {*}$sources
+set box_args {}
+foreach box $boxes {
+  lappend box_args -blackbox $box
+}
+read_rtl -top $top {*}$box_args {*}$define_args {*}$sources
 read_sdc $sdc
 
 # -----------------------------------------------------------------------------
@@ -133,3 +141,46 @@ report_tns -max
 report_checks -path_delay max -path_count 5
 report_checks -path_delay min -path_count 2
 check_outputs $out/outputs.txt
+
+# -----------------------------------------------------------------------------
+# Lane borders
+# -----------------------------------------------------------------------------
+# Paths into and out of each lane box, against the limits of the constraints.
+# A box pin that the constraints leave without a limit has no timed path, and
+# its border would pass unchecked, so that stops the run.
+proc report_box {box out} {
+  set inputs  {}
+  set outputs {}
+  foreach cell [get_cells -quiet -hierarchical -filter "ref_name == $box"] {
+    foreach pin [get_pins -of_objects $cell] {
+      if {[string match */i_clk [get_full_name $pin]]} {
+        continue
+      }
+      if {[get_property $pin direction] eq "input"} {
+        lappend inputs $pin
+      } else {
+        lappend outputs $pin
+      }
+    }
+  }
+  puts "Lane borders of $box: [llength $inputs] input pins, [llength $outputs] output pins"
+  if {[llength $inputs] == 0 || [llength $outputs] == 0} {
+    error "lane borders: no pins found on the box $box"
+  }
+  report_checks -path_delay max -to $inputs -path_count 2 > $out/borders_${box}_in.txt
+  report_checks -path_delay max -from $outputs -path_count 2 > $out/borders_${box}_out.txt
+
+  foreach file [list $out/borders_${box}_in.txt $out/borders_${box}_out.txt] {
+    set fh [open $file r]
+    set text [read $fh]
+    close $fh
+    puts -nonewline $text
+    if {![regexp {slack \((met|violated)\)} $text]} {
+      error "lane borders: no timed path in $file, the constraints set no limit at the pins of $box"
+    }
+  }
+}
+
+foreach box $boxes {
+  report_box $box $out
+}
