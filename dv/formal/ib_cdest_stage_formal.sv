@@ -7,15 +7,15 @@ module ib_cdest_stage_formal
   import ib_regs_pkg::*;
   import ib_cdest_pkg::*;
 (
-  input logic                                 i_clk,
-  input cd_cfg_t                              i_cfg,
-  input logic                                 i_bank,
-  input logic                                 i_dp_rst_n,
-  input logic                                 i_scan_start,
-  input logic                                 i_swap_pending,
-  input logic                                 i_spec_valid,
-  input cd_t       [    NPOL-1:0][     N-1:0] i_spec,
-  input gen_word_t [     ROW-1:0][  RMAX-1:0] i_stray_words
+  input logic                           i_clk,
+  input cd_cfg_t                        i_cfg,
+  input logic                           i_bank,
+  input logic                           i_dp_rst_n,
+  input logic                           i_scan_start,
+  input logic                           i_swap_pending,
+  input logic                           i_spec_valid,
+  input cd_t       [NPOL-1:0][   N-1:0] i_spec,
+  input gen_word_t [ ROW-1:0][RMAX-1:0] i_stray_words
 );
 
   // ---------------------------------------------------------------------------
@@ -24,10 +24,10 @@ module ib_cdest_stage_formal
   // Reset in the first clock and a start request held high. Every estimate
   // then runs the same schedule back to back, and the schedule is fixed in
   // each clock, which keeps the unrolled model small.
-  logic       started_r = 1'b0;
-  logic [3:0] settle_r = '0;
-  logic       rst_n;
-  cd_cfg_t    cfg;
+  logic          started_r = 1'b0;
+  logic    [3:0] settle_r = '0;
+  logic          rst_n;
+  cd_cfg_t       cfg;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
