@@ -575,10 +575,10 @@ The budget is measured end to end by the lock-time tests, which acquire
 from reset with every register at its reset value. At N = 448 the five
 cases of ``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45
 degrees, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock
-in 465 to 513 words, median 481, with the SNR at word 669 within 0.43 dB of
-its final value. At N = 256 the eight cases of ``make
-test-top_lock_time_n256`` lock in 575 to 751 words against 1,170. The rows
-marked as a budget are not measured one by one.
+by word 545, median 513, with the SNR at word 669 within 0.35 dB of its
+final value. At N = 256 the eight cases of ``make test-top_lock_time_n256``
+lock by word 719, median 575, against 1,170. The rows marked as a budget are
+not measured one by one.
 
 4 Register map
 ==============

@@ -316,10 +316,9 @@ changed to fit a result.
        SNR at the mark is 0.51 to 1.51 dB off its final value (0/0 at
        +/-1.98 GHz at both SNRs, 0/0 at +1 GHz and 45/45 at +1.98 GHz at
        20 dB, and the skew and PDL case). At N = 256 the eight cases lock
-       in 559 to 783 words (median 575) against 1,170, within 0.30 dB.
-       At N = 448 the five cases lock in 465 to 609 words (median 513)
-       against 669, and the test fails on the skew and PDL case, 0.55 dB
-       short at the mark. With the scan in acquisition the three launches
+       by word 719 (median 575) against 1,170, within 0.34 dB. At N = 448
+       the five cases lock by word 545 (median 513) against 669, within
+       0.35 dB. With the scan in acquisition the three launches
        lock in 785 to 865 words, each scan winning at 400 ps/nm.
        ``top_lock_nolock`` sets no LOCK bit in 46,810 words in either case
        (estimate 16.3 dB against a threshold of 18.44 dB), and in

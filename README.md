@@ -86,24 +86,24 @@ the target says otherwise.
 | Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 0.08 to 0.2 dB below at N = 64 (18.5 to 18.9 dB against 18.7 to 19.0 dB), converged in 768 to 928 words against 768 to 928 for the float chain, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
 | The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.75 to 18.93 dB against bounds of 18.16 to 18.31 dB, converged in 864 to 1,248 words against bounds of 1,024 to 1,704 | `make test-top_adapt_rotation` |
 | The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | 18.93 to 18.97 dB against 18.44 dB (256), 18.80 to 18.86 dB against 18.30 dB (448), converged in 608 and 480 to 576 words, no drop | `make test-top_adapt_sco_n256`, `-n448` (long) |
-| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound now includes the frequency loop | 18.82 / 18.96 dB against a bound of 18.23 dB, converged in 1,088 words against 1,624; at 1 GHz 18.84 / 18.89 dB against 18.27 dB, converged in 1,056 words against 1,504 | `make test-top_adapt_converge` |
+| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound now includes the frequency loop | 18.79 / 18.94 dB against a bound of 18.23 dB, converged in 1,184 words against 1,624; at 1 GHz 18.82 / 18.86 dB against 18.27 dB, converged in 1,056 words against 1,504 | `make test-top_adapt_converge` |
 | Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 18.0 to 19.0 dB against bounds of 16.5 to 18.3 dB | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled in 128 and 512 words, mean period within 1 ppm, no drop; within 1.3 ppm at N = 448 | `make test-tr_loop`, `make test-top_adapt_sco_n448` |
 | Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | every case locks, worst 1,833 words, median 1,433; SNR at the mark up to 1.53 dB from final: not met | `make test-top_lock_time` |
-| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 751 words, median 575, SNR at the mark within 0.32 dB: met | `make test-top_lock_time_n256` |
-| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 513 words, median 481 (0 degrees 465, 30/60 481, 45/45 513, skew and PDL 465), SNR at the mark within 0.43 dB: met | `make test-top_lock_time_n448` |
+| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 719 words, median 575, SNR at the mark within 0.34 dB: met | `make test-top_lock_time_n256` |
+| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 545 words, median 513, SNR at the mark within 0.35 dB: met | `make test-top_lock_time_n448` |
 | Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 785 to 865 words for three launches, measured before the last fixes of the sequencer and the equalizer switch | `make test-top_lock_scan_n448` (long) |
 | No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,810 words (N = 64) and 6,690 (448), measured before the last fixes | `make test-top_lock_nolock`, `-n448` (long) |
 | Cycle slips at the SNR of BER 1e-3 (16.94 dB, `make ber-point`) | 1 in 2^20 symbols | 0 in 2^20 symbols per polarization with every loop acquiring from reset at 1 GHz (N = 64); 0 in 1,068,544 symbols per polarization at N = 448 (lock at 545 words, measured before the last fixes) | `make slips` |
 | CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 87 MHz (N = 64) and 144 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
 | CFO tracking with the phase-search term | not a target | within 0.2 MHz static, -0.25 MHz 400 words after a 60 MHz step, 5 MHz lag on a ramp of 60 MHz in 1,200 words; within 1.0 MHz of the loop model at N = 256 and 448 | `make test-cfo_fine`, `-n256`, `-n448` |
 | First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,129 to 2,057 words (N = 64) | `make test-top_lock_launch45` |
-| SNR estimate against the demapper-input SNR | within 0.5 dB | chain at N = 64: the mean of eight reads within 0.29 dB from 10.4 to 23.7 dB (one read has about 0.6 dB rms noise at 11 dB); at N = 256 and 448 only on the chain model | `make test-top_lock_snr`, `make test-top_lock_snr_low`, `make snr-calibration` |
+| SNR estimate against the demapper-input SNR | within 0.5 dB | chain at N = 64: the mean of eight reads within 0.24 dB from 10.4 to 23.7 dB (one read has about 0.6 dB rms noise at 11 dB); at N = 256 and 448 only on the chain model | `make test-top_lock_snr`, `make test-top_lock_snr_low`, `make snr-calibration` |
 | Dispersion scan | within one step | every link within one step at N = 64, 256 and 448 | `make test-cdc_scan_n64`, `-n256`, `-n448` |
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
 | Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
-| Symbol-path word length | penalty per width | table in the architecture, section 11 | `make sym-study` |
+| Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage; the built package costs 0.067 dB of symbol SNR and 0.301 dB of GMI against the float chain (0.050 and 0.289 dB before the narrowing); widths still above the study's choice are listed under known issues | `make sym-study` |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
@@ -113,26 +113,43 @@ cells. Every unit output leaves a flip-flop and the top holds only wires
 receiving unit against its input delay of 0.3 of the period. That holds
 only if the clock-to-output time and the wire between the two units fit in
 937 ps. No run estimates those wires, and each unit is estimated on its own
-die and clock tree. Inside the units the lane modules are built once and
-kept, so paths across a kept lane border are checked against the shares
-that the estimate sets, not end to end. The estimate includes the sizing
-and buffering that synthesis expects of the layout. The netlist timing is
-before sizing, with high-fanout nets unbuffered. The figures are given in
-the following table. The rows of ib_fe, ib_cdest, ib_tr, ib_cfo and
-ib_demap are from runs before the last changes (the timing NCO now holds
-the true value, and the equalizer and CFO loops changed their acquisition).
+die and clock tree. ib_tr is built in two steps: its lane alone with the
+lane budget of the constraints (0.15 of the period at each port), then the
+unit with the lane as a box whose pins carry the same budget, so both sides
+of each lane border are checked against one split of the period. The other
+units keep their lane modules and build them once, and there synthesis
+splits each lane border by its own estimate, and the unit's summary slack
+leaves the paths across the border out (tools/README.rst, section 4). The
+estimate includes the sizing and buffering that synthesis expects of the
+layout. The netlist timing is before sizing, with high-fanout nets
+unbuffered. The figures are given in the following table. The rows of
+ib_regs, ib_fe, ib_cdest and ib_tr are from runs on the current RTL, apart
+from the status outputs of ib_cdest, which were moved to flip-flops after
+its run. The rows of ib_cdc, ib_eq, ib_cfo, ib_cpr and ib_demap are older:
+the last four predate the narrowed word lengths, so they overstate area.
 
 | Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
 |---|---|---|---|---|
-| ib_regs | 27,113 | 3,445 | +13 ps | -258 ps |
-| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps (older run) |
-| ib_cdest | 774,005 | 100,511 | +1 ps | -655 ps (older run) |
-| ib_cdc (commutator, four FFTs, multiply, output) | 6,636,562 | 895,232 | -17 ps | no negative slack inside the unit |
-| ib_tr | 9,100,104 | 1,229,435 | +15 ps | -997 ps (older run) |
-| ib_eq (gradient lanes kept) | 22,348,394 | 2,955,071 | -24 ps | not reported, out of memory |
+| ib_regs | 26,604 | 3,444 | +23 ps | -411 ps |
+| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps |
+| ib_cdest | 779,053 | 100,700 | +35 ps | -649 ps |
+| ib_cdc (commutator, four FFTs, multiply, output) | 6,636,562 | 895,232 | -17 ps | no negative slack inside the unit (older run) |
+| ib_tr (unit with 198 lane boxes, and the lane alone) | 1,596,800 + 198 x 37,850 | 207,427 + 198 x 5,162 | +36 ps unit, +257 ps lane | -1,306 ps unit (unbuffered fanout), 0 lane |
+| ib_eq (gradient lanes kept) | 22,348,394 | 2,955,071 | -24 ps | not reported, out of memory (older run) |
 | ib_cfo | 1,520,260 | 189,994 | +57 ps | -744 ps (older run) |
-| ib_cpr | 19,992,737 | 2,620,862 | +11 ps | not reported, out of memory |
+| ib_cpr | 19,992,737 | 2,620,862 | +11 ps | not reported, out of memory (older run) |
 | ib_demap | 1,339,861 | 153,741 | +399 ps | -370 ps (older run) |
+
+The narrowed word lengths were synthesized at N = 64 only, module by module
+(`make synth-MODULE SYNTH_N=64`), against the same RTL before the change.
+The figures are given in the following table.
+
+| Module at N = 64 | Before: cells, area (um2), estimate | After: cells, area (um2), estimate |
+|---|---|---|
+| ib_eq_lane (10-bit filter operand) | 85,726, 11,547, +20 ps | 58,816, 8,019, +76 ps |
+| ib_eq_grad_lane (symbol select before the result register) | 157,895, 21,017, +9 ps | 158,815, 21,049, +21 ps |
+| ib_cpr (8-bit phasors, 5-bit distance, 12-bit symbol) | not recorded, 376,991, not recorded | not recorded, 343,938, not recorded |
+| ib_demap (2-bit scale operand, 12-bit symbol) | 195,560, 22,449, +356 ps | 131,732, 15,634, +540 ps |
 
 Modules synthesized alone at N = 448 (`make synth-MODULE SYNTH_N=448`) are
 given in the following table.
@@ -271,26 +288,62 @@ Targets not met or not measured:
   with white noise only, not through the chain and not with laser phase
   noise.
 - Timing at the slow corner by the synthesis estimate at N = 448 (`make
-  synth`): ib_eq misses 3.125 ns by 24 ps (from its result register into
-  the kept gradient lanes) and ib_cdc by 17 ps (from the inverse FFT output
-  into the kept output lanes); every other unit meets. ib_eq and ib_cpr
-  were not timed as netlists, because the reports ran out of memory, and
-  ib_fe, ib_cdest, ib_tr, ib_cfo and ib_demap were not synthesized again
-  after the last changes. The timing and area of the equalizer's start and
-  separation stages are not measured. The whole top has not been
-  synthesized at N = 448 in one run.
-- The registers at the kept lane ports now hold the true value. The input
-  budget of a kept lane (0.15 of the period) is set in the constraints only
-  for a lane synthesized alone; in a unit run the estimate splits the
-  border by itself, which the constraints could not move.
-- The unit output check of the synthesis script lists the APB outputs,
-  o_dp_rst_n and o_irq of ib_regs as driven from inputs (the APB and reset
-  exceptions of the architecture, section 7). The outputs of ib_eq and
-  ib_cpr were not checked, because those runs died before the check.
-- W_TAP (filter operand), W_SYM, the phase search phasors and distance and
-  the LLR scale fraction are built wider than the word-length study chose
-  (architecture, section 11), and `make sym-study` has no row yet for every
-  stage from ADC to LLR.
+  synth`): the last runs of ib_eq (-24 ps, from its result register into
+  the kept gradient lanes) and ib_cdc (-17 ps, from the inverse FFT output
+  into the kept output lanes) miss 3.125 ns, after two attempts at each
+  path. ib_eq has not been synthesized at N = 448 since its 10-bit filter
+  operand and the gradient symbol select moved ahead of the result
+  register, and ib_cfo, ib_cpr and ib_demap not since the narrowed word
+  lengths. ib_eq and ib_cpr were never timed as netlists at N = 448,
+  because the reports ran out of memory. The timing and area of the
+  equalizer's start and separation stages are not measured. The whole top
+  has not been synthesized at N = 448 in one run.
+- The registers at the kept lane ports hold the true value. Only ib_tr
+  times its lane borders against the lane budget of the constraints (lane
+  alone, then the unit with the lane as a box), and the box pins carry no
+  load, so the load of a lane input is timed on neither side. The lane
+  outputs of ib_tr pass a gearbox select in the unit before a flip-flop,
+  which the estimate meets but the netlist misses (-159 ps at N = 64). In
+  ib_cdc, ib_cfo and ib_demap a box does not fit, because lane inputs come
+  from unit inputs or unit logic and the clip outputs pass unit logic
+  before a flip-flop, so those units and ib_eq and ib_cpr keep their lanes
+  and the estimate splits each border by itself. With kept lanes the
+  summary slack leaves the border paths out (ib_tr at N = 64 before the
+  change: +5 ps in the summary, -9 ps on a border path).
+- The unit output check of the synthesis script passes on ib_fe, ib_tr and
+  ib_cdc (N = 64) and lists the APB outputs, o_dp_rst_n and o_irq of
+  ib_regs as driven from inputs (the APB and reset exceptions of the
+  architecture, section 7). It found 22 outputs of ib_cdest driven by logic
+  (write valid and generator and scan status); these now leave flip-flops,
+  with the scan's done pulse and the clamp one clock later, and ib_cdest
+  has not been synthesized again. The outputs of ib_eq, ib_cfo, ib_cpr and
+  ib_demap were not checked on the current RTL.
+- Word lengths (architecture, section 11, `make sym-study`): the equalizer
+  filter operand (10 bits, rounded from the 16-bit stored tap), W_SYM (10
+  bits) and the phase search phasors (8 bits) are built at the study's
+  choice. The clipped distance of the phase search is one bit above it
+  (5 bits), because 4 bits with the 10-bit symbol miss the one-fine-step
+  bound of `make test-cpr_n64`. The LLR multiply takes the scale rounded to
+  2 fraction bits. The study's table now admits narrower words than built
+  for WE (9 of 10), the interpolator coefficients (10 of the 14 they need,
+  held in 15 bits), the interpolator output (8 of 10), the CFO derotation
+  phasor (8 of 13) and the LLR scale operand (0 of 2 fraction bits); these
+  were not narrowed. The study runs at one operating point at N = 64 with
+  the loops preset, except three rows with the equalizer adapting, and its
+  stored-tap row is measured before the acquisition ends.
+- The LLR scale operand is rounded to 2 fraction bits. Near the lock
+  threshold of 12 dB a scale halfway between two steps costs up to
+  0.08 dB of GMI against 12 bits (0.0004 dB on average over the scale),
+  measured with a copy of the study's LLR loop, not a make target. At the
+  operating point the cost is at most 0.006 dB.
+- The phase-search accuracy check of `make test-cpr_n64` (estimate within
+  one fine step, design review DR-11) passes on its fixed noise draws with
+  0.02 degree to spare. Over 20 draws of the same cases the unit model
+  exceeds one fine step in 12 ramp and 3 static draws at the built 8-bit
+  test phasor and 10-bit symbol, against 4 and 1 with the earlier 9-bit
+  phasor (model runs, not a make target). The testbench reads the estimate
+  back from the 10-bit output, so its bound adds the output rounding angle
+  (up to about 0.5 degree on the inner ring).
 - Layout (`make pnr`) covers the lane modules, ib_regs and the modules
   below 40,000 cells at N = 64. The whole top and the larger modules of
   ib_fe, ib_cdest, ib_tr (ib_tr_ted), ib_cfo (ib_cfo_est), ib_eq (ib_eq_sing,
@@ -337,7 +390,11 @@ Verification gaps:
 - The gate-level chain test does not check the internal CDC output words,
   and it needs a 15-minute, 9 GB synthesis, so it runs outside continuous
   integration.
-- Mutant M004 survives, listed with its reason in
-  `dv/mutants/known_survivors.txt`. M005 and M010 are waived in
-  `dv/mutants/waivers.tsv`. M049 is proved equal by a formal proof, and
-  M003, M007, M013 and M019 by EQY.
+- No mutant survives. M005 and M010 are waived in `dv/mutants/waivers.tsv`.
+  M004 is proved equal by the bounded proof `ib_cdest_stage` (task `bits`
+  in `make formal`, N = 64, one estimate from reset, bit 0 of each data
+  word, with the butterfly arithmetic, scan and phasor data cut). Its tasks
+  `words` (every data bit) and `n448` (N = 448) pass outside `make formal`.
+  That it holds for later estimates and for a reset in mid-estimate is
+  argued, not proved. M049 is proved equal by a formal proof, and M003,
+  M007, M013 and M019 by EQY.
