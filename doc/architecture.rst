@@ -427,9 +427,12 @@ ib_demap     slicer and LLRs for one symbol (S)            scale and differentia
 ===========  ===========================================  ==================================
 
 ``make synth`` synthesizes and times the full size hierarchically. A lane
-module is built once for all its instances, and the estimate of synthesis
-times each side of its border against a share of the period that it sets
-for that border. Behind a flip-flop of the lane that share is little more
+module is built once for all its instances. In ib_tr the lane is built alone
+with the lane budget of the constraints (0.15 of the period at each port)
+and the unit is built with the lane as a box that carries the same budget.
+In the other units the lane is kept, and the estimate of synthesis times
+each side of its border against a share of the period that it sets for that
+border, because their lane inputs come from unit inputs or unit logic. Behind a flip-flop of the lane that share is little more
 than the clock-to-output time, so a lane output leaves a register only where
 its load is one nearby flip-flop. The equalizer lane, the multiply lane and
 the polarization module of the phase search therefore hand their saturated
