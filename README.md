@@ -103,6 +103,8 @@ the target says otherwise.
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
 | Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
+| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.5 % of branches, 51 of 51 cover points | `make coverage` |
+| Formal proofs at small sizes | every proof passes | 12 of 12 (one of them bounded at one estimate of the generator) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage; the built package costs 0.067 dB of symbol SNR and 0.301 dB of GMI against the float chain (0.050 and 0.289 dB before the narrowing); widths still above the study's choice are listed under known issues | `make sym-study` |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
@@ -353,13 +355,18 @@ Targets not met or not measured:
   unknown value of the RTL from an out-of-range read match any netlist
   value.
 - Continuous integration aims at thirty minutes on eight cores and must
-  stay under 200 CPU-minutes. A trial of `.ci/run` on a clean clone took
-  49 minutes and 265 CPU-minutes (246 user, 19 system) while other runs
-  shared the machine. Since that trial a mutant stops at its first failing
-  seed and one top-level test left Verilator; the saving has not been
-  measured. The longest jobs are the lock-time grid at N = 64 in the
-  simulator and `top_cfo_loop_edge` in Verilator with coverage (about 17
-  minutes).
+  stay under 200 CPU-minutes; both are missed after two attempts. A
+  `.ci/run` on a clean clone of this tree, on an otherwise idle machine of
+  eight cores, took 42 minutes and 259 CPU-minutes (242 user, 18 system),
+  with 291 checks passed and the one known failure. The first trial took
+  49 minutes and 265 CPU-minutes while other runs shared the machine. On
+  two cores the run would take over two hours. The EQY proofs of the four
+  mutants M003, M007, M013 and M019 take about a third of the CPU time by
+  the times of their proof logs,
+  because each proves every output of its module (about 2,300
+  processor-seconds for M003 alone); the shared Verilator models and the
+  top-level tests take most of the rest. The longest single job is
+  `top_cfo_loop_edge` in Verilator with coverage (about 16 minutes).
 
 Verification gaps:
 
