@@ -104,7 +104,7 @@ the target says otherwise.
 | Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.5 % of branches, 51 of 51 cover points | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 12 of 12 (one of them bounded at one estimate of the generator) | `make formal` |
+| Formal proofs at small sizes | every proof passes | 12 of 12, three of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage; the built package costs 0.067 dB of symbol SNR and 0.301 dB of GMI against the float chain (0.050 and 0.289 dB before the narrowing); widths still above the study's choice are listed under known issues | `make sym-study` |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
@@ -392,8 +392,9 @@ Verification gaps:
 - The formal proofs cover the index placement of the overlap-save blocks,
   not the FFT, multiply and IFFT arithmetic, host writes to the banks but
   not generator writes, and the commit timing of the register side and the
-  demapper only. The commutator proof at N = 112 is bounded at 4 clocks and
-  the sequencer proof at 24 clocks.
+  demapper only. The commutator proof at N = 112 is bounded at 4 clocks,
+  the sequencer proof at 24 clocks and the generator's stage read proof at
+  68 clocks (one estimate from reset).
 - The gate-level chain test does not check the internal CDC output words,
   and it needs a 15-minute, 9 GB synthesis, so it runs outside continuous
   integration.
