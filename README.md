@@ -125,22 +125,21 @@ leaves the paths across the border out (tools/README.rst, section 4). The
 estimate includes the sizing and buffering that synthesis expects of the
 layout. The netlist timing is before sizing, with high-fanout nets
 unbuffered. The figures are given in the following table. The rows of
-ib_regs, ib_fe, ib_cdest and ib_tr are from runs on the current RTL, apart
-from the status outputs of ib_cdest, which were moved to flip-flops after
-its run. The rows of ib_cdc, ib_eq, ib_cfo, ib_cpr and ib_demap are older:
-the last four predate the narrowed word lengths, so they overstate area.
+ib_regs, ib_fe, ib_cdest, ib_tr and ib_demap are from runs on the current
+RTL. The rows of ib_cdc, ib_eq, ib_cfo and ib_cpr are older, and the last
+three predate the narrowed word lengths, so they overstate area.
 
 | Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
 |---|---|---|---|---|
 | ib_regs | 26,604 | 3,444 | +23 ps | -411 ps |
 | ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps |
-| ib_cdest | 779,053 | 100,700 | +35 ps | -649 ps |
+| ib_cdest | 779,179 | 100,693 | +14 ps | -668 ps |
 | ib_cdc (commutator, four FFTs, multiply, output) | 6,636,562 | 895,232 | -17 ps | no negative slack inside the unit (older run) |
 | ib_tr (unit with 198 lane boxes, and the lane alone) | 1,596,800 + 198 x 37,850 | 207,427 + 198 x 5,162 | +36 ps unit, +257 ps lane | -1,306 ps unit (unbuffered fanout), 0 lane |
 | ib_eq (gradient lanes kept) | 22,348,394 | 2,955,071 | -24 ps | not reported, out of memory (older run) |
 | ib_cfo | 1,520,260 | 189,994 | +57 ps | -744 ps (older run) |
 | ib_cpr | 19,992,737 | 2,620,862 | +11 ps | not reported, out of memory (older run) |
-| ib_demap | 1,339,861 | 153,741 | +399 ps | -370 ps (older run) |
+| ib_demap | 819,411 | 96,214 | +714 ps | -364 ps |
 
 The narrowed word lengths were synthesized at N = 64 only, module by module
 (`make synth-MODULE SYNTH_N=64`), against the same RTL before the change.
@@ -295,8 +294,7 @@ Targets not met or not measured:
   into the kept output lanes) miss 3.125 ns, after two attempts at each
   path. ib_eq has not been synthesized at N = 448 since its 10-bit filter
   operand and the gradient symbol select moved ahead of the result
-  register, and ib_cfo, ib_cpr and ib_demap not since the narrowed word
-  lengths. ib_eq and ib_cpr were never timed as netlists at N = 448,
+  register, and ib_cfo and ib_cpr not since the narrowed word lengths. ib_eq and ib_cpr were never timed as netlists at N = 448,
   because the reports ran out of memory. The timing and area of the
   equalizer's start and separation stages are not measured. The whole top
   has not been synthesized at N = 448 in one run.
@@ -312,14 +310,13 @@ Targets not met or not measured:
   and the estimate splits each border by itself. With kept lanes the
   summary slack leaves the border paths out (ib_tr at N = 64 before the
   change: +5 ps in the summary, -9 ps on a border path).
-- The unit output check of the synthesis script passes on ib_fe, ib_tr and
-  ib_cdc (N = 64) and lists the APB outputs, o_dp_rst_n and o_irq of
-  ib_regs as driven from inputs (the APB and reset exceptions of the
-  architecture, section 7). It found 22 outputs of ib_cdest driven by logic
-  (write valid and generator and scan status); these now leave flip-flops,
-  with the scan's done pulse and the clamp one clock later, and ib_cdest
-  has not been synthesized again. The outputs of ib_eq, ib_cfo, ib_cpr and
-  ib_demap were not checked on the current RTL.
+- The unit output check of the synthesis script passes on ib_fe, ib_cdest,
+  ib_tr, ib_demap and ib_cdc (N = 64) and lists the APB outputs,
+  o_dp_rst_n and o_irq of ib_regs as driven from inputs (the APB and reset
+  exceptions of the architecture, section 7). ib_cdest passes since its
+  write valid and status outputs moved to flip-flops, with the scan's done
+  pulse and the clamp one clock later. The outputs of ib_eq, ib_cfo and
+  ib_cpr were not checked on the current RTL.
 - Word lengths (architecture, section 11, `make sym-study`): the equalizer
   filter operand (10 bits, rounded from the 16-bit stored tap), W_SYM (10
   bits) and the phase search phasors (8 bits) are built at the study's
