@@ -349,11 +349,19 @@ passes.
        reloads CFO_FREQ while the loop tracks and clears the pending step of
        the phase-search term, so a tracked 1.2 GHz returns to a preset
        1.0 GHz and the phase search slips.
-     - The CFO removal datasheet, section 2.3, states that with PRESET set
-       every commit reloads CFO_FREQ, so the host clears PRESET once the
-       loop tracks. Loading CFO_FREQ only on a start or on a commit that
-       changes it is open.
-     - open
+     - The preset is taken only at the start of an acquisition: while the
+       datapath is in reset and at the first word after each start of the
+       sequencer (the release, CTRL.ACQ_RESTART and AUTO_REACQ after a
+       loss). A commit never loads the NCO, and a change of CFO_FREQ or
+       PRESET takes effect at the next start. The first start after a loss
+       still keeps the NCO. The CFO removal datasheet, sections 2.3 and 4.1,
+       the interface specification, sections 3.1 and 3.4, and the register
+       description of CFO_CTRL and CFO_FREQ were changed to match.
+     - ``top_cfo_preset_commit`` (a commit of an unrelated setting while
+       locked with PRESET set leaves the NCO and lock untouched),
+       ``cfo_fine`` (a commit of CFO_FREQ with PRESET set while the loop
+       tracks), ``cfo_loop`` and ``cfo_unit`` (commits that do not load,
+       presets taken at a sequencer restart)
    * - DR-24
      - low
      - ACQ_CTRL.SETTLE resets to 16 words, but the front-end gain preset

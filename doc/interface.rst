@@ -262,6 +262,11 @@ data to travel, so during a gap in the ADC stream it stays busy. While the
 datapath is in reset every unit copies the pending copy on every clock, so a
 commit then is applied at once.
 
+A commit changes the settings that later words use and never loads the CFO
+NCO. CFO_FREQ and CFO_CTRL.PRESET committed while the datapath runs take
+effect at the next start of section 3.4, so a commit of any other setting
+leaves the frequency of a tracking NCO as it is.
+
 3.2 Coefficient banks
 ---------------------
 
@@ -412,12 +417,17 @@ The CFO estimator needs separated polarizations, because with a 45-degree
 launch the fourth-power sums of the two mixed outputs can cancel. Its
 averaging therefore restarts when the CFO bit rises, and the first complete
 estimate after that on which the two polarizations agree (ib_cfo: carrier
-frequency offset removal, section 4.5) is loaded into the NCO at gain 1.
-The separation condition, the load guard, the tracking after the load and
-the frequency term of the phase search are specified by the two units.
-Until the first load the NCO holds CFO_FREQ if CFO_CTRL.PRESET is set, else
-zero. CFO_EST reports the NCO frequency, shared by both polarizations, and
-CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
+frequency offset removal, section 4.5) is loaded into the NCO at gain 1. The
+separation condition, the load guard, the tracking after the load and the
+frequency term of the phase search are specified by the two units. The NCO
+takes CFO_FREQ if CFO_CTRL.PRESET is set, else zero, while the datapath is
+in reset and at every start, from the settings active at that start, and
+holds it until the first load. The first start after a loss of lock, from
+CTRL.AUTO_REACQ or from CTRL.ACQ_RESTART and with no reset of the datapath
+in between, keeps the NCO frequency instead, because the carrier has not
+changed with the loss. A commit does not load the NCO (section 3.1). CFO_EST
+reports the NCO frequency, shared by both polarizations, and CFO_EST_X and
+CFO_EST_Y the last estimate of each polarization.
 
 Lock is detected per polarization from the SNR estimate, which the demapper
 delivers once per window of 16 words (ib_demap: demapper and SNR estimate,

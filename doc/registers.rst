@@ -358,12 +358,12 @@ section 2.
 Register       Bits    Field       Type  Reset       Meaning
 =============  ======  ==========  ====  ==========  =========================================
 CFO_CTRL       0       FREEZE      RW    0           hold the frequency loop
-CFO_CTRL       1       PRESET      RW    0           load CFO_FREQ into the NCO
+CFO_CTRL       1       PRESET      RW    0           load CFO_FREQ into the NCO at each start
 CFO_CTRL       2       GEAR        RW    1           gear the loop gain after the gain-1 load
 CFO_CTRL       11:8    GAIN        RW    4           loop gain shift
 CFO_CTRL       15:12   AVG         RW    4           estimator average over 2^AVG words
 CFO_CTRL       19:16   FINE        RW    6           phase-search term gain shift, 0 off
-CFO_FREQ       31:0    FREQ        RW    0           turns per symbol, signed Q0.32
+CFO_FREQ       31:0    FREQ        RW    0           preset, turns per symbol, signed Q0.32
 CFO_EST        31:0    FREQ        RO    0           NCO frequency, signed Q0.32
 CFO_EST_X      31:0    FREQ        RO    0           last estimate of X, signed Q0.32
 CFO_EST_Y      31:0    FREQ        RO    0           last estimate of Y, signed Q0.32
@@ -377,6 +377,18 @@ DM_SCALE       15:0    SCALE       RW    0x1000      LLR scale, Q4.12 (1.0)
 DM_SCALE_RD    15:0    X           RO    live        LLR scale selected for X, Q4.12
 DM_SCALE_RD    31:16   Y           RO    live        LLR scale selected for Y, Q4.12
 =============  ======  ==========  ====  ==========  =========================================
+
+The NCO takes its preset (CFO_FREQ with PRESET set, zero with it clear) only
+while the datapath is in reset and at every start of the acquisition
+sequencer, which follows the release, a write of 1 to CTRL.ACQ_RESTART and,
+with CTRL.AUTO_REACQ set, a loss of lock. The settings active at that start
+are used. The first start after a loss of lock keeps the NCO frequency
+instead, because the carrier has not changed with the loss (interface
+specification, section 3.4). A commit never loads the NCO. A change of
+CFO_FREQ or PRESET committed while the datapath runs takes effect at the
+next start, and a commit of any other shadowed register leaves a tracking
+NCO as it is, whatever PRESET holds. To apply a new preset at once the host
+commits it and then writes 1 to CTRL.ACQ_RESTART.
 
 CFO_EST, CFO_EST_X, CFO_EST_Y and DM_SCALE_RD read live. CFO_EST_X and
 CFO_EST_Y hold the last complete estimate of the frequency estimator for each

@@ -615,8 +615,9 @@ covered on the register side only, and so is a lock in progress
        ``top_adapt_reset`` (TR_PERIOD_RD back to its preset)
    * - Loops returned to their presets by an acquisition start
      - each loop restarts as on release, and lock is cleared without a loss
-     - ``cfo_loop`` (singularity and sequencer restarts, PRESET by commit and
-       by reset), ``tr_loop``, ``regs_lock`` (start pulses and loop control
+     - ``cfo_loop`` (singularity and sequencer restarts, PRESET by reset and
+       by a sequencer restart, a commit of PRESET that does not load),
+       ``tr_loop``, ``regs_lock`` (start pulses and loop control
        on every clock), ``top_lock_ctrl`` (ACQ_RESTART through the ports),
        ``top_lock_restart`` (ACQ_RESTART in SETTLE and in TRACK: state back
        to SETTLE, lock after 233 and 138 words, no loss), ``top_lock_loss``

@@ -122,8 +122,6 @@ Every clock while ``i_rst_n`` is low                ``i_cfg.freq`` if ``i_cfg.pr
                                                     else zero
 First valid word after an ``i_acq.restart`` pulse   kept after a loss of lock (section 4.1),
                                                     else CFO_FREQ if PRESET is 1, else zero
-Valid word whose epoch differs from the active      CFO_FREQ if PRESET is 1, else kept
-epoch
 Application word of the loop (section 4.2)          E(k) at a load, F plus the step in track
 Other valid word with a phase-search step waiting   F plus the step (section 4.4)
 Any other clock                                     kept
@@ -131,10 +129,16 @@ Any other clock                                     kept
 
 ``o_sts.freq`` is the current frequency.
 
-Note that with PRESET set every commit reloads CFO_FREQ, also while the loop
-tracks, even when the commit changes only another unit's settings. The host
-should therefore clear PRESET once the loop tracks. The commit that clears
-it does not load.
+The preset is taken only while the datapath is in reset and at the first
+valid word after an ``i_acq.restart`` pulse, which the sequencer sends at the
+release and at every start of an acquisition. A word of a new epoch loads the
+active copy of the settings, which the following words use, and does nothing
+else. A commit therefore never loads the NCO, restarts the intervals or clears
+the target, the pending phase-search step or the keep level. A commit that changes CFO_FREQ or PRESET while the datapath runs
+takes effect at the next ``i_acq.restart`` pulse, and a commit of another
+unit's settings leaves a tracking loop as it is. To apply a new preset at
+once the host commits it and then restarts the acquisition
+(CTRL.ACQ_RESTART).
 
 3 Estimator
 ===========
@@ -188,7 +192,7 @@ After reset the first valid word starts interval 0. A restart or a start
 (section 4.1) makes its word start a new interval 0, drops the partial sum,
 and numbers the following intervals 1, 2 and so on. A word presented in the
 clock of a restart or singularity pulse still belongs to the old interval. A
-word that loads CFO_FREQ (section 2.3) starts a new interval 0 itself.
+word of a new epoch continues the running interval.
 
 The accumulator of each polarization holds the real and imaginary sums
 Ar(p) and Ai(p) in 42-bit two's complement and saturates at the ends of that
@@ -310,9 +314,11 @@ the load back, because the start depends only on ``i_acq.cfo_run``.
 A loss of lock (an ``i_acq.lock_loss`` pulse) is remembered until the first
 valid word after the next ``i_acq.restart`` pulse. That word keeps the NCO
 frequency instead of loading the preset, because the carrier has not
-changed with the loss. Every other restart loads CFO_FREQ if
-CFO_CTRL.PRESET is set and zero otherwise. Until the first load the NCO
-therefore holds that frequency.
+changed with the loss. This holds for a start from CTRL.AUTO_REACQ and for
+the first CTRL.ACQ_RESTART after a loss alike. Every other restart loads
+CFO_FREQ if CFO_CTRL.PRESET is set and zero otherwise, from the settings of
+its word. Until the first load the NCO therefore holds that frequency. A
+commit does not load the NCO (section 2.3).
 
 The word of a restart starts interval 0 (section 3.2) and discards any
 target that waits for its application word. When both a restart and a
@@ -345,9 +351,7 @@ that the NCO holds then, so phase-search steps taken in between are kept.
 F is the frequency of the clock before the update word, which misses a
 phase-search step taken by the word just before it. A frequency held by
 FREEZE or by ``i_acq.cfo_run`` keeps the pending load for the next update
-word. A valid word that loads CFO_FREQ (section 2.3) also restarts the
-estimator and discards a waiting target, so no target formed from the old
-frequency reaches the NCO. The mode is kept.
+word.
 
 The shift G is GAIN (CFO_CTRL.GAIN, 0 to 15) except during the gear. With
 CFO_CTRL.GEAR set and GAIN of 2 or more, a gain-1 load starts the gear with
@@ -461,8 +465,7 @@ that the phase search tracks.
 The term runs only while the loop is in track, CFO_CTRL.FREEZE is clear,
 ``i_acq.cfo_run`` is high and FINE is not 0. Otherwise the reports are dropped and
 the pending step is cleared. A valid word that loads the NCO (the first word
-after a sequencer restart, a word that loads CFO_FREQ, and the application
-word of a gain-1 load) clears the pending step. The reports of every word
+after a sequencer restart and the application word of a gain-1 load) clears the pending step. The reports of every word
 derotated before it, of the word itself and of the next word are then
 dropped, because their phases or their windows span the old frequency. The
 unit counts the words between its input and the report to know how many
@@ -553,8 +556,8 @@ target, the mode stays load, the NCO keeps its frequency and the refusal is
 counted. The next update word tries again with the next estimate. After
 GUARD_WAIT = 8 refusals the next update word loads E(k) whatever the gap, so
 a signal on one polarization only, whose other estimate never agrees, still
-loads, 8L words later. Every restart of section 4.1 and every word that
-loads CFO_FREQ clears the count. An update word held by FREEZE or by
+loads, 8L words later. Every restart and every start of section 4.1 clears
+the count. An update word held by FREEZE or by
 ``i_acq.cfo_run`` neither loads nor counts.
 
 Estimates of separated polarizations fall outside the limit with a
@@ -704,7 +707,7 @@ The settings are the fields of ``cfo_cfg_t`` listed below.
 Field      Bits   Meaning
 =========  =====  ==============================================================
 freeze     1      hold the loop and the phase-search term
-preset     1      load ``freq`` into the NCO (section 2.3)
+preset     1      load ``freq`` into the NCO at a restart (section 2.3)
 gear       1      gear the tracking step after a gain-1 load (section 4.2)
 gain       4      tracking step shift GAIN (section 4.2)
 avg        4      interval length 2^AVG words, AVG_MIN at least (section 3.2)
@@ -796,11 +799,15 @@ sections 3 and 4, and checks the frequency against the offset of the channel
 Make target                    N       Cases
 =============================  ======  ===================================================
 ``make test-cfo_unit``         64      derotation, NCO continuity across gaps, presets
+                                       at reset and at sequencer restarts, commits
+                                       of PRESET and CFO_FREQ that leave the NCO
 ``make test-cfo_pullin``       64      0, +/-1 and +/-2 GHz, AVG 9, GAIN 3, gaps
 ``make test-cfo_pullin_n448``  448     0, +/-1 and +/-2 GHz, AVG 5, GAIN 4
 ``make test-cfo_loop``         64      FREEZE, run low, singularity and sequencer
-                                       restarts, PRESET by commit and by reset,
-                                       resets in mid-traffic, AVG below AVG_MIN
+                                       restarts, PRESET by reset and by a sequencer
+                                       restart, a commit of PRESET and CFO_FREQ
+                                       while tracking, resets in mid-traffic, AVG
+                                       below AVG_MIN
 ``make test-cfo_launch45``     64      +/-2 GHz with a 45-degree launch until the
                                        CMA threshold (DR-16)
 ``make test-cfo_guard``        64      load guard: 4 GHz between the polarizations
@@ -811,7 +818,8 @@ Make target                    N       Cases
 ``make test-cfo_fine``         64      loop closed through the phase search: pull-in
                                        from the gain-1 load, a step of 60 MHz, a ramp
                                        of 60 MHz over 1200 words, and a commit of
-                                       CFO_FREQ 10 words into a step of -80 MHz, 20 dB
+                                       CFO_FREQ 200 MHz off the tracked offset with
+                                       PRESET set, 20 dB
 ``make test-cfo_fine_n256``    256     the same at N = 256 with AVG 5
 ``make test-cfo_fine_n448``    448     the same at N = 448 with AVG 5
 =============================  ======  ===================================================
@@ -824,8 +832,8 @@ phase measurement, the delay D = 37 and the estimator on the channel words.
 The tolerance is 4 standard deviations of the tracked error that the noise of
 the phase search leaves (6 MHz per word at 20 dB), with a floor of 3 MHz.
 The settings are GAIN 8 and FINE 6, from 1 GHz, with AVG 9 at N = 64. The
-check 60 words after the commit covers the dropping of the reports after a
-load. The measured errors at N = 64 are given below
+check 60 words after the commit shows that the commit leaves the tracking
+loop and the pending phase-search step as they are. The measured errors at N = 64 are given below
 (``make test-cfo_fine``).
 
 =============================================  ============  ============
@@ -852,7 +860,9 @@ word was within 1.0 MHz of the model (``make test-cfo_fine_n256``).
 
 The module checks the following properties in simulation: the output valid
 is the input valid delayed by the latency, the sideband travels with its
-word, the NCO frequency changes only with a valid word, the phase advances by S
+word, the NCO frequency changes only with a valid word and, apart from
+reset, only at a restart word, an application word or a word that takes a
+phase-search step, so a commit never loads it, the phase advances by S
 times the frequency of the word one clock after it, the phase is zero after
 reset, and no unknown value leaves with a valid word. The estimator checks
 that its accumulators change only with a valid word and never wrap, that an
