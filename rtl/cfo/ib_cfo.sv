@@ -116,7 +116,6 @@ module ib_cfo
     .i_gain       (word_cfg.gain),
     .i_gear       (word_cfg.gear),
     .i_fine_on    (word_cfg.fine != '0),
-    .i_preset_word(load && i_cfg.preset),
     .i_singular   (i_singular),
     .i_acq_restart(i_acq.restart),
     .i_lock_loss  (i_acq.lock_loss),
@@ -148,14 +147,12 @@ module ib_cfo
   logic   fine_enable;
   logic   fine_pending;
   phase_t fine_step;
-  logic   preset_word;
   logic   nco_load;
   logic   fine_taken;
 
   assign fine_enable = track && (word_cfg.fine != '0) && !word_cfg.freeze && i_acq.cfo_run;
-  assign preset_word = load && i_cfg.preset;
-  assign nco_load = i_valid && (acq_word || preset_word || (apply && !apply_step));
-  assign fine_taken = i_valid && !acq_word && !preset_word && !apply && fine_pending && fine_enable;
+  assign nco_load    = i_valid && (acq_word || (apply && !apply_step));
+  assign fine_taken  = i_valid && !acq_word && !apply && fine_pending && fine_enable;
 
   localparam int NSEG = ib_cpr_pkg::NSEG;
   localparam int W_PH = ib_cpr_pkg::W_PHASE_CPR;
@@ -231,8 +228,6 @@ module ib_cfo
   always_comb begin
     if (acq_word) begin
       freq_nxt = nco_kept ? freq_r : (word_cfg.preset ? word_cfg.freq : '0);
-    end else if (preset_word) begin
-      freq_nxt = i_cfg.freq;
     end else if (apply && !apply_step) begin
       freq_nxt = target;
     end else if (apply || fine_taken) begin
@@ -432,6 +427,16 @@ module ib_cfo
   ) <= FREQ_LIMIT) && ($signed(
       freq_r
   ) >= -FREQ_LIMIT));
+
+  // The preset reaches the NCO only at a restart word, never with a commit
+  a_freq_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      acq_word || apply || fine_taken
+  ) |-> $stable(
+      freq_r
+  ));
 
   a_phase_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> (phase_r == '0));

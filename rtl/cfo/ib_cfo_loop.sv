@@ -16,7 +16,6 @@ module ib_cfo_loop
   input logic [      3:0] i_gain,
   input logic             i_gear,
   input logic             i_fine_on,
-  input logic             i_preset_word,
 
   // Restart events, the CFO run level and the keep decision
   input logic i_singular,
@@ -83,7 +82,7 @@ module ib_cfo_loop
     end
   end
 
-  assign restart_word = acq_word || start_word || (i_valid && i_preset_word);
+  assign restart_word = acq_word || start_word;
   assign o_acq_word   = acq_word;
   assign o_nco_kept   = acq_word && loss_r;
   assign o_start      = start_word;
