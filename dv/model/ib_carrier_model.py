@@ -89,7 +89,8 @@ class FrequencyLoop:
     restarts the estimator and sets mode load. The reset, a sequencer
     restart, a singularity pulse and a word with run low arm it. A sequencer
     restart returns the NCO to its preset, unless a loss of lock came before
-    it, which keeps the frequency.
+    it, which keeps the frequency. A commit changes the preset for the next
+    sequencer restart and nothing else.
 
     The gain-1 load is taken at an update word only when the estimates of the
     two polarizations agree within GUARD_HZ / sqrt(pairs) modulo 1/4 turn, or
@@ -172,13 +173,11 @@ class FrequencyLoop:
         """Loss of lock: the next sequencer restart keeps the NCO."""
         self.loss = True
 
-    def preset_load(self, freq):
-        """Next word loads CFO_FREQ: the NCO takes it and the intervals restart."""
-        self.freq = freq
-        self.fine_from = self.words + FINE_BLANK
-        self.fine_pending = 0.0
-        self.start_interval()
-        self.keep_clear()
+    def commit(self, preset, freq):
+        """Commit of CFO_CTRL.PRESET and CFO_FREQ: used at the next sequencer
+        restart, the NCO and the loop are left as they are."""
+        self.preset = preset
+        self.preset_freq = freq
 
     def phase_report(self, word, advance, diffs=None):
         """Phase advance of word (turns over its S symbols, mean of both

@@ -159,14 +159,18 @@ class CfoModel:
         if kinds or not cfo_run:
             self.armed = True
 
-    def word(self, y, cfg, cfo_run, preset_load):
-        """y: complex integer array [2][S]. Returns the frequency of the word."""
+    def word(self, y, cfg, cfo_run):
+        """y: complex integer array [2][S]. Returns the frequency of the word.
+
+        The preset of cfg is taken only by the word of a sequencer restart. A
+        word of a new epoch changes cfg and nothing else.
+        """
         acq = self.pending_acq
         self.pending_acq = False
         start = self.armed and bool(cfo_run)
         if start:
             self.armed = False
-        restart = acq or start or preset_load
+        restart = acq or start
         if restart:
             self._restart()
             if acq:
@@ -176,8 +180,6 @@ class CfoModel:
         # frequency of this word, highest priority first
         if acq:
             self.freq = cfg["freq"] & MASK32 if cfg["preset"] else 0
-        elif preset_load:
-            self.freq = cfg["freq"] & MASK32
         elif self.target is not None and self.index == 0:
             self.freq = self.target
         self.target = None

@@ -9,8 +9,9 @@ Usage: gen.py [--n N] [--seed S] BUILD_DIR
 The frequency unit and the phase search run as in the chain, the phase
 reports of the phase search closing the loop. The channel is
 dual-polarization 16-QAM on the symbol grid with AWGN, laser phase noise
-and an offset that takes a step, a ramp and a second step, the last one
-followed by a commit of CFO_FREQ. After the gain-1 load the NCO frequency
+and an offset that takes a step and a ramp. A commit of CFO_FREQ with
+PRESET set, 200 MHz off the offset, follows, which must leave the tracking
+loop as it is. After the gain-1 load the NCO frequency
 of chosen words is checked against the carrier model, which closes the
 same loop with an ideal phase measurement, the loop delay of the unit
 specification and the estimator on the channel words. The tolerance is four
@@ -43,18 +44,16 @@ FINE = 6
 SNR_DB = 20.0
 LINEWIDTH = 100e3
 
-# Offset schedule, in words from the first valid word. After a second step
-# a commit loads the new offset into the NCO while the reports of the step
-# are on their way back, which they must not disturb.
+# Offset schedule, in words from the first valid word, and the word of the
+# commit
 START_HZ = 1.0e9
 STEP_WORD = 1800
 STEP_HZ = 60e6
 RAMP_START = 2500
 RAMP_END = 3700
 RAMP_HZ = 60e6
-DROP_WORD = 4200
-DROP_HZ = -80e6
-PRESET_WORD = DROP_WORD + 10
+COMMIT_WORD = 4210
+COMMIT_OFF_HZ = 200e6
 TOTAL_WORDS = 4400
 CMA_WORD = 4
 
@@ -73,9 +72,7 @@ def offset_hz(word):
     f = START_HZ
     if word >= STEP_WORD:
         f += STEP_HZ
-    if word >= DROP_WORD:
-        f += RAMP_HZ + DROP_HZ
-    elif word >= RAMP_END:
+    if word >= RAMP_END:
         f += RAMP_HZ
     elif word >= RAMP_START:
         f += RAMP_HZ * (word - RAMP_START) / (RAMP_END - RAMP_START)
@@ -107,8 +104,8 @@ def model(words, s, avg):
     for w in range(TOTAL_WORDS):
         if w == CMA_WORD + 1:
             loop.restart()
-        if w == PRESET_WORD:
-            loop.preset_load(preset_freq())
+        if w == COMMIT_WORD:
+            loop.commit(True, commit_freq())
         for source in [k for k in reports if k + LOOP_DELAY <= w]:
             loop.phase_report(source, reports.pop(source))
         f = loop.word(words[w])
@@ -118,9 +115,9 @@ def model(words, s, avg):
     return np.array(used)
 
 
-def preset_freq():
-    """Frequency of the commit, turns per symbol as the register holds it."""
-    code = cm.q32(cm.turns(offset_hz(PRESET_WORD)))
+def commit_freq():
+    """CFO_FREQ of the commit, turns per symbol as the register holds it."""
+    code = cm.q32(cm.turns(offset_hz(COMMIT_WORD) + COMMIT_OFF_HZ))
     return (code - (1 << 32) if code >> 31 else code) / 2**32
 
 
@@ -141,7 +138,7 @@ def schedule(avg):
         (RAMP_START + 600, "mid-ramp"),
         (RAMP_END - 1, "end of the ramp"),
         (RAMP_END + 400, "400 words after the ramp"),
-        (PRESET_WORD + 60, "60 words after a commit 10 words into a second step"),
+        (COMMIT_WORD + 60, "60 words after a commit of CFO_FREQ with PRESET set"),
         (TOTAL_WORDS - 1, "last word"),
     ]
 
@@ -162,8 +159,8 @@ def write(out, s, avg, words, checks):
         for word, expected, offset, tolerance in checks:
             f.write(f"{word << 96 | expected << 64 | offset << 32 | tolerance:032x}\n")
     with open(out / "sizes.txt", "w") as f:
-        f.write(f"{len(words)} {len(checks)} {CMA_WORD} {avg} {GAIN} {FINE} {PRESET_WORD} "
-                f"{cm.q32(preset_freq())}\n")
+        f.write(f"{len(words)} {len(checks)} {CMA_WORD} {avg} {GAIN} {FINE} {COMMIT_WORD} "
+                f"{cm.q32(commit_freq())}\n")
 
 
 def main():

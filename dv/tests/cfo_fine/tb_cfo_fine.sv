@@ -96,8 +96,8 @@ module tb_cfo_fine;
   int                  avg;
   int                  gain;
   int                  fine;
-  int                  preset_word;
-  longint              preset_freq;
+  int                  commit_word;
+  longint              commit_freq;
 
   task automatic read_script();
     int fd;
@@ -117,8 +117,8 @@ module tb_cfo_fine;
         avg,
         gain,
         fine,
-        preset_word,
-        preset_freq
+        commit_word,
+        commit_freq
     ));
     $fclose(fd);
     if (n_words > MAX_WORDS || n_check > MAX_CHECK || n_check == 0) begin
@@ -176,10 +176,10 @@ module tb_cfo_fine;
     @(posedge clk);
 
     for (int w = 0; w < n_words; w++) begin
-      // A commit with PRESET set loads CFO_FREQ with this word
-      if (w == preset_word) begin
+      // Commit of PRESET and CFO_FREQ, which leaves the NCO to the loop
+      if (w == commit_word) begin
         cfo_cfg.preset <= 1'b1;
-        cfo_cfg.freq   <= 32'(preset_freq);
+        cfo_cfg.freq   <= 32'(commit_freq);
         side.epoch     <= 1'b1;
       end
       valid       <= 1'b1;

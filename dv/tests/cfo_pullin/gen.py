@@ -194,7 +194,7 @@ def build_loop(n, seed):
     sch.check(-0.5e9 / BAUD, 0.0, "preset held while run is low")
     sch.run = 1
     sch.words_for(2 * length, duty=0.9)
-    # Frozen by a commit; a commit with PRESET also restarts the estimator
+    # Frozen by a commit
     sch.pending_cfg.update(freeze=1, preset=0)
     sch.cycle(valid=1, toggle=True)
     sch.words_for(4 * length)
@@ -219,10 +219,15 @@ def build_loop(n, seed):
     sch.words_for(2 * length + 2)
     sch.check(sch.offset, 4 * sigma_turns(sch.s // 2, length), "load armed by the equalizer after the restart")
     sch.words_for(4 * length)
-    # A commit with PRESET loads CFO_FREQ and restarts the intervals
+    # A commit of PRESET and CFO_FREQ while the loop tracks leaves the NCO and
+    # the intervals to the loop, and the next sequencer restart takes it
     sch.pending_cfg.update(preset=1, freq=q32(0.2e9 / BAUD))
     sch.cycle(valid=1, toggle=True)
-    sch.check(0.2e9 / BAUD, 0.0, "preset by a commit")
+    sch.words_for(2 * length + 3, duty=0.9)
+    sch.check(sch.offset, 4 * sigma_turns(sch.s // 2, length), "commit of PRESET while tracking")
+    sch.words_for(1, pulses_at={0: ("acq_restart",)})
+    sch.words_for(1)
+    sch.check(0.2e9 / BAUD, 0.0, "preset by the sequencer restart after the commit")
     sch.words_for(6 * length)
     sch.idle(IDLE_BEFORE_RESET)
     sch.reset()
@@ -280,7 +285,7 @@ def replay(sch):
                 active = dict(cyc["cfg"])
                 epoch = cyc["epoch"]
             count = len(model.estimates)
-            freq = model.word(sch.words[cyc["word"]], active, cfo_run, load and active["preset"])
+            freq = model.word(sch.words[cyc["word"]], active, cfo_run)
             freqs.append(freq)
             if len(model.estimates) > count:
                 last_cycles.append(t)

@@ -7,7 +7,10 @@
 Usage: gen.py BUILD_DIR
 
 The NCO, sine table, phasor and requantization follow the CFO unit
-specification. The table is computed here from its formula.
+specification. The table is computed here from its formula. The unit flags
+are PRESET in bit 0 and a sequencer restart pulse in bit 1. The preset is
+taken in reset and by the first valid word after a restart pulse, from the
+active settings, and a new epoch only loads the active settings.
 """
 
 import argparse
@@ -66,12 +69,14 @@ def build(seed):
     cycles = []
     state = {"epoch": 0}
 
-    def add(count, rst_n=1, duty=1.0, select=0, preset=0, pending=None, toggle=False, kind="random"):
+    def add(count, rst_n=1, duty=1.0, select=0, preset=0, pending=None, toggle=False, restart=False,
+            kind="random"):
         for i in range(count):
             first = toggle and i == 0
             if first:
                 state["epoch"] ^= 1
             valid = 1 if first else int(rng.random() < duty)
+            pulse = int(restart and i == 0)
             if kind == "full":
                 data = rng.choice([-FULL, FULL - 1], (NPOL, S)) + 1j * rng.choice([-FULL, FULL - 1], (NPOL, S))
             elif kind == "constant":
@@ -87,7 +92,7 @@ def build(seed):
                 "rst_n": rst_n, "valid": valid, "epoch": state["epoch"],
                 "bank": int(rng.integers(0, 2)),
                 "pending": state["epoch"] if pending is None else pending,
-                "flags": preset, "select": select, "data": data,
+                "flags": preset | pulse << 1, "select": select, "data": data,
                 "word": stim.pack(fields, W_SYM),
             })
 
@@ -96,17 +101,21 @@ def build(seed):
     add(20, duty=0.6, select=0, preset=1, kind="constant")
     # Random symbols, same epoch
     add(12, duty=0.8, select=0, preset=1)
-    # New epoch without a preset keeps the frequency
+    # New epoch without a preset keeps the frequency, and a restart then
+    # returns the NCO to zero
     add(8, duty=0.7, select=2, preset=0, toggle=True)
-    # Negative range edge
-    add(14, duty=0.5, select=1, preset=1, toggle=True)
-    # Any 32-bit frequency
-    add(12, duty=1.0, select=3, preset=1, toggle=True)
+    add(6, duty=0.7, select=2, preset=0, restart=True)
+    # New epoch with a preset keeps the frequency too, until a restart takes
+    # the negative range edge
+    add(8, duty=0.6, select=1, preset=1, toggle=True)
+    add(14, duty=0.5, select=1, preset=1, restart=True)
+    # Any 32-bit frequency, the restart pulse with the word of the commit
+    add(12, duty=1.0, select=3, preset=1, toggle=True, restart=True)
     # Reset in mid-traffic without a preset: frequency zero, identity
     add(3, rst_n=0, duty=1.0, select=3, preset=0, pending=state["epoch"])
     add(10, duty=0.9, select=3, preset=0)
     # Full-scale corners at 45 degree steps clip
-    add(10, duty=0.8, select=4, preset=1, toggle=True, kind="full")
+    add(10, duty=0.8, select=4, preset=1, toggle=True, restart=True, kind="full")
     add(LATENCY + 4, duty=0.0)
     return cycles, freqs
 
@@ -115,18 +124,26 @@ def model(cycles, freqs):
     keep = set(stim.surviving(cycles, LATENCY))
     results = []
     theta, freq, epoch = 0, 0, 0
+    active = (0, 0)
+    pending_restart = False
     for t, cyc in enumerate(cycles):
         if not cyc["rst_n"]:
             theta = 0
-            freq = freqs[cyc["select"]] if cyc["flags"] & 1 else 0
+            active = (cyc["flags"] & 1, cyc["select"])
+            freq = freqs[active[1]] if active[0] else 0
             epoch = cyc["pending"]
+            pending_restart = False
             continue
+        restart = pending_restart
+        pending_restart = pending_restart or bool(cyc["flags"] & 2)
         if not cyc["valid"]:
             continue
         if cyc["epoch"] != epoch:
             epoch = cyc["epoch"]
-            if cyc["flags"] & 1:
-                freq = freqs[cyc["select"]]
+            active = (cyc["flags"] & 1, cyc["select"])
+        if restart:
+            freq = freqs[active[1]] if active[0] else 0
+            pending_restart = bool(cyc["flags"] & 2)
         phases = [(theta + k * freq) & MASK for k in range(S)]
         yr, yi, clip = derotate(cyc["data"], phases)
         theta = (theta + S * freq) & MASK
@@ -142,7 +159,7 @@ def checks(cycles, freqs, results):
     steps = []
     previous = None
     for yr, yi, _, t, _ in results:
-        if cycles[t]["select"] != 0 or cycles[t]["flags"] != 1 or not np.all(cycles[t]["data"] == CONSTANT):
+        if cycles[t]["select"] != 0 or (cycles[t]["flags"] & 1) != 1 or not np.all(cycles[t]["data"] == CONSTANT):
             previous = None
             continue
         angle = np.unwrap(np.angle(yr[0] + 1j * yi[0]))
@@ -154,7 +171,7 @@ def checks(cycles, freqs, results):
     if len(steps) < 100 or np.max(np.abs(np.array(steps) - expected)) > 0.01:
         raise SystemExit("constant input does not rotate at the programmed frequency")
     # Zero frequency after the reset is the identity
-    identity = [r for r in results if cycles[r[3]]["select"] == 3 and cycles[r[3]]["flags"] == 0]
+    identity = [r for r in results if cycles[r[3]]["select"] == 3 and (cycles[r[3]]["flags"] & 1) == 0]
     for yr, yi, clip, t, _ in identity:
         if not (np.array_equal(yr, cycles[t]["data"].real) and np.array_equal(yi, cycles[t]["data"].imag)):
             raise SystemExit("zero frequency is not the identity")
