@@ -130,15 +130,16 @@ Any other clock                                     kept
 ``o_sts.freq`` is the current frequency.
 
 The preset is taken only while the datapath is in reset and at the first
-valid word after an ``i_acq.restart`` pulse, which the sequencer sends at the
-release and at every start of an acquisition. A word of a new epoch loads the
-active copy of the settings, which the following words use, and does nothing
-else. A commit therefore never loads the NCO, restarts the intervals or clears
-the target, the pending phase-search step or the keep level. A commit that changes CFO_FREQ or PRESET while the datapath runs
-takes effect at the next ``i_acq.restart`` pulse, and a commit of another
-unit's settings leaves a tracking loop as it is. To apply a new preset at
-once the host commits it and then restarts the acquisition
-(CTRL.ACQ_RESTART).
+valid word after an ``i_acq.restart`` pulse, which the sequencer sends at
+the release and at every start of an acquisition. A word of a new epoch
+loads the active copy of the settings, which that word and the following
+words use, and does nothing else. A commit therefore never loads the NCO,
+restarts the intervals or clears the target, the pending phase-search step
+or the keep level. A commit that changes CFO_FREQ or PRESET while the
+datapath runs takes effect at the first word after the next
+``i_acq.restart`` pulse, and a commit of another unit's settings leaves a
+tracking loop as it is. To apply a new preset at once the host commits it
+and then restarts the acquisition (CTRL.ACQ_RESTART).
 
 3 Estimator
 ===========
@@ -839,19 +840,19 @@ loop and the pending phase-search step as they are. The measured errors at N = 6
 =============================================  ============  ============
 Word                                           Channel       Model
 =============================================  ============  ============
-400 after the gain-1 load                      +0.15 MHz     +0.22 MHz
-Before the step                                +0.19 MHz     +0.19 MHz
-150 after the step                             +6.81 MHz     +1.30 MHz
-400 after the step                             -0.25 MHz     -0.32 MHz
-600 into the ramp                              -4.99 MHz     -1.40 MHz
-End of the ramp                                -2.56 MHz     +0.64 MHz
-400 after the ramp                             +0.96 MHz     +0.96 MHz
-60 after the commit                            -0.08 MHz     -0.08 MHz
+400 after the gain-1 load                      +0.09 MHz     +0.17 MHz
+Before the step                                +0.25 MHz     +0.25 MHz
+150 after the step                             +6.87 MHz     +1.35 MHz
+400 after the step                             -0.26 MHz     -0.34 MHz
+600 into the ramp                              -4.94 MHz     -1.34 MHz
+End of the ramp                                -2.59 MHz     +0.61 MHz
+400 after the ramp                             +0.92 MHz     +0.92 MHz
+60 after the commit                            -0.36 MHz     -0.40 MHz
 =============================================  ============  ============
 
 The Channel column is the NCO frequency less the offset of the channel, and
 the Model column the NCO frequency less that of the model. The tolerance is
-3 MHz against the model at every row. The gain-1 load was 107 MHz off the
+3 MHz against the model at every row. The gain-1 load was 108 MHz off the
 channel in the model. At N = 256 the load was 164 MHz off, and every checked
 word was within 1.0 MHz of the model (``make test-cfo_fine_n256``).
 
