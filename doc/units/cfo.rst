@@ -853,8 +853,8 @@ End of the ramp                                -2.59 MHz     +0.61 MHz
 The Channel column is the NCO frequency less the offset of the channel, and
 the Model column the NCO frequency less that of the model. The tolerance is
 3 MHz against the model at every row. The gain-1 load was 108 MHz off the
-channel in the model. At N = 256 the load was 164 MHz off, and every checked
-word was within 1.0 MHz of the model (``make test-cfo_fine_n256``).
+channel in the model. At N = 256 the load was 157 MHz off, and every checked
+word was within 1.1 MHz of the model (``make test-cfo_fine_n256``).
 
 9 Assertions
 ============
