@@ -419,17 +419,21 @@ Until the first load the NCO holds CFO_FREQ if CFO_CTRL.PRESET is set, else
 zero. CFO_EST reports the NCO frequency, shared by both polarizations, and
 CFO_EST_X and CFO_EST_Y the last estimate of each polarization.
 
-Lock is detected per polarization from the SNR estimate, which the demapper
-delivers once per window of 16 words (ib_demap: demapper and SNR estimate,
-section 4.2). After a start the detector discards every window that holds a
-word that entered the equalizer in or before the clock of the start, or as
-one of the two words after it, because those words may have met the old
-taps. A discarded window counts neither above nor below, and it neither
-ends nor extends a run. The window grid and the words in flight are counted
-on the register side from the valid bits of the equalizer input and of the
-demapper input, which give the same grid as the estimator. A window
-counts as above when its estimate is at least LOCK_CFG.THRESHOLD, in a
-signed comparison, and as below otherwise. A WINDOWS of 0 acts as 1.
+Lock is detected per polarization from the window estimate of the SNR, which
+the demapper delivers once per window of 16 words (ib_demap: 16-QAM
+decisions and soft bits, section 4.2). The detector does not use SNR_EST,
+which the demapper forms over the sliding sums of the last windows that hold
+12,544 symbols per polarization, and its windows, rates and reset values
+below are those of the window estimate. After a start the detector discards
+every window that holds a word that entered the equalizer in or before the
+clock of the start, or as one of the two words after it, because those words
+may have met the old taps. A discarded window counts neither above nor
+below, and it neither ends nor extends a run. The window grid and the words
+in flight are counted on the register side from the valid bits of the
+equalizer input and of the demapper input, which give the same grid as the
+estimator. A window counts as above when its estimate is at least
+LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. A
+WINDOWS of 0 acts as 1.
 
 A lock means that the estimate has stopped rising as well as crossed the
 threshold, because the estimate still climbs while the equalizer and phase
@@ -471,16 +475,16 @@ N      Block       WINDOWS  RISE            Window noise,  Rise at       False f
 448    64          8        90 (0.352 dB)   0.11 / 0.14    1.01 dB       none / 2e-4     none
 =====  ==========  =======  ==============  =============  ============  ==============  ==========
 
-The window noise is the standard deviation in dB of the corrected estimate
-of one window through the chain model, and the rates are per check, with
-none meaning no case in 400,000 checks. Both were measured by
-``make lock-study``. The window noise at N = 448 and 20 dB includes a slow
-wander of the estimate over the record, which the simulation treats as
-white, so its false-fail rate is the least certain figure of the table. The
-window stays at 16 words at every build, because the blocks and not the
-window set the noise of the check, and a shorter window would only shorten
-the alignment to the window grid. RISE keeps the early-lock rate below 1e-3
-for a slowest time constant of up to about 75 words at N = 448.
+The window noise is the standard deviation in dB of the corrected window
+estimate of one window through the chain model, and the rates are per check,
+with none meaning no case in 400,000 checks. Both were measured by ``make
+lock-study``. The window noise at N = 448 and 20 dB includes a slow wander
+of the estimate over the record, which the simulation treats as white, so
+its false-fail rate is the least certain figure of the table. The window
+stays at 16 words at every build, because the blocks and not the window set
+the noise of the check, and a shorter window would only shorten the
+alignment to the window grid. RISE keeps the early-lock rate below 1e-3 for
+a slowest time constant of up to about 75 words at N = 448.
 
 A false fail is a settle check that fails on a settled estimate, and costs
 one block. An early lock is a check passed while the mean of the last block

@@ -386,9 +386,13 @@ sets (ib_cfo: carrier frequency offset removal, section 4.5), and is skipped
 while the phase search shows the NCO to be right (section 4.6 of the same).
 DM_SCALE_RD holds the scale that the demapper selects for each polarization,
 DM_SCALE while DM_CTRL.SCALE_OVR is set and the SNR-driven scale otherwise.
-The LLR multiply takes this scale rounded to two fraction bits (ib_demap:
-16-QAM decisions and soft bits, section 3.2), so DM_SCALE and DM_SCALE_RD
-read back every bit that was written or estimated.
+The SNR-driven scale comes from the same sliding sums as SNR_EST. The sums
+at the end of window n set the scale of every word of window n + 2, so it
+changes only at the first word of a window, and SNR_EST and the scale agree
+in dB within the rounding (ib_demap: 16-QAM decisions and soft bits, section
+5). The LLR multiply takes this scale rounded to two fraction bits
+(ib_demap: 16-QAM decisions and soft bits, section 3.2), so DM_SCALE and
+DM_SCALE_RD read back every bit that was written or estimated.
 
 4.10 Acquisition and lock
 -------------------------
@@ -472,8 +476,8 @@ SLIP_Y         31:0    COUNT       RO    0      slip candidates, Y
 SING_COUNT     31:0    COUNT       RO    0      singularity reinitializations
 DROP_COUNT     31:0    COUNT       RO    0      symbols dropped by the gearbox
 LOSS_COUNT     31:0    COUNT       RO    0      losses of lock, one per polarization
-SNR_EST        15:0    X           RO    0      SNR estimate of X in dB, signed Q8.8
-SNR_EST        31:16   Y           RO    0      SNR estimate of Y in dB, signed Q8.8
+SNR_EST        15:0    X           RO    0      SNR estimate of X over 12,544 symbols, dB, signed Q8.8
+SNR_EST        31:16   Y           RO    0      SNR estimate of Y over 12,544 symbols, dB, signed Q8.8
 STATS_CFO_X    31:0    FREQ        RO    0      CFO_EST_X
 STATS_CFO_Y    31:0    FREQ        RO    0      CFO_EST_Y
 STATS_LOCK     3:0     STATE       RO    0      ACQ_STATUS.STATE
@@ -485,8 +489,20 @@ SAT_k          31:0    COUNT       RO    0      saturated components of stage k
 SAT_k is at 0x280 + 4k. The stages k = 0 to 9 are front end, FFT, coefficient
 multiply, inverse FFT, inverse FFT output, timing, equalizer, CFO, phase
 search and demapper. A saturation counter adds the count of each valid word
-of its stage. The SNR estimate is the last one that the demapper delivered,
-and it reads 0 until the first one after the datapath leaves reset.
+of its stage.
+
+SNR_EST holds the last estimate over the sliding sums of the demapper
+(ib_demap: 16-QAM decisions and soft bits, sections 4.2 to 4.4), and reads 0
+until the first one after the datapath leaves reset. It changes once per
+window of 16 valid words at the demapper input, 15 clocks after the last
+word of the window entered the demapper (14 clocks to ``o_snr.avg_valid``
+and one to the register), and then holds the estimate over the last A
+windows, that is the last 448, 112 and 64 words (12,544 symbols per
+polarization) at N = 64, 256 and 448. In the first A - 1 windows after the
+datapath leaves reset it holds the estimate over the windows since the
+release. Its accuracy is given in section 4.4 of the same specification. The
+lock detector uses the estimates of single windows instead (section 3.4 of
+the interface specification).
 
 The outcome of a request that meets a statistic update in the same clock is
 given below.

@@ -15,11 +15,14 @@ set the two polarizations change places at the output.
 The LLR scale of each polarization comes from its own SNR estimate unless
 DM_CTRL.SCALE_OVR selects the register scale. The estimate is formed at the
 input of the unit from the power of the decision error and the power of the
-decisions over a window of words. Its reciprocal sets the scale, and its
-logarithm is reported in dB after a correction of the bias that wrong
-decisions and the phase search ahead of the unit cause at low SNR, and the
-scale follows the corrected estimate. None of these needs a divider, because all are
-read from tables indexed by the normalized window sums or by the logarithm.
+decisions. Both are summed over windows of 16 words, which give one estimate
+per window for the lock detector, and over the last windows that hold 12,544
+symbols per polarization at every build, which give SNR_EST and the LLR
+scale. The reciprocal of the error sum sets the scale, and the logarithm of
+the power ratio is reported in dB after a correction of the bias that wrong
+decisions and the phase search ahead of the unit cause at low SNR. The scale
+follows the corrected estimate. None of these needs a divider, because all
+are read from tables indexed by the normalized sums or by the logarithm.
 
 The unit is an array of 2S identical lanes, one per polarization and symbol
 position. Lane s takes the plain sign-bit LLRs of lane s - 1 for the
@@ -54,13 +57,18 @@ o_snr      out  snr_sts_t                          SNR estimate and LLR scale
 The fields of ``o_snr`` are listed below. They are zero after reset, apart
 from the scale.
 
-==========  ======  ==============================================================
-Field       Width   Meaning
-==========  ======  ==============================================================
-valid       1       pulse, snr_db was written in this clock (one per window)
-snr_db[p]   16      SNR estimate of polarization p, dB, signed Q8.8
-scale[p]    16      LLR scale selected for polarization p in the latest valid word, Q4.12
-==========  ======  ==============================================================
+============  ======  ==============================================================
+Field         Width   Meaning
+============  ======  ==============================================================
+valid         1       pulse, snr_db was written in this clock (one per window)
+snr_db[p]     16      window estimate of polarization p, dB, signed Q8.8
+avg_valid     1       pulse, avg_db was written in this clock (one per window)
+avg_db[p]     16      estimate of polarization p over the sliding sums, dB, signed Q8.8
+scale[p]      16      LLR scale selected for polarization p in the latest valid word, Q4.12
+============  ======  ==============================================================
+
+The lock detector takes ``valid`` and ``snr_db``, and SNR_EST takes
+``avg_valid`` and ``avg_db``.
 
 2 Formats
 =========
@@ -160,8 +168,8 @@ of a squared grid unit. The error power of one symbol is at most
 2 (2^(W_SYM-1) - 3 SYM_UNIT)^2 = 204800 (18 bits) and the signal power at
 most 18 SYM_UNIT^2 = 73728 (17 bits).
 
-4.2 Windows
------------
+4.2 Windows and sliding sums
+----------------------------
 
 A window is 16 valid words, K = 16 S symbols per polarization (448, 1792 and
 3136 at N = 64, 256 and 448). The first valid word after reset starts window
@@ -170,6 +178,30 @@ polarization the sums Esum of the error power and Psum of the signal power
 are exact, held in 30-bit unsigned accumulators that saturate at 2^30 - 1
 (they cannot reach it). The accumulator has 12 bits above the error power of
 one symbol, enough for K up to 4095.
+
+The sliding sums add the window sums of the last A windows, with
+
+.. code-block:: text
+
+   A = ceil(12544 / K)
+
+which is 28, 7 and 4 windows (448, 112 and 64 words) at N = 64, 256 and 448,
+so that every build averages exactly 12,544 symbols per polarization. At the
+end of window w the sliding sums hold windows max(0, w - A + 1) to w, and
+their symbol count is C = min(w + 1, A) K. From window A - 1 on they cover
+the last A windows, and before that the windows since the reset. Each sum
+is kept as a running total in a 32-bit register, to which every window adds
+its own sum and from which it subtracts the sum of the window A places back,
+kept in a shift register of A entries. The sums are exact and never wrap.
+Only a datapath reset clears them. An acquisition start does not, so the
+first A windows after a start still hold words from before it.
+
+The window sums give the window estimate (``o_snr.snr_db``), and the sliding
+sums give the averaged estimate (``o_snr.avg_db``, read as SNR_EST) and the
+LLR scale of section 5. Both are converted by the formulas of section 4.3.
+The window sums enter the conversion in the clock after the last word of the
+window is added, and the sliding sums in the clock after that, so one
+conversion pipeline serves both.
 
 4.3 Conversion
 --------------
@@ -200,9 +232,12 @@ dB, signed Q8.8, is
    snr_db = saturate(round_shift(12330 D, 16) - CR(j), 16)
 
 where 12330 is 10 log10(2) in Q.12 and CR is the bias table of section 4.4.
-A window with Esum = 0 gives snr_db = 32767. Both polarizations are written
-together, and ``o_snr.valid`` pulses for one clock, 13 clocks after the last
-word of the window entered.
+Psum and Esum are the window sums for ``o_snr.snr_db`` and the sliding sums
+for ``o_snr.avg_db``. Sums with Esum = 0 give 32767. Both polarizations are
+written together. ``o_snr.valid`` pulses for one clock 13 clocks after the
+last word of the window entered (clock 1 being the clock in which it
+entered), and ``o_snr.avg_valid`` pulses in the clock after, 14 clocks after
+that word.
 
 4.4 Bias correction and accuracy
 --------------------------------
@@ -267,13 +302,19 @@ points.
 
 The three builds differ by up to 0.3 dB at one estimate below 12 dB and by
 0.1 dB above, which is the systematic error of one shared table. The random
-part has a standard deviation of about 4.3 / sqrt(K) dB per window before
-the correction, and the correction multiplies it by its slope, 1 + dc/dx in
-magnitude, about 3.7 at an input SNR of 10 dB, 1.8 at 13 dB and 1.0 above
-17 dB. The window noise after the correction through the chain is listed in
-the interface specification, section 3.4. The tests compare the mean of at
-least 8 windows of both polarizations with the reference and allow 0.5 dB
-from 10 to 24 dB through the chain.
+part has a standard deviation of about 4.3 / sqrt(C) dB before the
+correction, for C symbols, and the correction multiplies it by its slope,
+1 + dc/dx in magnitude, about 3.7 at an input SNR of 10 dB, 1.8 at 13 dB and
+1.0 above 17 dB. One window of 448 symbols at N = 64 therefore spreads by
+about 0.6 dB at 10 dB, and SNR_EST is taken from the sliding sums of 12,544
+symbols, which every build shares. The noise of the window estimates after
+the correction, which the lock detector sees, is listed in the interface
+specification, section 3.4.
+
+Every single read of SNR_EST must lie within 0.5 dB of the demapper-input SNR
+from 10 to 24 dB through the chain in at least 95 % of reads, once the
+sliding sums cover A windows of words at that SNR. The bias left after the
+correction counts against the same 0.5 dB.
 
 With Gaussian noise at the input of the unit the corrected estimate reads
 low below 14 dB (about 1.3 dB at 10 dB), because the table corrects the
@@ -291,22 +332,23 @@ For additive white Gaussian noise of variance E per complex symbol (E/2 per
 dimension), the max-log LLR of a bit in natural-log units is the difference
 of the squared distances divided by E. The LLR LSB is half a natural-log
 unit, so the scale that matches the estimate is g = 2 / E, where
-E = Esum / (4096 K) in squared grid units. At the nominal signal power of
-10 squared grid units this is g = SNR / 5 with the SNR as a ratio. In Q4.12
-this is G = 2^25 K / Esum, formed from the normalization of Esum (b and i
-as in section 4.3) as
+E = Esum / (4096 C) in squared grid units, with Esum and C of the sliding
+sums (section 4.2). At the nominal signal power of 10 squared grid units
+this is g = SNR / 5 with the SNR as a ratio. In Q4.12 this is
+G = 2^25 C / Esum, formed from the normalization of Esum (b and i as in
+section 4.3) as
 
 .. code-block:: text
 
-   X = K RC(i)
+   X = C RC(i)
    G = saturate_u16(round_shift(X, b - 10))    for b > 10
    G = saturate_u16(X << (10 - b))             for b <= 10
 
 The shift point 10 is 2 log2(SYM_UNIT) - 2, so G is the same for the same
 symbols in grid units at any symbol width.
 
-where saturate_u16 clips to 0 .. 65535. A window with Esum = 0 gives
-G = 65535. The scale then follows the corrected estimate of the same window,
+where saturate_u16 clips to 0 .. 65535. Sums with Esum = 0 give G = 65535.
+The scale then follows the corrected estimate of the same sliding sums,
 through a factor from the same step j of the bias table:
 
 .. code-block:: text
@@ -314,16 +356,19 @@ through a factor from the same step j of the bias table:
    CF(j) = floor(32768 10^(-CR(j) / 2560) + 0.5)       Q1.15, at most 32768
    G'    = round_shift(G CF(j), 15)
 
-For a window with Esum = 0, j is 255 and G' is 65535. G' is the scale of the window, so the
-scale and the reported estimate agree in dB within the rounding. The scale therefore saturates at about 16.0, which is reached
-above an SNR of about 19 dB at the nominal power, where the LLRs of the grid
-points are clipped to 6 bits in any case.
+For sums with Esum = 0, j is 255 and G' is 65535. G' at the end of window w
+comes from the same sliding sums as ``o_snr.avg_db`` of that window, so the
+scale and SNR_EST agree in dB within the rounding. The scale saturates at
+about 16.0, which is reached above an SNR of about 19 dB at the nominal
+power, where the LLRs of the grid points are clipped to 6 bits in any case.
 
 5.2 Application
 ---------------
 
-The scale G'(n) of window n is used for every word of window n + 2, so window
-w uses G(w - 2). Windows 0 and 1 after reset use 4096 (1.0). With
+The scale G'(n) of the sliding sums at the end of window n is used for every
+word of window n + 2, so window w uses G'(w - 2). It is taken in the clock of
+the last word of window n + 1, whatever the gaps. Windows 0 and 1 after
+reset use 4096 (1.0), and window w of 2 to A + 1 uses sums of w - 1 windows. With
 DM_CTRL.SCALE_OVR set in the settings of a word, every symbol of that word
 uses DM_SCALE, and the SNR scale keeps being computed and replaced as above.
 ``o_snr.scale`` holds the scales that the latest valid word used, after this
@@ -417,7 +462,8 @@ and settles ahead of the word. Stages 3 and 4 work on values of at most 10
 bits, so their several comparison levels fit the clock period.
 
 The SNR estimator takes the same input words. Its stages are listed below,
-counted from the clock in which the last word of a window enters.
+counted from the clock in which the last word of a window enters. The
+sliding sums pass the conversion one clock behind the window sums.
 
 =========  ==================================================================
 Clock      Stage
@@ -426,25 +472,44 @@ Clock      Stage
 2          error and signal power per symbol
 3 to 5     adder trees over the S symbols of a word
 6          window accumulation with saturation
-7          bit length of each sum
-8          table index
-9          table lookup
-10         logarithm difference D, product K RC(i)
-11         product 12330 D, lookups CR(j) and CF(j), rounding offset of the scale product
-12         shift, bias subtraction, saturation
-13         scale times CF(j), ``o_snr`` written
+7          sliding sums updated, conversion stage 1 of the window sums
+8          conversion stage 1 of the sliding sums, stage 2 of the window sums
+9 to 13    conversion stages 3 to 7 of the window sums, ``o_snr.valid`` at 13
+9 to 14    conversion stages 2 to 7 of the sliding sums, ``o_snr.avg_valid`` at 14
 =========  ==================================================================
+
+The conversion stages are listed below, counted from the bit length.
+
+=====  ===========================================================================
+Stage  Work
+=====  ===========================================================================
+1      bit length of each sum
+2      table index
+3      table lookup
+4      logarithm difference D, product C RC(i)
+5      product 12330 D, lookups CR(j) and CF(j), rounding offset of the scale product
+6      shift, bias subtraction, saturation
+7      scale times CF(j), ``o_snr`` written
+=====  ===========================================================================
+
+The sliding sums take one adder of 32 bits with a subtracted term, and the
+product C RC(i) is a 14 by 16 bit product in a stage of its own. C changes
+only at a window end, 16 clocks or more after the product of the previous
+sums is taken. The latency of the LLRs does not depend on the estimator.
 
 10 Verification
 ===============
 
 The unit tests are listed in the following table. ``demap_snr`` compares
-every LLR, clip count, window estimate and scale in use with the integer
-model of sections 3 to 5, and checks the mean estimate of each SNR step from
-14 dB up with the channel (section 4.4). Its steps are 10, 12, 14, 17, 20 and 23 dB
-for 8 windows each, a commit that selects DM_SCALE in mid-window and another
-that returns to the SNR scale, gaps, and two datapath resets of one clock,
-one with a window estimate in flight and one in mid-window.
+every LLR, clip count, window estimate, estimate over the sliding sums and
+scale in use with the integer model of sections 3 to 5. From 14 dB up it
+also checks the mean window estimate of each SNR step, and the last estimate
+over the sliding sums of each step in each polarization, with the channel
+(section 4.4). Its steps are 10, 12, 14, 17, 20 and 23 dB for A + 4 windows
+each (32 at N = 64, 8 at N = 448), so the sliding sums drop their oldest
+window many times. Then follow a commit that selects DM_SCALE in mid-window
+and another that returns to the SNR scale, gaps, and two datapath resets of
+one clock, one with a window estimate in flight and one in mid-window.
 
 =============================  ======  ===================================================
 Make target                    N       Cases
@@ -457,24 +522,23 @@ Make target                    N       Cases
 ``make test-demap_snr_n448``   448     as ``demap_snr``
 =============================  ======  ===================================================
 
-The measured mean estimates over both polarizations with Gaussian noise at
-the input of the unit are given below. Below 14 dB they read low by design,
-as section 4.4 explains, and they are not held to the channel there.
+The measured mean window estimates over both polarizations with Gaussian
+noise at the input of the unit are given below. Below 14 dB they read low by
+design, as section 4.4 explains, and they are not held to the channel there.
 
 ==========  ========================  ==============================
 Channel     N = 64 (``demap_snr``)    N = 448 (``demap_snr_n448``)
 ==========  ========================  ==============================
-10.0 dB     8.74 dB                   8.66 dB
-12.0 dB     10.66 dB                  10.90 dB
-14.0 dB     13.79 dB                  13.89 dB
-17.0 dB     16.92 dB                  16.94 dB
-20.0 dB     20.03 dB                  20.00 dB
-23.0 dB     22.99 dB                  22.97 dB
+10.0 dB     8.67 dB                   8.66 dB
+12.0 dB     10.87 dB                  10.90 dB
+14.0 dB     13.81 dB                  13.89 dB
+17.0 dB     17.04 dB                  16.94 dB
+20.0 dB     20.05 dB                  20.00 dB
+23.0 dB     23.02 dB                  22.97 dB
 ==========  ========================  ==============================
 
 Through the chain the tests ``top_lock_snr`` and ``top_lock_snr_low`` (N = 64)
-compare the mean of 8 reads of SNR_EST with the demapper-input SNR. The
-estimates were within 0.24 dB from 10.5 to 23.7 dB on both polarizations.
+compare the mean of 8 reads of SNR_EST with the demapper-input SNR.
 
 11 Assertions
 =============
@@ -487,5 +551,10 @@ within half a step of the selected scale unless it is saturated, and no
 unknown value leaves with a valid word. Each lane checks the range of its
 step metrics. The SNR estimator checks that its accumulators change only
 with a valid word and never wrap, that a scale is ready at every application
-word, and that the bias correction is at most CR(0) and zero above the
-table. The stage tags of the estimator are checked in their own module.
+word, that the window and sliding sums never enter the conversion in the
+same clock, that every window estimate is followed by an estimate over the
+sliding sums, and that the bias correction is at most CR(0) and zero above
+the table. The sliding sums check that they and their symbol count change
+only at a window end, that the count steps by K up to A K and stays there,
+and that a sum never falls below the window that has just entered. The stage
+tags of the estimator are checked in their own module.
