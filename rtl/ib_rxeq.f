@@ -81,6 +81,7 @@ cfo/ib_cfo_keep.sv
 cfo/ib_cfo.sv
 demap/ib_demap_table_pkg.sv
 demap/ib_demap_snr_lane.sv
+demap/ib_demap_snr_avg.sv
 demap/ib_demap_snr.sv
 demap/ib_demap_lane.sv
 demap/ib_demap.sv

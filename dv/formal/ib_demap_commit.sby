@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_demap_commit_formal ib_pkg.sv ib_regs_pkg.sv ib_const_pkg.sv ib_stage_tag.sv ib_cdc_satsum.sv ib_sum_tree.sv ib_demap_table_pkg.sv ib_demap_snr_lane.sv ib_demap_snr.sv ib_demap_lane.sv ib_demap.sv ib_demap_commit_formal.sv
+read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_demap_commit_formal ib_pkg.sv ib_regs_pkg.sv ib_const_pkg.sv ib_stage_tag.sv ib_cdc_satsum.sv ib_sum_tree.sv ib_demap_table_pkg.sv ib_demap_snr_lane.sv ib_demap_snr_avg.sv ib_demap_snr.sv ib_demap_lane.sv ib_demap.sv ib_demap_commit_formal.sv
 prep -top ib_demap_commit_formal
 
 [files]
@@ -18,6 +18,7 @@ prep -top ib_demap_commit_formal
 ../../rtl/cfo/ib_sum_tree.sv
 ../../rtl/demap/ib_demap_table_pkg.sv
 ../../rtl/demap/ib_demap_snr_lane.sv
+../../rtl/demap/ib_demap_snr_avg.sv
 ../../rtl/demap/ib_demap_snr.sv
 ../../rtl/demap/ib_demap_lane.sv
 ../../rtl/demap/ib_demap.sv

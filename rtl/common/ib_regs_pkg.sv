@@ -408,9 +408,11 @@ package ib_regs_pkg;
   } cfo_sts_t;
 
   typedef struct packed {
-    logic                  valid;   // pulse, one estimate per window
-    logic [NPOL-1:0][15:0] snr_db;  // dB, Q8.8
-    logic [NPOL-1:0][15:0] scale;   // LLR scale in use, Q4.12
+    logic                  valid;      // pulse, one estimate per window
+    logic [NPOL-1:0][15:0] snr_db;     // dB, Q8.8
+    logic                  avg_valid;  // pulse, estimate over the last windows
+    logic [NPOL-1:0][15:0] avg_db;     // dB, Q8.8, SNR_EST
+    logic [NPOL-1:0][15:0] scale;      // LLR scale in use, Q4.12
   } snr_sts_t;
 
   typedef struct packed {

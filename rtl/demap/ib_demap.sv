@@ -100,22 +100,26 @@ module ib_demap
   end
 
   // ---------------------------------------------------------------------------
-  // SNR estimate and scale of each word
+  // SNR estimates and scale of each word
   // ---------------------------------------------------------------------------
   logic                        snr_valid;
   logic       [NPOL-1:0][15:0] snr_db;
+  logic                        avg_valid;
+  logic       [NPOL-1:0][15:0] avg_db;
   llr_scale_t [NPOL-1:0]       snr_scale;
   llr_scale_t [NPOL-1:0]       word_scale;
   llr_scale_t [NPOL-1:0]       scale_used_r;
 
   ib_demap_snr u_snr (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (i_valid),
-    .i_data  (i_data),
-    .o_valid (snr_valid),
-    .o_snr_db(snr_db),
-    .o_scale (snr_scale)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (i_valid),
+    .i_data     (i_data),
+    .o_valid    (snr_valid),
+    .o_snr_db   (snr_db),
+    .o_avg_valid(avg_valid),
+    .o_avg_db   (avg_db),
+    .o_scale    (snr_scale)
   );
 
   always_comb begin
@@ -132,9 +136,11 @@ module ib_demap
     end
   end
 
-  assign o_snr.valid  = snr_valid;
-  assign o_snr.snr_db = snr_db;
-  assign o_snr.scale  = scale_used_r;
+  assign o_snr.valid     = snr_valid;
+  assign o_snr.snr_db    = snr_db;
+  assign o_snr.avg_valid = avg_valid;
+  assign o_snr.avg_db    = avg_db;
+  assign o_snr.scale     = scale_used_r;
 
   // ---------------------------------------------------------------------------
   // LLR operand

@@ -12,9 +12,13 @@ module ib_demap_snr
   input logic                    i_valid,
   input csym_t [NPOL-1:0][S-1:0] i_data,
 
-  // Estimate of each window, and the SNR scale for the next input word
+  // Estimate of each window
   output logic                  o_valid,
   output logic [NPOL-1:0][15:0] o_snr_db,
+
+  // Estimate over the last windows, and the SNR scale for the next input word
+  output logic                  o_avg_valid,
+  output logic [NPOL-1:0][15:0] o_avg_db,
   output logic [NPOL-1:0][15:0] o_scale
 );
 
@@ -24,12 +28,16 @@ module ib_demap_snr
   localparam int LOG2_WINDOW = 4;  // 16 words per window
   localparam int WINDOW = 1 << LOG2_WINDOW;
   localparam int K = WINDOW * S;  // symbols per window and polarization
+  localparam int AVG_SYMBOLS = 12544;
+  localparam int AVG_WINDOWS = (AVG_SYMBOLS + K - 1) / K;  // 28, 7 and 4 at N = 64, 256, 448
+  localparam int AVG_K = AVG_WINDOWS * K;
   localparam int W_ERR = W_SYM_ERR_POW;
   localparam int W_SIG = W_SYM_SIG_POW;
   localparam int W_SUM = W_ERR + 12;  // K of up to 4095 symbols
   localparam int W_WORD = W_SUM - 2;
+  localparam int W_AVG = W_ERR + $clog2(AVG_K + 1);
   localparam int W_LENGTH = 6;
-  localparam int W_K = $clog2(K + 1);
+  localparam int W_K = $clog2(AVG_K + 1);
   localparam int W_DIFF = 20;
   localparam int W_DB_PROD = W_DIFF + 16;
   localparam int W_RECIP_X = W_K + DM_RECIP_W;
@@ -46,6 +54,8 @@ module ib_demap_snr
   localparam int DB_PER_BIT = 12330;  // 10 log10(2) in Q.12
 
   typedef logic [W_SUM-1:0] sum_t;
+  typedef logic [W_AVG-1:0] avg_t;
+  typedef logic [W_K-1:0] count_t;
   typedef logic signed [W_WORD-1:0] word_t;
   typedef logic [W_LENGTH-1:0] length_t;
   typedef logic [DM_INDEX_BITS-1:0] index_t;
@@ -182,38 +192,92 @@ module ib_demap_snr
   end
 
   // ---------------------------------------------------------------------------
-  // Conversion, stage 1: bit lengths
+  // Sliding sums
   // ---------------------------------------------------------------------------
-  function automatic length_t bit_length(sum_t value);
+  logic              window_done;
+  logic              avg_ready_r;
+  avg_t   [NPOL-1:0] avg_err;
+  avg_t   [NPOL-1:0] avg_sig;
+  count_t            avg_count;
+
+  assign window_done = load[ACC+1] && last_tag[ACC+1];
+
+  ib_demap_snr_avg #(
+    .NWIN   (AVG_WINDOWS),
+    .K      (K),
+    .W_IN   (W_SUM),
+    .W_OUT  (W_AVG),
+    .W_COUNT(W_K)
+  ) u_avg (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_load (window_done),
+    .i_err  (acc_err_r),
+    .i_sig  (acc_sig_r),
+    .o_err  (avg_err),
+    .o_sig  (avg_sig),
+    .o_count(avg_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avg_ready_r <= 1'b0;
+    end else begin
+      avg_ready_r <= window_done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Conversion, stage 1: source select and bit lengths
+  // ---------------------------------------------------------------------------
+  // The window sums enter in the clock after their last word is added, and
+  // the sliding sums one clock later, so both share the conversion.
+  function automatic length_t bit_length(avg_t value);
     length_t length;
     length = '0;
-    for (int b = 0; b < W_SUM; b++) begin
+    for (int b = 0; b < W_AVG; b++) begin
       if (value[b]) length = length_t'(b + 1);
     end
     return length;
   endfunction
 
+  logic            convert;
+  avg_t [NPOL-1:0] convert_err;
+  avg_t [NPOL-1:0] convert_sig;
+
+  assign convert = window_done || avg_ready_r;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      convert_err[p] = avg_ready_r ? avg_err[p] : avg_t'(acc_err_r[p]);
+      convert_sig[p] = avg_ready_r ? avg_sig[p] : avg_t'(acc_sig_r[p]);
+    end
+  end
+
   logic               length_valid_r;
-  sum_t    [NPOL-1:0] length_err_sum_r;
-  sum_t    [NPOL-1:0] length_sig_sum_r;
+  logic               length_avg_r;
+  avg_t    [NPOL-1:0] length_err_sum_r;
+  avg_t    [NPOL-1:0] length_sig_sum_r;
   length_t [NPOL-1:0] length_err_r;
   length_t [NPOL-1:0] length_sig_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       length_valid_r <= 1'b0;
+      length_avg_r   <= 1'b0;
     end else begin
-      length_valid_r <= load[ACC+1] && last_tag[ACC+1];
+      length_valid_r <= convert;
+      length_avg_r   <= avg_ready_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (load[ACC+1] && last_tag[ACC+1]) begin
+    if (convert) begin
       for (int p = 0; p < NPOL; p++) begin
-        length_err_sum_r[p] <= acc_err_r[p];
-        length_sig_sum_r[p] <= acc_sig_r[p];
-        length_err_r[p]     <= bit_length(acc_err_r[p]);
-        length_sig_r[p]     <= bit_length(acc_sig_r[p]);
+        length_err_sum_r[p] <= convert_err[p];
+        length_sig_sum_r[p] <= convert_sig[p];
+        length_err_r[p]     <= bit_length(convert_err[p]);
+        length_sig_r[p]     <= bit_length(convert_sig[p]);
       end
     end
   end
@@ -221,13 +285,13 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // Stage 2: table index, the eight bits after the leading one
   // ---------------------------------------------------------------------------
-  sum_t [NPOL-1:0] normalized_err;
-  sum_t [NPOL-1:0] normalized_sig;
+  avg_t [NPOL-1:0] normalized_err;
+  avg_t [NPOL-1:0] normalized_sig;
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      normalized_err[p] = length_err_sum_r[p] << (W_SUM - int'(length_err_r[p]));
-      normalized_sig[p] = length_sig_sum_r[p] << (W_SUM - int'(length_sig_r[p]));
+      normalized_err[p] = length_err_sum_r[p] << (W_AVG - int'(length_err_r[p]));
+      normalized_sig[p] = length_sig_sum_r[p] << (W_AVG - int'(length_sig_r[p]));
     end
   end
 
@@ -236,6 +300,7 @@ module ib_demap_snr
   assign unused_normalized = ^{normalized_err, normalized_sig};
 
   logic               index_valid_r;
+  logic               index_avg_r;
   index_t  [NPOL-1:0] index_err_r;
   index_t  [NPOL-1:0] index_sig_r;
   length_t [NPOL-1:0] index_length_err_r;
@@ -244,16 +309,18 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       index_valid_r <= 1'b0;
+      index_avg_r   <= 1'b0;
     end else begin
       index_valid_r <= length_valid_r;
+      index_avg_r   <= length_avg_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (length_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
-        index_err_r[p]        <= normalized_err[p][W_SUM-2-:DM_INDEX_BITS];
-        index_sig_r[p]        <= normalized_sig[p][W_SUM-2-:DM_INDEX_BITS];
+        index_err_r[p]        <= normalized_err[p][W_AVG-2-:DM_INDEX_BITS];
+        index_sig_r[p]        <= normalized_sig[p][W_AVG-2-:DM_INDEX_BITS];
         index_length_err_r[p] <= length_err_r[p];
         index_length_sig_r[p] <= length_sig_r[p];
       end
@@ -264,6 +331,7 @@ module ib_demap_snr
   // Stage 3: table lookup
   // ---------------------------------------------------------------------------
   logic                               lookup_valid_r;
+  logic                               lookup_avg_r;
   logic    [NPOL-1:0][  DM_LOG_W-1:0] log_err_r;
   logic    [NPOL-1:0][  DM_LOG_W-1:0] log_sig_r;
   logic    [NPOL-1:0][DM_RECIP_W-1:0] recip_r;
@@ -273,8 +341,10 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lookup_valid_r <= 1'b0;
+      lookup_avg_r   <= 1'b0;
     end else begin
       lookup_valid_r <= index_valid_r;
+      lookup_avg_r   <= index_avg_r;
     end
   end
 
@@ -294,6 +364,7 @@ module ib_demap_snr
   // Stage 4: logarithm difference and reciprocal product
   // ---------------------------------------------------------------------------
   logic                              ratio_valid_r;
+  logic                              ratio_avg_r;
   diff_t    [NPOL-1:0]               diff_r;
   recip_x_t [NPOL-1:0]               recip_x_r;
   logic     [NPOL-1:0]               zero_r;
@@ -303,19 +374,23 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ratio_valid_r <= 1'b0;
+      ratio_avg_r   <= 1'b0;
     end else begin
       ratio_valid_r <= lookup_valid_r;
+      ratio_avg_r   <= lookup_avg_r;
     end
   end
 
-  // The reciprocal product exceeds 65535 for every window size, so a
-  // bit length of SCALE_SHIFT or less saturates the scale directly.
+  // The reciprocal product exceeds 65535 for every symbol count, so a bit
+  // length of SCALE_SHIFT or less saturates the scale directly. The count
+  // changes only at the next window end, after the product is taken. The
+  // scale of a window estimate is formed too, and dropped at the output.
   always_ff @(posedge i_clk) begin
     if (lookup_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
         diff_r[p]        <= ((diff_t'(lookup_length_sig_r[p]) - diff_t'(lookup_length_err_r[p])) <<< DM_LOG_W)
                           + diff_t'(log_sig_r[p]) - diff_t'(log_err_r[p]);
-        recip_x_r[p] <= recip_x_t'(K) * recip_x_t'(recip_r[p]);
+        recip_x_r[p] <= recip_x_t'(avg_count) * recip_x_t'(recip_r[p]);
         zero_r[p] <= (lookup_length_err_r[p] == '0);
         scale_full_r[p] <= (lookup_length_err_r[p] <= length_t'(SCALE_SHIFT));
         scale_shift_r[p] <= lookup_length_err_r[p] - length_t'(SCALE_SHIFT);
@@ -339,6 +414,7 @@ module ib_demap_snr
   endfunction
 
   logic                              round_valid_r;
+  logic                              round_avg_r;
   db_prod_t [NPOL-1:0]               db_prod_r;
   corr_t    [NPOL-1:0]               corr_r;
   factor_t  [NPOL-1:0]               factor_r;
@@ -350,8 +426,10 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       round_valid_r <= 1'b0;
+      round_avg_r   <= 1'b0;
     end else begin
       round_valid_r <= ratio_valid_r;
+      round_avg_r   <= ratio_avg_r;
     end
   end
 
@@ -373,6 +451,7 @@ module ib_demap_snr
   // Stage 6: shift, bias correction and saturation
   // ---------------------------------------------------------------------------
   logic                      result_valid_r;
+  logic                      result_avg_r;
   logic     [NPOL-1:0][15:0] snr_db_r;
   logic     [NPOL-1:0][15:0] raw_scale_r;
   factor_t  [NPOL-1:0]       raw_factor_r;
@@ -389,11 +468,13 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
+      result_avg_r   <= 1'b0;
       snr_db_r       <= '0;
       raw_scale_r    <= {NPOL{SCALE_ONE}};
       raw_factor_r   <= '0;
     end else begin
       result_valid_r <= round_valid_r;
+      result_avg_r   <= round_avg_r;
       if (round_valid_r) begin
         for (int p = 0; p < NPOL; p++) begin
           if (round_zero_r[p] || db_shifted[p] > db_prod_t'(DB_MAX)) begin
@@ -415,12 +496,14 @@ module ib_demap_snr
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: bias correction of the scale
+  // Stage 7: bias correction of the scale, outputs
   // ---------------------------------------------------------------------------
   // The scale from the decided error follows the corrected estimate, so it is
   // multiplied by 10^(-CR / 10) of the same step. The factor is at most one.
-  logic                         scale_valid_r;
-  logic        [NPOL-1:0][15:0] out_snr_db_r;
+  logic                         window_valid_r;
+  logic                         avg_valid_r;
+  logic        [NPOL-1:0][15:0] window_db_r;
+  logic        [NPOL-1:0][15:0] avg_db_r;
   logic        [NPOL-1:0][15:0] result_scale_r;
   scale_prod_t [NPOL-1:0]       scale_prod;
 
@@ -433,13 +516,19 @@ module ib_demap_snr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scale_valid_r  <= 1'b0;
-      out_snr_db_r   <= '0;
+      window_valid_r <= 1'b0;
+      avg_valid_r    <= 1'b0;
+      window_db_r    <= '0;
+      avg_db_r       <= '0;
       result_scale_r <= {NPOL{SCALE_ONE}};
     end else begin
-      scale_valid_r <= result_valid_r;
-      if (result_valid_r) begin
-        out_snr_db_r <= snr_db_r;
+      window_valid_r <= result_valid_r && !result_avg_r;
+      avg_valid_r    <= result_valid_r && result_avg_r;
+      if (result_valid_r && !result_avg_r) begin
+        window_db_r <= snr_db_r;
+      end
+      if (result_valid_r && result_avg_r) begin
+        avg_db_r <= snr_db_r;
         for (int p = 0; p < NPOL; p++) begin
           result_scale_r[p] <= 16'(scale_prod[p] >> SCALE_FRAC);
         end
@@ -447,14 +536,16 @@ module ib_demap_snr
     end
   end
 
-  assign o_valid  = scale_valid_r;
-  assign o_snr_db = out_snr_db_r;
+  assign o_valid     = window_valid_r;
+  assign o_snr_db    = window_db_r;
+  assign o_avg_valid = avg_valid_r;
+  assign o_avg_db    = avg_db_r;
 
   // ---------------------------------------------------------------------------
   // Scale in use
   // ---------------------------------------------------------------------------
-  // Window n sets the scale at the last word of window n + 1, so every word of
-  // window n + 2 sees it whatever the gaps.
+  // The estimate over the windows up to n sets the scale at the last word of
+  // window n + 1, so every word of window n + 2 sees it whatever the gaps.
   logic [NPOL-1:0][15:0] scale_r;
   logic                  result_new_r;
 
@@ -466,7 +557,7 @@ module ib_demap_snr
       if (update) begin
         scale_r <= result_scale_r;
       end
-      result_new_r <= scale_valid_r || (result_new_r && !update);
+      result_new_r <= avg_valid_r || (result_new_r && !update);
     end
   end
 
@@ -515,6 +606,10 @@ module ib_demap_snr
       ratio_valid_r && (diff_r[p] >= CORR_BASE + diff_t'(CORR_SPAN)) |=> corr_r[p] == '0);
   end
 
+  // The window and sliding sums never meet in the conversion
+  a_convert_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(window_done && avg_ready_r));
+
   // The estimate of the previous window is ready at every update word
   a_result_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update |-> result_new_r);
@@ -531,6 +626,10 @@ module ib_demap_snr
 
   a_valid_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> !o_valid);
+
+  // Each window estimate is followed by the estimate over the last windows
+  a_avg_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> o_avg_valid);
 `endif
 
 endmodule

@@ -1,0 +1,143 @@
+// =============================================================================
+// ib_demap_snr_avg.sv : sliding sums over the last SNR windows
+// =============================================================================
+
+module ib_demap_snr_avg
+  import ib_pkg::*;
+#(
+  parameter int NWIN    = 4,
+  parameter int K       = 3136,
+  parameter int W_IN    = 30,
+  parameter int W_OUT   = 32,
+  parameter int W_COUNT = 14
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Sums of one complete window
+  input logic                      i_load,
+  input logic [NPOL-1:0][W_IN-1:0] i_err,
+  input logic [NPOL-1:0][W_IN-1:0] i_sig,
+
+  // Sums over the last NWIN windows, and their symbols per polarization
+  output logic [   NPOL-1:0][W_OUT-1:0] o_err,
+  output logic [   NPOL-1:0][W_OUT-1:0] o_sig,
+  output logic [W_COUNT-1:0]            o_count
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int AVG_K = NWIN * K;
+
+  localparam logic [W_COUNT-1:0] COUNT_STEP = W_COUNT'(K);
+  localparam logic [W_COUNT-1:0] COUNT_FULL = W_COUNT'(AVG_K);
+
+  typedef logic [W_IN-1:0] window_t;
+  typedef logic [W_OUT-1:0] sum_t;
+
+  // ---------------------------------------------------------------------------
+  // Window history
+  // ---------------------------------------------------------------------------
+  // Entry 0 holds the latest window and entry NWIN - 1 the one that leaves
+  // the sums with the next load. The entries are data and need no reset,
+  // because the count gates the oldest one until it has been written.
+  window_t [NWIN-1:0][NPOL-1:0] history_err_r;
+  window_t [NWIN-1:0][NPOL-1:0] history_sig_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      history_err_r[0] <= i_err;
+      history_sig_r[0] <= i_sig;
+      for (int w = 1; w < NWIN; w++) begin
+        history_err_r[w] <= history_err_r[w-1];
+        history_sig_r[w] <= history_sig_r[w-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Running sums
+  // ---------------------------------------------------------------------------
+  logic                  full;
+  window_t [   NPOL-1:0] leave_err;
+  window_t [   NPOL-1:0] leave_sig;
+  sum_t    [   NPOL-1:0] err_r;
+  sum_t    [   NPOL-1:0] sig_r;
+  logic    [W_COUNT-1:0] count_r;
+
+  assign full = (count_r == COUNT_FULL);
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      leave_err[p] = full ? history_err_r[NWIN-1][p] : '0;
+      leave_sig[p] = full ? history_sig_r[NWIN-1][p] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r   <= '0;
+      sig_r   <= '0;
+      count_r <= '0;
+    end else if (i_load) begin
+      for (int p = 0; p < NPOL; p++) begin
+        err_r[p] <= err_r[p] + sum_t'(i_err[p]) - sum_t'(leave_err[p]);
+        sig_r[p] <= sig_r[p] + sum_t'(i_sig[p]) - sum_t'(leave_sig[p]);
+      end
+      if (!full) begin
+        count_r <= count_r + COUNT_STEP;
+      end
+    end
+  end
+
+  assign o_err   = err_r;
+  assign o_sig   = sig_r;
+  assign o_count = count_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  if (NWIN < 1 || AVG_K >= (1 << W_COUNT) || W_OUT < W_IN) begin : g_width_check
+    $error("sliding SNR sums do not fit their widths");
+  end
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // The sums and the count move only with a window
+  a_hold :
+  assert property ($past(
+      i_rst_n
+  ) && !$past(
+      i_load
+  ) |-> $stable(
+      err_r
+  ) && $stable(
+      sig_r
+  ) && $stable(
+      count_r
+  ));
+
+  // The count steps by one window up to the full average and stays there
+  a_count_step :
+  assert property (i_load |=> count_r == ($past(full) ? COUNT_FULL : $past(count_r) + COUNT_STEP));
+
+  a_count_range :
+  assert property (count_r <= COUNT_FULL);
+
+  // A sum never goes below the window that has just entered, so it never wraps
+  for (genvar p = 0; p < NPOL; p++) begin : g_sum_check
+    a_no_wrap :
+    assert property (i_load |=> err_r[p] >= sum_t'($past(
+        i_err[p]
+    )) && sig_r[p] >= sum_t'($past(
+        i_sig[p]
+    )));
+  end
+`endif
+
+endmodule
