@@ -26,6 +26,7 @@ PHASE_UNIT = 2048
 FREQ_LIMIT = 0.125          # NCO sums saturate here, turns per symbol
 FINE_BLANK = 2              # load word and the word after it
 SNR_WINDOW_WORDS = 16
+SNR_AVG_SYMBOLS = 12544     # sliding sums of SNR_EST and the scale, per polarization
 SCALE_ONE = 4096
 SCALE_MAX = 65535
 GUARD_HZ = 53e9             # load guard, over sqrt(pairs of one polarization)
@@ -387,9 +388,12 @@ BIAS_CR, BIAS_CF = bias_tables()
 class SnrEstimator:
     """Windows of 16 words at the demapper input, per polarization.
 
-    snr holds the reported estimate, the uncorrected value less the bias of
-    its step of the table, and scale the SNR scale times the factor of that
-    step. raw holds the uncorrected value.
+    snr holds the estimate of each window, which the lock detector takes: the
+    uncorrected value less the bias of its step of the table. raw holds the
+    uncorrected value. avg holds SNR_EST at each window end, formed in the
+    same way from the sums over the last windows that hold SNR_AVG_SYMBOLS
+    symbols (fewer after reset), and scale the SNR scale from those sums
+    times the factor of their step.
     """
 
     def __init__(self):
@@ -397,9 +401,22 @@ class SnrEstimator:
         self.psum = np.zeros(NPOL)
         self.position = 0
         self.window = 0
+        self.history = []          # per window, (esum, psum)
         self.snr = []              # per window, (NPOL,) dB
         self.raw = []              # per window, (NPOL,) dB, uncorrected
+        self.avg = []              # per window, (NPOL,) dB, SNR_EST
         self.scale = []            # per window, (NPOL,) Q4.12
+
+    @staticmethod
+    def corrected(psum, esum):
+        """Corrected estimate in dB and the factor of its step, per polarization."""
+        with np.errstate(divide="ignore", invalid="ignore"):
+            raw = np.where(esum > 0, 10 * np.log10(psum / esum), 127.996)
+            step = np.where(esum > 0, np.floor((4096 * np.log2(psum / esum) - BIAS_BASE) / BIAS_STEP),
+                            BIAS_SIZE - 1)
+        step = np.clip(np.nan_to_num(step, nan=0.0), 0, BIAS_SIZE - 1).astype(np.int64)
+        snr = np.where(esum > 0, raw - BIAS_CR[step] / 256.0, raw)
+        return raw, snr, BIAS_CF[step] / 32768.0
 
     def word(self, x):
         """x (NPOL, S) complex symbols in grid units; True when a window ends."""
@@ -410,16 +427,19 @@ class SnrEstimator:
         if self.position < SNR_WINDOW_WORDS:
             return False
         k = SNR_WINDOW_WORDS * x.shape[-1]
+        count = -(-SNR_AVG_SYMBOLS // k)
+        raw, snr, _ = self.corrected(self.psum, self.esum)
+        self.history.append((self.esum.copy(), self.psum.copy()))
+        last = self.history[-count:]
+        esum = np.sum([e for e, _ in last], axis=0)
+        psum = np.sum([q for _, q in last], axis=0)
+        _, avg, factor = self.corrected(psum, esum)
         with np.errstate(divide="ignore", invalid="ignore"):
-            raw = np.where(self.esum > 0, 10 * np.log10(self.psum / self.esum), 127.996)
-            scale = np.where(self.esum > 0, 2.0 * k / self.esum * SCALE_ONE, SCALE_MAX)
-            step = np.where(self.esum > 0, np.floor((4096 * np.log2(self.psum / self.esum) - BIAS_BASE)
-                                                    / BIAS_STEP), BIAS_SIZE - 1)
-        step = np.clip(np.nan_to_num(step, nan=0.0), 0, BIAS_SIZE - 1).astype(np.int64)
-        snr = np.where(self.esum > 0, raw - BIAS_CR[step] / 256.0, raw)
-        scale = np.minimum(np.round(scale), SCALE_MAX) * BIAS_CF[step] / 32768.0
+            scale = np.where(esum > 0, 2.0 * k * len(last) / esum * SCALE_ONE, SCALE_MAX)
+        scale = np.minimum(np.round(scale), SCALE_MAX) * factor
         self.raw.append(raw)
         self.snr.append(snr)
+        self.avg.append(avg)
         self.scale.append(np.minimum(np.round(scale), SCALE_MAX).astype(np.int64))
         self.esum[:] = 0
         self.psum[:] = 0

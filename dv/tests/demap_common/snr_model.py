@@ -16,6 +16,9 @@ LOG2_UNIT = W_SYM - 4
 UNIT = 1 << LOG2_UNIT
 WINDOW = 16
 W_SUM = 2 * W_SYM + 10
+# SNR_EST and the SNR scale: sliding sums over the windows that hold at least
+# this many symbols per polarization
+AVG_SYMBOLS = 12544
 W_LLR = 6
 
 LG = [math.floor(4096 * math.log2(1 + (i + 0.5) / 256) + 0.5) for i in range(256)]
@@ -123,22 +126,39 @@ def scale(psum, esum, k):
     return round_shift(g * CF[step(psum, esum)], 15)
 
 
+def s_of(n):
+    """Symbols per word and polarization of the N-point build."""
+    return 7 * n // 16
+
+
+def avg_windows(s):
+    """Windows in the sliding sums: 28, 7 and 4 at N = 64, 256 and 448."""
+    k = WINDOW * s
+    return (AVG_SYMBOLS + k - 1) // k
+
+
 class SnrModel:
-    """Windows of 16 words from reset; G(n) applies from window n + 2."""
+    """Windows of 16 words from reset, and sliding sums over the last windows.
+
+    results holds, per window, the window estimate (for lock), the estimate
+    over the last avg_windows windows (SNR_EST) and the scale from it. The
+    scale of window n applies from window n + 2."""
 
     def __init__(self, s):
         self.s = s
         self.k = WINDOW * s
+        self.m = avg_windows(s)
         self.words = 0
         self.sums = [[0, 0], [0, 0]]
-        self.results = []         # (snr_db[2], scale[2]) per window
+        self.history = []         # window sums [(error, signal)] * 2
+        self.results = []         # (window snr_db[2], snr_db[2], scale[2]) per window
         self.scale = [4096, 4096]
 
     def word(self, y):
         """Returns the SNR scale of this word per polarization."""
         window, index = divmod(self.words, WINDOW)
         if index == 0 and window >= 2:
-            self.scale = list(self.results[window - 2][1])
+            self.scale = list(self.results[window - 2][2])
         used = list(self.scale)
         for p in range(2):
             e, s = powers(y[p])
@@ -147,9 +167,15 @@ class SnrModel:
             self.sums[p][0] = min(self.sums[p][0] + e, (1 << W_SUM) - 1)
             self.sums[p][1] = min(self.sums[p][1] + s, (1 << W_SUM) - 1)
         if index == WINDOW - 1:
-            snrs = [snr_db(self.sums[p][1], self.sums[p][0]) for p in range(2)]
-            scales = [scale(self.sums[p][1], self.sums[p][0], self.k) for p in range(2)]
-            self.results.append((snrs, scales))
+            self.history.append([tuple(self.sums[p]) for p in range(2)])
+            last = self.history[-self.m:]
+            count = len(last) * self.k
+            esum = [sum(w[p][0] for w in last) for p in range(2)]
+            psum = [sum(w[p][1] for w in last) for p in range(2)]
+            windows = [snr_db(self.sums[p][1], self.sums[p][0]) for p in range(2)]
+            snrs = [snr_db(psum[p], esum[p]) for p in range(2)]
+            scales = [scale(psum[p], esum[p], count) for p in range(2)]
+            self.results.append((windows, snrs, scales))
         self.words += 1
         return used
 
@@ -182,3 +208,4 @@ def plain_llrs(y, g):
             clips += int(np.count_nonzero((x < lo) | (x > hi)))
             out[:, 2 * d + b] = np.clip(x, lo, hi)
     return out, clips
+

@@ -9,8 +9,9 @@ Usage: gen.py [--n N] BUILD_DIR
 The channel is dual-polarization 16-QAM at the nominal power of 10 squared
 grid units with additive white Gaussian noise of a known SNR. The expected
 estimates, scales and LLRs come from the model of the demapper specification
-(snr_model.py). The mean estimate of each SNR step is also checked against
-the channel SNR with the tolerance of the specification.
+(snr_model.py). The mean window estimate of each SNR step, and the last
+estimate over the sliding sums of each step, are also checked against the
+channel SNR with the tolerance of the specification.
 """
 
 import argparse
@@ -32,15 +33,18 @@ FULL = 1 << (W_SYM - 1)
 LEVELS = np.array([-3, -1, 1, 3]) * UNIT
 TOLERANCE_DB = 0.5
 GAUSSIAN_FROM_DB = 14.0
-# Clocks from the last word of a window to its estimate at the output
+# Clocks from the last word of a window to its estimates at the output
 SNR_LATENCY = 13
-WINDOWS_PER_STEP = 8
+AVG_LATENCY = 14
+# Every step fills the sliding sums with its own windows
+EXTRA_WINDOWS = 4
 STEPS_DB = (10.0, 12.0, 14.0, 17.0, 20.0, 23.0)
 GAPPED_STEP_DB = 17.0
 
 
 def build(n, seed):
     s = 7 * (n // 2) // 8
+    per_step = snr_model.avg_windows(s) + EXTRA_WINDOWS
     rng = np.random.default_rng(seed)
     cycles = []
     words = []
@@ -76,8 +80,8 @@ def build(n, seed):
     steps = []
     for snr in STEPS_DB:
         state["snr"] = snr
-        steps.append((len(words) // snr_model.WINDOW, WINDOWS_PER_STEP, snr))
-        add(WINDOWS_PER_STEP * snr_model.WINDOW, duty=0.8 if snr == GAPPED_STEP_DB else 1.0)
+        steps.append((len(words) // snr_model.WINDOW, per_step, snr))
+        add(per_step * snr_model.WINDOW, duty=0.8 if snr == GAPPED_STEP_DB else 1.0)
     # Register scale by a commit in mid-window, then back to the SNR scale
     state["snr"] = 18.0
     add(5)
@@ -113,6 +117,7 @@ def replay(s, cycles, words):
     llr_words = []
     scales = []
     results = []
+    averages = []
     clips_total = 0
     for t, cyc in enumerate(cycles):
         if not cyc["rst_n"]:
@@ -129,7 +134,9 @@ def replay(s, cycles, words):
         count = len(model.results)
         snr_scale = model.word(y)
         if len(model.results) > count and surviving(cycles, t, SNR_LATENCY):
-            results.append(model.results[-1])
+            results.append(model.results[-1][0])
+        if len(model.results) > count and surviving(cycles, t, AVG_LATENCY):
+            averages.append(model.results[-1][1:])
         used = [cfg[1] if cfg[0] else snr_scale[p] for p in range(NPOL)]
         scales.append(used)
         llrs = []
@@ -141,7 +148,7 @@ def replay(s, cycles, words):
         if surviving(cycles, t, LATENCY):
             clips_total += clips
             llr_words.append((llrs, clips, used))
-    return results, llr_words, scales, clips_total
+    return results, averages, llr_words, scales, clips_total
 
 
 def main():
@@ -152,21 +159,23 @@ def main():
     args = parser.parse_args()
 
     s, cycles, words, steps = build(args.n, args.seed)
-    results, llr_words, scales, clips_total = replay(s, cycles, words)
+    results, averages, llr_words, scales, clips_total = replay(s, cycles, words)
 
     # Model against the channel, and the cases the test must reach
     report = []
     for start, count, snr in steps:
-        mean = np.mean([results[w][0] for w in range(start, start + count)]) / 256
+        mean = np.mean([results[w] for w in range(start, start + count)]) / 256
+        last = np.array(averages[start + count - 1][0]) / 256
         # The bias table is that of the chain, whose phase search takes part
         # of the noise out of the decided error. Gaussian noise at the input
         # of the unit reads low below 14 dB, so only the steps from 14 dB up
         # are held to the channel.
-        if snr >= GAUSSIAN_FROM_DB and abs(mean - snr) > TOLERANCE_DB:
-            raise SystemExit(f"model estimate {mean:.2f} dB misses the channel {snr} dB")
-        scale_mean = np.mean([results[w][1] for w in range(start, start + count)]) / 4096
-        report.append(f"channel {snr:.1f} dB: model mean {mean:.3f} dB, SNR scale {scale_mean:.2f}")
-    if 65535 not in [g for r in results for g in r[1]]:
+        if snr >= GAUSSIAN_FROM_DB and (abs(mean - snr) > TOLERANCE_DB or max(abs(last - snr)) > TOLERANCE_DB):
+            raise SystemExit(f"model estimate {mean:.2f} dB, last {last} dB, misses the channel {snr} dB")
+        scale_mean = np.mean([averages[w][1] for w in range(start, start + count)]) / 4096
+        report.append(f"channel {snr:.1f} dB: model window mean {mean:.3f} dB, last sliding estimate "
+                      f"{last[0]:.3f} / {last[1]:.3f} dB, SNR scale {scale_mean:.2f}")
+    if 65535 not in [g for r in averages for g in r[1]]:
         raise SystemExit("the SNR scale never saturates")
     if clips_total == 0:
         raise SystemExit("no LLR clipped")
@@ -203,7 +212,10 @@ def main():
         for used in scales:
             f.write(f"{used[1] << 16 | used[0]:08x}\n")
     with open(out / "snr.hex", "w") as f:
-        for snrs, _ in results:
+        for snrs in results:
+            f.write(f"{(snrs[1] & 0xFFFF) << 16 | (snrs[0] & 0xFFFF):08x}\n")
+    with open(out / "avg.hex", "w") as f:
+        for snrs, _ in averages:
             f.write(f"{(snrs[1] & 0xFFFF) << 16 | (snrs[0] & 0xFFFF):08x}\n")
     held = [step for step in steps if step[2] >= GAUSSIAN_FROM_DB]
     with open(out / "steps.hex", "w") as f:
@@ -211,10 +223,11 @@ def main():
             f.write(f"{start << 32 | count << 16 | int(round(snr * 256)):016x}\n")
     with open(out / "sizes.txt", "w") as f:
         f.write(f"{len(cycles)} {len(scales)} {len(llr_words)} {len(results)} {len(held)} "
-                f"{int(TOLERANCE_DB * 256)}\n")
+                f"{int(TOLERANCE_DB * 256)} {len(averages)}\n")
     for line in report:
         print(line)
-    print(f"{len(cycles)} cycles, {len(words)} words, {len(results)} windows, {clips_total} clipped LLRs, "
+    print(f"{len(cycles)} cycles, {len(words)} words, {len(results)} windows, {len(averages)} sliding "
+          f"estimates, {clips_total} clipped LLRs, "
           f"{changes} scale changes")
 
 

@@ -10,9 +10,9 @@ module tb_demap_snr;
   import ib_regs_pkg::*;
 
   localparam string TB_NAME = "tb_demap_snr";
-  localparam int MAX_CYCLES = 1024;
+  localparam int MAX_CYCLES = 4096;
   localparam bit FEED_WORDS = 1'b1;
-  localparam int MAX_WIN = 64;
+  localparam int MAX_WIN = 256;
   localparam int MAX_STEP = 8;
 
   `include "ib_sym_harness.svh"
@@ -25,24 +25,28 @@ module tb_demap_snr;
   logic [31:0] control_mem[MAX_CYCLES];
   logic [31:0] scale_mem  [MAX_CYCLES];
   logic [31:0] snr_mem    [   MAX_WIN];
+  logic [31:0] avg_mem    [   MAX_WIN];
   logic [63:0] step_mem   [  MAX_STEP];
   int          n_words;
   int          n_windows;
+  int          n_averages;
   int          n_steps;
   int          tolerance;
 
   task automatic read_script();
-    read_sizes("sizes.txt", {MAX_CYCLES, 0, 0, MAX_WIN, MAX_STEP, 0});
-    n_words   = sizes[1];
-    n_expect  = sizes[2];
-    n_windows = sizes[3];
-    n_steps   = sizes[4];
-    tolerance = sizes[5];
+    read_sizes("sizes.txt", {MAX_CYCLES, 0, 0, MAX_WIN, MAX_STEP, 0, MAX_WIN});
+    n_words    = sizes[1];
+    n_expect   = sizes[2];
+    n_windows  = sizes[3];
+    n_steps    = sizes[4];
+    tolerance  = sizes[5];
+    n_averages = sizes[6];
     $readmemh(path("ctrl.hex"), control_mem);
     $readmemh(path("data.hex"), data_mem);
     $readmemh(path("expect.hex"), expect_mem);
     $readmemh(path("scale.hex"), scale_mem);
     $readmemh(path("snr.hex"), snr_mem);
+    $readmemh(path("avg.hex"), avg_mem);
     $readmemh(path("steps.hex"), step_mem);
   endtask
 
@@ -59,7 +63,9 @@ module tb_demap_snr;
   // ---------------------------------------------------------------------------
   int inputs = 0;
   int windows = 0;
-  int db_sum      [MAX_WIN];
+  int averages = 0;
+  int db_sum       [MAX_WIN];
+  int avg_db       [MAX_WIN] [NPOL];
 
   function automatic void check_llrs();
     logic [W_EXPECT-1:0] expected;
@@ -94,6 +100,23 @@ module tb_demap_snr;
     windows++;
   endfunction
 
+  function automatic void check_average();
+    if (averages < n_averages) begin
+      check(
+          out_snr.avg_db[0] == avg_mem[averages][15:0] && out_snr.avg_db[1] == avg_mem[averages][31:16],
+          $sformatf(
+          "sliding estimate %0d: %h %h, expected %h %h",
+          averages,
+          out_snr.avg_db[0],
+          out_snr.avg_db[1],
+          avg_mem[averages][15:0],
+          avg_mem[averages][31:16]
+          ));
+      for (int p = 0; p < NPOL; p++) avg_db[averages][p] = int'($signed(out_snr.avg_db[p]));
+    end
+    averages++;
+  endfunction
+
   // Mean of both polarizations over the windows of each SNR step
   function automatic void check_steps();
     for (int i = 0; i < n_steps; i++) begin
@@ -111,6 +134,19 @@ module tb_demap_snr;
             "step %0d: mean estimate %0d/256 dB, channel %0d/256 dB", i, mean, channel));
       $display("channel %0d/256 dB: mean estimate %0d/256 dB over %0d windows", channel, mean,
                count);
+
+      // The last sliding estimate of the step covers only words of the step
+      for (int p = 0; p < NPOL; p++) begin
+        int last;
+        last = avg_db[start+count-1][p];
+        check((last - channel <= tolerance) && (channel - last <= tolerance), $sformatf(
+              "step %0d pol %0d: last sliding estimate %0d/256 dB, channel %0d/256 dB",
+              i,
+              p,
+              last,
+              channel
+              ));
+      end
     end
   endfunction
 
@@ -118,14 +154,18 @@ module tb_demap_snr;
     if (took_word) check_scale();
     if (rst_n && out_valid) check_llrs();
     if (rst_n && out_snr.valid) check_window();
+    if (rst_n && out_snr.avg_valid) check_average();
   endtask
 
   task automatic check_totals();
     check_words();
     check(inputs == n_words, $sformatf("%0d input words, expected %0d", inputs, n_words));
     check(windows == n_windows, $sformatf("%0d windows, expected %0d", windows, n_windows));
+    check(averages == n_averages, $sformatf(
+          "%0d sliding estimates, expected %0d", averages, n_averages));
     check_steps();
-    $display("%s: %0d input words, %0d windows", TB_NAME, inputs, windows);
+    $display("%s: %0d input words, %0d windows, %0d sliding estimates", TB_NAME, inputs, windows,
+             averages);
   endtask
 
   initial replay();

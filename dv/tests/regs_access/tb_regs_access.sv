@@ -502,6 +502,7 @@ module tb_regs_access;
     cfo_sts.est_valid = 1'b1;
     snr_sts           = {$urandom(), $urandom(), $urandom()};
     snr_sts.valid     = 1'b0;
+    snr_sts.avg_valid = 1'b0;
     scan_disp         = 16'($urandom());
     for (int f = 0; f < 4; f++) begin
       for (int t = 0; t < EQ_TAPS_MAX; t++) taps_in[f][t] = $urandom();

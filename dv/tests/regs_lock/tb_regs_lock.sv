@@ -53,8 +53,15 @@ module tb_regs_lock;
     sat_valid[SAT_IFO] <= dp_rst_n && ($urandom_range(99) < fe_duty);
 
     // Equalizer words reach the SNR estimator FLIGHT clocks later, and each
-    // window of 16 words gives an estimate SNR_CLOCKS after its last word
+    // window of 16 words gives an estimate SNR_CLOCKS after its last word.
+    // The estimate over the sliding sums follows one clock later with a value
+    // of its own, so that SNR_EST shows which of the two it took.
     snr_sts.valid      <= 1'b0;
+    snr_sts.avg_valid  <= snr_sts.valid && dp_rst_n;
+    if (snr_sts.valid) begin
+      snr_sts.avg_db[0] <= snr_sts.snr_db[0] ^ 16'($urandom_range(255));
+      snr_sts.avg_db[1] <= snr_sts.snr_db[1] ^ 16'($urandom_range(255));
+    end
     if (dp_rst_n) begin
       logic word_in;
       word_in = $urandom_range(99) < eq_duty;
@@ -540,7 +547,7 @@ module tb_regs_lock;
           m_snr[p] = '0;
           m_cfo[p] = '0;
         end else begin
-          if (snr_sts.valid) m_snr[p] = snr_sts.snr_db[p];
+          if (snr_sts.avg_valid) m_snr[p] = snr_sts.avg_db[p];
           if (cfo_sts.est_valid) m_cfo[p] = cfo_sts.est[p];
         end
       end
