@@ -385,6 +385,11 @@ def bias_tables():
 BIAS_CR, BIAS_CF = bias_tables()
 
 
+def snr_avg_windows(s):
+    """Windows in the sliding sums of SNR_EST and the scale: 28, 7 and 4 at N = 64, 256, 448."""
+    return -(-SNR_AVG_SYMBOLS // (SNR_WINDOW_WORDS * s))
+
+
 class SnrEstimator:
     """Windows of 16 words at the demapper input, per polarization.
 
@@ -427,7 +432,7 @@ class SnrEstimator:
         if self.position < SNR_WINDOW_WORDS:
             return False
         k = SNR_WINDOW_WORDS * x.shape[-1]
-        count = -(-SNR_AVG_SYMBOLS // k)
+        count = snr_avg_windows(x.shape[-1])
         raw, snr, _ = self.corrected(self.psum, self.esum)
         self.history.append((self.esum.copy(), self.psum.copy()))
         last = self.history[-count:]

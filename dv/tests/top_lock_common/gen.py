@@ -533,6 +533,15 @@ def lock_case(sc, tag, snr_db, seed, words, error_free=True):
     return case, truth, lock_window, windows
 
 
+def snr_ready(s):
+    """ADC word from which SNR_EST holds no word of the first four windows.
+
+    SNR_EST comes from the sliding sums of the last windows, so it holds the
+    start of the record until that many windows more have passed.
+    """
+    return (cm.snr_avg_windows(s) + 4) * cm.SNR_WINDOW_WORDS + SNR_DELAY + 2
+
+
 def snr_lines(sc, truth, tolerance=0.5):
     """Mean of eight windows of SNR_EST against the demapper input SNR."""
     lo = [cm.q88(v - tolerance) for v in truth]
@@ -561,6 +570,7 @@ def scenario_lock(sc):
     sc(f"poll {A_STATUS:03x} {lock_mask:08x} {lock_mask:08x} {lock_at + window_words} high_lock {lock_at - WORD_SLACK}")
     sc(f"r {A_IRQ_STATUS:03x} {IRQ_LOCK_X | IRQ_LOCK_Y:08x} {IRQ_LOCK_X | IRQ_LOCK_Y | IRQ_LOCK_LOSS_X | IRQ_LOCK_LOSS_Y:08x}")
     sc(f"r {A_ACQ_STATUS:03x} {0x300:08x} {0x30F:08x}")
+    sc(f"waitw {snr_ready(high.b.s)}")
     snr_lines(sc, truth_high)
     scale_lines(sc, truth_high, "high_snr_scale")
     sc(f"w {A_DM_CTRL:03x} {DM_DIFF | DM_SCALE_OVR:08x}")
@@ -629,7 +639,7 @@ def scenario_lock(sc):
     # SNR estimate and scale at a low SNR
     sc.start("low")
     sc(f"playbg {low_words}")
-    sc(f"waitw {6 * window_words + SNR_DELAY}")
+    sc(f"waitw {max(6 * window_words + SNR_DELAY, snr_ready(low.b.s))}")
     snr_lines(sc, truth_low)
     scale_lines(sc, truth_low, "low_snr_scale")
     sc("waitdone")

@@ -386,7 +386,8 @@ def scenario_launch45(sc):
 # biases the estimate further (Demapper datasheet, section 4.4).
 SWEEP_SNRS = (13.0, 14.5, 16.5, 18.0, 20.0, 22.0, 25.0, 26.5)
 SWEEP_LOW_SNRS = (11.2, 11.5, 11.8, 12.1, 12.4)
-SWEEP_WORDS = 6 * WINDOW + lock.SNR_DELAY + 10 * WINDOW
+# Windows played after the first read of SNR_EST in a sweep record
+SWEEP_TAIL = 10
 SNR_LOW = 10.0
 SNR_LOCK = 12.0
 SNR_HIGH = 24.0
@@ -396,8 +397,8 @@ TRUTH_BLOCK = 64
 SCALE_MARGIN = 0.04
 # ADC words from the CFO input to the demapper input, at full duty
 DEMAP_DELAY = 94 - 5 - lock.CFO_INPUT_DELAY
-STEP_SNRS = ((0, 24.0), (700, 13.5), (1400, 19.0))
-STEP_WORDS = 2100
+STEP_SNRS = ((0, 24.0), (800, 13.5), (1600, 19.0))
+STEP_WORDS = 2400
 
 
 def block_truth(case, cpr, first, last):
@@ -443,9 +444,12 @@ def preset_regs(case, tag):
 def sweep(sc, snrs, low, high, first_seed):
     """One record per channel SNR, kept when its demapper-input SNR is in [low, high)."""
     kept = []
+    # SNR_EST is read once the sliding sums hold no word of the first windows
+    read = lock.snr_ready(ib_model.Build(n=top.N).s)
+    words = read + SWEEP_TAIL * WINDOW
     for index, snr in enumerate(snrs):
         tag = f"snr{index}"
-        case = ProfileCase(sc.out, tag, SWEEP_WORDS + 8, seed=first_seed + index, snr=snr)
+        case = ProfileCase(sc.out, tag, words + 8, seed=first_seed + index, snr=snr)
         preset_regs(case, tag)
         cpr, model, _ = case.downstream(np.zeros(case.words))
         truth = block_truth(case, cpr, 4 * WINDOW * case.b.s, cpr.re.shape[1])
@@ -455,9 +459,8 @@ def sweep(sc, snrs, low, high, first_seed):
             sc.log[f"{tag}.outside_range"] = True
             continue
         kept.append(truth)
-        read = 6 * WINDOW + lock.SNR_DELAY
         sc.start(tag)
-        sc(f"playbg {SWEEP_WORDS}")
+        sc(f"playbg {words}")
         sc(f"waitw {read}")
         lock.snr_lines(sc, truth, SNR_TOLERANCE)
         scale_lines(sc, case, np.array(model.scale), read + 8 * WINDOW + 4, f"{tag}_scale")
@@ -492,7 +495,9 @@ def scenario_snr(sc):
         first, last = case.symbol_range(bounds[k] + 2 * WINDOW, bounds[k + 1] - 8)
         truth = block_truth(case, cpr, first, min(last, cpr.re.shape[1]))
         sc.log[f"{tag}.segment{k}_snr_db"] = [round(float(v), 2) for v in truth]
-        read = bounds[k] + 3 * WINDOW + lock.SNR_DELAY
+        read = bounds[k] + lock.snr_ready(case.b.s)
+        if read + 9 * WINDOW > bounds[k + 1]:
+            raise SystemExit(f"the SNR step at word {bounds[k]} is too short for the sliding sums")
         sc(f"waitw {read}")
         lock.snr_lines(sc, truth, SNR_TOLERANCE)
         scale_lines(sc, case, scales, read + 8 * WINDOW + 4, f"{tag}_scale{k}")
