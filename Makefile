@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab coverage mutants synth pnr gate loop-study cd-accuracy we-study sym-study ber-point snr-calibration lock-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab coverage mutants synth pnr gate loop-study cd-accuracy we-study sym-study ber-point snr-calibration snr-spread lock-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -589,6 +589,16 @@ snr-calibration: $(CALIBRATION)
 $(BUILD)/study/snr_calibration_n%.json:
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/tests/demap_common/snr_calibration.py --n $* $@
+
+# Single reads of SNR_EST, over the sliding sums, against the demapper-input
+# SNR through the chain model
+SPREAD := $(foreach n,$(STUDY_BUILDS),$(BUILD)/study/snr_spread_n$(n).json)
+
+snr-spread: $(SPREAD)
+
+$(BUILD)/study/snr_spread_n%.json:
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/tests/demap_common/snr_spread.py --n $* $@
 
 # Window noise after the bias correction, false fails and early locks of the
 # settle check at the reset LOCK_CFG of each build
