@@ -38,6 +38,20 @@ module ib_demap_snr
   localparam int W_AVG = W_ERR + $clog2(AVG_K + 1);
   localparam int W_LENGTH = 6;
   localparam int W_K = $clog2(AVG_K + 1);
+
+  // The symbol count is a multiple of K, so its low zero bits stay out of the
+  // scale product
+  function automatic int trailing_zeros(int value);
+    int zeros;
+    zeros = 0;
+    for (int b = 30; b >= 0; b--) begin
+      if (value[b]) zeros = b;
+    end
+    return zeros;
+  endfunction
+
+  localparam int COUNT_ZEROS = trailing_zeros(K);
+  localparam int W_COUNT_HIGH = W_K - COUNT_ZEROS;
   localparam int W_DIFF = 20;
   localparam int W_DB_PROD = W_DIFF + 16;
   localparam int W_RECIP_X = W_K + DM_RECIP_W;
@@ -62,6 +76,7 @@ module ib_demap_snr
   typedef logic signed [W_DIFF-1:0] diff_t;
   typedef logic signed [W_DB_PROD-1:0] db_prod_t;
   typedef logic [W_RECIP_X-1:0] recip_x_t;
+  typedef logic [W_COUNT_HIGH+DM_RECIP_W-1:0] count_prod_t;
   typedef logic [DM_CORR_W-1:0] corr_t;
   typedef logic [DM_CORR_BITS-1:0] corr_index_t;
   typedef logic [DM_SCALE_W-1:0] factor_t;
@@ -381,6 +396,11 @@ module ib_demap_snr
     end
   end
 
+  logic [W_COUNT_HIGH-1:0] count_high;
+  logic [ COUNT_ZEROS-1:0] unused_count;
+
+  assign {count_high, unused_count} = avg_count;
+
   // The reciprocal product exceeds 65535 for every symbol count, so a bit
   // length of SCALE_SHIFT or less saturates the scale directly. The count
   // changes only at the next window end, after the product is taken. The
@@ -390,7 +410,7 @@ module ib_demap_snr
       for (int p = 0; p < NPOL; p++) begin
         diff_r[p]        <= ((diff_t'(lookup_length_sig_r[p]) - diff_t'(lookup_length_err_r[p])) <<< DM_LOG_W)
                           + diff_t'(log_sig_r[p]) - diff_t'(log_err_r[p]);
-        recip_x_r[p] <= recip_x_t'(avg_count) * recip_x_t'(recip_r[p]);
+        recip_x_r[p] <= recip_x_t'(count_prod_t'(count_high) * count_prod_t'(recip_r[p])) << COUNT_ZEROS;
         zero_r[p] <= (lookup_length_err_r[p] == '0);
         scale_full_r[p] <= (lookup_length_err_r[p] <= length_t'(SCALE_SHIFT));
         scale_shift_r[p] <= lookup_length_err_r[p] - length_t'(SCALE_SHIFT);

@@ -59,21 +59,21 @@ module ib_demap_snr_avg
   // ---------------------------------------------------------------------------
   // Running sums
   // ---------------------------------------------------------------------------
+  // The window that leaves with the next load is taken off a copy of the sums
+  // two clocks after each load, so a load adds one term only. Loads come a
+  // window of 16 words apart, so the copy is always ready in time.
   logic                  full;
+  logic    [        1:0] load_r;
+  logic                  full_r;
   window_t [   NPOL-1:0] leave_err;
   window_t [   NPOL-1:0] leave_sig;
   sum_t    [   NPOL-1:0] err_r;
   sum_t    [   NPOL-1:0] sig_r;
+  sum_t    [   NPOL-1:0] base_err_r;
+  sum_t    [   NPOL-1:0] base_sig_r;
   logic    [W_COUNT-1:0] count_r;
 
   assign full = (count_r == COUNT_FULL);
-
-  always_comb begin
-    for (int p = 0; p < NPOL; p++) begin
-      leave_err[p] = full ? history_err_r[NWIN-1][p] : '0;
-      leave_sig[p] = full ? history_sig_r[NWIN-1][p] : '0;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,11 +82,43 @@ module ib_demap_snr_avg
       count_r <= '0;
     end else if (i_load) begin
       for (int p = 0; p < NPOL; p++) begin
-        err_r[p] <= err_r[p] + sum_t'(i_err[p]) - sum_t'(leave_err[p]);
-        sig_r[p] <= sig_r[p] + sum_t'(i_sig[p]) - sum_t'(leave_sig[p]);
+        err_r[p] <= base_err_r[p] + sum_t'(i_err[p]);
+        sig_r[p] <= base_sig_r[p] + sum_t'(i_sig[p]);
       end
       if (!full) begin
         count_r <= count_r + COUNT_STEP;
+      end
+    end
+  end
+
+  // Leaving window
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= '0;
+      full_r <= 1'b0;
+    end else begin
+      load_r <= {load_r[0], i_load};
+      if (load_r[0]) begin
+        full_r <= full;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      leave_err[p] = full_r ? history_err_r[NWIN-1][p] : '0;
+      leave_sig[p] = full_r ? history_sig_r[NWIN-1][p] : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_err_r <= '0;
+      base_sig_r <= '0;
+    end else if (load_r[1]) begin
+      for (int p = 0; p < NPOL; p++) begin
+        base_err_r[p] <= err_r[p] - sum_t'(leave_err[p]);
+        base_sig_r[p] <= sig_r[p] - sum_t'(leave_sig[p]);
       end
     end
   end
@@ -121,6 +153,10 @@ module ib_demap_snr_avg
   ) && $stable(
       count_r
   ));
+
+  // The copy without the leaving window is ready before the next load
+  a_load_apart :
+  assert property (i_load |=> !i_load ##1 !i_load);
 
   // The count steps by one window up to the full average and stays there
   a_count_step :
