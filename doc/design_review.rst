@@ -534,13 +534,16 @@ passes.
        for 0.5 dB. At N = 64 the noise of the corrected window estimate is
        about 0.61 dB at 11 dB, so a single read misses 0.5 dB about 41 % of
        the time, and the LLR scale carries the same noise.
-     - Not fixed. The proposed fix reports SNR_EST and drives the LLR scale
-       from an average over about eight windows, formed with a shift and no
-       divide, and keeps the estimate of each window for the lock detector.
-       The lag that such an average adds while the estimate still rises at
-       lock has not been measured, and SNR_EST is still the estimate of one
-       window.
-     - open
+     - SNR_EST and the LLR scale come from sliding sums over the last
+       windows that hold 12,544 symbols per polarization at every build (28,
+       7 and 4 windows at N = 64, 256 and 448), kept as running totals with
+       a shift register of window sums and converted by the same tables, so
+       no divide is needed. The lock detector keeps the estimate of each
+       window, whose noise and rates are unchanged.
+     - ``demap_snr`` and ``demap_snr_n448`` (every averaged estimate against
+       the model), ``regs_lock`` (SNR_EST from the averaged estimate), and
+       ``make snr-spread`` (single reads through the chain model at N = 64
+       and 448). A count of single reads through the RTL chain is open.
    * - DR-39
      - low
      - A LOCK_CFG write while a polarization was unlocked compared blocks

@@ -955,12 +955,16 @@ counts as reached only through the check of the test named for it.
    * - SNR estimate and LLR scale
      - 10 to 24 dB, and a step down and up within one run
      - ``top_lock_snr`` from the lock threshold of 12 dB up (demapper-input
-       SNR of 12.8 to 23.8 dB in eight records and a record stepping down
+       SNR of 12.8 to 23.7 dB in eight records and a record stepping down
        and up between 22 and 13 dB, the mean of eight SNR_EST reads within
        0.5 dB of the SNR against the transmitted points, and DM_SCALE_RD
        within 4 % of the model scale of the windows in use, in both
-       polarizations), ``top_lock_snr_low`` below it (10.6 to 11.5 dB),
-       which fails with the estimate 0.6 to 1.3 dB high
+       polarizations), ``top_lock_snr_low`` below it (10.6 to 11.5 dB). The
+       reads start once the sliding sums of SNR_EST hold no word of the
+       first four windows of a record or after a step.
+       ``demap_snr`` and ``demap_snr_n448`` compare every averaged estimate
+       with the model, and ``make snr-spread`` counts single reads against
+       the demapper-input SNR on the chain model at N = 64 and 448
    * - Reset
      - each source, with each of commit, swap, generation and scan in
        progress

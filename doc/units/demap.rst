@@ -191,8 +191,10 @@ end of window w the sliding sums hold windows max(0, w - A + 1) to w, and
 their symbol count is C = min(w + 1, A) K. From window A - 1 on they cover
 the last A windows, and before that the windows since the reset. Each sum
 is kept as a running total in a 32-bit register, to which every window adds
-its own sum and from which it subtracts the sum of the window A places back,
-kept in a shift register of A entries. The sums are exact and never wrap.
+its own sum. The window sums of the last A windows are kept in a shift
+register, and the one that leaves with the next window is subtracted from a
+copy of the total two clocks after each window end. The sums are exact and
+never wrap.
 Only a datapath reset clears them. An acquisition start does not, so the
 first A windows after a start still hold words from before it.
 
@@ -315,6 +317,36 @@ Every single read of SNR_EST must lie within 0.5 dB of the demapper-input SNR
 from 10 to 24 dB through the chain in at least 95 % of reads, once the
 sliding sums cover A windows of words at that SNR. The bias left after the
 correction counts against the same 0.5 dB.
+
+The single reads through the chain model are given in the following table.
+For each demapper-input SNR, eight records (2,400 words at N = 64, 560 at
+N = 448) run from the ADC codes to the demapper input through the bit-exact
+chain with trained taps and 100 kHz linewidth. Every window end from the
+A-th window after the fourth gives one read of the integer estimate, which
+is set against the demapper-input SNR of its record. The table lists the
+share of reads within 0.5 dB, their mean error and their standard deviation
+in dB, and for comparison the share of single windows within 0.5 dB. Reads
+at consecutive window ends share words, so the 1,904 reads of a row at
+N = 64 hold 80 independent ones, and the 448 reads at N = 448 hold 112. The
+figures were measured by ``make snr-spread``.
+
+======  ==============================  ==============================  ============
+Target  N = 64                          N = 448                         One window
+(dB)    Input / within / mean / SD      Input / within / mean / SD      N = 64 / 448
+======  ==============================  ==============================  ============
+10      9.93 / 100.0 % / -0.03 / 0.17   9.94 / 99.8 % / +0.11 / 0.15    50 / 88 %
+11      10.86 / 100.0 % / +0.00 / 0.13  11.00 / 100.0 % / +0.08 / 0.13  56 / 95 %
+12      12.02 / 100.0 % / -0.03 / 0.10  12.01 / 100.0 % / -0.01 / 0.09  72 / 99 %
+14      13.99 / 100.0 % / -0.04 / 0.06  14.00 / 100.0 % / -0.03 / 0.05  91 / 100 %
+17      17.00 / 100.0 % / -0.02 / 0.04  17.00 / 100.0 % / -0.01 / 0.05  96 / 100 %
+20      20.01 / 100.0 % / +0.00 / 0.04  20.01 / 100.0 % / +0.00 / 0.06  96 / 100 %
+24      23.86 / 100.0 % / +0.00 / 0.04  23.85 / 100.0 % / +0.00 / 0.13  96 / 92 %
+======  ==============================  ==============================  ============
+
+One read of the 448 at N = 448 and 10 dB lay just outside 0.5 dB, and every
+read at N = 64 lay within 0.48 dB. At N = 448 an input SNR of 24 dB needs a channel SNR of 32 dB,
+because the chain adds noise of its own, and the estimate wanders slowly
+over a record there, which widens both spreads. N = 256 was not run.
 
 With Gaussian noise at the input of the unit the corrected estimate reads
 low below 14 dB (about 1.3 dB at 10 dB), because the table corrects the
@@ -492,10 +524,12 @@ Stage  Work
 7      scale times CF(j), ``o_snr`` written
 =====  ===========================================================================
 
-The sliding sums take one adder of 32 bits with a subtracted term, and the
-product C RC(i) is a 14 by 16 bit product in a stage of its own. C changes
-only at a window end, 16 clocks or more after the product of the previous
-sums is taken. The latency of the LLRs does not depend on the estimator.
+A window end adds one term to the sliding sums, and the subtraction takes a
+clock of its own. C is a multiple of K, so the product C RC(i) leaves out
+the low zero bits of C and is an 8 by 16 bit product at N = 64 and 448 (6 by
+16 bits at N = 256). C changes only at a window end, 16 clocks or more after
+the product of the previous sums is taken. The latency of the LLRs does not
+depend on the estimator.
 
 10 Verification
 ===============
@@ -555,6 +589,7 @@ word, that the window and sliding sums never enter the conversion in the
 same clock, that every window estimate is followed by an estimate over the
 sliding sums, and that the bias correction is at most CR(0) and zero above
 the table. The sliding sums check that they and their symbol count change
-only at a window end, that the count steps by K up to A K and stays there,
-and that a sum never falls below the window that has just entered. The stage
+only at a window end, that window ends are at least three clocks apart, that
+the count steps by K up to A K and stays there, and that a sum never falls
+below the window that has just entered. The stage
 tags of the estimator are checked in their own module.
