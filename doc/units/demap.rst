@@ -189,14 +189,13 @@ which is 28, 7 and 4 windows (448, 112 and 64 words) at N = 64, 256 and 448,
 so that every build averages exactly 12,544 symbols per polarization. At the
 end of window w the sliding sums hold windows max(0, w - A + 1) to w, and
 their symbol count is C = min(w + 1, A) K. From window A - 1 on they cover
-the last A windows, and before that the windows since the reset. Each sum
-is kept as a running total in a 32-bit register, to which every window adds
-its own sum. The window sums of the last A windows are kept in a shift
-register, and the one that leaves with the next window is subtracted from a
-copy of the total two clocks after each window end. The sums are exact and
-never wrap.
-Only a datapath reset clears them. An acquisition start does not, so the
-first A windows after a start still hold words from before it.
+the last A windows, and before that the windows since the reset. Each sum is
+kept as a running total in a 32-bit register, to which every window adds its
+own sum. The window sums of the last A windows are kept in a shift register,
+and the one that leaves with the next window is subtracted from a copy of
+the total two clocks after each window end. The sums are exact and never
+wrap. Only a datapath reset clears them. An acquisition start does not, so
+the first A windows after a start still hold words from before it.
 
 The window sums give the window estimate (``o_snr.snr_db``), and the sliding
 sums give the averaged estimate (``o_snr.avg_db``, read as SNR_EST) and the
@@ -321,14 +320,15 @@ correction counts against the same 0.5 dB.
 The single reads through the chain model are given in the following table.
 For each demapper-input SNR, eight records (2,400 words at N = 64, 560 at
 N = 448) run from the ADC codes to the demapper input through the bit-exact
-chain with trained taps and 100 kHz linewidth. Every window end from the
-A-th window after the fourth gives one read of the integer estimate, which
-is set against the demapper-input SNR of its record. The table lists the
-share of reads within 0.5 dB, their mean error and their standard deviation
-in dB, and for comparison the share of single windows within 0.5 dB. Reads
-at consecutive window ends share words, so the 1,904 reads of a row at
-N = 64 hold 80 independent ones, and the 448 reads at N = 448 hold 112. The
-figures were measured by ``make snr-spread``.
+chain with trained taps and 100 kHz linewidth. Every window end at which the
+sliding sums hold A windows, none of them among the first four of the
+record, gives one read of the integer estimate, which is set against the
+demapper-input SNR of its record. The table lists the share of reads within
+0.5 dB, their mean error and their standard deviation in dB, and for
+comparison the share of single windows within 0.5 dB. Reads at consecutive
+window ends share words, so the 1,904 reads of a row at N = 64 hold 80
+independent ones, and the 448 reads at N = 448 hold 112. The figures were
+measured by ``make snr-spread``.
 
 ======  ==============================  ==============================  ============
 Target  N = 64                          N = 448                         One window
@@ -344,14 +344,15 @@ Target  N = 64                          N = 448                         One wind
 ======  ==============================  ==============================  ============
 
 One read of the 448 at N = 448 and 10 dB lay just outside 0.5 dB, and every
-read at N = 64 lay within 0.48 dB. At N = 448 an input SNR of 24 dB needs a channel SNR of 32 dB,
-because the chain adds noise of its own, and the estimate wanders slowly
-over a record there, which widens both spreads. N = 256 was not run.
+read at N = 64 lay within 0.48 dB. At N = 448 an input SNR of 24 dB needs a
+channel SNR of 32 dB, because the chain adds noise of its own, and the
+estimate wanders slowly over a record there, which widens both spreads.
+N = 256 was not run.
 
 With Gaussian noise at the input of the unit the corrected estimate reads
 low below 14 dB (about 1.3 dB at 10 dB), because the table corrects the
 chain's bias and not the Gaussian one. The unit test therefore holds the
-estimate to the channel SNR from 14 dB up and compares every window with
+estimate to the channel SNR from 14 dB up and compares every estimate with
 the model at every step.
 
 5 LLR scale
