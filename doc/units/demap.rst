@@ -513,22 +513,23 @@ Clock      Stage
 
 The conversion stages are listed below, counted from the bit length.
 
-=====  ===========================================================================
+=====  ==========================================================================================
 Stage  Work
-=====  ===========================================================================
+=====  ==========================================================================================
 1      bit length of each sum
 2      table index
 3      table lookup
-4      logarithm difference D, product C RC(i)
-5      product 12330 D, lookups CR(j) and CF(j), rounding offset of the scale product
+4      logarithm difference D, products of RC(i) with the two halves of C
+5      product 12330 D, lookups CR(j) and CF(j), sum of the two products and the rounding offset
 6      shift, bias subtraction, saturation
 7      scale times CF(j), ``o_snr`` written
-=====  ===========================================================================
+=====  ==========================================================================================
 
 A window end adds one term to the sliding sums, and the subtraction takes a
 clock of its own. C is a multiple of K, so the product C RC(i) leaves out
-the low zero bits of C and is an 8 by 16 bit product at N = 64 and 448 (6 by
-16 bits at N = 256). C changes only at a window end, 16 clocks or more after
+the low zero bits of C. The rest of C is split in two halves (4 bits each at
+N = 64 and 448, 3 at N = 256), each half is multiplied by RC(i) in stage 4,
+and stage 5 adds the two products with the rounding offset. C changes only at a window end, 16 clocks or more after
 the product of the previous sums is taken. The latency of the LLRs does not
 depend on the estimator.
 

@@ -52,6 +52,8 @@ module ib_demap_snr
 
   localparam int COUNT_ZEROS = trailing_zeros(K);
   localparam int W_COUNT_HIGH = W_K - COUNT_ZEROS;
+  localparam int COUNT_SPLIT = (W_COUNT_HIGH + 1) / 2;
+  localparam int W_COUNT_TOP = W_COUNT_HIGH - COUNT_SPLIT;
   localparam int W_DIFF = 20;
   localparam int W_DB_PROD = W_DIFF + 16;
   localparam int W_RECIP_X = W_K + DM_RECIP_W;
@@ -76,7 +78,8 @@ module ib_demap_snr
   typedef logic signed [W_DIFF-1:0] diff_t;
   typedef logic signed [W_DB_PROD-1:0] db_prod_t;
   typedef logic [W_RECIP_X-1:0] recip_x_t;
-  typedef logic [W_COUNT_HIGH+DM_RECIP_W-1:0] count_prod_t;
+  typedef logic [COUNT_SPLIT+DM_RECIP_W-1:0] part_low_t;
+  typedef logic [W_COUNT_TOP+DM_RECIP_W-1:0] part_high_t;
   typedef logic [DM_CORR_W-1:0] corr_t;
   typedef logic [DM_CORR_BITS-1:0] corr_index_t;
   typedef logic [DM_SCALE_W-1:0] factor_t;
@@ -378,13 +381,14 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // Stage 4: logarithm difference and reciprocal product
   // ---------------------------------------------------------------------------
-  logic                              ratio_valid_r;
-  logic                              ratio_avg_r;
-  diff_t    [NPOL-1:0]               diff_r;
-  recip_x_t [NPOL-1:0]               recip_x_r;
-  logic     [NPOL-1:0]               zero_r;
-  logic     [NPOL-1:0]               scale_full_r;
-  logic     [NPOL-1:0][W_LENGTH-1:0] scale_shift_r;
+  logic                                ratio_valid_r;
+  logic                                ratio_avg_r;
+  diff_t      [NPOL-1:0]               diff_r;
+  part_low_t  [NPOL-1:0]               recip_low_r;
+  part_high_t [NPOL-1:0]               recip_high_r;
+  logic       [NPOL-1:0]               zero_r;
+  logic       [NPOL-1:0]               scale_full_r;
+  logic       [NPOL-1:0][W_LENGTH-1:0] scale_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -401,16 +405,19 @@ module ib_demap_snr
 
   assign {count_high, unused_count} = avg_count;
 
-  // The reciprocal product exceeds 65535 for every symbol count, so a bit
-  // length of SCALE_SHIFT or less saturates the scale directly. The count
-  // changes only at the next window end, after the product is taken. The
-  // scale of a window estimate is formed too, and dropped at the output.
+  // The count times RC(i) is taken in two halves of the count, which the next
+  // stage adds with its rounding offset. The product exceeds 65535 for every
+  // symbol count, so a bit length of SCALE_SHIFT or less saturates the scale
+  // directly. The count changes only at the next window end, after the
+  // product is taken. The scale of a window estimate is formed too, and
+  // dropped at the output.
   always_ff @(posedge i_clk) begin
     if (lookup_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
         diff_r[p]        <= ((diff_t'(lookup_length_sig_r[p]) - diff_t'(lookup_length_err_r[p])) <<< DM_LOG_W)
                           + diff_t'(log_sig_r[p]) - diff_t'(log_err_r[p]);
-        recip_x_r[p] <= recip_x_t'(count_prod_t'(count_high) * count_prod_t'(recip_r[p])) << COUNT_ZEROS;
+        recip_low_r[p] <= part_low_t'(count_high[COUNT_SPLIT-1:0]) * part_low_t'(recip_r[p]);
+        recip_high_r[p] <= part_high_t'(count_high[W_COUNT_HIGH-1:COUNT_SPLIT]) * part_high_t'(recip_r[p]);
         zero_r[p] <= (lookup_length_err_r[p] == '0);
         scale_full_r[p] <= (lookup_length_err_r[p] <= length_t'(SCALE_SHIFT));
         scale_shift_r[p] <= lookup_length_err_r[p] - length_t'(SCALE_SHIFT);
@@ -459,7 +466,9 @@ module ib_demap_snr
         db_prod_r[p]     <= db_prod_t'(diff_r[p]) * db_prod_t'(DB_PER_BIT) + (db_prod_t'(1) <<< (DB_SHIFT - 1));
         corr_r[p] <= DM_CORR_W'(DM_CORR[corr_index(diff_r[p])]);
         factor_r[p] <= DM_SCALE_W'(DM_CORR_SCALE[corr_index(diff_r[p])]);
-        recip_round_r[p] <= recip_x_r[p] + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
+        recip_round_r[p] <= (recip_x_t'(recip_high_r[p]) << (COUNT_SPLIT + COUNT_ZEROS))
+                          + (recip_x_t'(recip_low_r[p]) << COUNT_ZEROS)
+                          + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
         round_zero_r[p] <= zero_r[p];
         round_full_r[p] <= scale_full_r[p];
         round_shift_r[p] <= scale_shift_r[p];
@@ -589,6 +598,10 @@ module ib_demap_snr
 `ifndef SYNTHESIS
   if (K >= (1 << (W_SUM - W_ERR)) || S >= (1 << (W_WORD - W_ERR - 1))) begin : g_width_check
     $error("window sums do not fit their widths");
+  end
+
+  if (W_COUNT_TOP < 1) begin : g_count_check
+    $error("symbol count too short for the split scale product");
   end
 
   // Accumulators move only with a word, and never wrap
