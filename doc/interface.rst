@@ -470,8 +470,8 @@ reset threshold, and at 20 dB, as listed in the following table.
 N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock
        (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB
 =====  ==========  =======  ==============  =============  ============  ==============  ==========
-64     128         16       192 (0.750 dB)  0.35 / 0.23    4.04 dB       1e-5 / none     none
-256    80          10       115 (0.449 dB)  0.16 / 0.12    1.49 dB       3e-6 / none     none
+64     128         16       192 (0.750 dB)  0.32 / 0.24    4.04 dB       none / none     none
+256    80          10       115 (0.449 dB)  0.15 / 0.09    1.49 dB       none / none     none
 448    64          8        90 (0.352 dB)   0.11 / 0.14    1.01 dB       none / 2e-4     none
 =====  ==========  =======  ==============  =============  ============  ==============  ==========
 
@@ -492,7 +492,7 @@ is 0.5 dB below the final value. Both come from a simulation of this
 detector on Gaussian window estimates with the measured noise and, for the
 early lock, an exponential approach with tau. A polarization whose estimate
 has a mean 1 dB or more below THRESHOLD needs WINDOWS windows above in a
-row, and with the window noise at 11 dB (0.61, 0.29 and 0.24 dB) the chance
+row, and with the window noise at 11 dB (0.62, 0.26 and 0.23 dB) the chance
 of such a run within ten times the lock-time target is below 1e-17 at every
 build (``make lock-study``).
 
