@@ -253,8 +253,8 @@ passes.
        after a singularity reinitialization). A restart from the sequencer
        now holds the NCO at its preset until the threshold is met. Through
        the chain ``top_cfo_loop_pull`` and ``top_cfo_loop_edge`` cover the
-       load after the CMA threshold without rotation, and the 45-degree
-       case stays open because ``top_lock_time`` fails.
+       load after the CMA threshold without rotation, and ``top_lock_time``
+       covers the 45-degree case, whose ten cases lock.
    * - DR-17
      - high
      - Generated coefficients have unit magnitude in every bin, which is not

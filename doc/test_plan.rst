@@ -311,14 +311,12 @@ changed to fit a result.
        scan off, and ``make test-top_lock_scan_n448`` (a long test) measures
        the lock time with the scan on. ``top_lock_nolock``,
        ``top_lock_nolock_n448`` and ``top_lock_early`` cover the false
-       locks. At N = 64 all 31 cases lock in 697 to 1,881 words (median
-       1,433) against 4,681, but the test fails, because in seven cases the
-       SNR at the mark is 0.51 to 1.51 dB off its final value (0/0 at
-       +/-1.98 GHz at both SNRs, 0/0 at +1 GHz and 45/45 at +1.98 GHz at
-       20 dB, and the skew and PDL case). At N = 256 the eight cases lock
-       by word 719 (median 575) against 1,170, within 0.34 dB. At N = 448
-       the five cases lock by word 545 (median 513) against 669, within
-       0.35 dB. With the scan in acquisition the three launches
+       locks. At N = 64 all 31 cases lock in 697 to 2,073 words (median
+       1,433) against 4,681, with the SNR at the mark within 0.29 dB of its
+       final value since SNR_EST is taken from the sliding sums of the
+       demapper. At N = 256 the eight cases lock by word 719 (median 575)
+       against 1,170, within 0.35 dB. At N = 448 the five cases lock by word
+       545 (median 513) against 669, within 0.36 dB. With the scan in acquisition the three launches
        lock in 785 to 865 words, each scan winning at 400 ps/nm.
        ``top_lock_nolock`` sets no LOCK bit in 46,810 words in either case
        (estimate 16.3 dB against a threshold of 18.44 dB), and in
