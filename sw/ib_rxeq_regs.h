@@ -143,7 +143,7 @@
 #define IB_FE_SKEW_YQ_MASK              0x0F000000u /* RW */
 
 #define IB_FE_AGC_TGT                   0x048u
-#define IB_FE_AGC_TGT_RESET             0x00003000u
+#define IB_FE_AGC_TGT_RESET             0x00002400u
 #define IB_FE_AGC_TGT_TARGET_SHIFT      0
 #define IB_FE_AGC_TGT_TARGET_MASK       0x0000FFFFu /* RW */
 
@@ -169,14 +169,14 @@
 #define IB_FE_IQ_PRE_Y_MASK             0xFFFF0000u /* RW */
 
 #define IB_FE_AGC_PRE_X                 0x058u
-#define IB_FE_AGC_PRE_X_RESET           0x10001000u
+#define IB_FE_AGC_PRE_X_RESET           0x09000900u
 #define IB_FE_AGC_PRE_X_XI_SHIFT        0
 #define IB_FE_AGC_PRE_X_XI_MASK         0x0000FFFFu /* RW */
 #define IB_FE_AGC_PRE_X_XQ_SHIFT        16
 #define IB_FE_AGC_PRE_X_XQ_MASK         0xFFFF0000u /* RW */
 
 #define IB_FE_AGC_PRE_Y                 0x05Cu
-#define IB_FE_AGC_PRE_Y_RESET           0x10001000u
+#define IB_FE_AGC_PRE_Y_RESET           0x09000900u
 #define IB_FE_AGC_PRE_Y_YI_SHIFT        0
 #define IB_FE_AGC_PRE_Y_YI_MASK         0x0000FFFFu /* RW */
 #define IB_FE_AGC_PRE_Y_YQ_SHIFT        16

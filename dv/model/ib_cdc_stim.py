@@ -439,8 +439,8 @@ def snr_test(out, n=64, words=200, seed=1, snr=17.0, skip=4):
     if not np.allclose(clean["field"], noisy["field"], atol=10.0):
         raise SystemExit("the clean field does not follow the noisy one")
 
-    # Front-end gain that puts the output RMS at the reset target, held
-    target_rms = model.FeConfig().agc_target * 2.0 ** (b.wd - 17)
+    # Front-end gain that puts the output RMS at the reset target of the build, held
+    target_rms = model.agc_target_reset(b) * 2.0 ** (b.wd - 17)
     code_rms = np.sqrt(np.mean(codes.astype(float) ** 2))
     gain = target_rms / (code_rms * 2.0 ** (b.wd - model.W_ADC))
     fe = dict(model.FeConfig().__dict__, agc_init=[int(round(gain * 4096))] * model.NLANE)

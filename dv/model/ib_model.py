@@ -117,7 +117,7 @@ def digit_rev4(k, m):
 
 def fft_drop(n7, inverse, stage):
     if stage == 0:
-        return 0 if n7 == 1 else (2 if inverse else 1)
+        return 0 if n7 == 1 else (1 if inverse else 2)
     return 1
 
 
@@ -164,6 +164,8 @@ class Fft:
         self.inverse = inverse
         self.exact = exact
         self.u = 2 ** (build.wt - 1)
+        # Largest magnitude of each stage before saturation, when set to a list
+        self.peaks = None
         self.tc, self.ts = twiddle_tables(build.wt, exact)
         self.c7, self.s7 = dft7_constants(build.wt, exact)
         n, n7, n2, m = build.n, build.n7, build.n2, build.m
@@ -209,7 +211,13 @@ class Fft:
             zi[7 - k] = yi + ai + sign * br
         zr = np.stack(zr, axis=-1).reshape(re.shape)
         zi = np.stack(zi, axis=-1).reshape(im.shape)
-        return requantize(zr, zi, wt - 1 + d0, b.wd, self.exact)
+        return self._stage(zr, zi, wt - 1 + d0)
+
+    def _stage(self, re, im, shift):
+        if self.peaks is not None and not self.exact:
+            self.peaks.append(int(max(np.abs(round_shift(re, shift)).max(),
+                                      np.abs(round_shift(im, shift)).max())))
+        return requantize(re, im, shift, self.b.wd, self.exact)
 
     def _radix4(self, ar, ai):
         """N7 sub-FFTs along the last axis of shape (..., N7, N2)."""
@@ -263,7 +271,7 @@ class Fft:
             pi = np.stack(outi, axis=-2).reshape(ai.shape)
             flat_r = pr.reshape(pr.shape[:-2] + (-1,))
             flat_i = pi.reshape(pi.shape[:-2] + (-1,))
-            rr, ri, hit = requantize(flat_r, flat_i, b.wt, b.wd, self.exact)
+            rr, ri, hit = self._stage(flat_r, flat_i, b.wt)
             count = count + hit
             ar = rr.reshape(ar.shape)
             ai = ri.reshape(ai.shape)
@@ -312,6 +320,16 @@ FE_CFG_FIELDS = (
 )
 
 
+def agc_target_reset(build):
+    """FE_AGC_TGT after reset, the same at every build."""
+    return 0x2400
+
+
+def agc_init_reset(build):
+    """FE_AGC_PRE after reset: the settled gain with the ADC RMS 12 dB below full scale."""
+    return agc_target_reset(build) >> 2
+
+
 @dataclass
 class FeConfig:
     skew: list = field(default_factory=lambda: [0] * NLANE)
@@ -335,8 +353,19 @@ class FeConfig:
         return cls()
 
     @classmethod
-    def adaptive(cls, build=None, target=0x3000):
-        """Every loop preset from block statistics and then tracking."""
+    def held(cls, build):
+        """Loops frozen at zero DC, zero rho and the reset gain preset of the build."""
+        return cls(agc_target=agc_target_reset(build), agc_init=[agc_init_reset(build)] * NLANE)
+
+    @classmethod
+    def adaptive(cls, build=None, target=None):
+        """Every loop preset from block statistics and then tracking.
+
+        The target defaults to the reset value of the build, or to 0x3000
+        when no build is given.
+        """
+        if target is None:
+            target = agc_target_reset(build) if build is not None else 0x3000
         return cls(dc_freeze=0, iq_freeze=0, agc_freeze=0, dc_preset=0, iq_preset=0,
                    agc_preset=0, dc_mu=6, iq_mu=6, agc_mu=5, agc_target=target)
 

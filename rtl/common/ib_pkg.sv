@@ -265,11 +265,12 @@ package ib_pkg;
   // FFT scaling table
   // ---------------------------------------------------------------------------
   // Bits dropped after each FFT stage. Stage 0 is the DFT-7 (absent when
-  // N7 = 1), stages 1 to M the radix-4 stages. The inverse DFT-7 drops one
-  // more bit than the forward one, so the round trip gain is N / 2^(2M+3),
-  // 0.875 at N = 448 and 1 at the power-of-four sizes.
+  // N7 = 1), stages 1 to M the radix-4 stages. The forward DFT-7 drops one
+  // more bit than the inverse one, which keeps the forward output of a white
+  // input below its input RMS. The round trip gain is N / 2^(2M+3), 0.875 at
+  // N = 448 and 1 at the power-of-four sizes.
   function automatic int fft_drop(int n7, bit inverse, int stage);
-    if (stage == 0) return (n7 == 1) ? 0 : (inverse ? 2 : 1);
+    if (stage == 0) return (n7 == 1) ? 0 : (inverse ? 1 : 2);
     return 1;
   endfunction
 

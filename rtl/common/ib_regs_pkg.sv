@@ -151,6 +151,14 @@ package ib_regs_pkg;
   localparam int IRQ_COMMIT_DONE = 13;
   localparam int NIRQ = 14;
 
+  // FE_AGC_TGT and FE_AGC_PRE
+  // The preset is a quarter of the target code, which is the gain that the
+  // loop settles at with the ADC RMS 12 dB below full scale.
+  localparam logic [15:0] FE_AGC_TGT_RESET_VALUE = 16'h2400;  // RMS 9/64 of full scale
+  localparam logic [15:0] FE_AGC_PRE_RESET_VALUE = FE_AGC_TGT_RESET_VALUE >> 2;
+  localparam logic [31:0] FE_AGC_TGT_RESET = {16'h0000, FE_AGC_TGT_RESET_VALUE};
+  localparam logic [31:0] FE_AGC_PRE_RESET = {2{FE_AGC_PRE_RESET_VALUE}};
+
   // CD_CTRL
   localparam int CD_CTRL_SRC = 0;  // 0 host, 1 generator
   localparam int CD_CTRL_WINDOW = 1;

@@ -132,12 +132,12 @@ module ib_regs_shadow
     32'h1249_2492,  // TR_PERIOD: 8/7 in Q4.28
     TR_BINS_RESET,
     32'h0000_A400,  // TR_CTRL: kp 4, ki 10
-    32'h1000_1000,  // FE_AGC_PRE_Y: gain 1.0 in Q4.12
-    32'h1000_1000,  // FE_AGC_PRE_X: gain 1.0 in Q4.12
+    FE_AGC_PRE_RESET,  // FE_AGC_PRE_Y
+    FE_AGC_PRE_RESET,  // FE_AGC_PRE_X
     32'h0000_0000,  // FE_IQ_PRE
     32'h0000_0000,  // FE_DC_PRE_Y
     32'h0000_0000,  // FE_DC_PRE_X
-    32'h0000_3000,  // FE_AGC_TGT: RMS 3/16 of full scale
+    FE_AGC_TGT_RESET,  // FE_AGC_TGT
     32'h0000_0000,  // FE_SKEW
     32'h0006_8800  // FE_CTRL: mu 8, 8 and 6
   };

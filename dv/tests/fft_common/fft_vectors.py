@@ -71,7 +71,7 @@ def sizes(n):
 
 
 def drops(n7, inverse):
-    d0 = 0 if n7 == 1 else (2 if inverse else 1)
+    d0 = 0 if n7 == 1 else (1 if inverse else 2)
     return d0
 
 

@@ -92,6 +92,9 @@ FE_CTRL_FROZEN = 0x77 | 6 << 8 | 6 << 12 | 6 << 16
 # end is at its reset value. The scenarios other than converge hold the gain
 # and frequency loops, so that they test the timing and equalizer loops.
 FE_CTRL_AGC_HELD = 0x4 | 8 << 8 | 8 << 12 | 6 << 16
+# Gain preset of 1.0 in both lanes of a register. It is written, because the
+# reset value depends on the build.
+FE_AGC_PRE_UNIT = 0x1000_1000
 PERIOD_DEFAULT = 0x12492492
 
 
@@ -124,7 +127,7 @@ def float_config(loop=None):
 def program(build, eq=None, window=None, fe=None, cfo_hold=False, loop=None):
     """Register writes from the chip reset, datapath disabled, ending with a commit."""
     loop = loop or LOOP
-    writes = [(A_CTRL, 0), (A_CD_WIN_INDEX, 0)]
+    writes = [(A_CTRL, 0), (A_CD_WIN_INDEX, 0), (A_FE_AGC_PRE_X, FE_AGC_PRE_UNIT), (A_FE_AGC_PRE_Y, FE_AGC_PRE_UNIT)]
     if fe is not None:
         writes.append((A_FE_CTRL, fe))
     if cfo_hold:

@@ -31,6 +31,8 @@ A_CTRL = 0x010
 A_STATUS = 0x014
 A_IRQ_STATUS = 0x018
 A_FE_CTRL = 0x040
+A_FE_AGC_PRE_X = 0x058
+A_FE_AGC_PRE_Y = 0x05C
 A_CD_CTRL = 0x080
 A_CD_WIN_INDEX = 0x08C
 A_CD_WIN_DATA = 0x090
@@ -71,9 +73,8 @@ FLOAT_MARGIN_DB = 1.0
 # Channel dispersion in ps/nm, two thirds of each build's limit or less
 DISPERSION = {64: 400.0, 256: 2000.0, 448: 3500.0}
 
-# ADC back-off in dB. At N = 448 the front-end gain that the chain tests freeze
-# clips the forward FFT at 12 dB, so that build runs 2 dB lower.
-BACKOFF = {64: 12.0, 256: 12.0, 448: 14.0}
+# ADC back-off in dB, with the front-end gain held at its reset preset
+BACKOFF = {64: 12.0, 256: 12.0, 448: 12.0}
 
 # Words per case, fewer at the larger builds to keep the run short
 WORDS = {64: 1.0, 256: 0.35, 448: 0.2}
@@ -93,8 +94,15 @@ def u32(v):
 
 
 def register_writes(build, coef, cfg, diff=False):
-    """Settings for a chain with every loop preset, written while disabled."""
+    """Settings for a chain with every loop preset, written while disabled.
+
+    The gain preset is written only where it differs from the reset value of
+    the build, so that the chain cases run on the reset value.
+    """
     writes = [(A_CTRL, 0), (A_FE_CTRL, FE_CTRL_FROZEN), (A_CD_WIN_INDEX, 0)]
+    gain = [int(g) & 0xFFFF for g in cfg.fe.agc_init]
+    if any(g != ib_model.agc_init_reset(build) for g in gain):
+        writes += [(A_FE_AGC_PRE_X, gain[1] << 16 | gain[0]), (A_FE_AGC_PRE_Y, gain[3] << 16 | gain[2])]
     for pol in range(2):
         for k in range(build.n):
             writes.append((A_CD_WIN_DATA, (u16(coef[pol, k, 1]) << 16) | u16(coef[pol, k, 0])))
@@ -263,7 +271,7 @@ def chain_case(sc, tag, words, disp=None, seed=1, snr=25.0, cfo=0.0, linewidth=0
     assert abs(disp) <= b.cd_limit, (disp, b.cd_limit)
     coef = ib_model.cd_bank(b, disp)
     period, tr_phase, offset = timing_preset(b, phase, ppm)
-    cfg = sm.ChainConfig(period=period, phase=tr_phase, scale=DM_SCALE, diff=diff)
+    cfg = sm.ChainConfig(period=period, phase=tr_phase, scale=DM_SCALE, diff=diff, fe=ib_model.FeConfig.held(b))
     clean = make_channel(words, disp, seed, None, 0.0, 0.0, theta, phi, phase, ppm, 0.0, backoff, diff)
     cfg.taps = train_taps(b, coef, cfg, clean, offset)
     chan = make_channel(words, disp, seed, snr, cfo, linewidth, theta, phi, phase, ppm, carrier_deg,
