@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab coverage mutants synth pnr gate loop-study cd-accuracy we-study sym-study ber-point snr-calibration lock-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab coverage mutants synth pnr gate loop-study cd-accuracy fe-level we-study sym-study ber-point snr-calibration lock-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -563,6 +563,14 @@ FORCE:
 # Wrap and penalty of the generated bank at each build
 cd-accuracy:
 	$(PYTHON) dv/model/cd_accuracy.py
+
+# Forward FFT headroom at the front-end reset gain preset and target, 12 dB
+# ADC back-off. FE_LEVEL_ARGS measures other settings, for example
+# "--gain 0x1000 --target 0x3000".
+FE_LEVEL_ARGS ?=
+
+fe-level:
+	$(PYTHON) dv/model/fe_level.py $(FE_LEVEL_ARGS)
 
 # CDC output penalty against the output width WE
 we-study:

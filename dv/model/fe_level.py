@@ -19,7 +19,6 @@ BUILDS = (64, 256, 448)
 # Dispersion of the top-level chain tests, two thirds of each limit or less
 DISPERSION = {64: 400.0, 256: 2000.0, 448: 3500.0}
 WORDS = {64: 600, 256: 200, 448: 160}
-SEEDS = tuple(range(1, int(os.environ.get("FE_LEVEL_SEEDS", "2")) + 1))
 SKIP = 32
 FE_CTRL_RESET_MU = dict(dc_mu=8, iq_mu=8, agc_mu=6)
 
@@ -43,7 +42,7 @@ def settings(build, mode, gain=None, target=None):
 # -----------------------------------------------------------------------------
 # Measurement
 # -----------------------------------------------------------------------------
-def measure(n, cfg, backoff, words):
+def measure(n, cfg, backoff, words, seeds):
     """Forward FFT clips per block and peak per stage, over every seed."""
     b = model.Build(n=n)
     full = 1 << (b.wd - 1)
@@ -51,7 +50,7 @@ def measure(n, cfg, backoff, words):
     clips = 0
     blocks = 0
     power = []
-    for seed in SEEDS:
+    for seed in range(1, seeds + 1):
         res = channel.generate(n=n, words=words, disp=DISPERSION[n], seed=seed, snr=25.0, theta=35.0,
                                phi=25.0, phase=0.3, backoff=backoff)
         adc = res["codes"].reshape(model.NLANE, words, b.p).transpose(1, 0, 2)
@@ -88,9 +87,10 @@ def main():
     parser.add_argument("--gain", type=lambda s: int(s, 0), help="held gain preset instead of the reset value")
     parser.add_argument("--target", type=lambda s: int(s, 0), help="gain target instead of the reset value")
     parser.add_argument("--n", type=int, nargs="+", default=list(BUILDS), choices=BUILDS)
+    parser.add_argument("--seeds", type=int, default=4, help="channel records per build")
     args = parser.parse_args()
 
-    print(f"ADC back-off {args.backoff} dB, Es/N0 25 dB, seeds {list(SEEDS)}, the first {SKIP} words skipped")
+    print(f"ADC back-off {args.backoff} dB, Es/N0 25 dB, {args.seeds} records, the first {SKIP} words skipped")
     print("    N  front end                 FE RMS  blocks  clips/blk  output dB  stage margins, dB")
     reset = args.gain is None and args.target is None
     failed = []
@@ -99,7 +99,7 @@ def main():
         gain = args.gain if args.gain is not None else model.agc_init_reset(b)
         target = args.target if args.target is not None else model.agc_target_reset(b)
         for mode, label in (("preset", f"gain preset 0x{gain:04X}"), ("agc", f"gain target 0x{target:04X}")):
-            r = measure(n, settings(b, mode, gain, target), args.backoff, WORDS[n])
+            r = measure(n, settings(b, mode, gain, target), args.backoff, WORDS[n], args.seeds)
             row(n, label, r)
             if r["clips"]:
                 failed.append(f"N = {n}, {label}")
