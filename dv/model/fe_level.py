@@ -20,6 +20,8 @@ BUILDS = (64, 256, 448)
 DISPERSION = {64: 400.0, 256: 2000.0, 448: 3500.0}
 WORDS = {64: 600, 256: 200, 448: 160}
 SKIP = 32
+# Equalizer input scale, 64 per level unit at WE bits
+LEVEL_UNIT = 64.0
 FE_CTRL_RESET_MU = dict(dc_mu=8, iq_mu=8, agc_mu=6)
 
 
@@ -50,6 +52,7 @@ def measure(n, cfg, backoff, words, seeds):
     clips = 0
     blocks = 0
     power = []
+    eq_power = []
     for seed in range(1, seeds + 1):
         res = channel.generate(n=n, words=words, disp=DISPERSION[n], seed=seed, snr=25.0, theta=35.0,
                                phi=25.0, phase=0.3, backoff=backoff)
@@ -71,13 +74,20 @@ def measure(n, cfg, backoff, words, seeds):
         clips += int(count.sum())
         blocks += count.size
 
+        # Equalizer input through a pure-delay bank, in squared level units
+        coef = model.delay_bank(b)
+        cdc = model.cdc_run(b, re, im, np.broadcast_to(coef, (len(re),) + coef.shape), exact=True)
+        out = cdc["out_re"][1:] + 1j * cdc["out_im"][1:]
+        eq_power.append(np.mean(np.abs(out) ** 2) / LEVEL_UNIT**2)
+
     margin = 20 * np.log10(full / peaks)
-    return dict(rms=float(np.sqrt(np.mean(power)) / full), clips=clips, blocks=blocks, margin=margin)
+    return dict(rms=float(np.sqrt(np.mean(power)) / full), clips=clips, blocks=blocks, margin=margin,
+                eq=float(np.mean(eq_power)))
 
 
 def row(n, label, r):
     stages = "  ".join(f"{m:+6.2f}" for m in r["margin"])
-    print(f"{n:5d}  {label:<22s}  {r['rms']:6.3f}  {r['blocks']:6d}  {r['clips'] / r['blocks']:9.4f}"
+    print(f"{n:5d}  {label:<22s}  {r['rms']:6.3f}  {r['eq']:6.2f}  {r['blocks']:6d}  {r['clips'] / r['blocks']:9.4f}"
           f"  {r['margin'][-1]:+7.2f}    {stages}")
 
 
@@ -91,7 +101,7 @@ def main():
     args = parser.parse_args()
 
     print(f"ADC back-off {args.backoff} dB, Es/N0 25 dB, {args.seeds} records, the first {SKIP} words skipped")
-    print("    N  front end                 FE RMS  blocks  clips/blk  output dB  stage margins, dB")
+    print("    N  front end                 FE RMS  EQ pwr  blocks  clips/blk  output dB  stage margins, dB")
     reset = args.gain is None and args.target is None
     failed = []
     for n in args.n:
