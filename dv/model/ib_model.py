@@ -320,12 +320,12 @@ FE_CFG_FIELDS = (
 )
 
 
-def agc_target_reset(build):
+def agc_target_reset(build=None):
     """FE_AGC_TGT after reset, the same at every build."""
     return 0x2400
 
 
-def agc_init_reset(build):
+def agc_init_reset(build=None):
     """FE_AGC_PRE after reset: the settled gain with the ADC RMS 12 dB below full scale."""
     return agc_target_reset(build) >> 2
 

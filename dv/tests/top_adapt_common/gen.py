@@ -224,9 +224,9 @@ def chain_input_power(build, adc):
 
 
 # Front end at the reset value of FE_CTRL: every loop presets from block
-# statistics and then tracks, the gain towards FE_AGC_TGT = 0x3000
+# statistics and then tracks, the gain towards the reset FE_AGC_TGT
 FE_RESET = ib_model.FeConfig(dc_freeze=0, iq_freeze=0, agc_freeze=0, dc_preset=0, iq_preset=0, agc_preset=0,
-                             dc_mu=8, iq_mu=8, agc_mu=6, agc_target=0x3000)
+                             dc_mu=8, iq_mu=8, agc_mu=6, agc_target=ib_model.agc_target_reset())
 
 
 def front_end_stream(build, adc, fe):
@@ -565,9 +565,8 @@ def scenario_exact_gear(sc):
 # peak at 1/1024 of the word rate
 SJ_UI = 0.25
 SJ_WORDS = 1024
-# ADC backoff in dB. With the gain loop held at 1.0 the forward FFT of the
-# 448-point build clips at 12 dB, so that build runs 2 dB lower.
-BACKOFF = {64: 12.0, 256: 12.0, 448: 14.0}
+# ADC backoff in dB, with the gain loop held at 1.0
+BACKOFF = {64: 12.0, 256: 12.0, 448: 12.0}
 ROTATIONS = ((0.0, 0.0), (45.0, 45.0), (60.0, -30.0), (90.0, 0.0), (20.0, 70.0))
 # Switch error power in squared level units, which a CMA output at 20 dB
 # meets within about 100 words
