@@ -100,14 +100,17 @@ passes.
        N = 64 saturates 13 % of the forward and 57 % of the inverse outputs
        at N = 448.
      - A scaling table per N, covering the DFT-7 stage, keeps the round-trip
-       gain equal at every N within a factor of two. The word-length study
-       runs at N = 448.
+       gain equal at every N within a factor of two. The forward DFT-7 drops
+       two bits and the inverse one, and the front-end reset level leaves the
+       forward FFT unclipped at 12 dB ADC back-off at every build. The
+       word-length study runs at N = 448.
      - ``fft_n64``, ``fft_n256``, ``fft_n448`` and ``fft_roundtrip`` for the
        FFT alone, ``cdc_snr_n64``, ``cdc_snr_n256``, ``cdc_snr_n448`` (CDC
        SNR and saturation counts with the reset gain target), the
        ``cdc_host`` tests at N = 64 and 256, and ``top_chain_n448`` and
        ``top_fullscale_n448`` (the chain and its saturation counters at
-       N = 448).
+       N = 448), ``make fe-level`` (forward FFT headroom at the front-end
+       reset level).
    * - DR-06
      - high
      - The lock target of 2^17 symbols is 669 words at N = 448 but 4,681 at

@@ -197,8 +197,9 @@ Bit    Field         Set by
 The front-end registers are shadowed. Field formats are given in ib_fe: ADC
 front end, section 2.1, and the loop states in section 2.2 of the same
 document. By default the loops run and preset from the first word's
-statistics, and the gain target puts the output RMS at 3/16 of full
-scale.
+statistics, and the gain target puts the output RMS at 9/64 of full
+scale. The gain preset is the gain that the loop settles at with the ADC RMS
+12 dB below full scale (ib_fe: ADC front end, section 8).
 
 =============  ======  ==========  ====  ==========  =========================================
 Register       Bits    Field       Type  Reset       Meaning
@@ -216,17 +217,17 @@ FE_SKEW        3:0     XI          RW    0           skew of lane XI in samples
 FE_SKEW        11:8    XQ          RW    0           skew of lane XQ
 FE_SKEW        19:16   YI          RW    0           skew of lane YI
 FE_SKEW        27:24   YQ          RW    0           skew of lane YQ
-FE_AGC_TGT     15:0    TARGET      RW    0x3000      output RMS, Q0.16 of full scale
+FE_AGC_TGT     15:0    TARGET      RW    0x2400      output RMS, Q0.16 of full scale
 FE_DC_PRE_X    15:0    XI          RW    0           DC preset of XI, Q6.10
 FE_DC_PRE_X    31:16   XQ          RW    0           DC preset of XQ
 FE_DC_PRE_Y    15:0    YI          RW    0           DC preset of YI
 FE_DC_PRE_Y    31:16   YQ          RW    0           DC preset of YQ
 FE_IQ_PRE      15:0    X           RW    0           rho preset of X, Q2.14
 FE_IQ_PRE      31:16   Y           RW    0           rho preset of Y
-FE_AGC_PRE_X   15:0    XI          RW    0x1000      gain preset of XI, Q4.12 (1.0)
-FE_AGC_PRE_X   31:16   XQ          RW    0x1000      gain preset of XQ
-FE_AGC_PRE_Y   15:0    YI          RW    0x1000      gain preset of YI
-FE_AGC_PRE_Y   31:16   YQ          RW    0x1000      gain preset of YQ
+FE_AGC_PRE_X   15:0    XI          RW    0x0900      gain preset of XI, Q4.12 (0.5625)
+FE_AGC_PRE_X   31:16   XQ          RW    0x0900      gain preset of XQ
+FE_AGC_PRE_Y   15:0    YI          RW    0x0900      gain preset of YI
+FE_AGC_PRE_Y   31:16   YQ          RW    0x0900      gain preset of YQ
 =============  ======  ==========  ====  ==========  =========================================
 
 The loop states FE_DC_X, FE_DC_Y, FE_IQ, FE_AGC_X and FE_AGC_Y are RO, reset

@@ -268,9 +268,9 @@ changed to fit a result.
    * - CDC output SNR within 0.3 dB of a double-precision model with the
        same coefficients
      - N = 64, 256 and 448 at default widths
-     - ``make test-cdc_snr_n64`` (0.018 and 0.010 dB),
-       ``make test-cdc_snr_n256`` (0.013 and 0.010 dB),
-       ``make test-cdc_snr_n448`` (0.017 and 0.017 dB)
+     - ``make test-cdc_snr_n64`` (0.030 and 0.013 dB),
+       ``make test-cdc_snr_n256`` (0.017 and 0.019 dB),
+       ``make test-cdc_snr_n448`` (0.028 and 0.030 dB)
    * - Chain SNR within 0.6 dB of the floating-point chain after
        convergence
      - N = 448
@@ -440,7 +440,8 @@ table.
        FFT alone, ``cdc_snr_n64``, ``cdc_snr_n256``, ``cdc_snr_n448``,
        ``cdc_fullscale`` and the ``cdc_host`` tests for the compensator,
        ``top_chain_n448`` and ``top_fullscale_n448`` for the chain and its
-       saturation counters at N = 448
+       saturation counters at N = 448, ``make fe-level`` for the forward FFT
+       headroom at the front-end reset level and 12 dB ADC back-off
    * - DR-06
      - lock time at N = 448
      - ``top_lock_time_n448`` and ``top_lock_time_n448_full``, as section 3

@@ -516,8 +516,8 @@ because no word updates the taps.
 The LMS step is proportional to the input power, and the front end sets that
 power by its gain target. The unit's scale of 64 per level unit puts a 16-QAM
 input at 10 squared level units, while the reset gain target of the front end
-gives about 4 at the equalizer input, which would slow both CMA and RDE by a
-factor of 2.5. The unit therefore measures its input power and raises the
+gives about 2.4 at the equalizer input (1.8 at N = 448), which would slow both
+CMA and RDE by a factor of 4 to 5.5. The unit therefore measures its input power and raises the
 step by a power of two, the step gear, while the power is low.
 
 For word k the input power is formed from the on-time samples u_i(2n) of the
@@ -563,7 +563,7 @@ the product of the step and the input power is that of an input of 6 to 12
 squared level units at gear 0. The unit's scale (10) and the front end at a
 gain of 1.0 with 12 dB of ADC backoff (about 7.5) take gear 0, so their
 updates follow MU alone. The reset gain target of the front end takes
-gear 1.
+gear 2 (ib_fe: ADC front end, section 8.3).
 
 5.12 Polarization start
 -----------------------

@@ -95,15 +95,13 @@ agc_init[l]     16      unsigned Q4.12    gain of lane l
 ==============  ======  ================  ================================================================
 
 A gain of 1.0 maps the ADC full scale to the output full scale, that is, one
-ADC LSB to 2^(WD-6) output LSB. The reset target 0x3000 puts the output RMS
-at 3/16 of full scale. It leaves the forward FFT of the 448-point build, whose
-DFT-7 stage raises the RMS by sqrt(7)/2, without clipping on a dispersed
-16-QAM signal. At this target the equalizer input is about 4 squared level
-units, below the equalizer's own scale of 10, and the equalizer raises its
-LMS step by its step gear to suit (ib_eq: 2x2 butterfly equalizer,
-section 5.11). With dc_init and iq_init zero, agc_init = 0x1000 and
-all three loops frozen, the output is exactly the skewed input times
-2^(WD-6).
+ADC LSB to 2^(WD-6) output LSB. The reset target 0x2400 puts the output RMS
+at 9/64 of full scale. The reset gain preset 0x0900 (0.5625) gives the same
+RMS when the ADC RMS is 12 dB below the ADC full scale, which is the gain the
+loop settles at there. Section 8 gives the reasons for this level and the
+headroom it leaves in the forward FFT. With dc_init and iq_init zero,
+agc_init = 0x1000 and all three loops frozen, the output is exactly the
+skewed input times 2^(WD-6).
 
 2.2 Status
 ----------
@@ -436,3 +434,101 @@ table error of the block estimate, and the gear shift then averages the
 estimates of the following words. The loops settle with no error from the
 tables except the 0.4 percent of the gain target, and a gain bias below 0.2
 percent from the smoothed power at P = 32.
+
+8 Level and FFT headroom
+========================
+
+8.1 Output level
+----------------
+
+The output level is set for the forward FFT of the dispersion compensator,
+whose stages keep WD bits and clip at full scale. After dispersion the
+signal enters the FFT close to Gaussian, so a stage output with an RMS of
+sigma per real part reaches full scale at a rate set by 2^(WD-1) / sigma
+alone. At the reset level every stage of the forward FFT runs at 9/64 of full
+scale or less (full scale at 7.1 sigma) at every build, because the 448-point
+build drops two bits in its forward DFT-7 stage (ib_fft: fully parallel
+prime-factor FFT, section 3.5). Its forward output RMS is then sqrt(7)/4 of
+the input RMS.
+
+A target of 0x3000 with a gain preset of 1.0 clips the forward FFT. With
+the preset held at 12 dB ADC back-off the front-end output RMS is 1/4 of full
+scale, and the forward FFT clips 0.035 components per block at N = 64 and
+0.20 at N = 256, with the output peak 1.3 and 2.0 dB beyond full scale
+(``make fe-level FE_LEVEL_ARGS="--gain 0x1000 --target 0x3000"``). With a
+single bit dropped in the forward DFT-7 stage, the 448-point build raises that
+RMS by sqrt(7)/2 and clips about 10 components per block (``make fe-level``
+on that scaling). The target 0x3000 alone clips one component in 4,544 blocks at
+N = 64.
+
+8.2 Choice of the fix
+---------------------
+
+The level rests on two choices, and each covers what the other cannot:
+
+1. The forward DFT-7 stage drops two bits and the inverse one. The round trip
+   keeps its gain of 0.875, so the level at the compensator output follows
+   the front-end level as it would with one bit forward and two inverse.
+2. The reset target is 0x2400 at every build, 2.5 dB below 0x3000, and the
+   reset gain preset is the gain that the loop settles at with 12 dB ADC
+   back-off (0.5625, 5 dB below a gain of 1.0).
+
+A lower front-end level alone would have to be about 2.4 dB lower again at
+N = 448 than at the other builds. The equalizer input at that build would
+then drop to about 1.0 squared level units, where even the highest step
+gear leaves the LMS step at less than half of its value at the other builds. A
+change of the FFT scaling alone cannot help at N = 64 and 256, where every
+radix-4 stage already drops the single bit that its lane is built for.
+
+The cost in accuracy is small. The forward unit at N = 448 loses about
+5 dB of its own SNR and the inverse unit gains as much (ib_fft: fully
+parallel prime-factor FFT, section 6.2). The penalty of the CDC output SNR
+against double precision grows by about 0.01 dB at each build and stays
+below 0.03 dB (Test plan, section 3).
+
+8.3 Level at the equalizer
+--------------------------
+
+The equalizer measures its input power and raises its LMS step by the step
+gear (ib_eq: 2x2 butterfly equalizer, section 5.11), so its settings need
+not follow the front-end level. The input power at the reset target is listed
+below, with the gear it takes and the product of the power and the gear
+factor 2^GEAR, on which the LMS step depends. A target of 0x3000 takes gear 1
+at every build, and at N = 448 it sits 7 percent above the border of gear 2.
+
+=====  =====================  ====  ===============  ===============================
+N      Input power (level     GEAR  Power x 2^GEAR   Target 0x3000: power, GEAR,
+       units squared)                                power x 2^GEAR
+=====  =====================  ====  ===============  ===============================
+64     2.38                   2     9.5              4.23, 1, 8.5
+256    2.37                   2     9.5              4.22, 1, 8.4
+448    1.82                   2     7.3              3.24, 1, 6.5
+=====  =====================  ====  ===============  ===============================
+
+The step at the reset target is therefore about 12 percent larger than at
+0x3000, at every build. The powers are those of ``make fe-level`` (gain loop
+at its target, compensator with a pure-delay bank). The timing detector takes
+the phase of the timing tone and does not depend on the level.
+
+8.4 Headroom
+------------
+
+The headroom of the forward FFT at 12 dB ADC back-off is listed below. It was
+measured by ``make fe-level`` on four records of 16-QAM at Es/N0 = 25 dB per
+build, with the dispersion of the top-level chain tests (400, 2,000 and
+3,500 ps/nm), once with the gain held at the reset preset and once with the
+gain loop at the reset target. The margin is full scale over the largest
+magnitude of any real part before saturation, and the stage margin is the
+smallest over every stage, the DFT-7 stage included. The run fails if the
+forward FFT clips at the reset level.
+
+=====  ============  ======  ===================  ===================  ==========
+N      Gain          Blocks  Output margin (dB)   Worst stage (dB)     Clipped
+=====  ============  ======  ===================  ===================  ==========
+64     preset        4,544   +3.67                +2.33                0
+64     target        4,544   +3.68                +2.46                0
+256    preset        1,344   +2.96                +2.96                0
+256    target        1,344   +3.01                +3.01                0
+448    preset        1,024   +6.09                +6.09                0
+448    target        1,024   +6.12                +6.12                0
+=====  ============  ======  ===================  ===================  ==========

@@ -124,7 +124,7 @@ S7 = (200, 250, 111).
 ---------------
 
 The stage exists only at N7 = 7 and drops D0 = ``fft_drop(7, INVERSE, 0)``
-bits (1 forward, 2 inverse). Group g (g = 0 to N2 - 1) takes input ports
+bits (2 forward, 1 inverse). Group g (g = 0 to N2 - 1) takes input ports
 7g + n as x(n), n = 0 to 6, and writes its result X(k) to port 7g + k of the
 stage output.
 
@@ -196,13 +196,17 @@ N       M   Drops forward      Drops inverse      Forward gain   Round trip
 ======  ==  =================  =================  =============  =============
 64      3   0, 1, 1, 1         0, 1, 1, 1         1/8            1
 256     4   0, 1, 1, 1, 1      0, 1, 1, 1, 1      1/16           1
-448     3   1, 1, 1, 1         2, 1, 1, 1         1/16           0.875
+448     3   2, 1, 1, 1         1, 1, 1, 1         1/32           0.875
 ======  ==  =================  =================  =============  =============
 
 The first entry of each list is the DFT-7 stage, zero where it is absent. At
 N = 64 and 256 the output RMS equals the input RMS for a white input. At
-N = 448 the forward output RMS is sqrt(7)/2 of the input RMS and the inverse
-output RMS is sqrt(7)/4 of its input RMS.
+N = 448 the forward output RMS is sqrt(7)/4 of the input RMS and the inverse
+output RMS is sqrt(7)/2 of its input RMS. The forward DFT-7 stage drops the
+extra bit because its input comes straight from the front end, whose level
+is set for the forward transform, so every forward stage stays at or below
+the input RMS at every N. The headroom this leaves at the front-end reset
+level is given in ib_fe: ADC front end, section 8.4.
 
 4 Saturation count
 ==================
@@ -273,8 +277,8 @@ Source                                          Energy per real component
 ==============================================  =================================
 rounding with shift 1 (exact twiddles)          variance 1/16, mean +1/4
 rounding after a table twiddle or DFT-7 sum     variance 1/12, mean 0
-DFT-7 zero output, forward (D0 = 1)             variance 1/16, mean +1/4
-DFT-7 zero output, inverse (D0 = 2)             variance 5/64, mean +1/8
+DFT-7 zero output, inverse (D0 = 1)             variance 1/16, mean +1/4
+DFT-7 zero output, forward (D0 = 2)             variance 5/64, mean +1/8
 constant quantization                           y (w_q - w) for the block itself
 ==============================================  =================================
 
@@ -307,16 +311,16 @@ N    WD  WT  Direction   Measured (dB)  Predicted (dB)
 256  9   6   inverse     30.12          30.05
 256  11  9   forward     43.71          43.71
 256  11  9   inverse     43.93          43.94
-448  11  9   forward     46.33          46.28
-448  11  9   inverse     41.00          41.01
-448  9   6   forward     31.99          32.01
-448  14  12  inverse     59.20          59.04
+448  11  9   forward     41.09          41.09
+448  11  9   inverse     46.21          46.21
+448  9   6   forward     28.08          28.09
+448  14  12  inverse     64.36          64.42
 64   9   6   round trip  27.53          28.28
 64   14  12  round trip  59.17          60.00
 256  11  9   round trip  39.55          40.53
 ===  ==  ==  ==========  =============  ==============
 
-The inverse unit at N = 448 is about 5 dB below the forward one because it
+The forward unit at N = 448 is about 5 dB below the inverse one because it
 drops one more bit in the DFT-7 stage (section 3.5).
 
 6.3 Overload
