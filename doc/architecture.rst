@@ -571,8 +571,8 @@ width chosen is the smallest within that. The specification fixes the ADC at
 penalty of those values. Three widths have a floor set outside this chain:
 
 * WE takes the smallest width within the budget of the CDC output study at
-  N = 448 (``make we-study``), which measures 0.034 dB at 9 bits, 0.019 dB
-  at 10 bits and 0.015 dB at 12 bits.
+  N = 448 (``make we-study``), which measures 0.049 dB at 9 bits, 0.033 dB
+  at 10 bits and 0.022 dB at 12 bits.
 * W_SYM must give the phase search a grid unit of at least 64, which is
   10 bits with the 8.5 dB of headroom above the outer level.
 * W_LLR is the width of the LLR port.

@@ -104,12 +104,12 @@ with the worse polarization given in the following table.
 =====  ==========  ==========  ==========  ==========  ==========
 N      WE = 8      WE = 9      WE = 10     WE = 11     WE = 12
 =====  ==========  ==========  ==========  ==========  ==========
-64     0.036 dB    0.017 dB    0.012 dB    0.007 dB    0.007 dB
-256    0.037 dB    0.016 dB    0.014 dB    0.007 dB    0.007 dB
-448    0.050 dB    0.034 dB    0.019 dB    0.015 dB    0.015 dB
+64     0.076 dB    0.030 dB    0.020 dB    0.011 dB    0.011 dB
+256    0.060 dB    0.033 dB    0.023 dB    0.013 dB    0.013 dB
+448    0.089 dB    0.049 dB    0.033 dB    0.022 dB    0.022 dB
 =====  ==========  ==========  ==========  ==========  ==========
 
-WE = 10 keeps the penalty below 0.02 dB at every size. A width of 9 would
-save a bit in every equalizer multiplier, but it doubles the penalty at
-N = 448, and the widths behind the CDC output have not been studied against
-the chain budget yet, so the bit is kept until that study is done.
+WE = 10 keeps the penalty within 0.011 dB of WE = 12 at every size, and
+below 0.04 dB. A width of 9 would save a bit in every equalizer multiplier,
+but it adds 0.027 dB at N = 448 over WE = 12, more than the 0.02 dB that one
+width may cost (Architecture, section 11.3), so the bit is kept.
