@@ -517,8 +517,9 @@ The LMS step is proportional to the input power, and the front end sets that
 power by its gain target. The unit's scale of 64 per level unit puts a 16-QAM
 input at 10 squared level units, while the reset gain target of the front end
 gives about 2.4 at the equalizer input (1.8 at N = 448), which would slow both
-CMA and RDE by a factor of 4 to 5.5. The unit therefore measures its input power and raises the
-step by a power of two, the step gear, while the power is low.
+CMA and RDE by a factor of 4 to 5.5. The unit therefore measures its input
+power and raises the step by a power of two, the step gear, while the power
+is low.
 
 For word k the input power is formed from the on-time samples u_i(2n) of the
 four gradient lanes g = 0 to 3 (the samples that the centre tap multiplies),
