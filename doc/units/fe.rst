@@ -510,6 +510,13 @@ The step at the reset target is therefore about 12 percent larger than at
 at its target, compensator with a pure-delay bank). The timing detector takes
 the phase of the timing tone and does not depend on the level.
 
+The lower level still lengthens the acquisition at N = 256, where the lock
+grid takes a median of 687 words and at most 847, against 575 and 735 with
+the reset target at 0x3000 on the same design
+(``make test-top_lock_time_n256``, budget 1,170 words). At N = 448 the grid
+takes a median of 497 words and at most 545 (``make test-top_lock_time_n448``,
+budget 669 words).
+
 8.4 Headroom
 ------------
 
