@@ -514,13 +514,13 @@ The lower level still lengthens the acquisition at N = 64 and 256, with the
 grids below their budgets. Their lock times are given in the following table,
 against the same design with the reset target at 0x3000.
 
-=====  ==================  ======================  ======================  ===============
-N      Test                Median / worst (words)  Target 0x3000           Budget (words)
-=====  ==================  ======================  ======================  ===============
-64     top_lock_time       1,433 / 2,153           1,433 / 2,073           4,681
-256    top_lock_time_n256  687 / 847               575 / 735               1,170
-448    top_lock_time_n448  497 / 545               not run                 669
-=====  ==================  ======================  ======================  ===============
+=====  =======================  ======================  ======================  ===============
+N      Make target              Median / worst (words)  Target 0x3000           Budget (words)
+=====  =======================  ======================  ======================  ===============
+64     test-top_lock_time       1,433 / 2,153           1,433 / 2,073           4,681
+256    test-top_lock_time_n256  687 / 847               575 / 735               1,170
+448    test-top_lock_time_n448  497 / 545               not run                 669
+=====  =======================  ======================  ======================  ===============
 
 At N = 64 the SNR at the 2^17-symbol mark is more than 0.5 dB off its final
 value in 8 of 31 cases, against 6 at 0x3000, which the lock-time target
