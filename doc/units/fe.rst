@@ -523,8 +523,8 @@ N      Make target              Median / worst (words)  Target 0x3000           
 =====  =======================  ======================  ======================  ===============
 
 At N = 64 the SNR at the 2^17-symbol mark is more than 0.5 dB off its final
-value in 8 of 31 cases, against 6 at 0x3000, which the lock-time target
-does not allow in any case.
+value in 8 of 31 cases, against 6 at 0x3000. The lock-time target allows no
+such case, so that test remains a known failure.
 
 8.4 Headroom
 ------------
