@@ -161,9 +161,9 @@ below, in clocks. The FFT latencies are those of the FFT specification.
 ======  =====  ===========  ========  ===========  =======  =====  ==============
 N       osc    forward FFT  multiply  inverse FFT  discard  Total  With front end
 ======  =====  ===========  ========  ===========  =======  =====  ==============
-64      1      11           3         11           2        28     36
-256     1      14           3         14           2        34     42
-448     1      15           3         15           2        36     44
+64      1      11           3         11           3        29     37
+256     1      14           3         14           3        35     43
+448     1      15           3         15           3        37     45
 ======  =====  ===========  ========  ===========  =======  =====  ==============
 
 All are within the limit of 96 clocks from the ADC word to the CDC output.

@@ -74,12 +74,17 @@ always 0 when WD <= WE.
 3 Timing
 ========
 
-The latency is 2 clocks: one for the rounding and the clip flags, one for the
-clip count, which the data waits for. ``o_valid`` is ``i_valid`` delayed by 2
-clocks whatever the gaps, and ``o_side`` is ``i_side`` of the same block. The
-datapath reset clears the valid pipeline, so nothing that entered before or
-during reset leaves the unit. The data registers are loaded only with valid
-words and are not reset.
+The latency is 3 clocks: one that registers each kept sample as it arrives,
+one for the rounding and the clip flags, and one for the clip count, which the
+data waits for. ``o_valid`` is ``i_valid`` delayed by 3 clocks whatever the
+gaps, and ``o_side`` is ``i_side`` of the same block. The datapath reset
+clears the valid pipeline, so nothing that entered before or during reset
+leaves the unit. The data registers are loaded only with valid words and are
+not reset.
+
+The first register sits inside the rounding lane, so the path from the
+inverse FFT output into a lane carries no logic and synthesis leaves the
+whole period to the rounding behind it.
 
 4 Checks
 ========

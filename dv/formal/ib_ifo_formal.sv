@@ -58,27 +58,33 @@ module ib_ifo_formal
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Reference pipeline of two clocks
+  // Reference pipeline of three clocks
   // ---------------------------------------------------------------------------
   cd_t   [NPOL-1:0][N-1:0] block_r;
+  cd_t   [NPOL-1:0][N-1:0] round_block_r;
   cd_t   [NPOL-1:0][N-1:0] out_block_r;
   side_t                   side_r;
+  side_t                   round_side_r;
   side_t                   out_side_r;
-  logic  [     1:0]        valid_r;
+  logic  [     2:0]        valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[0], i_valid};
+      valid_r <= {valid_r[1:0], i_valid};
     end
     if (i_valid) begin
       block_r <= i_data;
       side_r  <= i_side;
     end
     if (valid_r[0]) begin
-      out_block_r <= block_r;
-      out_side_r  <= side_r;
+      round_block_r <= block_r;
+      round_side_r  <= side_r;
+    end
+    if (valid_r[1]) begin
+      out_block_r <= round_block_r;
+      out_side_r  <= round_side_r;
     end
   end
 
@@ -108,7 +114,7 @@ module ib_ifo_formal
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
-      p_valid : assert (o_valid == valid_r[1]);
+      p_valid : assert (o_valid == valid_r[2]);
       if (o_valid) begin
         p_kept : assert (&sample_ok);
         p_side : assert (o_side == out_side_r);

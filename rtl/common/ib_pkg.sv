@@ -115,7 +115,7 @@ package ib_pkg;
   localparam int LAT_OSC = 2;
   localparam int LAT_FFT = 16;
   localparam int LAT_CMUL = 3;
-  localparam int LAT_IFO = 2;
+  localparam int LAT_IFO = 3;
   localparam int LAT_TR = 14;
   localparam int LAT_EQ = 14;
   localparam int LAT_CFO = 10;

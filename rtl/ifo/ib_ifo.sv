@@ -21,7 +21,7 @@ module ib_ifo
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LATENCY = 2;
+  localparam int LATENCY = 3;
   localparam int NFLAG = 2 * NPOL * P;
 
   localparam logic signed [WE-1:0] E_MAX = {1'b0, {(WE - 1) {1'b1}}};
@@ -33,22 +33,30 @@ module ib_ifo
   // ---------------------------------------------------------------------------
   // Valid and side pipeline
   // ---------------------------------------------------------------------------
+  logic  kept_valid_r;
   logic  round_valid_r;
   logic  out_valid_r;
+  side_t kept_side_r;
   side_t round_side_r;
   side_t out_side_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      kept_valid_r  <= 1'b0;
       round_valid_r <= 1'b0;
       out_valid_r   <= 1'b0;
+      kept_side_r   <= '0;
       round_side_r  <= '0;
       out_side_r    <= '0;
     end else begin
-      round_valid_r <= i_valid;
+      kept_valid_r  <= i_valid;
+      round_valid_r <= kept_valid_r;
       out_valid_r   <= round_valid_r;
       if (i_valid) begin
-        round_side_r <= i_side;
+        kept_side_r <= i_side;
+      end
+      if (kept_valid_r) begin
+        round_side_r <= kept_side_r;
       end
       if (round_valid_r) begin
         out_side_r <= round_side_r;
@@ -66,11 +74,12 @@ module ib_ifo
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     for (genvar i = 0; i < P; i++) begin : g_sample
       ib_ifo_lane u_lane (
-        .i_clk (i_clk),
-        .i_load(i_valid),
-        .i_data(i_data[pol][N-P+i]),
-        .o_data(rounded[pol][i]),
-        .o_clip(clip[pol][i])
+        .i_clk       (i_clk),
+        .i_load      (i_valid),
+        .i_load_round(kept_valid_r),
+        .i_data      (i_data[pol][N-P+i]),
+        .o_data      (rounded[pol][i]),
+        .o_clip      (clip[pol][i])
       );
     end
   end
@@ -126,14 +135,18 @@ module ib_ifo
 
   // Kept samples in time order, each within half a step of its input
   cd_t [NPOL-1:0][N-1:0] in_data_r;
+  cd_t [NPOL-1:0][N-1:0] round_data_r;
   cd_t [NPOL-1:0][N-1:0] kept_data_r;
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       in_data_r <= i_data;
     end
+    if (kept_valid_r) begin
+      round_data_r <= in_data_r;
+    end
     if (round_valid_r) begin
-      kept_data_r <= in_data_r;
+      kept_data_r <= round_data_r;
     end
   end
 

@@ -7,6 +7,7 @@ module ib_ifo_lane
 (
   input  logic       i_clk,
   input  logic       i_load,
+  input  logic       i_load_round,
   input  cd_t        i_data,
   output ce_t        o_data,
   output logic [1:0] o_clip
@@ -16,6 +17,19 @@ module ib_ifo_lane
   // Parameters
   // ---------------------------------------------------------------------------
   localparam logic signed [WE-1:0] E_MAX = {1'b0, {(WE - 1) {1'b1}}};
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  // The kept sample is registered on arrival, so the path from the inverse
+  // transform output across the lane border carries no logic.
+  cd_t data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      data_r <= i_data;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Requantization
@@ -37,8 +51,8 @@ module ib_ifo_lane
     logic                            over_im;
 
     // Rounding can only push the value past the top, never below the bottom
-    assign sum_re   = W_ROUND'(i_data.re) + HALF;
-    assign sum_im   = W_ROUND'(i_data.im) + HALF;
+    assign sum_re   = W_ROUND'(data_r.re) + HALF;
+    assign sum_im   = W_ROUND'(data_r.im) + HALF;
     assign shift_re = (W_ROUND - SHIFT)'(sum_re >>> SHIFT);
     assign shift_im = (W_ROUND - SHIFT)'(sum_im >>> SHIFT);
     assign over_re  = shift_re > (W_ROUND - SHIFT)'(E_MAX);
@@ -51,22 +65,22 @@ module ib_ifo_lane
     end
   end else if (WD == WE) begin : g_pass
     always_comb begin
-      result.re = i_data.re;
-      result.im = i_data.im;
+      result.re = data_r.re;
+      result.im = data_r.im;
       clip      = '0;
     end
   end else begin : g_widen
     localparam int SHIFT = WE - WD;
 
     always_comb begin
-      result.re = WE'(i_data.re) <<< SHIFT;
-      result.im = WE'(i_data.im) <<< SHIFT;
+      result.re = WE'(data_r.re) <<< SHIFT;
+      result.im = WE'(data_r.im) <<< SHIFT;
       clip      = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load) begin
+    if (i_load_round) begin
       o_data <= result;
       o_clip <= clip;
     end
@@ -95,27 +109,27 @@ module ib_ifo_lane
     return (value > REF_MAX) ? REF_MAX : ((value < REF_MIN) ? REF_MIN : value);
   endfunction
 
-  // Saturated one clock after the load, never wrapped
+  // Saturated one clock after the rounding load, never wrapped
   a_requant :
-  assert property (@(posedge i_clk) i_load && !$isunknown(
-      i_data
+  assert property (@(posedge i_clk) i_load_round && !$isunknown(
+      data_r
   ) |=> ref_t'(o_data.re) == limit(
-      exact($past(i_data.re))
+      exact($past(data_r.re))
   ) && ref_t'(o_data.im) == limit(
-      exact($past(i_data.im))
+      exact($past(data_r.im))
   ));
 
   a_clip :
-  assert property (@(posedge i_clk) i_load && !$isunknown(
-      i_data
+  assert property (@(posedge i_clk) i_load_round && !$isunknown(
+      data_r
   ) |=> o_clip[0] == (limit(
-      exact($past(i_data.re))
+      exact($past(data_r.re))
   ) != exact(
-      $past(i_data.re)
+      $past(data_r.re)
   )) && o_clip[1] == (limit(
-      exact($past(i_data.im))
+      exact($past(data_r.im))
   ) != exact(
-      $past(i_data.im)
+      $past(data_r.im)
   )));
 `endif
 
