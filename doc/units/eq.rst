@@ -237,25 +237,29 @@ clock t from the clock after t.
 
 Each valid word yields one gradient per tap. It is formed from the output
 symbols of G_LMS = S / 7 gradient lanes of the word (4, 16 and 28 at N = 64,
-256 and 448) and is applied to all taps at clock t_k + 10, so the update
-delay is 10 clocks, which is 10 words at full duty and fewer with gaps. A
-word whose gradient is applied is said to update the taps. The steps and the
-clock at which each result of word k is registered are given in the
-following table.
+256 and 448) and is applied to all taps at clock t_k + 11, so the update delay
+is 11 clocks, which is 11 words at full duty and fewer with gaps. Note that
+this is one word more than the loop delay of at most 10 words that the
+architecture description allows (section 4.8). The extra clock is the register
+of the filter sum ahead of the saturation (section 6.1), which the slow-corner
+clock needs at N = 448. A word whose gradient is applied is said to update the
+taps. The steps and the clock at which each result of word k is registered are
+given in the following table.
 
 =============  ================================================================
 Clock          Step
 =============  ================================================================
 t_k + 1        gradient lanes selected, their samples registered
-t_k + 4        output symbols of the word (lane result), symbols of the gradient
+t_k + 4        filter sums of the word, shifted
+t_k + 5        output symbols of the word (lane result), symbols of the gradient
                lanes selected from the lane outputs
-t_k + 5        squared magnitudes, products y conj(u)
-t_k + 6        error factors d, input power of each lane, mode and gear of the
+t_k + 6        squared magnitudes, products y conj(u)
+t_k + 7        error factors d, input power of each lane, mode and gear of the
                word fixed
-t_k + 7        gradient terms d q, squared RDE factors, input power sum
-t_k + 8        first adder stage of the gradient, word powers
-t_k + 9        gradient sums, power averages
-t_k + 10       tap update, switch decision, ``cma_met``
+t_k + 8        gradient terms d q, squared RDE factors, input power sum
+t_k + 9        first adder stage of the gradient, word powers
+t_k + 10       gradient sums, power averages
+t_k + 11       tap update, switch decision, ``cma_met``
 =============  ================================================================
 
 5.2 Gradient lanes
@@ -295,7 +299,7 @@ for the error power of section 5.8.
 5.4 Error mode
 --------------
 
-The error mode of word k is fixed at clock t_k + 6 from the settings and the
+The error mode of word k is fixed at clock t_k + 7 from the settings and the
 switch state held at that clock, as given in the following table.
 
 =============  ====================  ===========================
@@ -336,8 +340,8 @@ level units and the meaning of MU do not depend on the symbol width. A word ther
 sqrt(G_LMS / 4) times as much as at N = 64 (2 at N = 256 and 1.75 at
 N = 448). The gradient noise of one word stays about the same at every N,
 and acquisition takes fewer words at the larger sizes. The step does not
-grow in proportion to G_LMS because the update delay of 10 words bounds it.
-Real and imaginary parts of the tap held at clock t_k + 10 are updated
+grow in proportion to G_LMS because the update delay of 11 words bounds it.
+Real and imaginary parts of the tap held at clock t_k + 11 are updated
 separately as
 
 .. code-block:: text
@@ -349,7 +353,7 @@ toward zero. The leakage never raises the magnitude of a tap, and a tap that
 would leave the 16-bit range is clipped to it. All of G and delta are exact
 integers, so no intermediate value is rounded other than by these formulas.
 
-Word k updates the taps at clock t_k + 10 if all of the following hold at
+Word k updates the taps at clock t_k + 11 if all of the following hold at
 that clock:
 
 * no event of a higher priority in the table of section 4.2 applies,
@@ -435,7 +439,7 @@ high for exactly the one clock in which the new Y row first shows on
 --------------------------
 
 Each kept word adds to the power averages of both polarizations at clock
-t_k + 9, from the four gradient lanes g = 0 to 3 (lanes a_k, a_k + 7,
+t_k + 10, from the four gradient lanes g = 0 to 3 (lanes a_k, a_k + 7,
 a_k + 14, a_k + 21), whatever the error mode:
 
 .. code-block:: text
@@ -450,7 +454,7 @@ and saturate_u clips to 0 to 65535. x_sig is the mean squared magnitude in
 Q8.8 and cannot exceed 32768. x_err is the mean of dR^2 / 4 in Q8.8, with dR
 in squared level units. Both accumulators A stay below 2^20 with no
 saturation. ``o_sts.sig_pow[p]`` and ``o_sts.err_pow[p]`` show pow for
-polarization p (0 X, 1 Y) as registered at clock t_k + 9.
+polarization p (0 X, 1 Y) as registered at clock t_k + 10.
 
 Note that the error power separates a mixed output from a separated one
 only weakly, because the radii of a mixed output fall between the three
@@ -466,8 +470,8 @@ high SNR. At a lower SNR the switch comes from EQ_SWITCH.WORDS.
 ---------------
 
 The switch state is CMA or RDE. It is CMA after the datapath reset and
-changes only at clock t_k + 10 of a kept word k or on an ``i_acq`` pulse, as
-follows. A kept word at clock t_k + 10 first updates two counters and then
+changes only at clock t_k + 11 of a kept word k or on an ``i_acq`` pulse, as
+follows. A kept word at clock t_k + 11 first updates two counters and then
 the state:
 
 * the age count (0 to 64, saturating) counts kept words since the last start,
@@ -477,7 +481,7 @@ the state:
 The error condition holds when the age count is 64, the signal power of both
 polarizations is at least the floor F = R1 - floor(R1 / 4), with R1 the
 unsigned value of EQ_RDE_R01.R1, and the error power of both polarizations
-is below EQ_SWITCH.ERR. The powers are those held at clock t_k + 10. At the
+is below EQ_SWITCH.ERR. The powers are those held at clock t_k + 11. At the
 reset radii F is 0x0780 (7.5), three quarters of the mean power of 16-QAM.
 The separation level of section 5.13 does not take part, because it does
 not see intersymbol interference or crosstalk at a lag other than zero.
@@ -486,7 +490,7 @@ its eye is still closed, and RDE started on it can settle at a fraction of
 the signal power. The switch condition holds in state CMA when the error
 condition holds or the CMA word count has reached EQ_SWITCH.WORDS, so a
 WORDS of 0 switches on the first kept word. When it holds the state becomes
-RDE, and ``o_sts.cma_met`` is registered high at clock t_k + 10 for one
+RDE, and ``o_sts.cma_met`` is registered high at clock t_k + 11 for one
 cycle. It therefore pulses once
 after each start, whatever EQ_CTRL.MODE forces, and the CFO estimator uses
 it to restart its averaging.
@@ -530,7 +534,7 @@ both input polarizations i, in integer units:
 
 which is the mean squared magnitude of these eight samples in Q8.8 squared
 level units (at most 32768). Every valid word that entered with
-``i_acq.eq_run`` at 1 adds to the average at clock t_k + 9, whether it is
+``i_acq.eq_run`` at 1 adds to the average at clock t_k + 10, whether it is
 discarded or not, and a word that entered with eq_run at 0 adds nothing and
 is not counted. The gear is therefore formed only from words that the
 acquisition releases to the equalizer, which follow the front-end gain
@@ -546,11 +550,11 @@ The first 16 words are the first 16 counted words. The datapath reset sets
 A_in and the word count to zero. A restart, a lock
 loss, a new epoch and a singularity recovery leave them alone, because the
 input power belongs to the channel and not to the taps. The gear of word k is
-fixed at clock t_k + 6 from the average held in that clock, as given in the
+fixed at clock t_k + 7 from the average held in that clock, as given in the
 following table, and travels with the word to its update.
 
 ====================================================  =====
-Average held at clock t_k + 6                         GEAR
+Average held at clock t_k + 7                         GEAR
 ====================================================  =====
 fewer than 16 words averaged                          0
 P_in >= 0x0600 (6.0)                                  0
@@ -591,7 +595,7 @@ pending estimate. While an estimate is pending no word updates the taps and
 no recovery takes place.
 
 Each kept word k that entered with ``i_acq.eq_run`` at 1 adds at clock
-t_k + 10, while the estimate is pending and fewer than W_EST words have been
+t_k + 11, while the estimate is pending and fewer than W_EST words have been
 added, the moments of the on-time samples u_X(2n) and u_Y(2n) of all G_LMS
 gradient lanes (the samples that the centre tap multiplies, as in section
 5.11). With xr, xi, yr and yi the
@@ -650,7 +654,7 @@ outputs at any SNR and any residual intersymbol interference, negative for
 a mix (-0.34 for 16-QAM at 45 degrees) and positive for a singular pair. It
 is measured on the outputs only, so it works with frozen or loaded taps.
 
-Each kept word k adds at clock t_k + 10, from the squared magnitudes p_X and
+Each kept word k adds at clock t_k + 11, from the squared magnitudes p_X and
 p_Y of section 5.8 of all G_LMS gradient lanes:
 
 .. code-block:: text
@@ -693,8 +697,8 @@ added again.
 6.1 Latency
 -----------
 
-The latency is 6 clocks at every EQ_TAPS and N, within the budget LAT_EQ of
-14. ``o_valid`` is ``i_valid`` delayed by 6 clocks, and ``o_side`` is the
+The latency is 7 clocks at every EQ_TAPS and N, within the budget LAT_EQ of
+14. ``o_valid`` is ``i_valid`` delayed by 7 clocks, and ``o_side`` is the
 sideband of the same word. The pipeline stages of the filter are listed
 below.
 
@@ -705,13 +709,17 @@ Clock  Stage
 2      real products, 10-bit operand by 10-bit sample
 3      sums of groups of eight leaves (three adder levels)
 4      sums of groups of eight group sums
-5      last addition, shift, saturation
-6      clip count and output register
+5      last addition and shift
+6      saturation, symbol select of the gradient lanes
+7      clip count and output register
 =====  ==================================================================
 
 The rounding offset 2^(SHIFT_EQ - 1) enters the tree as one more leaf. Each
 real output has 4 EQ_TAPS + 1 leaves, at most 85, so two group stages leave
-at most two terms for the last addition.
+at most two terms for the last addition. The shifted sum is registered in
+the lane, so the saturation and the symbol select of the gradient lanes,
+which cross the borders of both lane modules, start from a register of their
+own.
 
 6.2 Adaptation stages
 ---------------------
@@ -734,13 +742,13 @@ products, adds them in three stages, forms the squares and scaled energies
 in one multiplier stage, the sum of squares in one adder stage and the
 product of the energies in one more multiplier stage, and compares in a
 stage of its own, and the result of the check is registered before the
-recovery. The start estimate forms the sample products at t_k + 5, the
-Stokes components at t_k + 6, their products at t_k + 7, the lane sums at
-t_k + 8 and t_k + 9 and adds them at t_k + 10, and it selects the operands of
+recovery. The start estimate forms the sample products at t_k + 6, the
+Stokes components at t_k + 7, their products at t_k + 8, the lane sums at
+t_k + 9 and t_k + 10 and adds them at t_k + 11, and it selects the operands of
 one cost per clock, adds them in the next stage and compares in the one
 after. The separation statistic forms its lane
-products at t_k + 7, the lane sums at t_k + 8 and t_k + 9, the averages at
-t_k + 10, and the test in four stages, with SEP P formed from two 16 by 16
+products at t_k + 8, the lane sums at t_k + 9 and t_k + 10, the averages at
+t_k + 11, and the test in four stages, with SEP P formed from two 16 by 16
 products.
 
 7 Status
@@ -751,7 +759,7 @@ The fields of ``o_sts`` are given in the following table.
 ============  =======  =================================================================
 Field         Width    Meaning
 ============  =======  =================================================================
-mode          2        error mode a word at clock t_k + 6 would take now, 1 CMA, 2 RDE
+mode          2        error mode a word at clock t_k + 7 would take now, 1 CMA, 2 RDE
 singular      1        pulse, the Y row was rewritten by a singularity recovery
 cma_met       1        pulse, switch condition met after a start (section 5.9)
 sep           1        level, outputs separated for the CFO estimate (section 5.13)

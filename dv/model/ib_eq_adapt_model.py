@@ -37,10 +37,10 @@ POWER_SHIFT = 2 * LOG2_SYM_UNIT - 6
 SEP_SHIFT = 2 * LOG2_SYM_UNIT - 4
 SEP_Q_MAX = 2 ** (2 * W_SYM - 1 - SEP_SHIFT) - 1  # q saturates at 11 bits
 LMS_BASE = 13 - (8 - LOG2_SYM_UNIT)
-LATENCY = 6
-UPDATE_AT = 10
-POWER_AT = 9
-MODE_AT = 6
+LATENCY = 7
+UPDATE_AT = 11
+POWER_AT = 10
+MODE_AT = 7
 AGE_MAX = 64
 IN_WORDS = 16
 GEAR_LOW = (0x0600, 0x0300)
@@ -371,23 +371,23 @@ class EqAdapt:
         new_epoch = bool(inp.valid and inp.side_epoch != self.epoch)
         restart = bool(inp.restart)
         start = restart or bool(inp.lock_loss)
-        w6 = self.words.get(t - MODE_AT)
-        w9 = self.words.get(t - POWER_AT)
-        w10 = self.words.get(t - UPDATE_AT)
+        w_mode = self.words.get(t - MODE_AT)
+        w_power = self.words.get(t - POWER_AT)
+        w_update = self.words.get(t - UPDATE_AT)
         held_pow = self.powers()
         held_state = self.state
         held_gear = self.gear()
 
-        # Error mode and factors, fixed at t_k + 6
-        if w6 is not None:
+        # Error mode and factors, fixed at t_k + 7
+        if w_mode is not None:
             if cfg.mode == 1:
-                w6.mode = CMA
+                w_mode.mode = CMA
             elif cfg.mode == 2:
-                w6.mode = RDE
+                w_mode.mode = RDE
             else:
-                w6.mode = held_state
-            w6.gear = held_gear
-            w6.d, w6.d_rde, w6.p = self.error_factors(w6.y[:, w6.lanes], w6.mode)
+                w_mode.mode = held_state
+            w_mode.gear = held_gear
+            w_mode.d, w_mode.d_rde, w_mode.p = self.error_factors(w_mode.y[:, w_mode.lanes], w_mode.mode)
 
         # Chosen start due from c + 12, at the first clock without a restart
         # or a new epoch
@@ -402,8 +402,8 @@ class EqAdapt:
         recovery = (bool(due) and due[0][1] and not due[0][2] and not restart and not new_epoch
                     and not write_start and not cfg.freeze and inp.run and not self.est_pending)
 
-        # Update due at t_k + 10
-        update = (w10 is not None and not w10.discarded and not restart and not new_epoch
+        # Update due at t_k + 11
+        update = (w_update is not None and not w_update.discarded and not restart and not new_epoch
                   and not write_start and not recovery and not cfg.freeze and inp.run
                   and not self.est_pending)
 
@@ -423,7 +423,7 @@ class EqAdapt:
             self.recover()
             self.singular_pulse = 1
         elif update:
-            dr, di = self.delta(w10)
+            dr, di = self.delta(w_update)
             leak_r = trunc_shift(self.wr, cfg.leak) if cfg.leak else 0
             leak_i = trunc_shift(self.wi, cfg.leak) if cfg.leak else 0
             self.wr = saturate(self.wr - leak_r - dr, W_TAP)
@@ -439,11 +439,11 @@ class EqAdapt:
             for ch in self.checks:
                 if ch[0] + 1 <= t <= ch[0] + self.sing_lat - 1:
                     ch[2] = True
-        kept10 = w10 is not None and not w10.discarded and not event
+        kept_update = w_update is not None and not w_update.discarded and not event
 
-        # Start estimate at t_k + 10
-        if kept10 and w10.run and self.est_pending and self.est_words < self.w_est:
-            on_time = w10.uq[:, :, self.c]
+        # Start estimate at t_k + 11
+        if kept_update and w_update.run and self.est_pending and self.est_words < self.w_est:
+            on_time = w_update.uq[:, :, self.c]
             xr = np.real(on_time[0]).astype(np.int64)
             xi = np.imag(on_time[0]).astype(np.int64)
             yr = np.real(on_time[1]).astype(np.int64)
@@ -456,13 +456,13 @@ class EqAdapt:
             if self.est_words == self.w_est:
                 self.est_done = t
 
-        # Separation averages at t_k + 10. The pipe holds the tests of the
+        # Separation averages at t_k + 11. The pipe holds the tests of the
         # averages of the last four clocks, and its head is the level shown.
         self.sep_pipe = self.sep_pipe[1:] + [self.sep_level()]
         if start or new_load or write_start or recovery:
             self.sep_reset()
-        elif kept10:
-            q = np.minimum(w10.p >> SEP_SHIFT, SEP_Q_MAX)
+        elif kept_update:
+            q = np.minimum(w_update.p >> SEP_SHIFT, SEP_Q_MAX)
             x = np.array([np.sum(q[0]), np.sum(q[1]), np.sum(q[0] * q[1])], dtype=np.int64)
             if self.sep_words < self.w_est:
                 self.sep_acc += x
@@ -470,18 +470,18 @@ class EqAdapt:
             else:
                 self.sep_acc += x - self.sep_acc // self.w_est
 
-        # Power averages at t_k + 9
-        if w9 is not None and not w9.discarded and not start:
-            p4 = w9.p[:, :4]
+        # Power averages at t_k + 10
+        if w_power is not None and not w_power.discarded and not start:
+            p4 = w_power.p[:, :4]
             x_sig = np.sum(p4, axis=1) >> POWER_SHIFT
-            x_err = np.minimum(np.sum(w9.d_rde[:, :4].astype(np.int64) ** 2, axis=1) >> 12, 65535)
+            x_err = np.minimum(np.sum(w_power.d_rde[:, :4].astype(np.int64) ** 2, axis=1) >> 12, 65535)
             self.acc[0] = self.acc[0] + x_sig - (self.acc[0] >> 4)
             self.acc[1] = self.acc[1] + x_err - (self.acc[1] >> 4)
 
-        # Input power at t_k + 9 from every valid word that entered with the
+        # Input power at t_k + 10 from every valid word that entered with the
         # run bit set, discarded or not
-        if w9 is not None and w9.run:
-            on_time = w9.uq[:, :4, self.c]
+        if w_power is not None and w_power.run:
+            on_time = w_power.uq[:, :4, self.c]
             x_in = int(np.sum(np.real(on_time).astype(np.int64) ** 2 + np.imag(on_time).astype(np.int64) ** 2)) >> 7
             if self.in_words < IN_WORDS:
                 self.acc_in += x_in
@@ -489,8 +489,8 @@ class EqAdapt:
             else:
                 self.acc_in += x_in - (self.acc_in >> 4)
 
-        # Counters and switch at t_k + 10
-        if kept10 and not start:
+        # Counters and switch at t_k + 11
+        if kept_update and not start:
             self.age = min(self.age + 1, AGE_MAX)
             if update and self.state == CMA:
                 self.cma_words = min(self.cma_words + 1, 0xFFFF)

@@ -134,7 +134,7 @@ class LoopConfig:
     rde_r2: tuple = RDE_R2
     sing_k: int = 6
     sing_thr: float = 0.5
-    lms_delay: int = 10
+    lms_delay: int = 11
     # Step gear from the input power, and the signal power that the switch
     # on the error power needs (R1 - R1 / 4)
     step_gear: bool = True

@@ -25,7 +25,7 @@ satword_t out_sat;
 
 `ifdef IB_SYM_EQ
 
-localparam int LATENCY = 6;
+localparam int LATENCY = 7;
 localparam int W_TABLE = $bits(eq_taps_t);
 
 ce_t      [NPOL-1:0][S-1:0][1:0] data = '0;

@@ -30,7 +30,7 @@ module ib_eq
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 7;
   localparam int CENTRE = (EQ_TAPS - 1) / 2;
   localparam int DELAY = (EQ_TAPS - 1) / 4;  // symbols
   localparam int SPAN = CENTRE + 1;  // symbols
@@ -39,7 +39,7 @@ module ib_eq
   localparam int TAIL = 2 * DELAY + CENTRE;  // past samples read
   localparam int WINDOW = TAIL + WORD;
   localparam int NFLAG = 2 * NPOL * S;
-  localparam int NSTAGE = 10;  // through the tap update
+  localparam int NSTAGE = 11;  // through the tap update
   localparam int NGRAD = G_LMS;
   localparam int GRAD_SPAN = EQ_TAPS + 12;  // samples a gradient lane can read
   localparam int W_ERR = 16;  // error factor, Q8.8
@@ -165,6 +165,7 @@ module ib_eq
       .i_load_product(valid_r[0]),
       .i_load_group  (valid_r[1]),
       .i_load_block  (valid_r[2]),
+      .i_load_sum    (valid_r[3]),
       .i_samples_nxt (samples_nxt),
       .i_operands    (lane_operands),
       .o_data        (lane_data),
@@ -174,7 +175,7 @@ module ib_eq
 
   // Lane results
   always_ff @(posedge i_clk) begin
-    if (valid_r[3]) begin
+    if (valid_r[4]) begin
       result <= lane_result;
       clip   <= lane_clip;
     end
@@ -216,10 +217,10 @@ module ib_eq
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_load_select (valid_r[0]),
-      .i_load_hold   (valid_r[3:1]),
-      .i_load_product(valid_r[4]),
-      .i_load_error  (valid_r[5]),
-      .i_load_term   (valid_r[6]),
+      .i_load_hold   (valid_r[4:1]),
+      .i_load_product(valid_r[5]),
+      .i_load_error  (valid_r[6]),
+      .i_load_term   (valid_r[7]),
       .i_start       (start),
       .i_window      (grad_window),
       .i_symbols     (grad_symbols),

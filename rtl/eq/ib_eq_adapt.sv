@@ -9,7 +9,7 @@ module ib_eq_adapt
   parameter int TAPS   = 15,
   parameter int NGRAD  = 4,
   parameter int W_ERR  = 16,
-  parameter int NSTAGE = 10
+  parameter int NSTAGE = 11
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -61,7 +61,7 @@ module ib_eq_adapt
   localparam int NLAG = TAPS;
   localparam int SING_LAT = 9 + NLAG;
   localparam int W_BUSY = $clog2(NLAG);
-  localparam int UPD_LAT = 10;
+  localparam int UPD_LAT = 11;
   localparam int W_OFFSET = 2 * W_SYM + 2;
   localparam int W_SPLIT = 2 * W_SYM;
 
@@ -220,7 +220,7 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Error mode
   // ---------------------------------------------------------------------------
-  // Error mode and step gear travel with their word from stage 6 to 9
+  // Error mode and step gear travel with their word from stage 7 to 10
   typedef struct packed {
     logic       rde;
     logic [1:0] gear;
@@ -229,7 +229,7 @@ module ib_eq_adapt
   logic             state_rde;
   logic             rde_now;
   logic       [1:0] gear_now;
-  word_mode_t       mode_word_r[6:9];
+  word_mode_t       mode_word_r[7:10];
 
   always_comb begin
     case (cfg_r.mode)
@@ -241,14 +241,14 @@ module ib_eq_adapt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int j = 6; j <= 9; j++) begin
+      for (int j = 7; j <= 10; j++) begin
         mode_word_r[j] <= '0;
       end
     end else begin
-      if (i_stage[5]) mode_word_r[6] <= '{rde: rde_now, gear: gear_now};
-      if (i_stage[6]) mode_word_r[7] <= mode_word_r[6];
+      if (i_stage[6]) mode_word_r[7] <= '{rde: rde_now, gear: gear_now};
       if (i_stage[7]) mode_word_r[8] <= mode_word_r[7];
       if (i_stage[8]) mode_word_r[9] <= mode_word_r[8];
+      if (i_stage[9]) mode_word_r[10] <= mode_word_r[9];
     end
   end
 
@@ -266,10 +266,10 @@ module ib_eq_adapt
   grad_t       grad_nxt     [NFILTER][TAPS][2];
   grad_t       grad_r       [NFILTER][TAPS][2];
 
-  assign shift_group  = 6'(mode_word_r[7].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1)
-                      - 6'(mode_word_r[7].gear);
-  assign shift_update = 6'(mode_word_r[9].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS)
-                      - 6'(mode_word_r[9].gear);
+  assign shift_group  = 6'(mode_word_r[8].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS - 1)
+                      - 6'(mode_word_r[8].gear);
+  assign shift_update = 6'(mode_word_r[10].rde ? cfg_r.mu_rde : cfg_r.mu_cma) + 6'(SHIFT_LMS)
+                      - 6'(mode_word_r[10].gear);
   assign half = W_GRAD'(1) <<< shift_group;
 
   always_comb begin
@@ -298,7 +298,7 @@ module ib_eq_adapt
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_stage[7]) begin
+    if (i_stage[8]) begin
       group_r <= group_nxt;
     end
   end
@@ -315,7 +315,7 @@ module ib_eq_adapt
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_stage[8]) begin
+    if (i_stage[9]) begin
       grad_r <= grad_nxt;
     end
   end
@@ -524,7 +524,7 @@ module ib_eq_adapt
   ) u_start (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
-    .i_load   (i_stage[8:4]),
+    .i_load   (i_stage[9:5]),
     .i_on_time(i_on_time),
     .i_clear  (start_clear),
     .i_add    (start_add),
@@ -543,7 +543,7 @@ module ib_eq_adapt
   ) u_sep (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_load     (i_stage[8:6]),
+    .i_load     (i_stage[9:7]),
     .i_power    (i_power),
     .i_clear    (rewrite || lock_loss),
     .i_add      (kept),
@@ -606,7 +606,7 @@ module ib_eq_adapt
   end
 
   logic unused_input;
-  assign unused_input = ^{i_acq.lock, i_acq.run, i_acq.cfo_run, i_stage[NSTAGE-1], i_stage[3:0]};
+  assign unused_input = ^{i_acq.lock, i_acq.run, i_acq.cfo_run, i_stage[NSTAGE-1], i_stage[4:0]};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -618,9 +618,11 @@ module ib_eq_adapt
   logic                                operand_ok;
   logic signed [ W_TAP_OP:0]           expected_operand;
   tap_t        [NFILTER-1:0][TAPS-1:0] taps_flat;
+  logic        [UPD_LAT-1:0]           entered_r;
 
   always_ff @(posedge i_clk) begin
     out_of_reset_r <= {out_of_reset_r[UPD_LAT-1:0], i_rst_n};
+    entered_r      <= {entered_r[UPD_LAT-2:0], i_valid};
   end
 
   // Operand from the kept bits plus the first dropped bit, with the one
@@ -671,9 +673,7 @@ module ib_eq_adapt
   // An update comes from a valid word that entered UPD_LAT clocks before
   a_update_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (&out_of_reset_r) && update_fire |-> $past(
-      i_valid, UPD_LAT
-  ));
+    (&out_of_reset_r) && update_fire |-> entered_r[UPD_LAT-1]);
 
   // Taps change only by a load, a restart, the chosen start, a recovery or
   // an update
@@ -727,7 +727,7 @@ module ib_eq_adapt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(taps_flat));
 
   a_gear_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_word_r[9].gear <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_word_r[10].gear <= 2'd2);
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ module ib_eq_grad_lane
 
   // Stage loads
   input logic       i_load_select,
-  input logic [2:0] i_load_hold,
+  input logic [3:0] i_load_hold,
   input logic       i_load_product,
   input logic       i_load_error,
   input logic       i_load_term,
@@ -70,8 +70,8 @@ module ib_eq_grad_lane
   // ---------------------------------------------------------------------------
   // Candidate a reads window index 2a + CENTRE - t for tap t.
   ce_t        select_nxt[NPOL] [TAPS];
-  ce_t        sample_r  [   4] [NPOL] [TAPS];
-  logic [2:0] start_r   [   3];
+  ce_t        sample_r  [   5] [NPOL] [TAPS];
+  logic [2:0] start_r   [   4];
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -91,12 +91,12 @@ module ib_eq_grad_lane
       sample_r[0] <= select_nxt;
       start_r[0]  <= i_start;
     end
-    for (int h = 0; h < 3; h++) begin
+    for (int h = 0; h < 4; h++) begin
       if (i_load_hold[h]) begin
         sample_r[h+1] <= sample_r[h];
       end
     end
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < 3; h++) begin
       if (i_load_hold[h]) begin
         start_r[h+1] <= start_r[h];
       end
@@ -116,7 +116,7 @@ module ib_eq_grad_lane
     for (int o = 0; o < NPOL; o++) begin
       symbol_nxt[o] = i_symbols[0][o];
       for (int a = 1; a < 7; a++) begin
-        if (start_r[2] == 3'(a)) begin
+        if (start_r[3] == 3'(a)) begin
           symbol_nxt[o] = i_symbols[a][o];
         end
       end
@@ -124,7 +124,7 @@ module ib_eq_grad_lane
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load_hold[2]) begin
+    if (i_load_hold[3]) begin
       symbol_r <= symbol_nxt;
     end
   end
@@ -143,10 +143,10 @@ module ib_eq_grad_lane
       square_nxt[o][1] = W_P'(symbol_r[o].im) * W_P'(symbol_r[o].im);
       for (int i = 0; i < NPOL; i++) begin
         for (int t = 0; t < TAPS; t++) begin
-          yu_nxt[o][i][t][PART_RR] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[3][i][t].re);
-          yu_nxt[o][i][t][PART_II] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[3][i][t].im);
-          yu_nxt[o][i][t][PART_IR] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[3][i][t].re);
-          yu_nxt[o][i][t][PART_RI] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[3][i][t].im);
+          yu_nxt[o][i][t][PART_RR] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[4][i][t].re);
+          yu_nxt[o][i][t][PART_II] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[4][i][t].im);
+          yu_nxt[o][i][t][PART_IR] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[4][i][t].re);
+          yu_nxt[o][i][t][PART_RI] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[4][i][t].im);
         end
       end
     end
@@ -166,8 +166,8 @@ module ib_eq_grad_lane
 
   always_comb begin
     for (int i = 0; i < NPOL; i++) begin
-      in_square_nxt[i] = W_USQ'(sample_r[3][i][CENTRE].re) * W_USQ'(sample_r[3][i][CENTRE].re)
-                       + W_USQ'(sample_r[3][i][CENTRE].im) * W_USQ'(sample_r[3][i][CENTRE].im);
+      in_square_nxt[i] = W_USQ'(sample_r[4][i][CENTRE].re) * W_USQ'(sample_r[4][i][CENTRE].re)
+                       + W_USQ'(sample_r[4][i][CENTRE].im) * W_USQ'(sample_r[4][i][CENTRE].im);
     end
   end
 
@@ -184,7 +184,7 @@ module ib_eq_grad_lane
 
   always_comb begin
     for (int i = 0; i < NPOL; i++) begin
-      o_on_time[i] = sample_r[3][i][CENTRE];
+      o_on_time[i] = sample_r[4][i][CENTRE];
     end
   end
 

@@ -11,6 +11,7 @@ module ib_eq_lane
   input logic i_load_product,
   input logic i_load_group,
   input logic i_load_block,
+  input logic i_load_sum,
 
   // Sample under tap t of each input polarization on the next clock, and
   // the filter operands
@@ -165,14 +166,11 @@ module ib_eq_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Final sum, shift and saturate
+  // Final sum and shift
   // ---------------------------------------------------------------------------
-  acc_t                           total  [NOUT];
-  logic signed [W_SHIFT-1:0]      shifted[NOUT];
-  logic        [   NOUT-1:0]      over;
-  logic        [   NOUT-1:0]      under;
-  csym_t       [   NPOL-1:0]      result;
-  logic        [   NPOL-1:0][1:0] clip;
+  acc_t                      total      [NOUT];
+  logic signed [W_SHIFT-1:0] shifted_nxt[NOUT];
+  logic signed [W_SHIFT-1:0] shifted_r  [NOUT];
 
   always_comb begin
     for (int o = 0; o < NOUT; o++) begin
@@ -180,13 +178,34 @@ module ib_eq_lane
       for (int b = 0; b < NBLOCK; b++) begin
         total[o] = total[o] + block_r[o][b];
       end
-      shifted[o] = W_SHIFT'(total[o] >>> SHIFT);
-      over[o]    = shifted[o] > W_SHIFT'(SYM_MAX);
-      under[o]   = shifted[o] < W_SHIFT'(SYM_MIN);
+      shifted_nxt[o] = W_SHIFT'(total[o] >>> SHIFT);
+    end
+  end
+
+  // The shifted sum is registered, so the saturation and the symbol select
+  // of the gradient lanes behind the border start a clock of their own.
+  always_ff @(posedge i_clk) begin
+    if (i_load_sum) begin
+      shifted_r <= shifted_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Saturate
+  // ---------------------------------------------------------------------------
+  logic  [NOUT-1:0]      over;
+  logic  [NOUT-1:0]      under;
+  csym_t [NPOL-1:0]      result;
+  logic  [NPOL-1:0][1:0] clip;
+
+  always_comb begin
+    for (int o = 0; o < NOUT; o++) begin
+      over[o]  = shifted_r[o] > W_SHIFT'(SYM_MAX);
+      under[o] = shifted_r[o] < W_SHIFT'(SYM_MIN);
     end
     for (int p = 0; p < NPOL; p++) begin
-      result[p].re = over[2*p] ? SYM_MAX : under[2*p] ? SYM_MIN : shifted[2*p][W_SYM-1:0];
-      result[p].im = over[2*p+1] ? SYM_MAX : under[2*p+1] ? SYM_MIN : shifted[2*p+1][W_SYM-1:0];
+      result[p].re = over[2*p] ? SYM_MAX : under[2*p] ? SYM_MIN : shifted_r[2*p][W_SYM-1:0];
+      result[p].im = over[2*p+1] ? SYM_MAX : under[2*p+1] ? SYM_MIN : shifted_r[2*p+1][W_SYM-1:0];
       clip[p]      = {over[2*p+1] | under[2*p+1], over[2*p] | under[2*p]};
     end
   end

@@ -6,7 +6,7 @@ module ib_eq_mode
   import ib_pkg::*;
 #(
   parameter int W_ERR  = 16,
-  parameter int NSTAGE = 10
+  parameter int NSTAGE = 11
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -75,7 +75,7 @@ module ib_eq_mode
   logic [2*W_ERR-11:0] error_scaled[NPOL];
 
   always_ff @(posedge i_clk) begin
-    if (i_stage[6]) begin
+    if (i_stage[7]) begin
       for (int p = 0; p < NPOL; p++) begin
         signal_sum_r[p] <= (2 * W_SYM + 2)'(i_power[0][p]) + (2 * W_SYM + 2)'(i_power[1][p])
                          + (2 * W_SYM + 2)'(i_power[2][p]) + (2 * W_SYM + 2)'(i_power[3][p]);
@@ -96,7 +96,7 @@ module ib_eq_mode
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_stage[7]) begin
+    if (i_stage[8]) begin
       for (int p = 0; p < NPOL; p++) begin
         signal_x_r[p] <= 16'(signal_sum_r[p] >> (SYM_POWER_SHIFT + 2));
         error_x_r[p]  <= (error_scaled[p] > (2 * W_ERR - 10)'(16'hFFFF)) ? 16'hFFFF
@@ -122,11 +122,11 @@ module ib_eq_mode
   logic              input_full;
 
   always_ff @(posedge i_clk) begin
-    if (i_stage[6]) begin
+    if (i_stage[7]) begin
       input_sum_r <= (2 * WE + 3)'(i_in_power[0]) + (2 * WE + 3)'(i_in_power[1])
                    + (2 * WE + 3)'(i_in_power[2]) + (2 * WE + 3)'(i_in_power[3]);
     end
-    if (i_stage[7]) begin
+    if (i_stage[8]) begin
       input_x_r <= 16'(input_sum_r >> 7);
     end
   end
@@ -237,7 +237,7 @@ module ib_eq_mode
   assign o_error_pow  = error_pow;
 
   logic unused_input;
-  assign unused_input = ^{i_stage[NSTAGE-1:8], i_stage[5:0]};
+  assign unused_input = ^{i_stage[NSTAGE-1:9], i_stage[6:0]};
 
   // ---------------------------------------------------------------------------
   // Assertions

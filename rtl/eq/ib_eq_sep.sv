@@ -11,13 +11,13 @@ module ib_eq_sep
   input logic i_clk,
   input logic i_rst_n,
 
-  // Stage loads of the words in flight, t_k + 7 to t_k + 9
+  // Stage loads of the words in flight, t_k + 8 to t_k + 10
   input logic [2:0] i_load,
 
   // Squared output magnitudes of the gradient lanes
   input logic [2*W_SYM-1:0] i_power[NGRAD][NPOL],
 
-  // Clear the averages, add the word at t_k + 10
+  // Clear the averages, add the word at t_k + 11
   input logic i_clear,
   input logic i_add,
 
@@ -54,7 +54,7 @@ module ib_eq_sep
   end
 
   // ---------------------------------------------------------------------------
-  // Lane powers and products, t_k + 7
+  // Lane powers and products, t_k + 8
   // ---------------------------------------------------------------------------
   logic [W_Q-1:0] q_r[        NPOL] [NGROUP*GROUP];
   logic [W_Z-1:0] z_r[NGROUP*GROUP];
@@ -83,7 +83,7 @@ module ib_eq_sep
   end
 
   // ---------------------------------------------------------------------------
-  // Lane sums, t_k + 8 and t_k + 9
+  // Lane sums, t_k + 9 and t_k + 10
   // ---------------------------------------------------------------------------
   logic [W_QSUM-1:0] q_group_nxt[NPOL] [4];
   logic [W_ZSUM-1:0] z_group_nxt[   4];
@@ -122,7 +122,7 @@ module ib_eq_sep
   end
 
   // ---------------------------------------------------------------------------
-  // Averages, t_k + 10
+  // Averages, t_k + 11
   // ---------------------------------------------------------------------------
   // The first WORDS words are summed and later words run the recursion, so
   // the averages need no start value and all three stay on one scale.

@@ -11,13 +11,13 @@ module ib_eq_start
   input logic i_clk,
   input logic i_rst_n,
 
-  // Stage loads of the words in flight, t_k + 5 to t_k + 9
+  // Stage loads of the words in flight, t_k + 6 to t_k + 10
   input logic [4:0] i_load,
 
   // On-time samples of the gradient lanes
   input ce_t i_on_time[NGRAD][NPOL],
 
-  // Clear the sums and the choice, add the word at t_k + 10
+  // Clear the sums and the choice, add the word at t_k + 11
   input logic i_clear,
   input logic i_add,
 
@@ -90,7 +90,7 @@ module ib_eq_start
   end
 
   // ---------------------------------------------------------------------------
-  // Sample products, t_k + 5
+  // Sample products, t_k + 6
   // ---------------------------------------------------------------------------
   // Parts: xr xr, xi xi, yr yr, yi yi, xr yr, xi yi, xr yi, xi yr
   usq_t part_r[NGRAD][8];
@@ -111,7 +111,7 @@ module ib_eq_start
   end
 
   // ---------------------------------------------------------------------------
-  // Stokes components, t_k + 6
+  // Stokes components, t_k + 7
   // ---------------------------------------------------------------------------
   logic signed [W_STOKES-1:0] stokes  [NGRAD][3];
   logic signed [W_STOKES-9:0] scaled_r[NGRAD][3];
@@ -152,7 +152,7 @@ module ib_eq_start
   end
 
   // ---------------------------------------------------------------------------
-  // Moments, t_k + 7, and lane sums, t_k + 8 and t_k + 9
+  // Moments, t_k + 8, and lane sums, t_k + 9 and t_k + 10
   // ---------------------------------------------------------------------------
   mom_t   moment_r [NMOM] [NGROUP*GROUP];
   group_t group_nxt[NMOM] [           4];
@@ -204,7 +204,7 @@ module ib_eq_start
   end
 
   // ---------------------------------------------------------------------------
-  // Sums over the words, t_k + 10
+  // Sums over the words, t_k + 11
   // ---------------------------------------------------------------------------
   acc_t               sum_r   [NMOM];
   logic [W_COUNT-1:0] count_r;

@@ -386,9 +386,9 @@ def scenario_freeze(sc):
     sc.words(data[:300], duty=0.9)
     sc.commit(cfg=frozen)
     # the new epoch discards the words in flight, and the next epoch's first
-    # update shows 10 clocks after it
+    # update shows UPDATE_AT clocks after it
     at = sc.words(data[300:500], duty=0.9)
-    sc.checks.append(f"hold {at[0]} {at[-1] + 10}")
+    sc.checks.append(f"hold {at[0]} {at[-1] + em.UPDATE_AT}")
     sc.commit(cfg=run)
     sc.words(data[500:600], duty=0.9)
     sc.run = 0
