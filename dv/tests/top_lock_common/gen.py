@@ -69,23 +69,26 @@ ACQ_SETTLE_RESET = 24
 STATE_TRACK = 5
 STATE_LOCKED = 6
 
+# ADC word to LLR word at N = 64 and full duty
+CHAIN_LATENCY = 96
+
 # ADC words from a word entering the port to the same word at the CFO input
-# and at the end of an SNR window, at full duty (chain latency of 94 clocks
-# less the phase search, derotation and demapper).
-CFO_INPUT_DELAY = 53
+# and at the end of an SNR window, at full duty (the chain latency less the
+# phase search, derotation and demapper).
+CFO_INPUT_DELAY = 55
 TRAIN_WORDS = 400
 
 # Equalizer start to its cma_met pulse: the age count reaches 64 at the 64th
-# kept word after a start, and the pulse is registered 10 clocks after that
-# word enters the equalizer, whose latency is 6 clocks (Equalizer datasheet,
+# kept word after a start, and the pulse is registered 11 clocks after that
+# word enters the equalizer, whose latency is 7 clocks (Equalizer datasheet,
 # sections 5.9 and 6.1). The trained, frozen taps at 24 dB keep the error
 # power below EQ_SWITCH.ERR, so the pulse comes at that first chance.
 EQ_AGE = 64
-EQ_SWITCH_CLOCKS = 10
-EQ_LATENCY = 6
+EQ_SWITCH_CLOCKS = 11
+EQ_LATENCY = 7
 
 # Separation from the release with loaded taps: the averages hold W_EST kept
-# words at clock t_k + 10 of the last, the test adds four pipeline clocks, and
+# words at clock t_k + 11 of the last, the test adds four pipeline clocks, and
 # the sequencer raises the CFO run bit in the clock after (Equalizer datasheet,
 # section 5.13, Interface specification, section 3.4).
 EQ_EST_WORDS = 256
@@ -95,12 +98,12 @@ EQ_SEP_CLOCKS = EQ_SWITCH_CLOCKS + 4
 # phases, the sequencer start in the next clock and the restart one clock
 # after that (Interface specification, section 3.4).
 RESTART_CLOCKS = 4
-SNR_DELAY = 94 - 5 + 12
+SNR_DELAY = CHAIN_LATENCY - 5 + 12
 WORD_SLACK = 16
 
 # ADC word to the same word at the compensator output at N = 64, front end
 # included (ib_cdc: overlap-save dispersion compensation, section 5)
-CDC_OUTPUT_DELAY = 36
+CDC_OUTPUT_DELAY = 37
 
 # ADC word to the same word at the equalizer input
 EQ_INPUT_DELAY = CFO_INPUT_DELAY - EQ_LATENCY

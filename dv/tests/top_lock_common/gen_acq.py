@@ -395,7 +395,7 @@ TRUTH_BLOCK = 64
 # The model forms the scale in real arithmetic and the design from a table
 SCALE_MARGIN = 0.04
 # ADC words from the CFO input to the demapper input, at full duty
-DEMAP_DELAY = 94 - 5 - lock.CFO_INPUT_DELAY
+DEMAP_DELAY = lock.CHAIN_LATENCY - 5 - lock.CFO_INPUT_DELAY
 STEP_SNRS = ((0, 24.0), (700, 13.5), (1400, 19.0))
 STEP_WORDS = 2100
 
