@@ -138,9 +138,12 @@ report_cell_usage
 report_wns -max
 report_wns -min
 report_tns -max
+
+# The output check runs ahead of the path reports, which take the most memory
+# on the largest units, so that a run stopped there still has its result.
+check_outputs $out/outputs.txt
 report_checks -path_delay max -path_count 5
 report_checks -path_delay min -path_count 2
-check_outputs $out/outputs.txt
 
 # -----------------------------------------------------------------------------
 # Lane borders
