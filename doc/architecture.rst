@@ -340,7 +340,7 @@ and, with CTRL.AUTO_REACQ set, restarts acquisition.
 The target of 2^17 symbols per polarization is 669 words at N = 448, 1,170
 at N = 256 and 4,681 at N = 64, so the default build is the hard case. Its
 budget per step is given once, in the interface specification, section 3.5.
-At N = 448 it totals 579 words with a CFO load error of one sigma and 633
+At N = 448 it totals 581 words with a CFO load error of one sigma and 635
 words at the 95th percentile of the load error, both at 16 dB. It assumes a
 bank generated before release with ACQ_CTRL.KEEP_BANK set, or loaded by the
 host. The dispersion scan and a generation in acquisition are outside it, and
@@ -361,12 +361,12 @@ ib_osc              2       10
 ib_fft (forward)    16      26
 ib_cmul             3       29
 ib_fft (inverse)    16      45
-ib_ifo              2       47          96 (CDC output)
-ib_tr               14      61
-ib_eq               14      75
-ib_cfo              10      85
-ib_cpr              40      125
-ib_demap            5       130         320 (LLR output)
+ib_ifo              3       48          96 (CDC output)
+ib_tr               14      62
+ib_eq               14      76
+ib_cfo              10      86
+ib_cpr              40      126
+ib_demap            5       131         320 (LLR output)
 ==================  ======  ==========  ===========================
 
 7 Timing budget

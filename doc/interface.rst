@@ -536,7 +536,7 @@ Step                                               Words  Basis
 Front-end gain preset reaches the timing loop      24     ACQ_CTRL.SETTLE of 24 at the compensator
                                                           output, word 23 the first at the preset
                                                           gain (ib_fe: ADC front end, section 4.1)
-Chain latency, ADC word to the SNR estimate        105    110 clocks: 102 to the LLR output
+Chain latency, ADC word to the SNR estimate        107    112 clocks: 104 to the LLR output
                                                           (``make test-top_chain_n448``) less the 5
                                                           of the demapper, and 13 to the estimate
                                                           (``make test-demap_snr_n448``)
@@ -550,12 +550,12 @@ Phase-search pull-in of the load error             128    budget, CFO removal, r
                                                           83 MHz in 95 % of acquisitions
 Alignment to the window grid                       16     one window, design figure
 Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8 (section 3.4)
-Total                                              633    target 669
+Total                                              635    target 669
 =================================================  =====  ===========================================
 
 At one sigma of the load error the pull-in takes 74 words (38 +
-58 ln(158 / 83)), and the total is 579 words. A false fail adds one block
-of 64 words, which the margin of 90 words at one sigma covers and the 36
+58 ln(158 / 83)), and the total is 581 words. A false fail adds one block
+of 64 words, which the margin of 88 words at one sigma covers and the 34
 words at 95 % do not. The first block can start inside the pull-in row when the estimate
 crosses the threshold before the pull-in ends, which the table does not
 count.

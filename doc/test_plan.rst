@@ -299,10 +299,10 @@ changed to fit a result.
    * - Latency at most 96 clocks to the CDC output and 320 to the LLR output
        at full duty
      - every tested size
-     - ``make test-cdc_latency_n64`` (36 clocks),
-       ``make test-cdc_latency_n256`` (42 clocks), ``make test-top_chain``
-       (36 and 94 clocks at N = 64), ``make test-top_chain_n256`` (42 and
-       100 clocks), ``make test-top_chain_n448`` (44 and 102 clocks), each
+     - ``make test-cdc_latency_n64`` (37 clocks),
+       ``make test-cdc_latency_n256`` (43 clocks), ``make test-top_chain``
+       (37 and 96 clocks at N = 64), ``make test-top_chain_n256`` (43 and
+       102 clocks), ``make test-top_chain_n448`` (45 and 104 clocks), each
        fixed, and ``top_rate`` (LLR limit at exactly 8/7)
    * - Lock within 0.5 dB of the final SNR inside 2^17 symbols
      - N = 448 over a grid of rotations and CFOs, scan on and off
