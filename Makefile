@@ -444,9 +444,12 @@ ci: $(CI_ORDER)
 # unit. A boxed lane is built alone first, and the unit is then built with
 # the lane as a box, so that both sides of each lane border are checked
 # against the split of the constraints.
+# The rounding lane of ib_cdc registers its input and is built with the unit,
+# because the estimate gives the unit side of such a border little more than
+# the clock-to-output time (tools/README.rst, section 4).
 comma              := ,
 SYNTH_UNITS        ?= ib_regs ib_fe ib_cdest ib_cdc ib_tr ib_eq ib_cfo ib_cpr ib_demap
-SYNTH_KEEP_ib_cdc  := ib_fft_r4_lane,ib_cmul_lane,ib_ifo_lane
+SYNTH_KEEP_ib_cdc  := ib_fft_r4_lane,ib_cmul_lane
 SYNTH_BOX_ib_tr    := ib_tr_lane
 SYNTH_KEEP_ib_eq   := ib_eq_lane,ib_eq_grad_lane
 SYNTH_KEEP_ib_cfo  := ib_cfo_lane
