@@ -724,15 +724,17 @@ own.
 6.2 Adaptation stages
 ---------------------
 
-Each stage of the adaptation holds at most one multiplier or about three
-adder levels. The gradient sum has G_LMS + 1 leaves (with the rounding
-constant) per real part, at most 29, which two stages of groups of eight
-add. The tap update stage holds the two shifters, one three-input addition
-and the saturation, and it is the only stage that reads the taps it writes.
-The filter operands are registered in the same clock as the taps, and the
-lanes read them from that register. The operand of an update is rounded from
-the sum ahead of the tap saturation, in parallel with it, and the operands of
-the other tap sources are rounded ahead of the event select.
+Each stage of the adaptation holds at most one multiplier or about three adder
+levels. The gradient sum has G_LMS + 1 leaves (with the rounding constant) per
+real part, at most 29, which two stages of groups of eight add. Each gradient
+lane keeps its own copy of the window samples it can read, loaded in the clock
+of the window, and selects the samples of its start lane from that copy. The
+tap update stage holds the two shifters, one three-input addition and the
+saturation, and it is the only stage that reads the taps it writes. The filter
+operands are registered in the same clock as the taps, and the lanes read them
+from that register. The operand of an update is rounded from the sum ahead of
+the tap saturation, in parallel with it, and the operands of the other tap
+sources are rounded ahead of the event select.
 The input power takes one multiplier stage for the squares of the on-time
 samples, one addition per lane, a sum of four lanes and the average, each
 in a stage of its own.

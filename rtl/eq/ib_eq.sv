@@ -185,7 +185,8 @@ module ib_eq
   // Gradient lanes
   // ---------------------------------------------------------------------------
   // Gradient lane g serves lanes 7g to 7g + 6 and reads the window from the
-  // earliest sample that lane 7g uses.
+  // earliest sample that lane 7g uses. Like the filter lanes, it takes the
+  // window of the next clock and keeps its own copy.
   logic        [             2:0] start;
   logic                           rde;
   logic signed [     2*W_SYM+1:0] offset     [    4];
@@ -198,12 +199,12 @@ module ib_eq
   ce_t                            on_time    [NGRAD] [NPOL];
 
   for (genvar g = 0; g < NGRAD; g++) begin : g_grad
-    ce_t   grad_window [NPOL][GRAD_SPAN];
-    csym_t grad_symbols[   7][     NPOL];
+    ce_t   grad_window_nxt[NPOL][GRAD_SPAN];
+    csym_t grad_symbols   [   7][     NPOL];
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
       for (genvar j = 0; j < GRAD_SPAN; j++) begin : g_sample
-        assign grad_window[p][j] = window[p][TAIL+2*(7*g-DELAY)-CENTRE+j];
+        assign grad_window_nxt[p][j] = window_nxt[p][TAIL+2*(7*g-DELAY)-CENTRE+j];
       end
       for (genvar a = 0; a < 7; a++) begin : g_symbol
         assign grad_symbols[a][p] = lane_result[p][7*g+a];
@@ -222,7 +223,7 @@ module ib_eq
       .i_load_error  (valid_r[6]),
       .i_load_term   (valid_r[7]),
       .i_start       (start),
-      .i_window      (grad_window),
+      .i_window_nxt  (grad_window_nxt),
       .i_symbols     (grad_symbols),
       .i_rde         (rde),
       .i_offset      (offset),

@@ -20,7 +20,7 @@ module ib_eq_grad_lane
 
   // Samples of the seven candidate lanes and the start lane of the word
   input logic [2:0] i_start,
-  input ce_t        i_window[NPOL][TAPS+12],
+  input ce_t        i_window_nxt[NPOL][TAPS+12],
 
   // Symbols of the seven candidate lanes, as they leave the filter lanes and
   // before the result register of the parent
@@ -66,6 +66,18 @@ module ib_eq_grad_lane
   typedef logic signed [W_Q-1:0] q_t;
 
   // ---------------------------------------------------------------------------
+  // Window copy
+  // ---------------------------------------------------------------------------
+  // Loaded on the same clock as the window of the parent, so the border from
+  // the window lies in front of a register and the select below starts from
+  // a register of the lane.
+  ce_t window_r[NPOL][TAPS+12];
+
+  always_ff @(posedge i_clk) begin
+    window_r <= i_window_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
   // Sample selection and hold
   // ---------------------------------------------------------------------------
   // Candidate a reads window index 2a + CENTRE - t for tap t.
@@ -76,10 +88,10 @@ module ib_eq_grad_lane
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
       for (int t = 0; t < TAPS; t++) begin
-        select_nxt[p][t] = i_window[p][2*CENTRE-t];
+        select_nxt[p][t] = window_r[p][2*CENTRE-t];
         for (int a = 1; a < 7; a++) begin
           if (i_start == 3'(a)) begin
-            select_nxt[p][t] = i_window[p][2*a+2*CENTRE-t];
+            select_nxt[p][t] = window_r[p][2*a+2*CENTRE-t];
           end
         end
       end
