@@ -428,21 +428,25 @@ ib_demap     slicer and LLRs for one symbol (S)            scale and differentia
 
 ``make synth`` synthesizes and times the full size hierarchically. A lane
 module is built once for all its instances. In ib_tr the lane is built alone
-with the lane budget of the constraints (0.15 of the period at each port)
-and the unit is built with the lane as a box that carries the same budget.
-In the other units the lane is kept, and the estimate of synthesis times
-each side of its border against a share of the period that it sets for that
-border, because their lane inputs come from unit inputs or unit logic. Behind a flip-flop of the lane that share is little more
-than the clock-to-output time, so a lane output leaves a register only where
-its load is one nearby flip-flop. The equalizer lane, the multiply lane and
-the polarization module of the phase search therefore hand their saturated
-result to a register of the parent. Where an
-operand of a lane fans out to many lanes (the equalizer window, the phase
-search window and test phasors), the lane keeps its own copy, loaded on the
-same clock as the register of the parent, so that the border lies in front of
-a register input and the lane has the whole period for its multipliers. At
-N = 448 the copies add about 118,000 flip-flops to the equalizer and 148,000
-to the phase search.
+with the lane budget of the constraints (0.15 of the period at each port) and
+the unit is built with the lane as a box that carries the same budget. In the
+other units the lane is kept, and the estimate of synthesis times each side of
+its border against a share of the period that it sets for that border, because
+their lane inputs come from unit inputs or unit logic. Behind a flip-flop of
+the lane that share is little more than the clock-to-output time, so a lane
+output leaves a register only where its load is one nearby flip-flop. The
+equalizer lane, the multiply lane and the polarization module of the phase
+search therefore hand their saturated result to a register of the parent. A
+border from a flip-flop of the unit straight to a flip-flop of the lane gets
+as little on the unit side, so the rounding lane of ib_ifo, which registers
+its sample on arrival, is built with ib_cdc and not kept. Where an operand of
+a lane fans out to many lanes (the equalizer window, the phase search window
+and test phasors), the lane keeps its own copy, loaded from the next value of
+the register of the parent on the same clock, so that the border lies in front
+of a register input and the lane has the whole period for its multipliers or
+its select. At N = 448 the copies add about 148,000 flip-flops to the
+equalizer (118,000 in the filter lanes, 30,000 in the gradient lanes) and
+148,000 to the phase search.
 
 The layout target, which is not part of the Makefile yet, is to lay out the
 N = 64 build unit by unit, and a unit past about 150,000 cells as its lane
