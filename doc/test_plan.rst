@@ -219,8 +219,9 @@ table.
        4,682, with one reinitialization in each 45-degree case and a right
        first CFO load (section 5, DR-16). On the equalizer alone,
        ``make test-eq_adapt_rotation`` (a grid of rotations that includes a
-       45-degree launch with 45 degrees between the polarizations, 18.00 to
-       18.99 dB against bounds of 16.45 to 18.25 dB) and
+       45-degree launch with 45 degrees between the polarizations, 17.00 to
+       18.98 dB against bounds of 17.35 to 18.22 dB, a known failure because
+       the Y output of the 60/-30 launch misses its bound) and
        ``make test-eq_adapt_singular`` (singular start, one recovery, then
        18.72 and 18.97 dB against 18.16 dB), and ``cfo_launch45`` and
        ``cfo_guard`` for the CFO load. The lock-time tests run the
