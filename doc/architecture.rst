@@ -340,7 +340,7 @@ and, with CTRL.AUTO_REACQ set, restarts acquisition.
 The target of 2^17 symbols per polarization is 669 words at N = 448, 1,170
 at N = 256 and 4,681 at N = 64, so the default build is the hard case. Its
 budget per step is given once, in the interface specification, section 3.5.
-At N = 448 it totals 579 words with a CFO load error of one sigma and 633
+At N = 448 it totals 581 words with a CFO load error of one sigma and 635
 words at the 95th percentile of the load error, both at 16 dB. It assumes a
 bank generated before release with ACQ_CTRL.KEEP_BANK set, or loaded by the
 host. The dispersion scan and a generation in acquisition are outside it, and
@@ -361,12 +361,12 @@ ib_osc              2       10
 ib_fft (forward)    16      26
 ib_cmul             3       29
 ib_fft (inverse)    16      45
-ib_ifo              2       47          96 (CDC output)
-ib_tr               14      61
-ib_eq               14      75
-ib_cfo              10      85
-ib_cpr              40      125
-ib_demap            5       130         320 (LLR output)
+ib_ifo              3       48          96 (CDC output)
+ib_tr               14      62
+ib_eq               14      76
+ib_cfo              10      86
+ib_cpr              40      126
+ib_demap            5       131         320 (LLR output)
 ==================  ======  ==========  ===========================
 
 7 Timing budget
@@ -428,21 +428,25 @@ ib_demap     slicer and LLRs for one symbol (S)            scale and differentia
 
 ``make synth`` synthesizes and times the full size hierarchically. A lane
 module is built once for all its instances. In ib_tr the lane is built alone
-with the lane budget of the constraints (0.15 of the period at each port)
-and the unit is built with the lane as a box that carries the same budget.
-In the other units the lane is kept, and the estimate of synthesis times
-each side of its border against a share of the period that it sets for that
-border, because their lane inputs come from unit inputs or unit logic. Behind a flip-flop of the lane that share is little more
-than the clock-to-output time, so a lane output leaves a register only where
-its load is one nearby flip-flop. The equalizer lane, the multiply lane and
-the polarization module of the phase search therefore hand their saturated
-result to a register of the parent. Where an
-operand of a lane fans out to many lanes (the equalizer window, the phase
-search window and test phasors), the lane keeps its own copy, loaded on the
-same clock as the register of the parent, so that the border lies in front of
-a register input and the lane has the whole period for its multipliers. At
-N = 448 the copies add about 118,000 flip-flops to the equalizer and 148,000
-to the phase search.
+with the lane budget of the constraints (0.15 of the period at each port) and
+the unit is built with the lane as a box that carries the same budget. In the
+other units the lane is kept, and the estimate of synthesis times each side of
+its border against a share of the period that it sets for that border, because
+their lane inputs come from unit inputs or unit logic. Behind a flip-flop of
+the lane that share is little more than the clock-to-output time, so a lane
+output leaves a register only where its load is one nearby flip-flop. The
+equalizer lane, the multiply lane and the polarization module of the phase
+search therefore hand their saturated result to a register of the parent. A
+border from a flip-flop of the unit straight to a flip-flop of the lane gets
+as little on the unit side, so the rounding lane of ib_ifo, which registers
+its sample on arrival, is built with ib_cdc and not kept. Where an operand of
+a lane fans out to many lanes (the equalizer window, the phase search window
+and test phasors), the lane keeps its own copy, loaded from the next value of
+the register of the parent on the same clock, so that the border lies in front
+of a register input and the lane has the whole period for its multipliers or
+its select. At N = 448 the copies add about 148,000 flip-flops to the
+equalizer (118,000 in the filter lanes, 30,000 in the gradient lanes) and
+148,000 to the phase search.
 
 The layout target, which is not part of the Makefile yet, is to lay out the
 N = 64 build unit by unit, and a unit past about 150,000 cells as its lane

@@ -219,8 +219,9 @@ table.
        4,682, with one reinitialization in each 45-degree case and a right
        first CFO load (section 5, DR-16). On the equalizer alone,
        ``make test-eq_adapt_rotation`` (a grid of rotations that includes a
-       45-degree launch with 45 degrees between the polarizations, 18.00 to
-       18.99 dB against bounds of 16.45 to 18.25 dB) and
+       45-degree launch with 45 degrees between the polarizations, 17.00 to
+       18.98 dB against bounds of 17.35 to 18.22 dB, a known failure because
+       the Y output of the 60/-30 launch misses its bound) and
        ``make test-eq_adapt_singular`` (singular start, one recovery, then
        18.72 and 18.97 dB against 18.16 dB), and ``cfo_launch45`` and
        ``cfo_guard`` for the CFO load. The lock-time tests run the
@@ -299,10 +300,10 @@ changed to fit a result.
    * - Latency at most 96 clocks to the CDC output and 320 to the LLR output
        at full duty
      - every tested size
-     - ``make test-cdc_latency_n64`` (36 clocks),
-       ``make test-cdc_latency_n256`` (42 clocks), ``make test-top_chain``
-       (36 and 94 clocks at N = 64), ``make test-top_chain_n256`` (42 and
-       100 clocks), ``make test-top_chain_n448`` (44 and 102 clocks), each
+     - ``make test-cdc_latency_n64`` (37 clocks),
+       ``make test-cdc_latency_n256`` (43 clocks), ``make test-top_chain``
+       (37 and 96 clocks at N = 64), ``make test-top_chain_n256`` (43 and
+       102 clocks), ``make test-top_chain_n448`` (45 and 104 clocks), each
        fixed, and ``top_rate`` (LLR limit at exactly 8/7)
    * - Lock within 0.5 dB of the final SNR inside 2^17 symbols
      - N = 448 over a grid of rotations and CFOs, scan on and off

@@ -30,7 +30,7 @@ module ib_eq
   // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 7;
   localparam int CENTRE = (EQ_TAPS - 1) / 2;
   localparam int DELAY = (EQ_TAPS - 1) / 4;  // symbols
   localparam int SPAN = CENTRE + 1;  // symbols
@@ -39,7 +39,7 @@ module ib_eq
   localparam int TAIL = 2 * DELAY + CENTRE;  // past samples read
   localparam int WINDOW = TAIL + WORD;
   localparam int NFLAG = 2 * NPOL * S;
-  localparam int NSTAGE = 10;  // through the tap update
+  localparam int NSTAGE = 11;  // through the tap update
   localparam int NGRAD = G_LMS;
   localparam int GRAD_SPAN = EQ_TAPS + 12;  // samples a gradient lane can read
   localparam int W_ERR = 16;  // error factor, Q8.8
@@ -165,6 +165,7 @@ module ib_eq
       .i_load_product(valid_r[0]),
       .i_load_group  (valid_r[1]),
       .i_load_block  (valid_r[2]),
+      .i_load_sum    (valid_r[3]),
       .i_samples_nxt (samples_nxt),
       .i_operands    (lane_operands),
       .o_data        (lane_data),
@@ -174,7 +175,7 @@ module ib_eq
 
   // Lane results
   always_ff @(posedge i_clk) begin
-    if (valid_r[3]) begin
+    if (valid_r[4]) begin
       result <= lane_result;
       clip   <= lane_clip;
     end
@@ -184,7 +185,8 @@ module ib_eq
   // Gradient lanes
   // ---------------------------------------------------------------------------
   // Gradient lane g serves lanes 7g to 7g + 6 and reads the window from the
-  // earliest sample that lane 7g uses.
+  // earliest sample that lane 7g uses. Like the filter lanes, it takes the
+  // window of the next clock and keeps its own copy.
   logic        [             2:0] start;
   logic                           rde;
   logic signed [     2*W_SYM+1:0] offset     [    4];
@@ -197,12 +199,12 @@ module ib_eq
   ce_t                            on_time    [NGRAD] [NPOL];
 
   for (genvar g = 0; g < NGRAD; g++) begin : g_grad
-    ce_t   grad_window [NPOL][GRAD_SPAN];
-    csym_t grad_symbols[   7][     NPOL];
+    ce_t   grad_window_nxt[NPOL][GRAD_SPAN];
+    csym_t grad_symbols   [   7][     NPOL];
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
       for (genvar j = 0; j < GRAD_SPAN; j++) begin : g_sample
-        assign grad_window[p][j] = window[p][TAIL+2*(7*g-DELAY)-CENTRE+j];
+        assign grad_window_nxt[p][j] = window_nxt[p][TAIL+2*(7*g-DELAY)-CENTRE+j];
       end
       for (genvar a = 0; a < 7; a++) begin : g_symbol
         assign grad_symbols[a][p] = lane_result[p][7*g+a];
@@ -216,12 +218,12 @@ module ib_eq
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_load_select (valid_r[0]),
-      .i_load_hold   (valid_r[3:1]),
-      .i_load_product(valid_r[4]),
-      .i_load_error  (valid_r[5]),
-      .i_load_term   (valid_r[6]),
+      .i_load_hold   (valid_r[4:1]),
+      .i_load_product(valid_r[5]),
+      .i_load_error  (valid_r[6]),
+      .i_load_term   (valid_r[7]),
       .i_start       (start),
-      .i_window      (grad_window),
+      .i_window_nxt  (grad_window_nxt),
       .i_symbols     (grad_symbols),
       .i_rde         (rde),
       .i_offset      (offset),
