@@ -331,6 +331,9 @@ class Script:
         self.out = Path(out)
         self.lines = []
         self.log = {}
+        # Cases to keep by tag (all when empty), and the loop probe interval in words
+        self.cases = set()
+        self.probe = 0
 
     def __call__(self, text):
         self.lines.append(text)
@@ -845,6 +848,8 @@ def scenario_locktime(sc, n=N, grid="full"):
     sigma = sigma_turns_pairs(2 * (b.s // 2) * 2**cm.avg_floor(b.s), 16.0)
     for index, (group, theta, phi, cfo, snr, skew, pdl) in enumerate(locktime_cases(grid)):
         tag = f"acq{index}"
+        if sc.cases and tag not in sc.cases:
+            continue
         chan = impaired_channel(words, 400.0, 40 + index, snr, cfo, LOCK_LINEWIDTH, theta, phi, 0.3, 27.0,
                                 backoff, True, skew=skew, pdl=pdl)
         write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
@@ -854,6 +859,8 @@ def scenario_locktime(sc, n=N, grid="full"):
         sc(f"group {group}")
         sc.start(tag, acq_run=1, settle=ACQ_SETTLE_RESET)
         sc(f"playbg {words}")
+        if sc.probe:
+            sc(f"probe {sc.probe}")
         sc(f"polllock {A_STATUS:03x} {lock_mask:08x} {lock_mask:08x} {final if scan else target} {tag}_lock")
         if scan:
             sc(f"waitw {final}")
@@ -944,10 +951,14 @@ def run(scenarios, description):
     parser = argparse.ArgumentParser(description=description)
     parser.add_argument("scenario", choices=sorted(scenarios))
     parser.add_argument("out")
+    parser.add_argument("--cases", default="", help="comma-separated case tags to keep, such as acq3,acq9")
+    parser.add_argument("--probe", type=int, default=0, help="log the loop states every this many words")
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     sc = Script(out)
+    sc.cases = {tag for tag in args.cases.split(",") if tag}
+    sc.probe = args.probe
     scenarios[args.scenario](sc)
     sc.write()
 

@@ -465,6 +465,121 @@ module tb_top_lock;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Loop probes
+  // ---------------------------------------------------------------------------
+  // Hierarchical reads of the loop states, printed every few words by the
+  // probe command. The phase-search advance and metric are summed between
+  // two lines. The metric sits inside a hierarchical block of the Verilator
+  // build, so it is read in the simulator only.
+  localparam int NSEG_CPR = ib_cpr_pkg::NSEG;
+
+  bit     probe_on = 1'b0;
+  longint probe_advance          [NPOL];
+  int     probe_reports = 0;
+  longint probe_metric           [NPOL];
+  int     probe_metric_count = 0;
+  int     probe_slips            [NPOL];
+  real    probe_snr              [NPOL];
+  int     probe_windows = 0;
+
+  always @(posedge clk) begin
+    if (probe_on && u_dut.u_cfo.u_fine.diff_valid_r) begin
+      for (int p = 0; p < NPOL; p++)
+      for (int i = 0; i < NSEG_CPR; i++)
+      probe_advance[p] += longint'($signed(u_dut.u_cfo.u_fine.diff_r[p][i]));
+      probe_reports++;
+    end
+    if (probe_on && u_dut.cpr_sts.slip != '0)
+      for (int p = 0; p < NPOL; p++) probe_slips[p] += int'(u_dut.cpr_sts.slip[p]);
+    if (probe_on && u_dut.snr_sts.valid) begin
+      for (int p = 0; p < NPOL; p++)
+      probe_snr[p] += real'($signed(u_dut.snr_sts.snr_db[p])) / 256.0;
+      probe_windows++;
+    end
+  end
+
+`ifndef VERILATOR
+  for (genvar p = 0; p < NPOL; p++) begin : g_probe_metric
+    always @(posedge clk) begin
+      if (probe_on && u_dut.u_cpr.o_valid) begin
+        automatic longint least = -1;
+        for (int b = 0; b < BPS_FINE; b++) begin
+          automatic
+          longint
+          value = longint'(u_dut.u_cpr.g_pol[p].u_pol.g_fine_min[0].u_argmin.i_value[b]);
+          if (least < 0 || value < least) least = value;
+        end
+        probe_metric[p] += least;
+      end
+    end
+  end
+
+  always @(posedge clk) if (probe_on && u_dut.u_cpr.o_valid) probe_metric_count++;
+`endif
+
+  function automatic real tap_energy(int row);
+    real total = 0.0;
+    for (int f = 2 * row; f < 2 * row + 2; f++)
+    for (int k = 0; k < EQ_TAPS_MAX; k++)
+    for (int c = 0; c < 2; c++) begin
+      real value = real'($signed(u_dut.u_eq.u_adapt.o_taps[f][k][c])) / 16384.0;
+      total += value * value;
+    end
+    return total;
+  endfunction
+
+  // Frequencies in MHz at 60 GBd
+  function automatic real freq_mhz(logic [31:0] code);
+    return real'($signed(code)) / 4294967296.0 * 60000.0;
+  endfunction
+
+  task automatic probe_line();
+    for (int p = 0; p < NPOL; p++) begin
+      real residual = 0.0;
+      real metric = 0.0;
+      real snr = 0.0;
+      if (probe_reports > 0)
+        residual = real'(probe_advance[p]) / probe_reports / 2048.0 / S * 60000.0;
+      if (probe_metric_count > 0) metric = real'(probe_metric[p]) / probe_metric_count;
+      if (probe_windows > 0) snr = probe_snr[p] / probe_windows;
+      $display(
+          "tb_top_lock: probe word %0d pol %0d eq err %0d sig %0d taps %0.4f mode %0d gear %0d rde %0d sep %0d tr period %0d cfo nco %0.3f MHz est %0.3f MHz track %0d mode %0d gear %0d keep %0d residual %0.3f MHz metric %0.1f slips %0d snr %0.2f dB",
+          words_played(), p, u_dut.u_eq.o_sts.err_pow[p], u_dut.u_eq.o_sts.sig_pow[p], tap_energy(p
+          ), u_dut.u_eq.o_sts.mode, u_dut.u_eq.u_adapt.u_mode.o_gear,
+          u_dut.u_eq.u_adapt.u_mode.o_rde, u_dut.u_eq.o_sts.sep, u_dut.u_tr.o_sts.period, freq_mhz(
+          u_dut.u_cfo.o_sts.freq), freq_mhz(u_dut.u_cfo.o_sts.est[p]), u_dut.u_cfo.u_loop.o_track,
+          u_dut.u_cfo.u_loop.mode_r, u_dut.u_cfo.u_loop.gear_r, u_dut.u_cfo.o_sts.keep, residual,
+          metric, probe_slips[p], snr);
+      probe_advance[p] = 0;
+      probe_metric[p]  = 0;
+      probe_slips[p]   = 0;
+      probe_snr[p]     = 0.0;
+    end
+    probe_reports      = 0;
+    probe_metric_count = 0;
+    probe_windows      = 0;
+  endtask
+
+  task automatic probe_loops(int every);
+    int next = every;
+    for (int p = 0; p < NPOL; p++) begin
+      probe_advance[p] = 0;
+      probe_metric[p]  = 0;
+      probe_slips[p]   = 0;
+      probe_snr[p]     = 0.0;
+    end
+    probe_on = 1'b1;
+    while (u_adc.busy) begin
+      if (words_played() >= next) begin
+        probe_line();
+        next += every;
+      end
+      @(posedge clk);
+    end
+    probe_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Script
   // ---------------------------------------------------------------------------
   // The generator writes script.txt, one command a line:
@@ -508,6 +623,7 @@ module tb_top_lock;
   //                                    poll within LIMIT words of the play, lock time kept
   //   locksummary                      worst and median lock time per group and in all
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
+  //   probe WORDS                      print the loop states every WORDS words of the play
   initial begin
     int     fd;
     string  command;
@@ -630,6 +746,13 @@ module tb_top_lock;
         end
         "locksummary": begin
           lock_summary();
+        end
+        "probe": begin
+          void'($fscanf(fd, "%d\n", a));
+          fork
+            automatic int every = a;
+            probe_loops(every);
+          join_none
         end
         "show": begin
           logic [31:0] data;

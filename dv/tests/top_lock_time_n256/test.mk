@@ -6,7 +6,7 @@ top_lock_time_n256_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_
                                 dv/tests/top_lock_common/tb_top_lock.sv
 top_lock_time_n256_TOP     := tb_top_lock
 top_lock_time_n256_DEFINES := IB_N=256
-top_lock_time_n256_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py locktime256
+top_lock_time_n256_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py locktime256 $(LOCK_SELECT)
 top_lock_time_n256_SIMS    := sim
 top_lock_time_n256_DUT     := ib_rxeq_top
 top_lock_time_n256_TIMEOUT := 3600

@@ -6,7 +6,7 @@ top_lock_time_n256_full_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/t
                                    dv/tests/top_lock_common/tb_top_lock.sv
 top_lock_time_n256_full_TOP     := tb_top_lock
 top_lock_time_n256_full_DEFINES := IB_N=256
-top_lock_time_n256_full_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py locktime256full
+top_lock_time_n256_full_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py locktime256full $(LOCK_SELECT)
 top_lock_time_n256_full_SIMS    := sim
 top_lock_time_n256_full_DUT     := ib_rxeq_top
 top_lock_time_n256_full_TIMEOUT := 7200
