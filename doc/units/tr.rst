@@ -458,6 +458,14 @@ clock after it changes, so it is the period of the next word. KP and KI are
 those of the settings active when the update reaches the gain stage (word
 m + 3).
 
+While both polarizations are locked (both bits of ``i_acq.lock`` set), the
+filter uses the tracking shifts KP + 1 and KI + 2 in place of KP and KI. The
+lock level of the clock in which the update reaches the gain stage decides,
+as for the settings. The tracking shifts are 5-bit values, so they never
+saturate. I is kept across the change, which therefore moves the period
+only by the change of p. A loss of lock or a restart returns the filter to
+the register shifts.
+
 6.5 Loop response
 -----------------
 
@@ -493,6 +501,11 @@ Each cell gives the pole radius, the phase margin in degrees and the gain
 margin in dB. KI below 8 is unstable for every KP. The recommended range is
 KP = 4 to 6 with KI = 2 KP + 2 to 2 KP + 4.
 
+The tracking shifts scale kp by 1/2 and ki by 1/4. This keeps ki / kp^2,
+and with it the damping, and halves the loop bandwidth. From the defaults
+they give KP = 5 and KI = 12, with a pole radius of 0.988 (1/e in 86
+words), a phase margin of 59 degrees and a gain margin of 14.1 dB.
+
 6.6 Tracking
 ------------
 
@@ -507,7 +520,9 @@ At the default gains the loop tracks sinusoidal timing jitter of 0.25 symbol
 peak at a frequency of 1/1024 of the word rate (about 300 kHz at N = 448 and
 95.7 % duty) with a residual of |1 / (1 + L)| = 0.037 of the amplitude, that
 is 0.0093 symbol peak. The residual is 0.13 of the amplitude at 1/512 and
-0.41 at 1/256 of the word rate. The detector noise adds to these figures.
+0.41 at 1/256 of the word rate. With the tracking shifts of a locked
+receiver the residual is 0.13 of the amplitude at 1/1024, 0.40 at 1/512 and
+0.84 at 1/256 of the word rate. The detector noise adds to these figures.
 
 The clock tone is carried only by the bins k whose pair k + N/8 also lies in
 the occupied band, so TR_BINS should select k from ceil(0.39375 N) to

@@ -334,6 +334,7 @@ module ib_tr
     .i_position   (position),
     .i_kp         (cfg_r.kp),
     .i_ki         (cfg_r.ki),
+    .i_track      (&i_acq.lock),
     .i_period_base(period_base),
     .o_delta      (delta)
   );
@@ -358,7 +359,7 @@ module ib_tr
   // The active period and preset bit act only through the pending copy at a
   // load, and lock state is for other units
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_r.preset, cfg_r.period, i_acq.lock, i_acq.lock_loss, i_acq.eq_run, i_acq.cfo_run};
+  assign unused_cfg = ^{cfg_r.preset, cfg_r.period, i_acq.lock_loss, i_acq.eq_run, i_acq.cfo_run};
 
   // ---------------------------------------------------------------------------
   // Assertions

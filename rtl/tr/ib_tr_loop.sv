@@ -20,9 +20,10 @@ module ib_tr_loop
   input logic           i_hold,
   input logic [W_U-1:0] i_position,
 
-  // Active gains and base period
+  // Active gains, tracking level and base period
   input logic [W_SHIFT_GAIN-1:0] i_kp,
   input logic [W_SHIFT_GAIN-1:0] i_ki,
+  input logic                    i_track,
   input logic [    W_PERIOD-1:0] i_period_base,
 
   // Loop offset of the period, stage m + 6
@@ -40,6 +41,13 @@ module ib_tr_loop
   typedef logic [W_U-1:0] u_t;
 
   localparam int W_COUNT = W_TONE_PTR + 1;
+
+  // Tracking shifts are KP + 1 and KI + 2, which halve the loop bandwidth
+  // and keep the damping of the register setting (ki / kp^2 is unchanged).
+  // They are one bit wider than the settings, so they never saturate.
+  localparam int W_SHIFT_TRACK = W_SHIFT_GAIN + 1;
+  localparam int TRACK_KP_STEP = 1;
+  localparam int TRACK_KI_STEP = 2;
 
   localparam filter_t INTEG_HIGH = filter_t'(INTEG_MAX);
   localparam filter_t INTEG_LOW = -filter_t'(INTEG_MAX);
@@ -147,15 +155,21 @@ module ib_tr_loop
   // ---------------------------------------------------------------------------
   // Stage m + 3: proportional and integral terms
   // ---------------------------------------------------------------------------
-  logic    term_valid_r;
-  scaled_t prop_r;
-  scaled_t integ_step_r;
-  scaled_t prop_shift;
-  scaled_t integ_shift;
+  logic                        term_valid_r;
+  scaled_t                     prop_r;
+  scaled_t                     integ_step_r;
+  scaled_t                     prop_shift;
+  scaled_t                     integ_shift;
+  logic    [W_SHIFT_TRACK-1:0] kp_shift;
+  logic    [W_SHIFT_TRACK-1:0] ki_shift;
+
+  // Tracking gains
+  assign kp_shift    = W_SHIFT_TRACK'(i_kp) + (i_track ? W_SHIFT_TRACK'(TRACK_KP_STEP) : '0);
+  assign ki_shift    = W_SHIFT_TRACK'(i_ki) + (i_track ? W_SHIFT_TRACK'(TRACK_KI_STEP) : '0);
 
   // Shifted on their own, so that a mux with zero cannot make them unsigned
-  assign prop_shift  = scaled_r >>> i_kp;
-  assign integ_shift = scaled_r >>> i_ki;
+  assign prop_shift  = scaled_r >>> kp_shift;
+  assign integ_shift = scaled_r >>> ki_shift;
 
   always_ff @(posedge i_clk) begin
     if (flush) begin
@@ -281,6 +295,16 @@ module ib_tr_loop
   ) |-> $past(
       i_valid && term_valid_r
   ));
+
+  // Without lock the filter uses the settings, and the tracking shifts stay
+  // inside the scaled error
+  a_acquire_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_track |-> (int'(kp_shift) == int'(i_kp)) && (int'(ki_shift) == int'(i_ki)));
+
+  a_track_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (int'(kp_shift) < W_SCALED) && (int'(ki_shift) < W_SCALED));
 
   a_take_tone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_valid |-> pop && !head.empty);
