@@ -459,7 +459,7 @@ those of the settings active when the update reaches the gain stage (word
 m + 3).
 
 While both polarizations are locked (both bits of ``i_acq.lock`` set), the
-filter uses the tracking shifts KP + 1 and KI + 2 in place of KP and KI. The
+filter uses the tracking shifts KP + 1 and KI + 1 in place of KP and KI. The
 lock level of the clock in which the update reaches the gain stage decides,
 as for the settings. The tracking shifts are 5-bit values, so they never
 saturate. I is kept across the change, which therefore moves the period
@@ -501,10 +501,13 @@ Each cell gives the pole radius, the phase margin in degrees and the gain
 margin in dB. KI below 8 is unstable for every KP. The recommended range is
 KP = 4 to 6 with KI = 2 KP + 2 to 2 KP + 4.
 
-The tracking shifts scale kp by 1/2 and ki by 1/4. This keeps ki / kp^2,
-and with it the damping, and halves the loop bandwidth. From the defaults
-they give KP = 5 and KI = 12, with a pole radius of 0.988 (1/e in 86
-words), a phase margin of 59 degrees and a gain margin of 14.1 dB.
+The tracking shifts halve kp and ki. From the defaults they give KP = 5
+and KI = 11, with a pole radius of 0.981 (1/e in 52 words), a phase margin
+of 47 degrees and a gain margin of 13.8 dB. Shifts of KP + 1 and KI + 2
+would keep ki / kp^2 and lower the timing noise further, but they leave
+0.13 of a sinusoidal jitter at 1/1024 of the word rate, and the locked run
+of ``tr_loop`` with jitter then falls to 19.0 dB against its floor of
+20 dB.
 
 6.6 Tracking
 ------------
@@ -521,8 +524,8 @@ peak at a frequency of 1/1024 of the word rate (about 300 kHz at N = 448 and
 95.7 % duty) with a residual of |1 / (1 + L)| = 0.037 of the amplitude, that
 is 0.0093 symbol peak. The residual is 0.13 of the amplitude at 1/512 and
 0.41 at 1/256 of the word rate. With the tracking shifts of a locked
-receiver the residual is 0.13 of the amplitude at 1/1024, 0.40 at 1/512 and
-0.84 at 1/256 of the word rate. The detector noise adds to these figures.
+receiver the residual is 0.077 of the amplitude at 1/1024, 0.30 at 1/512
+and 0.94 at 1/256 of the word rate. The detector noise adds to these figures.
 
 The clock tone is carried only by the bins k whose pair k + N/8 also lies in
 the occupied band, so TR_BINS should select k from ceil(0.39375 N) to
@@ -660,12 +663,14 @@ builds a dual-polarization 16-QAM channel with the raised-cosine pulse of
 section 3.1, sampled with a known clock offset and the jitter of section
 6.6, and feeds each spectrum SPEC_LEAD = 13 clocks ahead of its word, as in
 the subsystem. The bin window is that of section 6.6 and the gains are the
-defaults. The expected figures come from the channel only. The symbol SNR is
+defaults. The expected figures come from the channel only, except the bound
+on the period spread of run 4, which comes from a linear model of the loop
+with white detector noise (a ratio of 0.49 for the tracking shifts). The symbol SNR is
 that of the on-time interpolants against the transmitted symbols, at the
 alignment and complex scale that fit best, in windows of 128 output words.
 A timing error of t symbols costs (2 pi 0.289 t)^2 of the signal with this
 pulse, so the floor of 20 dB allows an RMS timing error of 0.055 symbol with
-every other impairment counted against it. The three runs are listed in the
+every other impairment counted against it. The five runs are listed in the
 following table.
 
 =====  ===========  ==========================================================
@@ -683,6 +688,14 @@ Seed   Scenario     Checks
                     restarted (base period for LOOP_DELAY words), and preset
                     while running (new period for LOOP_DELAY words, then
                     lock again)
+4      locked       +100 ppm without jitter, 3072 words, both polarizations
+                    locked from word 1536. No drop, every window from word
+                    1792 on at 20 dB or more, mean period within 10 ppm, and
+                    the RMS spread of the period over words 1792 to 3071 at
+                    most 0.75 of that over words 768 to 1535
+5      locked       -100 ppm with the jitter of section 6.6 and the gaps of
+                    run 2, locked from clock 1536 of the run. No drop, windows from word 1792
+                    on at 20 dB or more, mean period within 10 ppm
 =====  ===========  ==========================================================
 
 The results of ``make test-tr_loop`` are given in the following table. Both

@@ -42,12 +42,13 @@ module ib_tr_loop
 
   localparam int W_COUNT = W_TONE_PTR + 1;
 
-  // Tracking shifts are KP + 1 and KI + 2, which halve the loop bandwidth
-  // and keep the damping of the register setting (ki / kp^2 is unchanged).
-  // They are one bit wider than the settings, so they never saturate.
+  // Tracking shifts are KP + 1 and KI + 1, which halve both gains. KI + 2 would
+  // keep the damping and lower the period noise further, but then the locked
+  // loop no longer follows 0.25 symbol of jitter at 1/1024 of the word rate.
+  // The shifts are one bit wider than the settings, so they never saturate.
   localparam int W_SHIFT_TRACK = W_SHIFT_GAIN + 1;
   localparam int TRACK_KP_STEP = 1;
-  localparam int TRACK_KI_STEP = 2;
+  localparam int TRACK_KI_STEP = 1;
 
   localparam filter_t INTEG_HIGH = filter_t'(INTEG_MAX);
   localparam filter_t INTEG_LOW = -filter_t'(INTEG_MAX);
