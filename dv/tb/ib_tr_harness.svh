@@ -55,7 +55,8 @@ ib_tr u_dut (
 // -----------------------------------------------------------------------------
 // One line of sched.hex per clock: reset, valid, side epoch, side bank,
 // pending epoch, spectrum valid, loop run and loop restart from bit 0, the
-// entry of cfg.hex in bits 8 to 15, then the input word and the spectrum.
+// entry of cfg.hex in bits 8 to 14, lock of both polarizations in bit 15,
+// then the input word and the spectrum.
 logic [SCHED_BITS-1:0] sched     [MAX_CYCLES];
 logic [  CFG_BITS-1:0] cfg_table [  MAX_CFGS];
 
@@ -81,7 +82,8 @@ task automatic drive_cycle(int cycle);
   spec_valid  = line[5];
   acq.run     = line[6];
   acq.restart = line[7];
-  cfg         = cfg_table[line[15:8]];
+  acq.lock    = {NPOL{line[15]}};
+  cfg         = cfg_table[line[14:8]];
   data        = line[16+:DATA_BITS];
   spec        = line[16+DATA_BITS+:SPEC_BITS];
 endtask

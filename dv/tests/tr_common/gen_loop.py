@@ -43,6 +43,12 @@ SNR_MIN_DB = 20.0
 SETTLE_WORDS = 1024      # words from the start by which the loop must settle
 MEAN_PPM_TOL = 10.0      # mean period over 2048 words against the channel
 
+# Period spread with both polarizations locked against the spread without.
+# The tracking shifts halve kp and ki, and a linear model of the loop with
+# white detector noise gives a ratio of 0.49. The bound leaves room for the
+# spread of the estimate over about twenty loop time constants.
+SPREAD_RATIO = 0.75
+
 
 # -----------------------------------------------------------------------------
 # Channel
@@ -64,10 +70,10 @@ def qam16(rng, count):
 class Channel:
     """Samples k = 0, 1, ... of both polarizations at symbol times t(k)."""
 
-    def __init__(self, rng, nsamp, ppm, offset, p):
+    def __init__(self, rng, nsamp, ppm, offset, p, jitter=JITTER_AMPLITUDE):
         self.sps = 8.0 / 7.0 * (1.0 + ppm * 1e-6)
         k = np.arange(nsamp)
-        self.t = k / self.sps + offset + JITTER_AMPLITUDE * np.sin(2 * np.pi * k / (p * JITTER_WORDS))
+        self.t = k / self.sps + offset + jitter * np.sin(2 * np.pi * k / (p * JITTER_WORDS))
         self.first = -PULSE_SPAN - 2
         count = int(np.ceil(self.t[-1])) + PULSE_SPAN + 2 - self.first
         self.symbols = qam16(rng, count)
@@ -140,7 +146,7 @@ class Schedule:
 
     def reset(self, clocks):
         for _ in range(clocks):
-            self.cycles.append(dict(rst_n=0, valid=0, word=-1, spec=-1, run=0, restart=0,
+            self.cycles.append(dict(rst_n=0, valid=0, word=-1, spec=-1, run=0, restart=0, lock=0,
                                     cfg=len(self.cfgs) - 1, epoch=self.epoch, side_epoch=self.epoch))
         self.side_epoch = self.epoch
 
@@ -149,7 +155,7 @@ class Schedule:
         self.epoch ^= 1
 
     def traffic(self, valid_pattern, controls):
-        """valid_pattern: list of 0/1 per clock. controls: {clock offset: dict(run=, restart=, new_epoch=)}.
+        """valid_pattern: list of 0/1 per clock. controls: {clock offset: dict(run=, restart=, lock=, cfg=)}.
 
         Words are numbered in order and each word's spectrum leads it by
         SPEC_LEAD clocks, so the spectrum clocks are the word clocks shifted.
@@ -159,7 +165,7 @@ class Schedule:
         total = len(valid_pattern) + SPEC_LEAD
         index = len(self.word_clock)
         for i in range(total):
-            self.cycles.append(dict(rst_n=1, valid=0, word=-1, spec=-1, run=run, restart=0,
+            self.cycles.append(dict(rst_n=1, valid=0, word=-1, spec=-1, run=run, restart=0, lock=0,
                                     cfg=len(self.cfgs) - 1, epoch=self.epoch, side_epoch=self.side_epoch))
         word = index
         for i, v in enumerate(valid_pattern):
@@ -175,6 +181,8 @@ class Schedule:
             for c in self.cycles[t:]:
                 if "run" in ctl:
                     c["run"] = ctl["run"]
+                if "lock" in ctl:
+                    c["lock"] = ctl["lock"]
             if ctl.get("restart"):
                 self.cycles[t]["restart"] = 1
             if "cfg" in ctl:
@@ -203,7 +211,8 @@ def write(out_dir, sch, channel, checks, summary):
             data = sch.words[c["word"]] if c["word"] >= 0 else zero_data
             spec = sch.specs[c["spec"]] if c["spec"] >= 0 else zero_spec
             ctrl = (c["rst_n"] | c["valid"] << 1 | c["side_epoch"] << 2 | c["epoch"] << 4
-                    | int(c["spec"] >= 0) << 5 | c["run"] << 6 | c["restart"] << 7 | c["cfg"] << 8)
+                    | int(c["spec"] >= 0) << 5 | c["run"] << 6 | c["restart"] << 7 | c["cfg"] << 8
+                    | c["lock"] << 15)
             word = ctrl | g.complex_word(data, WE) << 16 | g.complex_word(spec, WD) << (16 + data_bits)
             f.write(g.hexline(word, 16 + data_bits + spec_bits) + "\n")
     with open(out_dir / "cfg.hex", "w") as f:
@@ -233,6 +242,20 @@ def clamp_period(n, period):
     return min(max(period, b["PERIOD_MIN"]), b["PERIOD_MAX"])
 
 
+def duty_pattern(nwords, ppm):
+    """Full duty while the sampling clock is fast. A slow sampling clock raises
+    the symbol rate, so one gap in 256 words keeps the mean within S."""
+    if ppm >= 0:
+        return [1] * nwords
+    gap_every = 256
+    pattern = []
+    while sum(pattern) < nwords:
+        pattern += [1] * gap_every + [0]
+    while sum(pattern) > nwords:
+        pattern.pop()
+    return pattern
+
+
 def tracking(n, seed, ppm, out_dir):
     """Offset and jitter, loop running from reset, at the highest duty the rate limit allows."""
     rng = np.random.default_rng(100 + seed)
@@ -244,17 +267,7 @@ def tracking(n, seed, ppm, out_dir):
     words = channel.words(p)
     specs = spectra(words, n)
 
-    # Full duty while the sampling clock is fast. A slow sampling clock raises
-    # the symbol rate, so one gap in GAP_EVERY words keeps the mean within S.
-    if ppm >= 0:
-        pattern = [1] * nwords
-    else:
-        gap_every = 256
-        pattern = []
-        while sum(pattern) < nwords:
-            pattern += [1] * gap_every + [0]
-        while sum(pattern) > nwords:
-            pattern.pop()
+    pattern = duty_pattern(nwords, ppm)
 
     sch = Schedule(n, words, specs, base_cfg(n))
     sch.reset(8)
@@ -330,6 +343,37 @@ def control(n, out_dir):
     write(out_dir, sch, channel, checks, summary)
 
 
+def locked(n, seed, ppm, jitter, out_dir):
+    """Tracking from reset, with both polarizations locked from the middle of the run."""
+    rng = np.random.default_rng(100 + seed)
+    p = n // 2
+    nwords = 3 * SETTLE_WORDS
+    lock_at = nwords // 2
+    channel = Channel(rng, nwords * p, ppm, rng.uniform(0.2, 0.8), p, jitter=jitter)
+    words = channel.words(p)
+    specs = spectra(words, n)
+
+    sch = Schedule(n, words, specs, base_cfg(n))
+    sch.reset(8)
+    sch.traffic(duty_pattern(nwords, ppm), {lock_at: dict(lock=1)})
+    sch.reset(1)
+
+    # The locked range starts three time constants of the tracking loop
+    # after the lock
+    settled = lock_at + 256
+    true_period = q428(channel.sps)
+    checks = [
+        ("NODROP",),
+        ("SNR", settled, nwords - 1, SNR_MIN_DB),
+        ("MEAN", settled, nwords - 1, "%.3f" % true_period, "%.3f" % MEAN_PPM_TOL),
+    ]
+    if jitter == 0.0:
+        checks.append(("SPREAD", SETTLE_WORDS - 256, lock_at - 1, settled, nwords - 1, SPREAD_RATIO))
+    summary = dict(scenario="locked", n=n, ppm=ppm, jitter_symbols=jitter, jitter_words=JITTER_WORDS,
+                   words=nwords, lock_word=lock_at, true_period=true_period)
+    write(out_dir, sch, channel, checks, summary)
+
+
 def main():
     n, out_dir = int(sys.argv[1]), Path(sys.argv[2])
     if n != 64:
@@ -342,6 +386,10 @@ def main():
     sub = out_dir / "seed3"
     sub.mkdir(exist_ok=True)
     control(n, sub)
+    for k, ppm, jitter in ((4, 100.0, 0.0), (5, -100.0, JITTER_AMPLITUDE)):
+        sub = out_dir / ("seed%d" % k)
+        sub.mkdir(exist_ok=True)
+        locked(n, k, ppm, jitter, sub)
 
 
 if __name__ == "__main__":

@@ -184,6 +184,28 @@ module tb_tr_loop;
           "mean period %.3f ppm from the channel, limit %.1f", ppm, tol_ppm));
   endtask
 
+  // RMS deviation of the period from its mean over words w0 to w1
+  function automatic real period_spread(int w0, int w1);
+    real mean = 0.0;
+    real total = 0.0;
+    for (int w = w0; w <= w1; w++) mean += real'(period_at_word[w]) / real'(w1 - w0 + 1);
+    for (int w = w0; w <= w1; w++) begin
+      real deviation = real'(period_at_word[w]) - mean;
+      total += deviation * deviation;
+    end
+    return $sqrt(total / real'(w1 - w0 + 1));
+  endfunction
+
+  // Spread of the second range at most ratio times that of the first
+  task automatic check_spread(int a0, int a1, int b0, int b1, real ratio);
+    real unlocked = period_spread(a0, a1);
+    real locked = period_spread(b0, b1);
+    $display("FIGURE period spread words %0d to %0d: %.1f, words %0d to %0d: %.1f, ratio %.3f", a0,
+             a1, unlocked, b0, b1, locked, locked / unlocked);
+    check(unlocked > 0.0 && locked <= ratio * unlocked, $sformatf(
+          "period spread %.1f locked, %.1f before, limit ratio %.2f", locked, unlocked, ratio));
+  endtask
+
   // The first clock of the range whose period differs from value, or -1
   function automatic int period_differs(int t0, int t1, logic [31:0] value);
     for (int t = t0; t <= t1; t++) begin
@@ -254,6 +276,11 @@ module tb_tr_loop;
         "CONST": begin
           void'($fscanf(fd, "%d %d", a, b));
           check_const(a, b);
+        end
+        "SPREAD": begin
+          int c, d;
+          void'($fscanf(fd, "%d %d %d %d %f", a, b, c, d, x));
+          check_spread(a, b, c, d, x);
         end
         default: $fatal(1, "bad check %s", kind);
       endcase
