@@ -17,6 +17,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tests" / "top_common"))
 
 import gen as top  # noqa: E402
 import ib_carrier_model as cm  # noqa: E402
+import ib_loop_model as lm  # noqa: E402
 import ib_model  # noqa: E402
 import ib_sym_model as sm  # noqa: E402
 
@@ -331,9 +332,11 @@ class Script:
         self.out = Path(out)
         self.lines = []
         self.log = {}
-        # Cases to keep by tag (all when empty), and the loop probe interval in words
+        # Cases to keep by tag (all when empty), the loop probe interval in
+        # words, and whether the float chain runs on each kept case
         self.cases = set()
         self.probe = 0
+        self.float = False
 
     def __call__(self, text):
         self.lines.append(text)
@@ -823,6 +826,35 @@ def locktime_cases(grid):
     return cases
 
 
+FLOAT_BLOCK_WORDS = 1024
+
+
+def float_chain(sc, tag, words, target, final, index, snr, cfo, theta, phi, backoff, skew, pdl):
+    """Float chain with its frequency loop on the channel of one case.
+
+    The float chain has no dispersion compensator, so it takes the same
+    channel draw without dispersion. It writes the decision-directed SNR and
+    the NCO frequency of every block of FLOAT_BLOCK_WORDS words, and logs the
+    mean SNR of the windows that the testbench reads at the mark and at the end.
+    """
+    chan = impaired_channel(words, 0.0, 40 + index, snr, cfo, LOCK_LINEWIDTH, theta, phi, 0.3, 27.0,
+                            backoff, True, skew=skew, pdl=pdl)
+    cfg = lm.LoopConfig(n=top.N, eq_taps=EQ_TAPS, cfo_loop=True)
+    result = lm.run(lm.adc_stream(chan["adc"]), cfg, window_words=cm.SNR_WINDOW_WORDS)
+    trace = result["snr_trace"]
+    windows = FLOAT_BLOCK_WORDS // cm.SNR_WINDOW_WORDS
+    mark = target // cm.SNR_WINDOW_WORDS
+    end = final // cm.SNR_WINDOW_WORDS
+    sc.log[f"{tag}.float_mark_db"] = round(float(np.mean(trace[mark:mark + MARK_WINDOWS])), 2)
+    sc.log[f"{tag}.float_final_db"] = round(float(np.mean(trace[end:end + FINAL_WINDOWS])), 2)
+    with open(sc.out / f"{tag}_float.txt", "w") as f:
+        f.write("# word snr_db nco_mhz\n")
+        for k in range(len(trace) // windows):
+            word = k * FLOAT_BLOCK_WORDS
+            nco = result["freqs"][min(word, len(result["freqs"]) - 1)] * lm.BAUD / 1e6
+            f.write(f"{word} {np.mean(trace[k * windows:(k + 1) * windows]):.2f} {nco:.1f}\n")
+
+
 def scenario_locktime(sc, n=N, grid="full"):
     """Acquisition from reset over launches, offsets and SNRs.
 
@@ -853,6 +885,8 @@ def scenario_locktime(sc, n=N, grid="full"):
         chan = impaired_channel(words, 400.0, 40 + index, snr, cfo, LOCK_LINEWIDTH, theta, phi, 0.3, 27.0,
                                 backoff, True, skew=skew, pdl=pdl)
         write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
+        if sc.float:
+            float_chain(sc, tag, words, target, final, index, snr, cfo, theta, phi, backoff, skew, pdl)
         locktime_regs(sc.out / f"{tag}_regs.txt", b, coef, scan=scan)
         sc.log[f"{tag}.channel"] = dict(theta=theta, phi=phi, cfo_hz=cfo, snr_db=snr, skew_symbols=skew,
                                         pdl_db=pdl)
@@ -953,12 +987,14 @@ def run(scenarios, description):
     parser.add_argument("out")
     parser.add_argument("--cases", default="", help="comma-separated case tags to keep, such as acq3,acq9")
     parser.add_argument("--probe", type=int, default=0, help="log the loop states every this many words")
+    parser.add_argument("--float", action="store_true", help="run the float chain on each lock-time case")
     args = parser.parse_args()
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     sc = Script(out)
     sc.cases = {tag for tag in args.cases.split(",") if tag}
     sc.probe = args.probe
+    sc.float = args.float
     scenarios[args.scenario](sc)
     sc.write()
 
