@@ -707,4 +707,9 @@ Seed   Settled by word  Worst window    Mean period   Dropped symbols
 1      128              21.6 dB         +0.5 ppm      0
 2      512              21.4 dB         -1.0 ppm      0
 3      not measured     21.9 dB         -4.0 ppm      0
+4      not measured     21.6 dB         +2.8 ppm      0
+5      not measured     20.2 dB         -8.5 ppm      0
 =====  ===============  ==============  ============  =========================
+
+In run 4 the period spread falls from 40,974 to 23,386 (in units of 2^-28
+sample) when the lock rises, a ratio of 0.57 against the bound of 0.75.
