@@ -11,7 +11,9 @@ frequency term from the phase search, the lock settle rule and the
 equalizer's switch and step gear, added DR-18 to DR-27. A fourth review, of
 the acquisition redesign for the lock-time target, added DR-28 to DR-32. A
 fifth review, of the specification of the redesigned sequencer, the lock
-budget and the SNR report, added DR-33 to DR-40.
+budget and the SNR report, added DR-33 to DR-40. DR-41 records the cause
+of the SNR shortfall at the lock-time mark at N = 64, found by probing the
+loops through the chain.
 
 1 Findings
 ===========
@@ -564,3 +566,38 @@ passes.
        section 3.5, and section 3.3 states the wait of the Dispersion
        coefficient generator, section 5.6.
      - document change, no test
+   * - DR-41
+     - high
+     - At N = 64 the SNR at the 2^17-symbol mark was up to 1.50 dB from its
+       final value in 6 of 31 lock cases, most of them at +/-1.98 GHz, although
+       every case locked by word 2,073. Probes of every loop in the case at the
+       0/0 launch, -1.98 GHz and 20 dB showed the equalizer error power, step
+       gear and mode, the CFO NCO (within 3 MHz of the channel, phase-search
+       residual below 2 MHz) and the phase-search metric flat from word 2,048
+       to the end, and the tap energy falling by 2 % over the run. The timing
+       NCO did not settle: its period spread was twice that of the same launch
+       at 0 GHz. A 2 GHz offset moves the band edges by 1.85 bins against the
+       five-bin detector window of N = 64, which leaves three bins with the
+       tone. The jitter cost about 0.2 dB and made the SNR estimates of both
+       polarizations wander together (correlation 0.69 of 128-word means, 0.35
+       at 0 GHz). The float chain with its frequency loop on the same channel
+       (no dispersion, no phase-search term) held 15.9 to 16.8 dB in every
+       1,024 words from word 1,024 on, with no trend, and read 16.29 dB at the
+       mark and 16.21 dB at the end.
+     - While both polarizations are locked the timing loop runs at KP + 1 and
+       KI + 1, which halves both gains (ib_tr: timing recovery, section 6.4).
+       In the probed case the mean SNR_EST rises from 18.65 to 18.81 dB and the
+       correlation falls to 0.42. Over the 31 cases the mark differs from the
+       final value by -0.06 dB on average with a standard deviation of 0.29 dB
+       (0.42 dB before), and by more than 0.5 dB in 3 cases (0.51, 0.72 and
+       0.80 dB). Most of that spread is the noise of a read of two 16-word
+       windows against a read of eight (0.29 to 0.35 dB per window at 16.94 and
+       20 dB, about 0.26 dB on the difference), which no loop removes (DR-38).
+       KP + 1 and KI + 2 left 2 cases above 0.5 dB (0.58 and 0.65 dB) but
+       followed the jitter of the locked ``tr_loop`` run only to 19.0 dB
+       against its floor of 20 dB. A detector window that follows the CFO would
+       remove the cause, but it crosses from the CFO unit to the timing unit
+       and is not done.
+     - ``top_lock_time`` (listed as failing, 3 of 31 cases), ``tr_loop`` (seeds
+       4 and 5, a lock raised halfway), probes by ``make test-top_lock_time
+       LOCK_CASES=acq9 LOCK_PROBE=128 LOCK_FLOAT=1``
