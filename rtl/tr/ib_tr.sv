@@ -357,7 +357,7 @@ module ib_tr
   end
 
   // The active period and preset bit act only through the pending copy at a
-  // load, and lock state is for other units
+  // load, and the other acquisition bits are for other units
   logic unused_cfg;
   assign unused_cfg = ^{cfg_r.preset, cfg_r.period, i_acq.lock_loss, i_acq.eq_run, i_acq.cfo_run};
 
