@@ -582,9 +582,9 @@ within 0.33 dB of its final value. At N = 64 the 31 cases of ``make
 test-top_lock_time`` lock by word 2,073, median 1,433, against 4,681, and
 the SNR at word 4,681 is within 0.80 dB of its final value. Three cases miss
 the 0.5 dB, mostly because a read of two 16-word windows of the SNR
-estimate differs from the read of eight by about 0.26 dB rms even once every
-loop has settled (Design review, DR-41). The rows marked as a budget are not measured one by
-one.
+estimate differs from the read of eight by about 0.26 dB rms even once
+every loop has settled (Design review, DR-41). The rows marked as a budget
+are not measured one by one.
 
 4 Register map
 ==============

@@ -79,15 +79,17 @@ take about 22 and 42 minutes there. ``top_lock_time_n256_full`` and
 the median lock time and the largest SNR shortfall at the mark per launch
 and over the build. Cases are named acq0 onward in the order of their grid,
 which in the full grid is by launch, then SNR, then offset in the order 0,
-+1, -1, +1.98 and -1.98 GHz, with the impaired case last (acq30). ``LOCK_CASES`` (for example
-``LOCK_CASES=acq3,acq9``) runs only the named cases of a grid, and
-``LOCK_PROBE`` prints the state of every loop per polarization every so many
-words: the equalizer error and signal power, tap energy, step gear and mode,
-the timing NCO period, the CFO NCO and estimates with the loop mode, gear
-and keep level, the mean phase-search residual and metric, slip candidates
-and the mean SNR_EST of the interval. ``top_lock_scan_n448`` runs the three launches at
-+1.98 GHz with the dispersion scan and the generator in acquisition and no
-host bank. It reports the lock time, which the target does not budget, and
++1, -1, +1.98 and -1.98 GHz, with the impaired case last (acq30).
+``LOCK_CASES`` (for example ``LOCK_CASES=acq3,acq9``) runs only the named
+cases of a grid. ``LOCK_PROBE`` prints the state of every loop per
+polarization every so many words: the equalizer error and signal power, tap
+energy, step gear and mode, the timing NCO period, the CFO NCO and
+estimates with the loop mode, gear and keep level, the mean phase-search
+residual and metric, slip candidates and the mean SNR_EST of the interval.
+``LOCK_FLOAT`` runs the float chain with its frequency loop on each selected
+case and writes its SNR and NCO per 1,024 words. ``top_lock_scan_n448``
+runs the three launches at +1.98 GHz with the dispersion scan and the
+generator in acquisition and no host bank. It reports the lock time, which the target does not budget, and
 holds it to four times the target. ``top_lock_launch45`` and
 ``top_lock_slips_acq`` also acquire from reset with every loop adapting, and
 ``top_lock_slips_n448`` does so at N = 448.

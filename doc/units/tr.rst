@@ -665,8 +665,8 @@ section 3.1, sampled with a known clock offset and the jitter of section
 the subsystem. The bin window is that of section 6.6 and the gains are the
 defaults. The expected figures come from the channel only, except the bound
 on the period spread of run 4, which comes from a linear model of the loop
-with white detector noise (a ratio of 0.49 for the tracking shifts). The symbol SNR is
-that of the on-time interpolants against the transmitted symbols, at the
+with white detector noise (a ratio of 0.49 for the tracking shifts). The
+symbol SNR is that of the on-time interpolants against the transmitted symbols, at the
 alignment and complex scale that fit best, in windows of 128 output words.
 A timing error of t symbols costs (2 pi 0.289 t)^2 of the signal with this
 pulse, so the floor of 20 dB allows an RMS timing error of 0.055 symbol with
@@ -694,8 +694,9 @@ Seed   Scenario     Checks
                     the RMS spread of the period over words 1792 to 3071 at
                     most 0.75 of that over words 768 to 1535
 5      locked       -100 ppm with the jitter of section 6.6 and the gaps of
-                    run 2, locked from clock 1536 of the run. No drop, windows from word 1792
-                    on at 20 dB or more, mean period within 10 ppm
+                    run 2, locked from clock 1536 of the run. No drop,
+                    every window from word 1792 on at 20 dB or more, mean
+                    period within 10 ppm
 =====  ===========  ==========================================================
 
 The results of ``make test-tr_loop`` are given in the following table. Both
