@@ -586,18 +586,18 @@ passes.
        mark and 16.21 dB at the end.
      - While both polarizations are locked the timing loop runs at KP + 1 and
        KI + 1, which halves both gains (ib_tr: timing recovery, section 6.4).
-       In the probed case the mean SNR_EST rises from 18.65 to 18.81 dB and the
-       correlation falls to 0.42. Over the 31 cases the mark differs from the
-       final value by -0.06 dB on average with a standard deviation of 0.29 dB
-       (0.42 dB before), and by more than 0.5 dB in 3 cases (0.51, 0.72 and
-       0.80 dB). Most of that spread is the noise of a read of two 16-word
-       windows against a read of eight (0.29 to 0.35 dB per window at 16.94 and
-       20 dB, about 0.26 dB on the difference), which no loop removes (DR-38).
-       KP + 1 and KI + 2 left 2 cases above 0.5 dB (0.58 and 0.65 dB) but
-       followed the jitter of the locked ``tr_loop`` run only to 19.0 dB
-       against its floor of 20 dB. A detector window that follows the CFO would
-       remove the cause, but it crosses from the CFO unit to the timing unit
-       and is not done.
+       In the probed case the period spread halves, the mean SNR_EST rises from
+       18.65 to 18.81 dB and the correlation falls to 0.42. Over the 31 cases
+       the mark differs from the final value by -0.06 dB on average with a
+       standard deviation of 0.29 dB (0.42 dB before), and by more than 0.5 dB
+       in 3 cases (0.51, 0.72 and 0.80 dB). Most of that spread is the noise of
+       a read of two 16-word windows against a read of eight (0.29 to 0.35 dB
+       per window at 16.94 and 20 dB, about 0.26 dB on the difference), which
+       no loop removes (DR-38). KP + 1 and KI + 2 left 2 cases above 0.5 dB
+       (0.58 and 0.65 dB) but followed the jitter of the locked ``tr_loop`` run
+       only to 19.0 dB against its floor of 20 dB. A detector window that
+       follows the CFO would remove the cause, but it crosses from the CFO unit
+       to the timing unit and is not done.
      - ``top_lock_time`` (listed as failing, 3 of 31 cases), ``tr_loop`` (seeds
        4 and 5, a lock raised halfway), probes by ``make test-top_lock_time
        LOCK_CASES=acq9 LOCK_PROBE=128 LOCK_FLOAT=1``

@@ -578,7 +578,7 @@ degrees, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock
 by word 545, median 513, with the SNR at word 669 within 0.36 dB of its
 final value. At N = 256 the eight cases of ``make test-top_lock_time_n256``
 lock by word 719, median 575, against 1,170, with the SNR at word 1,170
-within 0.33 dB of its final value. At N = 64 the 31 cases of ``make
+within 0.32 dB of its final value. At N = 64 the 31 cases of ``make
 test-top_lock_time`` lock by word 2,073, median 1,433, against 4,681, and
 the SNR at word 4,681 is within 0.80 dB of its final value. Three cases miss
 the 0.5 dB, mostly because a read of two 16-word windows of the SNR
