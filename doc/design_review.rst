@@ -70,8 +70,10 @@ passes.
        with DROP_COUNT at zero, and an overflow run below the limit with the
        drop count and GB_OVERFLOW), ``top_adapt_sco`` (+/-100 ppm with the
        timing loop closed and DROP_COUNT at zero), ``regs_lock`` (loss of
-       lock in both polarizations at an overflow, register side). Loss of
-       lock at an overflow through the ports is open.
+       lock in both polarizations at an overflow, register side),
+       ``top_lock_loss`` (a timing period 1.5 % short committed while
+       locked, with loss of lock in both polarizations, LOSS_COUNT, DROP_COUNT
+       and GB_OVERFLOW through the ports, AUTO_REACQ off and on).
    * - DR-04
      - high
      - A DP_RESET 20 clocks after a commit clears the travelling epoch, but
@@ -91,8 +93,11 @@ passes.
        alone in mid-traffic with an access in the first cycle after
        release), ``top_adapt_reset`` (each reset in mid-adaptation, taps back
        to the centre spike), ``cdc_reset_dp``, ``cdc_reset_chip``,
-       ``fe_unit``, ``fft_reset``, ``cfo_loop`` and ``demap_snr``. A lock in
-       progress at a reset is covered on the register side only.
+       ``fe_unit``, ``fft_reset``, ``cfo_loop`` and ``demap_snr``,
+       ``top_lock_restart`` (ACQ_RESTART, DP_RESET, a disable and the chip
+       reset during acquisition through the ports, each with a read in the
+       first cycle after release and a new lock with no loss counted, with
+       the frequency loop held at its preset).
    * - DR-05
      - high
      - At N = 448 the DFT-7 adds a gain of 7 per round trip while only one
@@ -117,14 +122,19 @@ passes.
      - Each loop gets a budget in words at N = 448 that sums inside 669. The
        front-end loops are preset from block statistics, the generator
        writes at least 16 coefficients per clock, the LMS delay is at most
-       10 words and the CFO pull-in is feed-forward. The generator of DR-17
-       takes 337 clocks at N = 448, which puts the allocation over the
-       target when the bank is generated during acquisition (Architecture,
-       section 5). That case is open.
-     - Open. No lock-time run exists at N = 448. ``top_lock_time`` (N = 64)
-       and ``top_lock_time_n256`` fail, because the 45-degree and
-       30/60-degree launches do not lock. The generator now takes 223 clocks
-       per bank at N = 448 instead of 337 (``make test-cdest_n448``).
+       10 words and the CFO pull-in is feed-forward. The budget of the
+       Interface specification, section 3.5, comes to 633 words at the
+       95th percentile of the load error, with the bank in place before
+       release. A bank generated or scanned during acquisition is DR-33.
+     - ``make test-top_lock_time_n448`` (five cases, lock by word 545,
+       median 513, against 669, SNR at the mark within 0.35 dB) and
+       ``make test-top_lock_time_n256`` (eight cases, lock by word 719
+       against 1,170). ``make test-cdest_n448`` (223 clocks per bank). The
+       full grids (``top_lock_time_n256_full`` and
+       ``top_lock_time_n448_full``) have not been run on the current design.
+       ``top_lock_time`` (N = 64) is a known failure, because the SNR at the
+       mark is more than 0.5 dB from its final value in seven of its 31
+       cases, although every case locks inside 4,681 words.
    * - DR-07
      - high
      - Layout of the N = 64 build unit by unit still puts 2 to 3 million
@@ -134,8 +144,13 @@ passes.
        The full size is synthesized hierarchically. Layout runs per unit, or
        per lane module and shared module past about 150,000 cells, from one
        configuration and one constraint file.
-     - Open. Full-size synthesis and layout (``make synth`` and
-       ``make pnr``) have not been run.
+     - Open in part. ``make synth`` synthesizes the full size unit by unit
+       at N = 448, because the top does not fit the memory of the build
+       machine, and the last runs of ib_eq (-24 ps) and ib_cdc (-17 ps) miss
+       the period. ``make pnr`` lays out the lane modules, ib_regs and the
+       modules below 40,000 cells at N = 64, every one routed with no DRC
+       violation, positive slack and a proved equivalence. The whole top and
+       the larger modules are not laid out.
    * - DR-08
      - medium
      - A dispersion scan that loads a bank per candidate costs a load, about
@@ -150,8 +165,10 @@ passes.
        ``make test-cdc_scan_n64`` (five links at both limits, zero and
        between grid points, every winner within one step of 100 ps/nm),
        ``make test-cdc_scan_n256`` (step 500 ps/nm) and
-       ``make test-cdc_scan_n448`` (step 883 ps/nm). The lock-time run with
-       the scan on is open.
+       ``make test-cdc_scan_n448`` (step 883 ps/nm). With the scan on,
+       ``make test-top_lock_scan_n448`` (long) locks the three launches in
+       785 to 865 words, each winner at the channel's 400 ps/nm, measured
+       before the last fixes of the sequencer and the equalizer switch.
    * - DR-09
      - medium
      - An 80 km span (about 50 taps) at N = 64, whose linear span is 33
@@ -249,12 +266,14 @@ passes.
        and again after every singularity reinitialization (Interface
        specification, section 3.4).
      - ``make test-cfo_launch45`` (+/-2 GHz with a 45-degree launch, the
-       load after the CMA threshold within 40 MHz), ``cfo_loop`` (a load
-       after a singularity reinitialization). A restart from the sequencer
-       now holds the NCO at its preset until the threshold is met. Through
-       the chain ``top_cfo_loop_pull`` and ``top_cfo_loop_edge`` cover the
-       load after the CMA threshold without rotation, and the 45-degree
-       case stays open because ``top_lock_time`` fails.
+       load within 40 MHz), ``cfo_loop`` (a load after a singularity
+       reinitialization), ``cfo_guard`` (the load taken only when the two
+       polarizations agree). Through the chain ``make
+       test-top_lock_launch45`` (N = 64, from reset with every loop
+       adapting, 45/45 launches at 0 and +/-1.98 GHz) finds no wrong load
+       and locks in 1,129 to 2,057 words. The 45/45 launches of
+       ``top_lock_time_n256`` and ``top_lock_time_n448`` lock inside the
+       target.
    * - DR-17
      - high
      - Generated coefficients have unit magnitude in every bin, which is not
@@ -281,13 +300,13 @@ passes.
        second, different budget and an old generation time of 337 clocks.
      - One budget, in the interface specification (section 3.5), with the
        CFO row at 64 words, a row for the window grid and a row for the
-       pull-in of the phase-search term. Its total exceeds 669 words, so
-       the lock-time target at N = 448 is listed as missed in the README.
-       The architecture refers to it. The generation time is 223 clocks.
-       Since the acquisition redesign the loops start as soon as each can,
-       the lock blocks are sized per build, and the budget adds up to 579
-       words at one sigma of the load error and 633 words at 95 %.
-     - ``top_lock_time_n448`` (known failing, a long test)
+       pull-in of the phase-search term. The architecture refers to it. The
+       generation time is 223 clocks. Since the acquisition redesign the
+       loops start as soon as each can, the lock blocks are sized per
+       build, and the budget adds up to 579 words at one sigma of the load
+       error and 633 words at 95 %.
+     - ``make test-top_lock_time_n448`` (lock by word 545 against 669).
+       The rows marked as a budget are not measured one by one.
    * - DR-19
      - high
      - The pull range of the phase-search term (a gain near 1 up to about
@@ -297,10 +316,16 @@ passes.
        6 % of loads start beyond 300 MHz, where only the tracking at
        2^-GAIN per interval works. A 3-sigma load at N = 448 takes about
        340 words to come within the 83 MHz that the phase search follows.
-     - Open. A gear shift of the tracking gain after the load (1/2, 1/3 and
-       so on down to 2^-GAIN) or a larger AVG per build is the proposed
-       fix. It is listed in the README known issues.
-     - open
+     - The estimator interval is at least AVG_MIN per build, which gives a
+       load sigma of 148 to 158 MHz at 16 dB, and a gear (CFO_CTRL.GEAR,
+       set at reset) steps the tracking gain after the load by 1/2, 1/4
+       and so on down to 2^-GAIN (Carrier frequency offset removal,
+       sections 3.2 and 4.2). Loads beyond 300 MHz at 13 dB are DR-34.
+     - ``make test-top_lock_time_n256`` and ``make
+       test-top_lock_time_n448`` (every register at reset, gear on, lock
+       inside the target and the NCO on the channel's offset). The CFO unit
+       tests run with the gear off, so no test compares the gear's steps
+       with the loop model.
    * - DR-20
      - high
      - A converged frequency is thrown away. With the term tracking within
@@ -309,11 +334,15 @@ passes.
        158 MHz at N = 448, outside the range of the phase search in 60 % of
        cases, although a mixed or rewritten output still turns at the same
        carrier frequency.
-     - Open. Once the loop tracks with the term on, the load could be taken
-       only when the new estimate differs from the NCO by more than the
-       term's pull range (about 300 MHz). It is listed in the README known
-       issues.
-     - open
+     - The NCO is kept on the first word after a restart that follows a
+       loss of lock, and a keep level formed from the phase-search reports
+       skips the gain-1 load while the residual is in range (Carrier
+       frequency offset removal, sections 4.1 and 4.6).
+     - Open. No test converges the frequency loop, forces a loss of lock or
+       a reinitialization and checks that the NCO is kept.
+       ``top_lock_loss`` and ``top_lock_restart`` hold the frequency loop
+       at its preset. The keep level was studied on the phase-search model
+       with white noise only (README known issues).
    * - DR-21
      - high
      - With EQ_SWITCH.ERR at its reset value of 1.0 the error condition of
@@ -340,9 +369,9 @@ passes.
        equalizer, section 5.13), so frozen taps no longer hold the CFO loop
        at its preset. The design review of the redesign worked this case
        and found no fault.
-     - Not covered by a test with FREEZE set. ``make
-       test-top_lock_cfo_edge`` loads the taps and sees the load come on
-       the separation level.
+     - ``make test-top_lock_cfo_edge`` (taps loaded with EQ_CTRL.FREEZE
+       set, +/-2 GHz, the NCO held until the separation level and then
+       loaded within four sigma and tracked)
    * - DR-23
      - medium
      - With CFO_CTRL.PRESET set, every commit (for example of DM_CTRL alone)
@@ -419,8 +448,14 @@ passes.
        Interface specification, section 3.4 (false fail at most 3e-4 at
        13 dB, early lock below 1e-5).
      - ``make lock-study`` (noise and rates), ``regs_lock`` (reset
-       values), ``top_lock_time``, ``top_lock_time_n256`` and
-       ``top_lock_time_n448`` (lock within 0.5 dB of the final SNR)
+       values), ``top_lock_time_n256`` and ``top_lock_time_n448`` (lock
+       inside the target with the SNR at the mark within 0.34 and 0.35 dB
+       of its final value), ``top_lock_early`` (first lock at word 633
+       against the earliest allowed word 453), ``top_lock_nolock`` and
+       ``top_lock_nolock_n448`` (no lock in ten times the target). At
+       N = 64 the check is open, because ``top_lock_time`` is a known
+       failure with the SNR at the mark more than 0.5 dB from its final
+       value in seven of 31 cases.
    * - DR-29
      - high
      - A gear shift of the CFO tracking after the gain-1 load takes
@@ -430,10 +465,12 @@ passes.
        search follows in about 15 % of runs at N = 448 and 88 % at N = 64.
      - The gear runs only until the phase-search term reports its residual
        inside its range (``cfo_sts.keep``), then the tracking drops to its
-       own gain, or the estimate serves only as a guard. The mechanism is
-       the CFO removal's.
-     - open in this specification, to be covered by ``top_lock_time`` and
-       ``top_lock_time_n448`` with the gear on
+       own gain (Carrier frequency offset removal, section 4.2).
+     - ``top_lock_time_n256`` and ``top_lock_time_n448`` (gear and
+       phase-search term at their reset values, lock inside the target, the
+       NCO on the channel's offset). At N = 64 the case is open because
+       ``top_lock_time`` is a known failure. The gear's end on the keep
+       level is not checked against a model in any test.
    * - DR-30
      - high
      - A guard that reloads the CFO after a loss of lock or a
@@ -443,11 +480,14 @@ passes.
        value outside the range of the phase-search term, which costs about
        340 words.
      - The phase-search residual decides. If it stays inside its range over
-       a window, the NCO is kept and no load is taken. The mechanism is the
-       CFO removal's.
-     - open in this specification, to be covered by ``top_lock_restart``
-       with a restart and a reinitialization while locked at each build,
-       the CFO kept
+       a block, the NCO is kept and no load is taken (Carrier frequency
+       offset removal, section 4.6).
+     - Open. ``top_lock_restart`` holds the frequency loop at its preset,
+       so no test restarts or reinitializes a converged loop and checks
+       that the NCO is kept. ``top_lock_launch45`` passes through one
+       reinitialization per 45-degree case with every loop adapting, but
+       does not check whether that reinitialization kept or loaded the
+       NCO.
    * - DR-31
      - medium
      - Constraining the Y row of the equalizer to the time-reversed
@@ -456,11 +496,12 @@ passes.
        polarizations the constrained Y output has 6.3 dB of signal to ISI,
        with 2 dB of PDL 12.9 dB of signal to crosstalk, and the common-mode
        phase is doubled on Y.
-     - No tap constraint. The outputs are decorrelated over the lag range,
-       or the taps start from a polarization estimate. The mechanism is the
-       equalizer's.
-     - open in this specification, to be covered by a lock case with a
-       quarter-symbol residual skew and 1 dB of PDL
+     - No tap constraint. The taps start from a polarization estimate in
+       Stokes space (ib_eq: 2x2 butterfly equalizer).
+     - The case with a quarter-symbol skew and 1 dB of PDL of
+       ``top_lock_time_n256`` and ``top_lock_time_n448`` (lock inside the
+       target, SNR at the mark within 0.5 dB). At N = 64 the same case is
+       one of the seven that fail the 0.5 dB check of ``top_lock_time``.
    * - DR-32
      - high
      - At a 45-degree launch a centre-spike start puts CMA on a saddle. The
@@ -473,8 +514,13 @@ passes.
        45/45 convergence is measured at every build. The CFO averaging
        starts from the equalizer's separation flag, so it follows whatever
        start the equalizer uses (Interface specification, section 3.4).
-     - open in this specification, to be covered by ``top_lock_time``,
-       ``top_lock_time_n256`` and ``top_lock_time_n448`` (45/45 launches)
+     - ``top_adapt_exact_est`` (the start from the estimate at a 45/45
+       launch against the clock-exact model), the 45/45 launches of
+       ``top_lock_time_n256`` (+/-1.98 GHz and 0 GHz) and
+       ``top_lock_time_n448`` (+/-1.98 GHz), which lock inside the target,
+       and ``top_lock_launch45`` at N = 64 (lock in 1,129 to 2,057 words
+       against 4,681). At N = 64 the 45/45 case at +1.98 GHz and 20 dB
+       fails the 0.5 dB check of ``top_lock_time``.
    * - DR-33
      - high
      - The lock budget at N = 448 leaves out the dispersion scan and the
@@ -485,19 +531,23 @@ passes.
      - Not fixed. The Interface specification, section 3.5, and the
        Architecture, section 5, state that the budget assumes a bank
        generated before release with KEEP_BANK set, or loaded by the host,
-       and that the target is not met with the scan in acquisition. The lock
-       time with the scan at N = 448 is to be measured and reported as a
-       figure.
-     - open
+       and that the target is not met with the scan in acquisition.
+     - Open. ``make test-top_lock_scan_n448`` (long) locks the three
+       launches in 785 to 865 words against 669, measured before the last
+       fixes of the sequencer and the equalizer switch.
    * - DR-34
      - high
      - The budget closes only at the 95th percentile of the CFO load error
-       at 16 dB. At 13 dB the load error has a sigma of about 220 MHz and
-       about 17 % of loads start beyond 300 MHz, so the pull-in row does not
+       at 16 dB. At 13 dB the load error has a sigma of about 200 MHz and
+       11.9 % of loads start beyond 300 MHz, so the pull-in row does not
        hold there.
-     - None yet. The distribution of the load error and of the pull-in is
-       to be measured at 13 and 16 dB before the budget is restated.
-     - open
+     - None yet. The load error was measured on the integer estimator
+       model and the pull-in with the gear on a float sketch (Carrier
+       frequency offset removal, sections 3.4 and 4.3). At 13 dB and
+       N = 448, 14.4 % of acquisitions are still beyond 83 MHz at word 192
+       and 1.1 % at word 256.
+     - Open. Neither figure was measured through the chain, and no
+       lock-time case runs at 13 dB.
    * - DR-35
      - medium
      - With ACQ_CTRL.RUN at its reset value of 0 (IDLE) the CFO bit was set
