@@ -614,3 +614,34 @@ passes.
        section 3.5, and section 3.3 states the wait of the Dispersion
        coefficient generator, section 5.6.
      - document change, no test
+   * - DR-41
+     - medium
+     - A preset taken only at the restart word uses the settings of that
+       word at the CFO unit, and a commit reaches the unit only with the
+       first block of its epoch, tens of clocks after the commit. With
+       CFO_CTRL.FREEZE and PRESET set and the NCO at 0 Hz, the host commits
+       CFO_FREQ of 1 GHz and writes CTRL.ACQ_RESTART in the next APB
+       access, as the register description advises. The restart pulse
+       follows the commit by four clocks, its first word at the unit still
+       carries the old epoch, and the NCO is loaded with 0 Hz.
+       The word of the new epoch only copies the settings, FREEZE prevents
+       a load, and the NCO stays 1 GHz off until the next start.
+     - A start must follow the completion of the commit (STATUS.COMMIT_BUSY
+       clear), and the register description and the CFO removal datasheet,
+       section 2.3, must say so, or the restart word takes the preset from
+       the pending copy, as the datapath reset does.
+     - open
+   * - DR-42
+     - low
+     - A loss of lock is remembered until the next start, which then keeps
+       the NCO. With CTRL.AUTO_REACQ clear, FREEZE and PRESET set, a link
+       locked at 1.2 GHz loses lock and comes back from a transmitter at
+       -1.5 GHz. The host commits CFO_FREQ of -1.5 GHz, waits for the
+       commit and writes CTRL.ACQ_RESTART, as the register description
+       advises to apply a preset at once. The start is the first after the
+       loss, so the NCO keeps 1.2 GHz, no load follows with FREEZE set,
+       and the receiver never locks.
+     - The recipe must name the exception (a second restart, or a datapath
+       reset), or a commit that changes CFO_FREQ or PRESET must clear the
+       remembered loss.
+     - open
