@@ -645,3 +645,53 @@ passes.
        reset), or a commit that changes CFO_FREQ or PRESET must clear the
        remembered loss.
      - open
+   * - DR-43
+     - medium
+     - SNR_EST and the LLR scale come from sliding sums over A windows
+       (28, 7 and 4 at N = 64, 256 and 448), which only a datapath reset
+       clears, while lock needs only WINDOWS windows above the threshold
+       (16 at N = 64 at reset). At N = 64 and 22 dB with CTRL.AUTO_REACQ
+       clear, a dropout long enough to lose lock is followed by a lock 16
+       windows after the signal returns, when 12 of the 28 windows in the
+       sums were counted below the threshold. A window below 12 dB has at
+       least 5.8 times the error sum of a window at the 20.85 dB of the
+       demapper input, so SNR_EST reads at least 4.9 dB low and the LLR
+       scale is at most a third of the matched value, for the first 12
+       windows (192 words) after the lock. A read just after a start
+       likewise returns the SNR of the words before it for up to A - 1
+       windows.
+     - The sliding sums must restart at every start and with every run of
+       windows above the threshold, so that at lock they hold only windows
+       of that run, or A must not exceed WINDOWS at any build.
+     - open
+   * - DR-44
+     - low
+     - The extra register of the filter sum in ib_eq moves the tap update
+       to t_k + 11, an update delay of 11 words against the bound of 10 in
+       the Architecture, section 4.8, which the fix of DR-06 and the step
+       sizes rest on. For a delayed first-order update the largest stable
+       gain falls from 0.149 at a delay of 10 to 0.136 at 11 (8.7 %), and
+       no document rechecks the steps at MU_CMA and MU_RDE with the step
+       gear of 1 or 2, whose product of step and input power reaches that
+       of 12 squared level units at gear 0.
+     - The architecture must state the new bound with the stability margin
+       of the reset steps at every gear, or the delay must stay at 10
+       words by taking the clock from another adaptation stage.
+     - open
+   * - DR-45
+     - low
+     - The extra clocks in ib_ifo and ib_eq leave the figures that depend
+       on them unchanged. The chain latency at N = 448 becomes 104 clocks
+       to the LLR output, so the chain row of the lock budget in the
+       Interface specification, section 3.5, is 107 words and not 105, and
+       the totals become 581 and 635 words (margins of 88 and 34 words).
+       The ib_ifo row of the latency budget in the Architecture, section 6,
+       allows 2 clocks against the 3 now specified. The timing recovery
+       datasheet, section 6.2, still gives the spectrum lead as 13, 16 and
+       17 clocks with at most 5 queued angles, which are now 14, 17 and 18
+       clocks and 6 angles, and ``tr_loop`` feeds a lead of 13 clocks as
+       the subsystem did.
+     - The budget row, the latency budget and the lead figures must be
+       restated with the new latencies. The lock target still holds with
+       the new totals.
+     - open
