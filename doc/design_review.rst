@@ -651,15 +651,16 @@ passes.
        (28, 7 and 4 at N = 64, 256 and 448), which only a datapath reset
        clears, while lock needs only WINDOWS windows above the threshold
        (16 at N = 64 at reset). At N = 64 and 22 dB with CTRL.AUTO_REACQ
-       clear, a dropout long enough to lose lock is followed by a lock 16
-       windows after the signal returns, when 12 of the 28 windows in the
-       sums were counted below the threshold. A window below 12 dB has at
-       least 5.8 times the error sum of a window at the 20.85 dB of the
-       demapper input, so SNR_EST reads at least 4.9 dB low and the LLR
-       scale is at most a third of the matched value, for the first 12
-       windows (192 words) after the lock. A read just after a start
-       likewise returns the SNR of the words before it for up to A - 1
-       windows.
+       clear and the loops held as in ``top_lock_loss``, a dropout of the
+       signal long enough to lose lock leaves words near zero, decided on
+       the inner points with an error power and a signal power of 2 per
+       symbol. Lock returns 16 windows after the signal, when the sums hold
+       those 16 windows at 20.85 dB (error power 0.082, signal power 10)
+       and about 12 dropout windows. SNR_EST then reads about 8.6 dB before
+       and 5.7 dB after the bias correction, some 15 dB low, and the LLR
+       scale is about a twentieth of the matched value for the next 12
+       windows (192 words). A read just after a start likewise returns the
+       SNR of the words before it for up to A - 1 windows.
      - The sliding sums must restart at every start and with every run of
        windows above the threshold, so that at lock they hold only windows
        of that run, or A must not exceed WINDOWS at any build.
