@@ -696,3 +696,23 @@ passes.
        restated with the new latencies. The lock target still holds with
        the new totals.
      - open
+   * - DR-46
+     - high
+     - The lower front-end level leaves the equalizer less input than its
+       taps can raise to its own scale. At the reset gain target of 0x2400
+       the equalizer input is 2.38, 2.37 and 1.82 squared level units at
+       N = 64, 256 and 448 (``fe_level.py`` of the change, 12 dB back-off),
+       so reaching the 10 of the CMA and RDE radii needs a gain of 2.05 and
+       2.34, while each part of a Q2.14 tap stops at 2.0. At N = 448 with a
+       launch on the axes the start (centre spike or start 0) has real
+       centre taps, the real part of xx clips at 2.0 and the output power
+       stays at about 7.3. That is below the floor F = 7.5 of the switch
+       condition, so the switch to RDE waits for EQ_SWITCH.WORDS (2,048
+       words against the lock target of 669), and the RDE rings and the
+       demapper decisions see symbols 1.4 dB small, until gradient noise
+       turns the tap off the real axis.
+     - The level must leave the equalizer a gain below 2.0 with margin at
+       every build, or the tap range or the scale of the equalizer must
+       change with it. The gain needed at each build belongs in the front
+       end and equalizer datasheets beside the FFT headroom.
+     - open, to be measured by ``top_lock_time_n448`` at the new level
