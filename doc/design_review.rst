@@ -11,7 +11,11 @@ frequency term from the phase search, the lock settle rule and the
 equalizer's switch and step gear, added DR-18 to DR-27. A fourth review, of
 the acquisition redesign for the lock-time target, added DR-28 to DR-32. A
 fifth review, of the specification of the redesigned sequencer, the lock
-budget and the SNR report, added DR-33 to DR-40.
+budget and the SNR report, added DR-33 to DR-40. A sixth review, of four
+specification changes (the CFO preset taken only at a start, SNR_EST and the
+LLR scale averaged over more symbols, a lower front-end level, and one more
+register stage in the equalizer and the inverse FFT output), added DR-41 to
+DR-46.
 
 1 Findings
 ===========
@@ -702,8 +706,9 @@ passes.
        taps can raise to its own scale. At the reset gain target of 0x2400
        the equalizer input is 2.38, 2.37 and 1.82 squared level units at
        N = 64, 256 and 448 (``fe_level.py`` of the change, 12 dB back-off),
-       so reaching the 10 of the CMA and RDE radii needs a gain of 2.05 and
-       2.34, while each part of a Q2.14 tap stops at 2.0. At N = 448 with a
+       so reaching the 10 of the CMA and RDE radii needs a gain of 2.05 at
+       N = 64 and 256 and 2.34 at N = 448, while each part of a Q2.14 tap
+       stops at 2.0. At N = 448 with a
        launch on the axes the start (centre spike or start 0) has real
        centre taps, the real part of xx clips at 2.0 and the output power
        stays at about 7.3. That is below the floor F = 7.5 of the switch
