@@ -15,7 +15,8 @@ budget and the SNR report, added DR-33 to DR-40. A sixth review, of four
 specification changes (the CFO preset taken only at a start, SNR_EST and the
 LLR scale averaged over more symbols, a lower front-end level, and one more
 register stage in the equalizer and the inverse FFT output), added DR-41 to
-DR-46.
+DR-46. These are open, and their fix column gives the change that each
+needs.
 
 1 Findings
 ===========
