@@ -676,13 +676,16 @@ passes.
        to t_k + 11, an update delay of 11 words against the bound of 10 in
        the Architecture, section 4.8, which the fix of DR-06 and the step
        sizes rest on. For a delayed first-order update the largest stable
-       gain falls from 0.149 at a delay of 10 to 0.136 at 11 (8.7 %), and
-       no document rechecks the steps at MU_CMA and MU_RDE with the step
-       gear of 1 or 2, whose product of step and input power reaches that
-       of 12 squared level units at gear 0.
+       gain falls from 0.149 at a delay of 10 to 0.136 at 11 (8.7 %). The
+       lower front-end level of the same review raises the product of the
+       input power and the gear factor at reset from 8.5 to 9.5 at N = 64
+       and 256 (12 %, ADC front end datasheet, section 8.3), so both
+       changes take from one margin, and no document rechecks the reset
+       MU_CMA and MU_RDE against it.
      - The architecture must state the new bound with the stability margin
-       of the reset steps at every gear, or the delay must stay at 10
-       words by taking the clock from another adaptation stage.
+       of the reset steps at the reset level of every build, or the delay
+       must stay at 10 words by taking the clock from another adaptation
+       stage.
      - open
    * - DR-45
      - low
