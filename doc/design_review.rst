@@ -628,9 +628,9 @@ passes.
        CFO_FREQ of 1 GHz and writes CTRL.ACQ_RESTART in the next APB
        access, as the register description advises. The restart pulse
        follows the commit by four clocks, its first word at the unit still
-       carries the old epoch, and the NCO is loaded with 0 Hz.
-       The word of the new epoch only copies the settings, FREEZE prevents
-       a load, and the NCO stays 1 GHz off until the next start.
+       carries the old epoch, and the NCO is loaded with 0 Hz. The word of
+       the new epoch only copies the settings, FREEZE prevents a load, and
+       the NCO stays 1 GHz off until the next start.
      - A start must follow the completion of the commit (STATUS.COMMIT_BUSY
        clear), and the register description and the CFO removal datasheet,
        section 2.3, must say so, or the restart word takes the preset from
@@ -677,7 +677,7 @@ passes.
        the Architecture, section 4.8, which the fix of DR-06 and the step
        sizes rest on. For a delayed first-order update the largest stable
        gain falls from 0.149 at a delay of 10 to 0.136 at 11 (8.7 %). The
-       lower front-end level of the same review raises the product of the
+       lower front-end level reviewed with it raises the product of the
        input power and the gear factor at reset from 8.5 to 9.5 at N = 64
        and 256 (12 %, ADC front end datasheet, section 8.3), so both
        changes take from one margin, and no document rechecks the reset
@@ -709,17 +709,17 @@ passes.
      - The lower front-end level leaves the equalizer less input than its
        taps can raise to its own scale. At the reset gain target of 0x2400
        the equalizer input is 2.38, 2.37 and 1.82 squared level units at
-       N = 64, 256 and 448 (``fe_level.py`` of the change, 12 dB back-off),
-       so reaching the 10 of the CMA and RDE radii needs a gain of 2.05 at
-       N = 64 and 256 and 2.34 at N = 448, while each part of a Q2.14 tap
-       stops at 2.0. At N = 448 with a
-       launch on the axes the start (centre spike or start 0) has real
-       centre taps, the real part of xx clips at 2.0 and the output power
-       stays at about 7.3. That is below the floor F = 7.5 of the switch
-       condition, so the switch to RDE waits for EQ_SWITCH.WORDS (2,048
-       words against the lock target of 669), and the RDE rings and the
-       demapper decisions see symbols 1.4 dB small, until gradient noise
-       turns the tap off the real axis.
+       N = 64, 256 and 448 (ADC front end datasheet, section 8.3, ``make
+       fe-level``). The step gear makes up for the step, but reaching the
+       10 of the CMA and RDE radii needs a gain of 2.05 at N = 64 and 256
+       and 2.34 at N = 448, while each part of a Q2.14 tap stops at 2.0. At
+       N = 448 with a launch on the axes the start (centre spike or start 0)
+       has real centre taps, the real part of xx clips at 2.0 and the
+       output power stays at about 7.3. That is below the floor F = 7.5 of
+       the switch condition, so the switch to RDE waits for
+       EQ_SWITCH.WORDS (2,048 words against the lock target of 669), and the
+       RDE rings and the demapper decisions see symbols 1.4 dB small, until
+       gradient noise turns the tap off the real axis.
      - The level must leave the equalizer a gain below 2.0 with margin at
        every build, or the tap range or the scale of the equalizer must
        change with it. The gain needed at each build belongs in the front
