@@ -15,7 +15,7 @@ budget and the SNR report, added DR-33 to DR-40. A sixth review, of four
 specification changes (the CFO preset taken only at a start, SNR_EST and the
 LLR scale averaged over more symbols, a lower front-end level, and one more
 register stage in the equalizer and the inverse FFT output), added DR-41 to
-DR-46. These are open, and their fix column gives the change that each
+DR-45. These are open, and their fix column gives the change that each
 needs.
 
 1 Findings
@@ -704,24 +704,3 @@ passes.
        restated with the new latencies. The lock target still holds with
        the new totals.
      - open
-   * - DR-46
-     - high
-     - The lower front-end level leaves the equalizer less input than its
-       taps can raise to its own scale. At the reset gain target of 0x2400
-       the equalizer input is 2.38, 2.37 and 1.82 squared level units at
-       N = 64, 256 and 448 (ADC front end datasheet, section 8.3, ``make
-       fe-level``). The step gear makes up for the step, but reaching the
-       10 of the CMA and RDE radii needs a gain of 2.05 at N = 64 and 256
-       and 2.34 at N = 448, while each part of a Q2.14 tap stops at 2.0. At
-       N = 448 with a launch on the axes the start (centre spike or start 0)
-       has real centre taps, the real part of xx clips at 2.0 and the
-       output power stays at about 7.3. That is below the floor F = 7.5 of
-       the switch condition, so the switch to RDE waits for
-       EQ_SWITCH.WORDS (2,048 words against the lock target of 669), and the
-       RDE rings and the demapper decisions see symbols 1.4 dB small, until
-       gradient noise turns the tap off the real axis.
-     - The level must leave the equalizer a gain below 2.0 with margin at
-       every build, or the tap range or the scale of the equalizer must
-       change with it. The gain needed at each build belongs in the front
-       end and equalizer datasheets beside the FFT headroom.
-     - open, to be measured by ``top_lock_time_n448`` at the new level
