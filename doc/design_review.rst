@@ -627,7 +627,7 @@ passes.
        CFO_CTRL.FREEZE and PRESET set and the NCO at 0 Hz, the host commits
        CFO_FREQ of 1 GHz and writes CTRL.ACQ_RESTART in the next APB
        access, as the register description advises. The restart pulse
-       follows the commit by four clocks, its first word at the unit still
+       follows the commit by about four clocks, its first word at the unit still
        carries the old epoch, and the NCO is loaded with 0 Hz. The word of
        the new epoch only copies the settings, FREEZE prevents a load, and
        the NCO stays 1 GHz off until the next start.
@@ -655,15 +655,16 @@ passes.
      - SNR_EST and the LLR scale come from sliding sums over A windows
        (28, 7 and 4 at N = 64, 256 and 448), which only a datapath reset
        clears, while lock needs only WINDOWS windows above the threshold
-       (16 at N = 64 at reset). At N = 64 and 22 dB with CTRL.AUTO_REACQ
-       clear and the loops held as in ``top_lock_loss``, a dropout of the
-       signal long enough to lose lock leaves words near zero, decided on
-       the inner points with an error power and a signal power of 2 per
-       symbol. Lock returns 16 windows after the signal, when the sums hold
-       those 16 windows at 20.85 dB (error power 0.082, signal power 10)
-       and about 12 dropout windows. SNR_EST then reads about 8.6 dB before
-       and 5.7 dB after the bias correction, some 15 dB low, and the LLR
-       scale is about a twentieth of the matched value for the next 12
+       (16 at N = 64 at reset). At N = 64 and 22 dB, with CTRL.AUTO_REACQ
+       clear, LOCK_CFG at reset and the front-end gain held as in
+       ``top_lock_loss``, a dropout of the signal long enough to lose lock
+       leaves the demapper input near zero. Each dropout symbol is then
+       decided on an inner point with an error power of 1.5 to 2 and a
+       signal power of 2. Lock returns 16 windows after the signal, when the
+       sums hold those 16 windows at 20.85 dB (error power 0.082, signal
+       power 10) and about 12 dropout windows. SNR_EST then reads 6 to 7 dB
+       after the bias correction, some 14 dB low, and the LLR scale is a
+       sixteenth to a twentieth of the matched value for the next 12
        windows (192 words). A read just after a start likewise returns the
        SNR of the words before it for up to A - 1 windows.
      - The sliding sums must restart at every start and with every run of
