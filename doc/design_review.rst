@@ -662,9 +662,9 @@ passes.
        decided on an inner point with an error power of 1.5 to 2 and a
        signal power of 2. Lock returns 16 windows after the signal, when the
        sums hold those 16 windows at 20.85 dB (error power 0.082, signal
-       power 10) and about 12 dropout windows. SNR_EST then reads 6 to 7 dB
-       after the bias correction, some 14 dB low, and the LLR scale is a
-       sixteenth to a twentieth of the matched value for the next 12
+       power 10) and about 12 dropout windows. SNR_EST then reads 5.7 to
+       6.9 dB after the bias correction, some 14 to 15 dB low, and the LLR
+       scale is a sixteenth to a twentieth of the matched value for the next 12
        windows (192 words). A read just after a start likewise returns the
        SNR of the words before it for up to A - 1 windows.
      - The sliding sums must restart at every start and with every run of
