@@ -672,7 +672,7 @@ passes.
        of that run, or A must not exceed WINDOWS at any build.
      - open
    * - DR-44
-     - low
+     - medium
      - The extra register of the filter sum in ib_eq moves the tap update
        to t_k + 11, an update delay of 11 words against the bound of 10 in
        the Architecture, section 4.8, which the fix of DR-06 and the step
@@ -682,26 +682,26 @@ passes.
        input power and the gear factor at reset from 8.5 to 9.5 at N = 64
        and 256 (12 %, ADC front end datasheet, section 8.3), so both
        changes take from one margin, and no document rechecks the reset
-       MU_CMA and MU_RDE against it.
+       MU_CMA and MU_RDE against it. With the delay of 11 alone,
+       ``eq_adapt_rotation`` (seed 1, 60/-30 launch) ends its Y output at
+       17.00 dB against its floating-point bound of 17.35 dB and is listed
+       as a known failure, although it passed before the change.
      - The architecture must state the new bound with the stability margin
        of the reset steps at the reset level of every build, or the delay
        must stay at 10 words by taking the clock from another adaptation
        stage.
-     - open
+     - open, ``eq_adapt_rotation`` fails
    * - DR-45
      - low
-     - The extra clocks in ib_ifo and ib_eq leave the figures that depend
-       on them unchanged. The chain latency at N = 448 becomes 104 clocks
-       to the LLR output, so the chain row of the lock budget in the
-       Interface specification, section 3.5, is 107 words and not 105, and
-       the totals become 581 and 635 words (margins of 88 and 34 words).
-       The ib_ifo row of the latency budget in the Architecture, section 6,
-       allows 2 clocks against the 3 now specified. The timing recovery
-       datasheet, section 6.2, still gives the spectrum lead as 13, 16 and
-       17 clocks with at most 5 queued angles, which are now 14, 17 and 18
-       clocks and 6 angles, and ``tr_loop`` feeds a lead of 13 clocks as
-       the subsystem did.
-     - The budget row, the latency budget and the lead figures must be
-       restated with the new latencies. The lock target still holds with
-       the new totals.
+     - The extra clock in ib_ifo moves the spectrum of block m to
+       L_IFFT + 3 clocks ahead of word m at the timing recovery, 14, 17 and
+       18 clocks at N = 64, 256 and 448, with up to 6 angles queued. The
+       timing recovery datasheet, section 6.2, still gives 13, 16 and 17
+       clocks and at most 5 angles, and ``tr_loop`` feeds a lead of 13
+       clocks as the subsystem did. The queue of 16 angles still covers the
+       lead, so the pairing holds. The lock budget of the Interface
+       specification, section 3.5, was restated with the new latency (581
+       and 635 words), which this review recomputed to the same totals.
+     - The lead figures and the lead of ``tr_loop`` must follow the new
+       latency.
      - open
