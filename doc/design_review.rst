@@ -266,10 +266,11 @@ passes.
        before the equalizer has separated the polarizations. With a
        45-degree launch and 45 degrees between the polarizations the
        fourth-power sum is near zero and the load takes a random frequency.
-     - The CFO averaging restarts, and the next complete estimate is loaded
-       at gain 1, when the equalizer error first meets its CMA threshold,
-       and again after every singularity reinitialization (Interface
-       specification, section 3.4).
+     - The CFO averaging restarts when the equalizer reports its outputs
+       separated (``eq_sts.sep``), and again after every singularity
+       reinitialization, and the first complete estimate on which both
+       polarizations agree is loaded at gain 1 (Interface specification,
+       section 3.4).
      - ``make test-cfo_launch45`` (+/-2 GHz with a 45-degree launch, the
        load within 40 MHz), ``cfo_loop`` (a load after a singularity
        reinitialization), ``cfo_guard`` (the load taken only when the two
