@@ -11,9 +11,13 @@ frequency term from the phase search, the lock settle rule and the
 equalizer's switch and step gear, added DR-18 to DR-27. A fourth review, of
 the acquisition redesign for the lock-time target, added DR-28 to DR-32. A
 fifth review, of the specification of the redesigned sequencer, the lock
-budget and the SNR report, added DR-33 to DR-40. DR-41 records the cause
-of the SNR shortfall at the lock-time mark at N = 64, found by probing the
-loops through the chain.
+budget and the SNR report, added DR-33 to DR-40. A sixth review, of four
+specification changes (the CFO preset taken only at a start, SNR_EST and the
+LLR scale averaged over more symbols, a lower front-end level, and one more
+register stage in the equalizer and the inverse FFT output), added DR-41 to
+DR-45, each with the change it needs. DR-46 records the cause of the SNR
+shortfall at the lock-time mark at N = 64, found by probing the loops
+through the chain.
 
 1 Findings
 ===========
@@ -72,8 +76,10 @@ passes.
        with DROP_COUNT at zero, and an overflow run below the limit with the
        drop count and GB_OVERFLOW), ``top_adapt_sco`` (+/-100 ppm with the
        timing loop closed and DROP_COUNT at zero), ``regs_lock`` (loss of
-       lock in both polarizations at an overflow, register side). Loss of
-       lock at an overflow through the ports is open.
+       lock in both polarizations at an overflow, register side),
+       ``top_lock_loss`` (a timing period 1.5 % short committed while
+       locked, with loss of lock in both polarizations, LOSS_COUNT, DROP_COUNT
+       and GB_OVERFLOW through the ports, AUTO_REACQ off and on).
    * - DR-04
      - high
      - A DP_RESET 20 clocks after a commit clears the travelling epoch, but
@@ -93,8 +99,11 @@ passes.
        alone in mid-traffic with an access in the first cycle after
        release), ``top_adapt_reset`` (each reset in mid-adaptation, taps back
        to the centre spike), ``cdc_reset_dp``, ``cdc_reset_chip``,
-       ``fe_unit``, ``fft_reset``, ``cfo_loop`` and ``demap_snr``. A lock in
-       progress at a reset is covered on the register side only.
+       ``fe_unit``, ``fft_reset``, ``cfo_loop`` and ``demap_snr``,
+       ``top_lock_restart`` (ACQ_RESTART, DP_RESET, a disable and the chip
+       reset during acquisition through the ports, each with a read in the
+       first cycle after release and a new lock with no loss counted, with
+       the frequency loop held at its preset).
    * - DR-05
      - high
      - At N = 448 the DFT-7 adds a gain of 7 per round trip while only one
@@ -122,14 +131,19 @@ passes.
      - Each loop gets a budget in words at N = 448 that sums inside 669. The
        front-end loops are preset from block statistics, the generator
        writes at least 16 coefficients per clock, the LMS delay is at most
-       10 words and the CFO pull-in is feed-forward. The generator of DR-17
-       takes 337 clocks at N = 448, which puts the allocation over the
-       target when the bank is generated during acquisition (Architecture,
-       section 5). That case is open.
-     - Open. No lock-time run exists at N = 448. ``top_lock_time`` (N = 64)
-       and ``top_lock_time_n256`` fail, because the 45-degree and
-       30/60-degree launches do not lock. The generator now takes 223 clocks
-       per bank at N = 448 instead of 337 (``make test-cdest_n448``).
+       10 words and the CFO pull-in is feed-forward. The budget of the
+       Interface specification, section 3.5, comes to 633 words at the
+       95th percentile of the load error, with the bank in place before
+       release. A bank generated or scanned during acquisition is DR-33.
+     - ``make test-top_lock_time_n448`` (five cases, lock by word 545,
+       median 513, against 669, SNR at the mark within 0.35 dB) and
+       ``make test-top_lock_time_n256`` (eight cases, lock by word 719
+       against 1,170). ``make test-cdest_n448`` (223 clocks per bank). The
+       full grids (``top_lock_time_n256_full`` and
+       ``top_lock_time_n448_full``) have not been run on the current design.
+       ``top_lock_time`` (N = 64) is a known failure, because the SNR at the
+       mark is more than 0.5 dB from its final value in seven of its 31
+       cases, although every case locks inside 4,681 words.
    * - DR-07
      - high
      - Layout of the N = 64 build unit by unit still puts 2 to 3 million
@@ -139,8 +153,13 @@ passes.
        The full size is synthesized hierarchically. Layout runs per unit, or
        per lane module and shared module past about 150,000 cells, from one
        configuration and one constraint file.
-     - Open. Full-size synthesis and layout (``make synth`` and
-       ``make pnr``) have not been run.
+     - Open in part. ``make synth`` synthesizes the full size unit by unit
+       at N = 448, because the top does not fit the memory of the build
+       machine, and the last runs of ib_eq (-24 ps) and ib_cdc (-17 ps) miss
+       the period. ``make pnr`` lays out the lane modules, ib_regs and the
+       modules below 40,000 cells at N = 64, every one routed with no DRC
+       violation, positive slack and a proved equivalence. The whole top and
+       the larger modules are not laid out.
    * - DR-08
      - medium
      - A dispersion scan that loads a bank per candidate costs a load, about
@@ -155,8 +174,10 @@ passes.
        ``make test-cdc_scan_n64`` (five links at both limits, zero and
        between grid points, every winner within one step of 100 ps/nm),
        ``make test-cdc_scan_n256`` (step 500 ps/nm) and
-       ``make test-cdc_scan_n448`` (step 883 ps/nm). The lock-time run with
-       the scan on is open.
+       ``make test-cdc_scan_n448`` (step 883 ps/nm). With the scan on,
+       ``make test-top_lock_scan_n448`` (long) locks the three launches in
+       785 to 865 words, each winner at the channel's 400 ps/nm, measured
+       before the last fixes of the sequencer and the equalizer switch.
    * - DR-09
      - medium
      - An 80 km span (about 50 taps) at N = 64, whose linear span is 33
@@ -249,17 +270,20 @@ passes.
        before the equalizer has separated the polarizations. With a
        45-degree launch and 45 degrees between the polarizations the
        fourth-power sum is near zero and the load takes a random frequency.
-     - The CFO averaging restarts, and the next complete estimate is loaded
-       at gain 1, when the equalizer error first meets its CMA threshold,
-       and again after every singularity reinitialization (Interface
-       specification, section 3.4).
+     - The CFO averaging restarts when the equalizer reports its outputs
+       separated (``eq_sts.sep``), and again after every singularity
+       reinitialization, and the first complete estimate on which both
+       polarizations agree is loaded at gain 1 (Interface specification,
+       section 3.4).
      - ``make test-cfo_launch45`` (+/-2 GHz with a 45-degree launch, the
-       load after the CMA threshold within 40 MHz), ``cfo_loop`` (a load
-       after a singularity reinitialization). A restart from the sequencer
-       now holds the NCO at its preset until the threshold is met. Through
-       the chain ``top_cfo_loop_pull`` and ``top_cfo_loop_edge`` cover the
-       load after the CMA threshold without rotation, and ``top_lock_time``
-       covers the 45-degree case, whose ten cases lock.
+       load within 40 MHz), ``cfo_loop`` (a load after a singularity
+       reinitialization), ``cfo_guard`` (the load taken only when the two
+       polarizations agree). Through the chain ``make
+       test-top_lock_launch45`` (N = 64, from reset with every loop
+       adapting, 45/45 launches at 0 and +/-1.98 GHz) finds no wrong load
+       and locks in 1,129 to 2,057 words. The 45/45 launches of
+       ``top_lock_time_n256`` and ``top_lock_time_n448`` lock inside the
+       target.
    * - DR-17
      - high
      - Generated coefficients have unit magnitude in every bin, which is not
@@ -286,13 +310,13 @@ passes.
        second, different budget and an old generation time of 337 clocks.
      - One budget, in the interface specification (section 3.5), with the
        CFO row at 64 words, a row for the window grid and a row for the
-       pull-in of the phase-search term. Its total exceeds 669 words, so
-       the lock-time target at N = 448 is listed as missed in the README.
-       The architecture refers to it. The generation time is 223 clocks.
-       Since the acquisition redesign the loops start as soon as each can,
-       the lock blocks are sized per build, and the budget adds up to 579
-       words at one sigma of the load error and 633 words at 95 %.
-     - ``top_lock_time_n448`` (known failing, a long test)
+       pull-in of the phase-search term. The architecture refers to it. The
+       generation time is 223 clocks. Since the acquisition redesign the
+       loops start as soon as each can, the lock blocks are sized per
+       build, and the budget adds up to 579 words at one sigma of the load
+       error and 633 words at 95 %.
+     - ``make test-top_lock_time_n448`` (lock by word 545 against 669).
+       The rows marked as a budget are not measured one by one.
    * - DR-19
      - high
      - The pull range of the phase-search term (a gain near 1 up to about
@@ -302,10 +326,16 @@ passes.
        6 % of loads start beyond 300 MHz, where only the tracking at
        2^-GAIN per interval works. A 3-sigma load at N = 448 takes about
        340 words to come within the 83 MHz that the phase search follows.
-     - Open. A gear shift of the tracking gain after the load (1/2, 1/3 and
-       so on down to 2^-GAIN) or a larger AVG per build is the proposed
-       fix. It is listed in the README known issues.
-     - open
+     - The estimator interval is at least AVG_MIN per build, which gives a
+       load sigma of 148 to 158 MHz at 16 dB, and a gear (CFO_CTRL.GEAR,
+       set at reset) steps the tracking gain after the load by 1/2, 1/4
+       and so on down to 2^-GAIN (Carrier frequency offset removal,
+       sections 3.2 and 4.2). Loads beyond 300 MHz at 13 dB are DR-34.
+     - ``make test-top_lock_time_n256`` and ``make
+       test-top_lock_time_n448`` (every register at reset, gear on, lock
+       inside the target and the NCO on the channel's offset). The CFO unit
+       tests run with the gear off, so no test compares the gear's steps
+       with the loop model.
    * - DR-20
      - high
      - A converged frequency is thrown away. With the term tracking within
@@ -314,11 +344,15 @@ passes.
        158 MHz at N = 448, outside the range of the phase search in 60 % of
        cases, although a mixed or rewritten output still turns at the same
        carrier frequency.
-     - Open. Once the loop tracks with the term on, the load could be taken
-       only when the new estimate differs from the NCO by more than the
-       term's pull range (about 300 MHz). It is listed in the README known
-       issues.
-     - open
+     - The NCO is kept on the first word after a restart that follows a
+       loss of lock, and a keep level formed from the phase-search reports
+       skips the gain-1 load while the residual is in range (Carrier
+       frequency offset removal, sections 4.1 and 4.6).
+     - Open. No test converges the frequency loop, forces a loss of lock or
+       a reinitialization and checks that the NCO is kept.
+       ``top_lock_loss`` and ``top_lock_restart`` hold the frequency loop
+       at its preset. The keep level was studied on the phase-search model
+       with white noise only (README known issues).
    * - DR-21
      - high
      - With EQ_SWITCH.ERR at its reset value of 1.0 the error condition of
@@ -345,9 +379,9 @@ passes.
        equalizer, section 5.13), so frozen taps no longer hold the CFO loop
        at its preset. The design review of the redesign worked this case
        and found no fault.
-     - Not covered by a test with FREEZE set. ``make
-       test-top_lock_cfo_edge`` loads the taps and sees the load come on
-       the separation level.
+     - ``make test-top_lock_cfo_edge`` (taps loaded with EQ_CTRL.FREEZE
+       set, +/-2 GHz, the NCO held until the separation level and then
+       loaded within four sigma and tracked)
    * - DR-23
      - medium
      - With CFO_CTRL.PRESET set, every commit (for example of DM_CTRL alone)
@@ -432,8 +466,14 @@ passes.
        Interface specification, section 3.4 (false fail at most 3e-4 at
        13 dB, early lock below 1e-5).
      - ``make lock-study`` (noise and rates), ``regs_lock`` (reset
-       values), ``top_lock_time``, ``top_lock_time_n256`` and
-       ``top_lock_time_n448`` (lock within 0.5 dB of the final SNR)
+       values), ``top_lock_time_n256`` and ``top_lock_time_n448`` (lock
+       inside the target with the SNR at the mark within 0.34 and 0.35 dB
+       of its final value), ``top_lock_early`` (first lock at word 633
+       against the earliest allowed word 453), ``top_lock_nolock`` and
+       ``top_lock_nolock_n448`` (no lock in ten times the target). At
+       N = 64 the check is open, because ``top_lock_time`` is a known
+       failure with the SNR at the mark more than 0.5 dB from its final
+       value in seven of 31 cases.
    * - DR-29
      - high
      - A gear shift of the CFO tracking after the gain-1 load takes
@@ -443,10 +483,12 @@ passes.
        search follows in about 15 % of runs at N = 448 and 88 % at N = 64.
      - The gear runs only until the phase-search term reports its residual
        inside its range (``cfo_sts.keep``), then the tracking drops to its
-       own gain, or the estimate serves only as a guard. The mechanism is
-       the CFO removal's.
-     - open in this specification, to be covered by ``top_lock_time`` and
-       ``top_lock_time_n448`` with the gear on
+       own gain (Carrier frequency offset removal, section 4.2).
+     - ``top_lock_time_n256`` and ``top_lock_time_n448`` (gear and
+       phase-search term at their reset values, lock inside the target, the
+       NCO on the channel's offset). At N = 64 the case is open because
+       ``top_lock_time`` is a known failure. The gear's end on the keep
+       level is not checked against a model in any test.
    * - DR-30
      - high
      - A guard that reloads the CFO after a loss of lock or a
@@ -456,11 +498,14 @@ passes.
        value outside the range of the phase-search term, which costs about
        340 words.
      - The phase-search residual decides. If it stays inside its range over
-       a window, the NCO is kept and no load is taken. The mechanism is the
-       CFO removal's.
-     - open in this specification, to be covered by ``top_lock_restart``
-       with a restart and a reinitialization while locked at each build,
-       the CFO kept
+       a block, the NCO is kept and no load is taken (Carrier frequency
+       offset removal, section 4.6).
+     - Open. ``top_lock_restart`` holds the frequency loop at its preset,
+       so no test restarts or reinitializes a converged loop and checks
+       that the NCO is kept. ``top_lock_launch45`` passes through one
+       reinitialization per 45-degree case with every loop adapting, but
+       does not check whether that reinitialization kept or loaded the
+       NCO.
    * - DR-31
      - medium
      - Constraining the Y row of the equalizer to the time-reversed
@@ -469,11 +514,12 @@ passes.
        polarizations the constrained Y output has 6.3 dB of signal to ISI,
        with 2 dB of PDL 12.9 dB of signal to crosstalk, and the common-mode
        phase is doubled on Y.
-     - No tap constraint. The outputs are decorrelated over the lag range,
-       or the taps start from a polarization estimate. The mechanism is the
-       equalizer's.
-     - open in this specification, to be covered by a lock case with a
-       quarter-symbol residual skew and 1 dB of PDL
+     - No tap constraint. The taps start from a polarization estimate in
+       Stokes space (ib_eq: 2x2 butterfly equalizer).
+     - The case with a quarter-symbol skew and 1 dB of PDL of
+       ``top_lock_time_n256`` and ``top_lock_time_n448`` (lock inside the
+       target, SNR at the mark within 0.5 dB). At N = 64 the same case is
+       one of the seven that fail the 0.5 dB check of ``top_lock_time``.
    * - DR-32
      - high
      - At a 45-degree launch a centre-spike start puts CMA on a saddle. The
@@ -486,8 +532,13 @@ passes.
        45/45 convergence is measured at every build. The CFO averaging
        starts from the equalizer's separation flag, so it follows whatever
        start the equalizer uses (Interface specification, section 3.4).
-     - open in this specification, to be covered by ``top_lock_time``,
-       ``top_lock_time_n256`` and ``top_lock_time_n448`` (45/45 launches)
+     - ``top_adapt_exact_est`` (the start from the estimate at a 45/45
+       launch against the clock-exact model), the 45/45 launches of
+       ``top_lock_time_n256`` (+/-1.98 GHz and 0 GHz) and
+       ``top_lock_time_n448`` (+/-1.98 GHz), which lock inside the target,
+       and ``top_lock_launch45`` at N = 64 (lock in 1,129 to 2,057 words
+       against 4,681). At N = 64 the 45/45 case at +1.98 GHz and 20 dB
+       fails the 0.5 dB check of ``top_lock_time``.
    * - DR-33
      - high
      - The lock budget at N = 448 leaves out the dispersion scan and the
@@ -498,19 +549,23 @@ passes.
      - Not fixed. The Interface specification, section 3.5, and the
        Architecture, section 5, state that the budget assumes a bank
        generated before release with KEEP_BANK set, or loaded by the host,
-       and that the target is not met with the scan in acquisition. The lock
-       time with the scan at N = 448 is to be measured and reported as a
-       figure.
-     - open
+       and that the target is not met with the scan in acquisition.
+     - Open. ``make test-top_lock_scan_n448`` (long) locks the three
+       launches in 785 to 865 words against 669, measured before the last
+       fixes of the sequencer and the equalizer switch.
    * - DR-34
      - high
      - The budget closes only at the 95th percentile of the CFO load error
-       at 16 dB. At 13 dB the load error has a sigma of about 220 MHz and
-       about 17 % of loads start beyond 300 MHz, so the pull-in row does not
+       at 16 dB. At 13 dB the load error has a sigma of about 200 MHz and
+       11.9 % of loads start beyond 300 MHz, so the pull-in row does not
        hold there.
-     - None yet. The distribution of the load error and of the pull-in is
-       to be measured at 13 and 16 dB before the budget is restated.
-     - open
+     - None yet. The load error was measured on the integer estimator
+       model and the pull-in with the gear on a float sketch (Carrier
+       frequency offset removal, sections 3.4 and 4.3). At 13 dB and
+       N = 448, 14.4 % of acquisitions are still beyond 83 MHz at word 192
+       and 1.1 % at word 256.
+     - Open. Neither figure was measured through the chain, and no
+       lock-time case runs at 13 dB.
    * - DR-35
      - medium
      - With ACQ_CTRL.RUN at its reset value of 0 (IDLE) the CFO bit was set
@@ -581,6 +636,92 @@ passes.
        coefficient generator, section 5.6.
      - document change, no test
    * - DR-41
+     - medium
+     - A preset taken only at the restart word uses the settings of that
+       word at the CFO unit, and a commit reaches the unit only with the
+       first block of its epoch, tens of clocks after the commit. With
+       CFO_CTRL.FREEZE and PRESET set and the NCO at 0 Hz, the host commits
+       CFO_FREQ of 1 GHz and writes CTRL.ACQ_RESTART in the next APB
+       access, as the register description advises. The restart pulse
+       follows the commit by about four clocks, its first word at the unit still
+       carries the old epoch, and the NCO is loaded with 0 Hz. The word of
+       the new epoch only copies the settings, FREEZE prevents a load, and
+       the NCO stays 1 GHz off until the next start.
+     - A start must follow the completion of the commit (STATUS.COMMIT_BUSY
+       clear), and the register description and the CFO removal datasheet,
+       section 2.3, must say so, or the restart word takes the preset from
+       the pending copy, as the datapath reset does.
+     - open
+   * - DR-42
+     - low
+     - A loss of lock is remembered until the next start, which then keeps
+       the NCO. With CTRL.AUTO_REACQ clear, FREEZE and PRESET set, a link
+       locked at 1.2 GHz loses lock and comes back from a transmitter at
+       -1.5 GHz. The host commits CFO_FREQ of -1.5 GHz, waits for the
+       commit and writes CTRL.ACQ_RESTART, as the register description
+       advises to apply a preset at once. The start is the first after the
+       loss, so the NCO keeps 1.2 GHz, no load follows with FREEZE set,
+       and the receiver never locks.
+     - The recipe must name the exception (a second restart, or a datapath
+       reset), or a commit that changes CFO_FREQ or PRESET must clear the
+       remembered loss.
+     - open
+   * - DR-43
+     - medium
+     - SNR_EST and the LLR scale come from sliding sums over A windows
+       (28, 7 and 4 at N = 64, 256 and 448), which only a datapath reset
+       clears, while lock needs only WINDOWS windows above the threshold
+       (16 at N = 64 at reset). At N = 64 and 22 dB, with CTRL.AUTO_REACQ
+       clear, LOCK_CFG at reset and the front-end gain held as in
+       ``top_lock_loss``, a dropout of the signal long enough to lose lock
+       leaves the demapper input near zero. Each dropout symbol is then
+       decided on an inner point with an error power of 1.5 to 2 and a
+       signal power of 2. Lock returns 16 windows after the signal, when the
+       sums hold those 16 windows at 20.85 dB (error power 0.082, signal
+       power 10) and about 12 dropout windows. SNR_EST then reads 5.7 to
+       6.9 dB after the bias correction, some 14 to 15 dB low, and the LLR
+       scale is a sixteenth to a twentieth of the matched value for the next 12
+       windows (192 words). A read just after a start likewise returns the
+       SNR of the words before it for up to A - 1 windows.
+     - The sliding sums must restart at every start and with every run of
+       windows above the threshold, so that at lock they hold only windows
+       of that run, or A must not exceed WINDOWS at any build.
+     - open
+   * - DR-44
+     - medium
+     - The extra register of the filter sum in ib_eq moves the tap update
+       to t_k + 11, an update delay of 11 words against the bound of 10 in
+       the Architecture, section 4.8, which the fix of DR-06 and the step
+       sizes rest on. For a delayed first-order update the largest stable
+       gain falls from 0.149 at a delay of 10 to 0.136 at 11 (8.7 %). The
+       lower front-end level reviewed with it raises the product of the
+       input power and the gear factor at reset from 8.5 to 9.5 at N = 64
+       and 256 (12 %, ADC front end datasheet, section 8.3), so both
+       changes take from one margin, and no document rechecks the reset
+       MU_CMA and MU_RDE against it. With the delay of 11 alone,
+       ``eq_adapt_rotation`` (seed 1, 60/-30 launch) ends its Y output at
+       17.00 dB against its floating-point bound of 17.35 dB and is listed
+       as a known failure, although it passed before the change.
+     - The architecture must state the new bound with the stability margin
+       of the reset steps at the reset level of every build, or the delay
+       must stay at 10 words by taking the clock from another adaptation
+       stage.
+     - open, ``eq_adapt_rotation`` fails
+   * - DR-45
+     - low
+     - The extra clock in ib_ifo moves the spectrum of block m to
+       L_IFFT + 3 clocks ahead of word m at the timing recovery, 14, 17 and
+       18 clocks at N = 64, 256 and 448, with up to 6 angles queued. The
+       timing recovery datasheet, section 6.2, still gives 13, 16 and 17
+       clocks and at most 5 angles, and ``tr_loop`` feeds a lead of 13
+       clocks as the subsystem did. The queue of 16 angles still covers the
+       lead, so the pairing holds. The lock budget of the Interface
+       specification, section 3.5, was restated with the new latency (581
+       and 635 words), which this review recomputed to the same totals.
+     - The lead figures and the lead of ``tr_loop`` must follow the new
+       latency.
+     - open
+   * - DR-46
      - high
      - At N = 64 the SNR at the 2^17-symbol mark was up to 1.50 dB from its
        final value in 6 of 31 lock cases, most of them at +/-1.98 GHz, although
