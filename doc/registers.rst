@@ -389,7 +389,12 @@ specification, section 3.4). A commit never loads the NCO. A change of
 CFO_FREQ or PRESET committed while the datapath runs takes effect at the
 next start, and a commit of any other shadowed register leaves a tracking
 NCO as it is, whatever PRESET holds. To apply a new preset at once the host
-commits it and then writes 1 to CTRL.ACQ_RESTART.
+commits it, waits until STATUS.COMMIT_BUSY is clear, and then writes 1 to
+CTRL.ACQ_RESTART. A restart written while the commit still travels takes
+the preset of the old epoch, because the start uses the settings that the
+CFO unit holds in its clock. After a loss of lock the first start keeps the
+NCO, so a host that wants the new preset then writes CTRL.ACQ_RESTART a
+second time.
 
 CFO_EST, CFO_EST_X, CFO_EST_Y and DM_SCALE_RD read live. CFO_EST_X and
 CFO_EST_Y hold the last complete estimate of the frequency estimator for each
