@@ -650,8 +650,10 @@ passes.
      - A start must follow the completion of the commit (STATUS.COMMIT_BUSY
        clear), and the register description and the CFO removal datasheet,
        section 2.3, must say so, or the restart word takes the preset from
-       the pending copy, as the datapath reset does.
-     - open
+       the pending copy, as the datapath reset does. The register
+       description now gives the wait for STATUS.COMMIT_BUSY and says that a
+       restart during the commit takes the old preset.
+     - document change; no test writes the restart during the commit
    * - DR-42
      - low
      - A loss of lock is remembered until the next start, which then keeps
@@ -664,8 +666,9 @@ passes.
        and the receiver never locks.
      - The recipe must name the exception (a second restart, or a datapath
        reset), or a commit that changes CFO_FREQ or PRESET must clear the
-       remembered loss.
-     - open
+       remembered loss. The register description now names the second
+       restart after a loss.
+     - document change, no test
    * - DR-43
      - medium
      - SNR_EST and the LLR scale come from sliding sums over A windows
