@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab coverage mutants synth pnr gate loop-study cd-accuracy we-study sym-study ber-point snr-calibration lock-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab coverage mutants synth pnr gate loop-study cd-accuracy we-study eq-rotation-study sym-study ber-point snr-calibration lock-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -566,6 +566,12 @@ FORCE:
 # Wrap and penalty of the generated bank at each build
 cd-accuracy:
 	$(PYTHON) dv/model/cd_accuracy.py
+
+# Equalizer 60/-30 launch over time, float chain against the unit
+ROT_SEEDS ?= 1,2,3,4,5,6
+
+eq-rotation-study:
+	$(PYTHON) dv/tests/eq_adapt_common/rotation_study.py --seeds $(ROT_SEEDS) $(ROT_ARGS)
 
 # CDC output penalty against the output width WE
 we-study:
