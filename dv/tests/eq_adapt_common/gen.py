@@ -249,6 +249,8 @@ def converge_segment(sc, data, cfg_index, duty, tail_words, label, window=None):
     """Reset, run the words, and add an SNR check on the last tail_words."""
     sc.reset(3, cfg=cfg_index, win=sc.add_window(spike_window() if window is None else window))
     at = sc.words(data, duty)
+    # Let the last words leave before the next segment's reset flushes them
+    sc.idle(em.LATENCY)
     first = at[-tail_words] + em.LATENCY
     last = at[-1] + em.LATENCY
     z, trace = float_reference(data, sc.cfgs[cfg_index], window)
