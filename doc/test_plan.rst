@@ -219,11 +219,12 @@ table.
        4,682, with one reinitialization in each 45-degree case and a right
        first CFO load (section 5, DR-16). On the equalizer alone,
        ``make test-eq_adapt_rotation`` (a grid of rotations that includes a
-       45-degree launch with 45 degrees between the polarizations, 17.00 to
+       45-degree launch with 45 degrees between the polarizations, 17.02 to
        18.98 dB against bounds of 17.35 to 18.22 dB, a known failure because
-       the Y output of the 60/-30 launch misses its bound) and
+       the Y output of the 60/-30 launch, still converging at the end of its
+       1,500 words, misses its bound) and
        ``make test-eq_adapt_singular`` (singular start, one recovery, then
-       18.72 and 18.97 dB against 18.16 dB), and ``cfo_launch45`` and
+       18.76 and 18.93 dB against 18.18 dB), and ``cfo_launch45`` and
        ``cfo_guard`` for the CFO load. The lock-time tests run the
        45/45 launch beside the 0/0 and 30/60 launches and print the lock
        time of each launch (section 3).
