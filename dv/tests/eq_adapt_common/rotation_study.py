@@ -5,13 +5,14 @@
 """Convergence of the 60/-30 launch of the rotation grid over time.
 
 Usage: rotation_study.py [--seeds 1,2,...] [--words W] [--step SIXTEENTHS]
-                         [--design-only] [--delay D]
+                         [--design-only] [--delay D] [--curves]
 
 Each seed is the seed of the rotation test, so the input of the launch is the
 one that test draws. The float chain and the clock-exact model run on the same
 samples at the test's settings. --step scales the LMS step by SIXTEENTHS / 16
 in both, or in the model alone with --design-only. --delay sets the update
-delay of both, in words at full duty.
+delay of both, in words at full duty, and --curves prints the SNR of both
+over every 100 words.
 """
 
 import argparse
@@ -60,9 +61,9 @@ class ScaledConfig(lm.LoopConfig):
 def float_chain(data, cfg, sixteenths):
     """Float equalizer and phase search, with the step scaled."""
     lc = ScaledConfig(n=gen.N, eq_taps=gen.ARGS.taps, mode=cfg.mode, mu_cma=cfg.mu_cma, mu_rde=cfg.mu_rde,
-                       leak=cfg.leak, switch_words=cfg.switch_words, switch_err=cfg.switch_err / 256.0,
-                       cma_r2=cfg.cma_r2 / 256.0, rde_r2=tuple(v / 256.0 for v in cfg.rde_r2),
-                       sing_k=cfg.sing_k, sing_thr=cfg.sing_thr / 32768.0, lms_delay=ARGS.delay)
+                      leak=cfg.leak, switch_words=cfg.switch_words, switch_err=cfg.switch_err / 256.0,
+                      cma_r2=cfg.cma_r2 / 256.0, rde_r2=tuple(v / 256.0 for v in cfg.rde_r2),
+                      sing_k=cfg.sing_k, sing_thr=cfg.sing_thr / 32768.0, lms_delay=ARGS.delay)
     u = (data / gen.IN_UNIT).transpose(1, 0, 2, 3).reshape(gen.NPOL, -1)
     lc.sixteenths = sixteenths
     y, trace = lm.equalizer(u, lc)
