@@ -434,6 +434,7 @@ CI_ORDER        := $(foreach n,$(LINT_BLOCK_BUILDS),$(foreach b,$(filter $(LINT_
 
 ci: $(CI_ORDER)
 	@$(if $(TESTS),,echo "no test registered under dv/tests"; exit 1)
+	@$(CHECK) times $(BUILD)
 	@$(CHECK) report $(CI_RESULTS)
 
 # -----------------------------------------------------------------------------

@@ -7,9 +7,12 @@
 #   check.sh test NAME SIM DIR RESULT         one test on one simulator (env below)
 #   check.sh mutant ID TESTRESULT RESULT      classify a mutant from its test run
 #   check.sh report FILES..                   print results and the count line
+#   check.sh times DIR [COUNT]                longest jobs by CPU time under DIR
 #
 # A result file holds one line per run: ID STATUS DETAIL. The test mode reads
-# GEN, BUILD, RUN (with @SEED@), SEEDS and TIMEOUT from the environment.
+# GEN, BUILD, RUN (with @SEED@), SEEDS and TIMEOUT from the environment. The
+# cmd and test modes write beside RESULT a file NAME.time (RESULT without its
+# extension) with one line: ID CPU WALL USER SYSTEM, in seconds.
 
 set -u
 KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
@@ -25,6 +28,20 @@ run_logged() {
 
 # Paths in messages relative to the current folder
 rel() { echo "${1#"$PWD"/}"; }
+
+# CPU time of every process this job waited for, and its wall time
+started=$EPOCHREALTIME
+record_times() {
+  local file=${1%.*}.time id=$2
+  times >"$file.tmp"
+  awk -v id="$id" -v start="$started" -v end="$EPOCHREALTIME" '
+    NR == 2 {
+      split($1, u, /[ms]/)
+      split($2, s, /[ms]/)
+      printf "%s %.1f %.1f %.1f %.1f\n", id, 60 * (u[1] + s[1]) + u[2] + s[2], end - start, 60 * u[1] + u[2], 60 * s[1] + s[2]
+    }' "$file.tmp" >"$file"
+  rm -f "$file.tmp"
+}
 
 mode=${1:-}
 shift || true
@@ -47,6 +64,7 @@ cmd)
   else
     echo "$id FAIL exit $rc, see $log" >"$result"
   fi
+  record_times "$result" "$id"
   ;;
 
 # -----------------------------------------------------------------------------
@@ -90,6 +108,7 @@ test)
     done
   fi
   mv "$result.tmp" "$result"
+  record_times "$result" "test:$name:$sim"
   ;;
 
 # -----------------------------------------------------------------------------
@@ -162,8 +181,29 @@ report)
   [ $failed -eq 0 ]
   ;;
 
+# -----------------------------------------------------------------------------
+# Longest jobs
+# -----------------------------------------------------------------------------
+# Every time file under DIR, longest CPU first, into DIR/results/times.txt,
+# and the first COUNT of them with the sum on the console
+times)
+  dir=$1 count=${2:-10}
+  table=$dir/results/times.txt
+  mkdir -p "$(dirname "$table")"
+  find "$dir" -name '*.time' -type f -exec cat {} + 2>/dev/null | sort -k2,2nr >"$table"
+  echo "Longest jobs by CPU time (seconds), all of them in $(rel "$table"):"
+  awk -v count="$count" '
+    NF != 5 { bad++; next }
+    { cpu += $2; jobs++ }
+    jobs <= count { printf "  %9.1f CPU %9.1f wall  %s\n", $2, $3, $1 }
+    END {
+      printf "  %9.1f CPU in %d jobs\n", cpu, jobs
+      if (bad) printf "  %d lines of the table are not in the form ID CPU WALL USER SYSTEM\n", bad
+    }' "$table"
+  ;;
+
 *)
-  echo "usage: check.sh cmd|test|mutant|report ..." >&2
+  echo "usage: check.sh cmd|test|mutant|report|times ..." >&2
   exit 2
   ;;
 esac
