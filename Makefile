@@ -330,6 +330,15 @@ MUTANT_ROWS    := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                     '$$1 ~ /^M[0-9]+$$/ && NF >= 9 && index(units, " " $$2 " ") { print $$1 ":" $$NF }' $(MUTANT_TABLE) 2>/dev/null)
 MUTANT_RESULTS := $(foreach r,$(MUTANT_ROWS),$(BUILD)/mutants/$(word 1,$(subst :, ,$(r)))/result.txt)
 
+# A row whose test is eqy is proved on the cone of its changed line only: the
+# outputs of its module, with every register opened into state and next state,
+# that differ from the design or that a cell of the line reaches (see
+# dv/mutants/equiv.py). The other outputs are the same cells on both sides.
+# The cone is a few partitions, so one eqy job each is enough beside the
+# other jobs of make.
+EQY_JOBS       ?= 1
+EQY_TIMEOUT    ?= 900
+
 # $(1) mutant id, $(2) catching test
 define MUTANT_RULES
 $(BUILD)/mutants/$(1)/result.txt: FORCE
@@ -349,18 +358,21 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
 	 elif [ -n '$(filter formal-%,$(2))' ]; then \
 	   mkdir -p $(BUILD)/mutants/$(1)/dv && cp -r dv/formal $(BUILD)/mutants/$(1)/dv/formal; \
-	   if timeout $$(FORMAL_TIMEOUT) bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) \
-	        $(BUILD)/mutants/$(1)/proof > $(BUILD)/mutants/$(1).proof.log 2>&1; then \
+	   TIMEOUT=$$(FORMAL_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):proof $(BUILD)/mutants/$(1).proof.log -- \
+	     bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) $(BUILD)/mutants/$(1)/proof; \
+	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
 	     echo "mutant:$(1) EQUIVALENT proved by $(patsubst formal-%,%,$(2))" > $$@; \
 	   else \
-	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) not passed, see $(BUILD)/mutants/$(1).proof.log" > $$@; \
+	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \
 	 elif [ '$(2)' = eqy ]; then \
-	   if timeout 1200 $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
-	        --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy > $(BUILD)/mutants/$(1).eqy.log 2>&1; then \
-	     echo "mutant:$(1) EQUIVALENT proved by eqy" > $$@; \
+	   TIMEOUT=$(EQY_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):eqy $(BUILD)/mutants/$(1).eqy.log -- \
+	     $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) --jobs $(EQY_JOBS) \
+	     --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy; \
+	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
+	     echo "mutant:$(1) EQUIVALENT proved by eqy on the cone of its line, see $(BUILD)/mutants/$(1)/eqy/cone.txt" > $$@; \
 	   else \
-	     echo "mutant:$(1) SURVIVED equivalence not proved, see $(BUILD)/mutants/$(1)/eqy/eqy.log" > $$@; \
+	     echo "mutant:$(1) SURVIVED equivalence not proved, $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \
 	 else \
 	   STOP_AT_FAIL=1 $(MAKE) --no-print-directory TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
