@@ -718,6 +718,15 @@ file that it cannot read. Exclusions stand in ``dv/coverage/exclusions.txt``,
 one a line with its reason, and are applied to the report, not to the
 design. An exclusion that matches nothing fails the target too.
 
+A test that also runs in the simulator runs in Verilator only where it
+reaches a line, an arm or a cover property that no other Verilator run
+reaches. ``cdc_fullscale``, ``cdc_gaps``, ``cdc_scan_n64``, ``cdest_n64``,
+``cdest_n256``, ``cdest_scan_n64``, ``demap_unit``, ``eq_t15``, ``eq_t21``,
+``fe_unit``, ``fft_reset``, ``pkg_smoke`` and ``regs_header`` reach none of
+them, as ``dv/coverage/redundant.py`` found on the counts of the unit-level
+Verilator runs of one continuous integration run, so they run in the
+simulator only.
+
 The top-level models keep their hierarchical blocks. The files compiled
 into a block (the lane modules, the modules below them and the packages)
 count nothing in these models, because a model whose blocks count coverage

@@ -7,5 +7,7 @@ fe_unit_TOP     := tb_fe_unit
 fe_unit_DEFINES := IB_N=64
 fe_unit_GEN      = $(PYTHON) dv/tests/fe_unit/gen.py --n 64
 fe_unit_SEEDS   := 1 2 3
-fe_unit_SIMS    := verilator sim
+# Every coverage point that it hits in Verilator is hit by other runs
+# (dv/coverage/redundant.py), so it runs in the simulator only
+fe_unit_SIMS    := sim
 fe_unit_DUT     := ib_fe
