@@ -720,12 +720,13 @@ design. An exclusion that matches nothing fails the target too.
 
 A test that also runs in the simulator runs in Verilator only where it
 reaches a line, an arm or a cover property that no other Verilator run
-reaches. ``cdc_fullscale``, ``cdc_gaps``, ``cdc_scan_n64``, ``cdest_n64``,
-``cdest_n256``, ``cdest_scan_n64``, ``demap_unit``, ``eq_t15``, ``eq_t21``,
-``fe_unit``, ``fft_reset``, ``pkg_smoke`` and ``regs_header`` reach none of
-them, as ``dv/coverage/redundant.py`` found on the counts of the unit-level
-Verilator runs of one continuous integration run, so they run in the
-simulator only.
+reaches. ``cdc_fullscale``, ``cdc_gaps``, ``cdest_n256``,
+``cdest_scan_n64``, ``demap_unit``, ``eq_t15``, ``eq_t21``, ``fe_unit``,
+``fft_reset``, ``pkg_smoke`` and ``regs_header`` reach none of them, as
+``dv/coverage/redundant.py`` found on the counts of the unit-level Verilator
+runs of one continuous integration run, so they run in the simulator only.
+For the same reason ``cdc_gen_bank`` and ``cdc_reset_dp``, which ran in
+Verilator only, run in the simulator only.
 
 The top-level models keep their hierarchical blocks. The files compiled
 into a block (the lane modules, the modules below them and the packages)

@@ -7,7 +7,5 @@ cdc_scan_n64_TOP     := tb_cdc_scan
 cdc_scan_n64_DEFINES := IB_N=64
 cdc_scan_n64_GEN      = $(PYTHON) dv/tests/cdc_scan_common/gen.py 64
 cdc_scan_n64_SEEDS   := 1
-# Every coverage point that it hits in Verilator is hit by other runs
-# (dv/coverage/redundant.py), so it runs in the simulator only
-cdc_scan_n64_SIMS    := sim
+cdc_scan_n64_SIMS    := verilator sim
 cdc_scan_n64_DUT     := ib_cdest

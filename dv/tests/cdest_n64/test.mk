@@ -7,7 +7,5 @@ cdest_n64_TOP     := tb_cdest
 cdest_n64_DEFINES := IB_N=64
 cdest_n64_GEN      = $(PYTHON) dv/tests/cdest_common/gen.py 64 6
 cdest_n64_SEEDS   := 1
-# Every coverage point that it hits in Verilator is hit by other runs
-# (dv/coverage/redundant.py), so it runs in the simulator only
-cdest_n64_SIMS    := sim
+cdest_n64_SIMS    := verilator sim
 cdest_n64_DUT     := ib_cdest
