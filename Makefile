@@ -212,6 +212,16 @@ LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_slips_n448 top_loc
 # and its build for minutes, and most of the build is the optimizer on the
 # generated evaluation functions.
 VERILATOR_CXX  ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# Where ccache is installed, every model compiles through it, so the runtime
+# of Verilator and the C++ that two models share are compiled once a run.
+# The cache stays in the build folder. The models include a precompiled
+# header, which ccache takes only with the sloppiness below.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+VERILATOR_CXX  += -MAKEFLAGS OBJCACHE=ccache
+export CCACHE_DIR        := $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR  := 1
+endif
 # Each run of a coverage model writes its line, branch and cover property
 # counts next to its log for make coverage. The cover
 # properties are bound into the design from the testbench side.
@@ -434,6 +444,22 @@ coverage: $(COVERAGE_RESULTS)
 # Jobs start in the order of the prerequisites, so the longest go first: the
 # lint runs of the largest blocks, the Verilator models of the units in
 # CI_FIRST_DUTS, the other Verilator models, then everything else.
+#
+# make ci writes the CPU and wall time of every job beside its result and
+# lists the longest (build/results/times.txt). The longest jobs are the
+# following, by the CPU time of one run before the mutant proofs were cut to
+# their cones:
+#  - the two top-level Verilator models (about 9 CPU-minutes each, on two
+#    cores). A testbench is the top of its model, and tb_top (every LLR word
+#    against the model) and tb_top_lock (acquisition, loss of lock, slips and
+#    the CFO range edge, which no other Verilator run reaches) are two
+#    testbenches, so they cannot share one model.
+#  - the Verilator lint of the ib_cdc block at N = 448 and 256 (2.6 and 1.7
+#    CPU-minutes), which elaborates every FFT lane of its build.
+#  - the Verilator models of tr_unit, cdc_impulse, cdc_reset_chip,
+#    cdc_scan_n64 and cpr_n64 (about 3 to 5 CPU-minutes with their stimulus),
+#    each of which reaches lines or arms that no other Verilator run reaches
+#    (dv/coverage/redundant.py).
 CI_FIRST_BLOCKS ?= ib_cdc ib_cpr_pol ib_eq ib_cpr ib_tr ib_fe ib_cdest
 CI_FIRST_DUTS   ?= ib_rxeq_top ib_cdc ib_cpr ib_eq ib_tr ib_cdest
 CI_RESULTS      := $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(COVERAGE_RESULTS) $(FORMAL_RESULTS) $(MUTANT_RESULTS)
