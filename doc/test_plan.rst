@@ -84,10 +84,11 @@ holds it to four times the target. ``top_lock_launch45`` and
 ``top_lock_slips_acq`` also acquire from reset with every loop adapting, and
 ``top_lock_slips_n448`` does so at N = 448.
 
-For coverage (section 8), ``top_lock_loss``, ``top_lock_cfo_step`` and
-``top_cfo_loop_edge`` also run one seed in Verilator from a second model,
-because no other Verilator run reaches a singularity, a loss of lock, a slip
-in both polarizations or the CFO range edge. The other top tests at N = 64 run in the simulator only, to
+For coverage (section 8), ``top_lock_loss`` and ``top_lock_cfo_step`` also
+run one seed in Verilator from a second model, because no other Verilator run
+reaches a singularity, a loss of lock or a slip in both polarizations.
+``top_cfo_loop_edge`` ran there too, and runs in the simulator only since
+every point it hit in Verilator was hit by other runs. The other top tests at N = 64 run in the simulator only, to
 keep continuous integration inside its time.
 
 ``top_lock_nolock`` (N = 64) and ``top_lock_nolock_n448`` acquire from

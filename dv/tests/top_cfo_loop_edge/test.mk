@@ -7,7 +7,9 @@ top_cfo_loop_edge_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_a
 top_cfo_loop_edge_TOP     := tb_top_lock
 top_cfo_loop_edge_DEFINES := IB_N=64
 top_cfo_loop_edge_GEN      = $(PYTHON) dv/tests/top_lock_common/gen.py edge
-top_cfo_loop_edge_SIMS    := sim verilator
+# Every coverage point that it hits in Verilator is hit by other runs
+# (dv/coverage/redundant.py), so it runs in the simulator only
+top_cfo_loop_edge_SIMS    := sim
 top_cfo_loop_edge_DUT     := ib_rxeq_top
 top_cfo_loop_edge_TIMEOUT := 900
 
