@@ -212,6 +212,16 @@ LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_slips_n448 top_loc
 # and its build for minutes, and most of the build is the optimizer on the
 # generated evaluation functions.
 VERILATOR_CXX  ?= -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# Where ccache is installed, every model compiles through it, so the runtime
+# of Verilator and the C++ that two models share are compiled once a run.
+# The cache stays in the build folder. The models include a precompiled
+# header, which ccache takes only with the sloppiness below.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+VERILATOR_CXX  += -MAKEFLAGS OBJCACHE=ccache
+export CCACHE_DIR        := $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR  := 1
+endif
 # Each run of a coverage model writes its line, branch and cover property
 # counts next to its log for make coverage. The cover
 # properties are bound into the design from the testbench side.
@@ -330,6 +340,15 @@ MUTANT_ROWS    := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                     '$$1 ~ /^M[0-9]+$$/ && NF >= 9 && index(units, " " $$2 " ") { print $$1 ":" $$NF }' $(MUTANT_TABLE) 2>/dev/null)
 MUTANT_RESULTS := $(foreach r,$(MUTANT_ROWS),$(BUILD)/mutants/$(word 1,$(subst :, ,$(r)))/result.txt)
 
+# A row whose test is eqy is proved on the cone of its changed line only: the
+# outputs of its module, with every register opened into state and next state,
+# that differ from the design or that a cell of the line reaches (see
+# dv/mutants/equiv.py). The other outputs are the same cells on both sides.
+# The cone is a few partitions, so one eqy job each is enough beside the
+# other jobs of make.
+EQY_JOBS       ?= 1
+EQY_TIMEOUT    ?= 900
+
 # $(1) mutant id, $(2) catching test
 define MUTANT_RULES
 $(BUILD)/mutants/$(1)/result.txt: FORCE
@@ -349,18 +368,21 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) NO-BUILD $$$$(tail -n 1 $(BUILD)/mutants/$(1).apply.log)" > $$@; \
 	 elif [ -n '$(filter formal-%,$(2))' ]; then \
 	   mkdir -p $(BUILD)/mutants/$(1)/dv && cp -r dv/formal $(BUILD)/mutants/$(1)/dv/formal; \
-	   if timeout $$(FORMAL_TIMEOUT) bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) \
-	        $(BUILD)/mutants/$(1)/proof > $(BUILD)/mutants/$(1).proof.log 2>&1; then \
+	   TIMEOUT=$$(FORMAL_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):proof $(BUILD)/mutants/$(1).proof.log -- \
+	     bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) $(BUILD)/mutants/$(1)/proof; \
+	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
 	     echo "mutant:$(1) EQUIVALENT proved by $(patsubst formal-%,%,$(2))" > $$@; \
 	   else \
-	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) not passed, see $(BUILD)/mutants/$(1).proof.log" > $$@; \
+	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \
 	 elif [ '$(2)' = eqy ]; then \
-	   if timeout 1200 $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
-	        --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy > $(BUILD)/mutants/$(1).eqy.log 2>&1; then \
-	     echo "mutant:$(1) EQUIVALENT proved by eqy" > $$@; \
+	   TIMEOUT=$(EQY_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):eqy $(BUILD)/mutants/$(1).eqy.log -- \
+	     $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) --jobs $(EQY_JOBS) \
+	     --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy; \
+	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
+	     echo "mutant:$(1) EQUIVALENT proved by eqy on the cone of its line, see $(BUILD)/mutants/$(1)/eqy/cone.txt" > $$@; \
 	   else \
-	     echo "mutant:$(1) SURVIVED equivalence not proved, see $(BUILD)/mutants/$(1)/eqy/eqy.log" > $$@; \
+	     echo "mutant:$(1) SURVIVED equivalence not proved, $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \
 	 else \
 	   STOP_AT_FAIL=1 $(MAKE) --no-print-directory TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
@@ -422,6 +444,25 @@ coverage: $(COVERAGE_RESULTS)
 # Jobs start in the order of the prerequisites, so the longest go first: the
 # lint runs of the largest blocks, the Verilator models of the units in
 # CI_FIRST_DUTS, the other Verilator models, then everything else.
+#
+# make ci writes the CPU and wall time of every job beside its result and
+# lists the longest (build/results/times.txt). In one run of 122 CPU-minutes,
+# with top_cfo_loop_edge still in Verilator (6.2 CPU-minutes), every job
+# stayed under 8 CPU-minutes. The longest are now the following:
+#  - the two top-level Verilator models (7.6 CPU-minutes each, on two
+#    cores). A testbench is the top of its model, and tb_top (every LLR word
+#    against the model) and tb_top_lock (acquisition, loss of lock, slips and
+#    the CFO range edge, which no other Verilator run reaches) are two
+#    testbenches, so they cannot share one model.
+#  - top_lock_cfo_step in Verilator (4.0 CPU-minutes with its stimulus),
+#    which reaches a point that no other Verilator run reaches.
+#  - the Verilator models of tr_loop, tr_unit and cdc_impulse (3 to 4.3
+#    CPU-minutes), each of which reaches lines or arms that no other
+#    Verilator run reaches (dv/coverage/redundant.py).
+#  - top_lock_time at N = 64 and 448 and top_cfo_loop_pull in the simulator
+#    (2.8 to 3.6 CPU-minutes), the lock-time grids of the specification.
+#  - the Verilator lint of the ib_cdc block at N = 448 and 256 (2.5 and 1.7
+#    CPU-minutes), which elaborates every FFT lane of its build.
 CI_FIRST_BLOCKS ?= ib_cdc ib_cpr_pol ib_eq ib_cpr ib_tr ib_fe ib_cdest
 CI_FIRST_DUTS   ?= ib_rxeq_top ib_cdc ib_cpr ib_eq ib_tr ib_cdest
 CI_RESULTS      := $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(COVERAGE_RESULTS) $(FORMAL_RESULTS) $(MUTANT_RESULTS)
@@ -434,6 +475,7 @@ CI_ORDER        := $(foreach n,$(LINT_BLOCK_BUILDS),$(foreach b,$(filter $(LINT_
 
 ci: $(CI_ORDER)
 	@$(if $(TESTS),,echo "no test registered under dv/tests"; exit 1)
+	@$(CHECK) times $(BUILD)
 	@$(CHECK) report $(CI_RESULTS)
 
 # -----------------------------------------------------------------------------

@@ -94,10 +94,11 @@ holds it to four times the target. ``top_lock_launch45`` and
 ``top_lock_slips_acq`` also acquire from reset with every loop adapting, and
 ``top_lock_slips_n448`` does so at N = 448.
 
-For coverage (section 8), ``top_lock_loss``, ``top_lock_cfo_step`` and
-``top_cfo_loop_edge`` also run one seed in Verilator from a second model,
-because no other Verilator run reaches a singularity, a loss of lock, a slip
-in both polarizations or the CFO range edge. The other top tests at N = 64 run in the simulator only, to
+For coverage (section 8), ``top_lock_loss`` and ``top_lock_cfo_step`` also
+run one seed in Verilator from a second model, because no other Verilator run
+reaches a singularity, a loss of lock or a slip in both polarizations.
+``top_cfo_loop_edge`` ran there too, and runs in the simulator only since
+every point it hit in Verilator was hit by other runs. The other top tests at N = 64 run in the simulator only, to
 keep continuous integration inside its time.
 
 ``top_lock_nolock`` (N = 64) and ``top_lock_nolock_n448`` acquire from
@@ -729,6 +730,16 @@ no count from any run, and on any line of the counts or of the exclusion
 file that it cannot read. Exclusions stand in ``dv/coverage/exclusions.txt``,
 one a line with its reason, and are applied to the report, not to the
 design. An exclusion that matches nothing fails the target too.
+
+A test that also runs in the simulator runs in Verilator only where it
+reaches a line, an arm or a cover property that no other Verilator run
+reaches. ``cdc_fullscale``, ``cdc_gaps``, ``cdest_n256``,
+``cdest_scan_n64``, ``demap_unit``, ``eq_t15``, ``eq_t21``, ``fe_unit``,
+``fft_reset``, ``pkg_smoke`` and ``regs_header`` reach none of them, as
+``dv/coverage/redundant.py`` found on the counts of the unit-level Verilator
+runs of one continuous integration run, so they run in the simulator only.
+For the same reason ``cdc_gen_bank`` and ``cdc_reset_dp``, which ran in
+Verilator only, run in the simulator only.
 
 The top-level models keep their hierarchical blocks. The files compiled
 into a block (the lane modules, the modules below them and the packages)
