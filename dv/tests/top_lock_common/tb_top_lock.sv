@@ -465,6 +465,161 @@ module tb_top_lock;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Single SNR_EST reads and the scale of the same estimate
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] A_DM_SCALE_RD = 12'h1C8;
+  localparam logic [11:0] A_CFO_EST = 12'h148;
+  localparam real SCALE_LIMIT = 65535.0;
+
+  int    single_seen  [NPOL];
+  string single_group [   $];
+  int    single_hits  [   $];
+  int    single_reads [   $];
+  int    single_hits_x[   $];
+  int    single_hits_y[   $];
+
+  task automatic snapshot_snr(output logic [31:0] data);
+    u_apb.write(AW'(A_STATS_CTRL), 32'h1);
+    u_apb.read(AW'(A_SNR_EST), data);
+  endtask
+
+  function automatic int single_index(string group);
+    foreach (single_group[i]) if (single_group[i] == group) return i;
+    single_group.push_back(group);
+    single_hits.push_back(0);
+    single_reads.push_back(0);
+    single_hits_x.push_back(0);
+    single_hits_y.push_back(0);
+    return single_group.size() - 1;
+  endfunction
+
+  // Snapshot and read SNR_EST until it changes, so that the value read is the
+  // estimate delivered in that interval. The change must come between EARLIEST
+  // and LATEST words of the play, which ties the read to one averaging span.
+  task automatic snr_single(string name, int earliest, int latest, int lo[NPOL], int hi[NPOL]);
+    logic [31:0] first;
+    logic [31:0] data;
+    int          seen;
+    int          index = single_index(group_now);
+    snapshot_snr(first);
+    forever begin
+      snapshot_snr(data);
+      if (data != first || words_played() > latest || !u_adc.busy) break;
+    end
+    seen = words_played();
+    check(data != first, $sformatf(
+          "%s: SNR_EST unchanged at 0x%08h up to word %0d", name, data, seen));
+    check(seen >= earliest && seen <= latest, $sformatf(
+          "%s: new estimate at word %0d, expected %0d to %0d", name, seen, earliest, latest));
+    for (int p = 0; p < NPOL; p++) begin
+      int value = p ? $signed(data[31:16]) : $signed(data[15:0]);
+      bit hit = value >= lo[p] && value <= hi[p];
+      single_seen[p] = value;
+      single_reads[index]++;
+      if (hit) begin
+        single_hits[index]++;
+        if (p) single_hits_y[index]++;
+        else single_hits_x[index]++;
+      end
+      $display("tb_top_lock: %s pol %0d SNR_EST %0.2f dB at word %0d, within %0.2f to %0.2f: %0d",
+               name, p, value / 256.0, seen, lo[p] / 256.0, hi[p] / 256.0, hit);
+    end
+  endtask
+
+  // DM_SCALE_RD against the scale of the estimate last read. With P the mean
+  // decided power of the same span in squared grid units, the scale is
+  // 2 / E = 2 SNR / P, or 8192 SNR / P in Q4.12, and saturates at 65535.
+  task automatic scale_single(string name, real power[NPOL], int tolerance_mdb);
+    logic [31:0] data;
+    u_apb.read(AW'(A_DM_SCALE_RD), data);
+    for (int p = 0; p < NPOL; p++) begin
+      real scale = real'(p ? data[31:16] : data[15:0]);
+      real expected = 8192.0 * $pow(10.0, single_seen[p] / 2560.0) / power[p];
+      real diff;
+      if (expected > SCALE_LIMIT) expected = SCALE_LIMIT;
+      diff = (scale > 0.0) ? 10.0 * $log10(scale / expected) : -99.0;
+      $display("tb_top_lock: %s pol %0d DM_SCALE_RD %0.0f, %0.0f from SNR_EST %0.2f dB and P %0.3f",
+               name, p, scale, expected, single_seen[p] / 256.0, power[p]);
+      check(diff <= tolerance_mdb / 1000.0 && -diff <= tolerance_mdb / 1000.0, $sformatf(
+            "%s pol %0d: DM_SCALE_RD %0.0f is %0.3f dB from %0.0f", name, p, scale, diff, expected
+            ));
+    end
+  endtask
+
+  // Fraction of single reads within the bound, in the current group
+  task automatic snr_fraction(int least_permil);
+    int index = single_index(group_now);
+    int reads = single_reads[index];
+    int hits = single_hits[index];
+    $display(
+        "tb_top_lock: summary %s: %0d of %0d single reads within the bound (%0.1f %%), X %0d, Y %0d, %0.1f %% required",
+        group_now, hits, reads, reads ? 100.0 * hits / reads : 0.0, single_hits_x[index],
+        single_hits_y[index], least_permil / 10.0);
+    check(reads > 0, $sformatf("%s: no single read", group_now));
+    check(1000 * hits >= least_permil * reads, $sformatf(
+          "%s: %0d of %0d single reads within the bound, %0.1f %% required",
+          group_now,
+          hits,
+          reads,
+          least_permil / 10.0
+          ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // NCO and lock held over a stretch of words
+  // ---------------------------------------------------------------------------
+  longint nco_mark;
+
+  task automatic mark_nco(string name);
+    logic [31:0] data;
+    u_apb.read(AW'(A_CFO_EST), data);
+    nco_mark = longint'($signed(data));
+    $display("tb_top_lock: %s CFO_EST %0d at word %0d", name, nco_mark, words_played());
+  endtask
+
+  // Until COUNT words from now, every STATUS read shows the masked bits equal
+  // to DATA and every CFO_EST read lies within TOLERANCE of the mark
+  task automatic hold_nco(int count, logic [31:0] expected, logic [31:0] mask, longint tolerance,
+                          string name);
+    logic   [31:0] status;
+    logic   [31:0] data;
+    longint        value;
+    longint        worst = 0;
+    int            reads = 0;
+    int            bad_status = -1;
+    int            bad_nco = -1;
+    int            base = words_played();
+    while (words_played() - base < count && u_adc.busy) begin
+      u_apb.read(AW'(A_STATUS_REG), status);
+      u_apb.read(AW'(A_CFO_EST), data);
+      value = longint'($signed(data)) - nco_mark;
+      if (value < 0) value = -value;
+      if (value > worst) worst = value;
+      if ((status & mask) != (expected & mask) && bad_status < 0) begin
+        bad_status = words_played() - base;
+        $display("tb_top_lock: %s STATUS 0x%08h at word %0d after the start", name, status,
+                 bad_status);
+      end
+      if (value > tolerance && bad_nco < 0) begin
+        bad_nco = words_played() - base;
+        $display("tb_top_lock: %s CFO_EST %0d at word %0d after the start, mark %0d", name,
+                 $signed(data), bad_nco, nco_mark);
+      end
+      reads++;
+    end
+    $display(
+        "tb_top_lock: %s: %0d reads over %0d words, CFO_EST at most %0d from the mark (allowed %0d)",
+        name, reads, words_played() - base, worst, tolerance);
+    check(reads > 0 && words_played() - base >= count, $sformatf(
+          "%s: play ended %0d words after the start, before %0d", name, words_played() - base, count
+          ));
+    check(bad_status < 0, $sformatf(
+          "%s: STATUS off 0x%08h under 0x%08h from word %0d", name, expected, mask, bad_status));
+    check(bad_nco < 0, $sformatf(
+          "%s: CFO_EST moved %0d from the mark by word %0d", name, worst, bad_nco));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Script
   // ---------------------------------------------------------------------------
   // The generator writes script.txt, one command a line:
@@ -508,6 +663,14 @@ module tb_top_lock;
   //                                    poll within LIMIT words of the play, lock time kept
   //   locksummary                      worst and median lock time per group and in all
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
+  //   snrone NAME EARLIEST LATEST LOX HIX LOY HIY
+  //                                    SNR_EST read when it changes, counted within [LO, HI]
+  //   scaleone NAME PX PY TOL          DM_SCALE_RD within TOL milli-dB of the scale of the
+  //                                    last snrone, P the decided power in grid units
+  //   snrfrac PERMIL                   at least PERMIL / 1000 of the group's reads within
+  //   ncomark NAME                     keep CFO_EST
+  //   ncohold COUNT DATA MASK TOL NAME STATUS masked equal to DATA and CFO_EST within
+  //                                    TOL of the mark, over COUNT words
   initial begin
     int     fd;
     string  command;
@@ -630,6 +793,39 @@ module tb_top_lock;
         end
         "locksummary": begin
           lock_summary();
+        end
+        "snrone": begin
+          int lo_single[NPOL];
+          int hi_single[NPOL];
+          void'($fscanf(
+              fd,
+              "%s %d %d %d %d %d %d\n",
+              name,
+              a,
+              b,
+              lo_single[0],
+              hi_single[0],
+              lo_single[1],
+              hi_single[1]
+          ));
+          snr_single(name, a, b, lo_single, hi_single);
+        end
+        "scaleone": begin
+          real power[NPOL];
+          void'($fscanf(fd, "%s %f %f %d\n", name, power[0], power[1], a));
+          scale_single(name, power, a);
+        end
+        "snrfrac": begin
+          void'($fscanf(fd, "%d\n", a));
+          snr_fraction(a);
+        end
+        "ncomark": begin
+          void'($fscanf(fd, "%s\n", name));
+          mark_nco(name);
+        end
+        "ncohold": begin
+          void'($fscanf(fd, "%d %h %h %d %s\n", a, b, c, lo, name));
+          hold_nco(a, b, c, lo, name);
         end
         "show": begin
           logic [31:0] data;
