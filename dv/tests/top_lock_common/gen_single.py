@@ -41,16 +41,15 @@ def hexw(value):
 # -----------------------------------------------------------------------------
 # Estimator timing
 # -----------------------------------------------------------------------------
-# Window of the SNR estimate in words, windows summed into one estimate, and
-# windows from an estimate to the words that use its scale (Demapper
-# datasheet, sections 4.2 and 5.2)
+# Window of the SNR estimate in words, and windows from the sums at the end
+# of a window to the words that use their scale (Demapper datasheet,
+# sections 4.2 and 5.2)
 WINDOW_WORDS = 16
-SPAN_WINDOWS = 1
 APPLY_WINDOWS = 2
 # Clocks from the last word of a window at the demapper input to SNR_EST
-ESTIMATE_CLOCKS = 13
-# Symbols per polarization that make two reads independent
-SPAN_SYMBOLS = 3136
+ESTIMATE_CLOCKS = 15
+# Symbols per polarization of the sliding sums behind SNR_EST and the scale
+SPAN_SYMBOLS = 12544
 # ADC word to the same word at the demapper input, at full duty: the LLR
 # latency of the chain (94 and 102 clocks) less the demapper's 5
 DEMAP_INPUT_DELAY = {64: 89, 448: 97}
@@ -126,13 +125,17 @@ SCALE_TOLERANCE_MDB = 30
 # point lies inside 10 to 24 dB: about 10.3, 11.2, 12.0, 14, 17, 20 and 23.6 dB
 # at N = 64 (chain SNR bias of the Demapper datasheet, section 4.4)
 SINGLE_SNRS = {64: (11.3, 11.8, 12.4, 14.2, 17.4, 21.0, 26.5),
-               448: (11.5, 12.0, 12.7, 14.5, 17.8, 22.0, 28.0)}
+               448: (11.5, 11.9, 12.5, 14.3, 17.7, 21.8, 27.0)}
 
 
-def read_stride():
-    """Windows between two reads, so that no two reads share a symbol."""
+def span_windows():
+    """Windows of the sliding sums, A of the Demapper datasheet, section 4.2.
+
+    Reads that lie A windows apart share no symbol, so the stride of the
+    reads is A as well.
+    """
     s = ib_model.Build(n=top.N).s
-    return max(SPAN_WINDOWS, -(-SPAN_SYMBOLS // (WINDOW_WORDS * s)))
+    return -(-SPAN_SYMBOLS // (WINDOW_WORDS * s))
 
 
 def scenario_single(sc, n, reads, seed_base):
@@ -148,23 +151,24 @@ def scenario_single(sc, n, reads, seed_base):
     top.N = n
     b = ib_model.Build(n=n)
     s = b.s
-    stride = read_stride()
-    first_window = max(LEAD_WINDOWS, SPAN_WINDOWS + 1)
+    span = span_windows()
+    stride = span
+    first_window = LEAD_WINDOWS + span - 1
     last_window = first_window + (reads - 1) * stride
     tail = (APPLY_WINDOWS + 2) * WINDOW_WORDS + DEMAP_INPUT_DELAY[n] + 40
     words = (last_window + 1) * WINDOW_WORDS + tail
     sc.log["n"] = n
     sc.log["reads_per_point"] = reads
-    sc.log["read_stride_windows"] = stride
+    sc.log["span_windows"] = span
     sc.log["words_per_point"] = words
-    spans = []
+    points = []
     for index, snr in enumerate(SINGLE_SNRS[n]):
         tag = f"single{index}"
         case = SingleCase(sc.out, tag, words + 8, seed_base + index, snr, top.BACKOFF[n])
         acq.preset_regs(case, tag)
         cpr, _, _ = case.downstream(np.zeros(case.words))
         windows = [first_window + k * stride for k in range(reads)]
-        first_symbol = (windows[0] - SPAN_WINDOWS + 1) * WINDOW_WORDS * s
+        first_symbol = (windows[0] - span + 1) * WINDOW_WORDS * s
         last_symbol = (windows[-1] + 1) * WINDOW_WORDS * s
         if last_symbol > cpr.re.shape[1]:
             raise SystemExit(f"{tag}: the model output ends at symbol {cpr.re.shape[1]}, {last_symbol} needed")
@@ -174,7 +178,7 @@ def scenario_single(sc, n, reads, seed_base):
         if not all(SNR_LOW <= v <= SNR_HIGH for v in truth):
             raise SystemExit(f"{tag}: demapper-input SNR {truth[0]:.2f} / {truth[1]:.2f} dB outside "
                              f"{SNR_LOW} to {SNR_HIGH} dB, so the point does not test the requirement")
-        spans.append(truth)
+        points.append(truth)
         lo = [cm.q88(v - SNR_TOLERANCE) for v in truth]
         hi = [cm.q88(v + SNR_TOLERANCE) for v in truth]
 
@@ -182,10 +186,10 @@ def scenario_single(sc, n, reads, seed_base):
         sc.start(tag)
         sc(f"playbg {words}")
         for k, n_read in enumerate(windows):
-            span_first = (n_read - SPAN_WINDOWS + 1) * WINDOW_WORDS
+            span_first = (n_read - span + 1) * WINDOW_WORDS
             deliver = case.demap_arrival((n_read + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
             scale_word = case.demap_arrival(((n_read + APPLY_WINDOWS) * WINDOW_WORDS)) + SCALE_READ_OFFSET
-            power = decided_power(cpr, s, span_first, SPAN_WINDOWS * WINDOW_WORDS)
+            power = decided_power(cpr, s, span_first, span * WINDOW_WORDS)
             name = f"{tag}_read{k}"
             sc(f"waitw {deliver - 6}")
             sc(f"snrone {name} {deliver - 4} {deliver + 12} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
@@ -193,8 +197,8 @@ def scenario_single(sc, n, reads, seed_base):
             sc(f"scaleone {name} {power[0]:.6f} {power[1]:.6f} {SCALE_TOLERANCE_MDB}")
         sc(f"snrfrac {LEAST_PERMIL}")
         sc("waitdone")
-    low = min(min(t) for t in spans)
-    high = max(max(t) for t in spans)
+    low = min(min(t) for t in points)
+    high = max(max(t) for t in points)
     sc.log["span_db"] = [round(float(low), 2), round(float(high), 2)]
     if low > SNR_LOW + 0.5 or high < SNR_HIGH - 0.5:
         raise SystemExit(f"the points cover {low:.2f} to {high:.2f} dB, not 10 to 24 dB")
