@@ -53,9 +53,12 @@ SPAN_SYMBOLS = 12544
 # ADC word to the same word at the demapper input, at full duty: the LLR
 # latency of the chain (94 and 102 clocks) less the demapper's 5
 DEMAP_INPUT_DELAY = {64: 89, 448: 97}
-# A DM_SCALE_RD read waits this long into the window that uses the scale,
-# because the scale in use is taken along the demapper pipeline
-SCALE_READ_OFFSET = 8
+# The snapshot of SNR_EST is taken this many words after the clock of its
+# estimate, half a window before the next one. A DM_SCALE_RD read waits as
+# long into the window that uses the scale, because the scale in use is taken
+# along the demapper pipeline.
+SNAP_OFFSET = 8
+SCALE_READ_OFFSET = 10
 
 # Decision and power of section 4.1, in units of 1/SYM_UNIT of the grid
 DECISION_EDGE = 2 * sm.SYM_UNIT
@@ -191,8 +194,8 @@ def scenario_single(sc, n, reads, seed_base):
             scale_word = case.demap_arrival(((n_read + APPLY_WINDOWS) * WINDOW_WORDS)) + SCALE_READ_OFFSET
             power = decided_power(cpr, s, span_first, span * WINDOW_WORDS)
             name = f"{tag}_read{k}"
-            sc(f"waitw {deliver - 6}")
-            sc(f"snrone {name} {deliver - 4} {deliver + 12} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
+            sc(f"waitw {deliver + SNAP_OFFSET}")
+            sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
             sc(f"waitw {scale_word}")
             sc(f"scaleone {name} {power[0]:.6f} {power[1]:.6f} {SCALE_TOLERANCE_MDB}")
         sc(f"snrfrac {LEAST_PERMIL}")

@@ -493,24 +493,14 @@ module tb_top_lock;
     return single_group.size() - 1;
   endfunction
 
-  // Snapshot and read SNR_EST until it changes, so that the value read is the
-  // estimate delivered in that interval. The change must come between EARLIEST
-  // and LATEST words of the play, which ties the read to one averaging span.
-  task automatic snr_single(string name, int earliest, int latest, int lo[NPOL], int hi[NPOL]);
-    logic [31:0] first;
+  // One snapshot of SNR_EST, counted within [LO, HI] per polarization. The
+  // sliding sums change little from one window to the next, and two
+  // estimates in a row can be equal, so the script times the snapshot
+  // instead of waiting for a change.
+  task automatic snr_single(string name, int lo[NPOL], int hi[NPOL]);
     logic [31:0] data;
-    int          seen;
     int          index = single_index(group_now);
-    snapshot_snr(first);
-    forever begin
-      snapshot_snr(data);
-      if (data != first || words_played() > latest || !u_adc.busy) break;
-    end
-    seen = words_played();
-    check(data != first, $sformatf(
-          "%s: SNR_EST unchanged at 0x%08h up to word %0d", name, data, seen));
-    check(seen >= earliest && seen <= latest, $sformatf(
-          "%s: new estimate at word %0d, expected %0d to %0d", name, seen, earliest, latest));
+    snapshot_snr(data);
     for (int p = 0; p < NPOL; p++) begin
       int value = p ? $signed(data[31:16]) : $signed(data[15:0]);
       bit hit = value >= lo[p] && value <= hi[p];
@@ -522,7 +512,7 @@ module tb_top_lock;
         else single_hits_x[index]++;
       end
       $display("tb_top_lock: %s pol %0d SNR_EST %0.2f dB at word %0d, within %0.2f to %0.2f: %0d",
-               name, p, value / 256.0, seen, lo[p] / 256.0, hi[p] / 256.0, hit);
+               name, p, value / 256.0, words_played(), lo[p] / 256.0, hi[p] / 256.0, hit);
     end
   endtask
 
@@ -663,8 +653,7 @@ module tb_top_lock;
   //                                    poll within LIMIT words of the play, lock time kept
   //   locksummary                      worst and median lock time per group and in all
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
-  //   snrone NAME EARLIEST LATEST LOX HIX LOY HIY
-  //                                    SNR_EST read when it changes, counted within [LO, HI]
+  //   snrone NAME LOX HIX LOY HIY      SNR_EST snapshot, counted within [LO, HI]
   //   scaleone NAME PX PY TOL          DM_SCALE_RD within TOL milli-dB of the scale of the
   //                                    last snrone, P the decided power in grid units
   //   snrfrac PERMIL                   at least PERMIL / 1000 of the group's reads within
@@ -798,17 +787,9 @@ module tb_top_lock;
           int lo_single[NPOL];
           int hi_single[NPOL];
           void'($fscanf(
-              fd,
-              "%s %d %d %d %d %d %d\n",
-              name,
-              a,
-              b,
-              lo_single[0],
-              hi_single[0],
-              lo_single[1],
-              hi_single[1]
+              fd, "%s %d %d %d %d\n", name, lo_single[0], hi_single[0], lo_single[1], hi_single[1]
           ));
-          snr_single(name, a, b, lo_single, hi_single);
+          snr_single(name, lo_single, hi_single);
         end
         "scaleone": begin
           real power[NPOL];
