@@ -10,3 +10,6 @@ top_cfo_preset_commit_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_single.p
 top_cfo_preset_commit_SIMS    := sim
 top_cfo_preset_commit_DUT     := ib_rxeq_top
 top_cfo_preset_commit_TIMEOUT := 1800
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time. The top-level tests that coverage needs also run in
+# Verilator.

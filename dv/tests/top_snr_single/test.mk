@@ -10,3 +10,5 @@ top_snr_single_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_single.py singl
 top_snr_single_SIMS    := sim
 top_snr_single_DUT     := ib_rxeq_top
 top_snr_single_TIMEOUT := 1800
+# The whole chain runs in the simulator only, to keep continuous integration
+# inside its time, because the seven points play about 65,000 words.

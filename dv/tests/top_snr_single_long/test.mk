@@ -10,3 +10,5 @@ top_snr_single_long_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_single.py 
 top_snr_single_long_SIMS    := sim
 top_snr_single_long_DUT     := ib_rxeq_top
 top_snr_single_long_TIMEOUT := 3600
+# The whole chain runs in the simulator only. The seven points play about
+# 190,000 words, so the test is in LONG_TESTS.
