@@ -102,10 +102,48 @@ last block of LOCK_CFG.WINDOWS / 2 windows whose demapper-input SNR in the
 bit-exact model is 0.5 dB or more below its final value (less one window
 for the window grid), and both must be set before the end.
 
+``top_snr_single`` (N = 64) and ``top_snr_single_n448`` hold every loop
+preset, as ``top_lock_snr`` does, and take single reads of SNR_EST at seven
+channel SNRs whose demapper-input SNR lies between 10 and 24 dB, 20 reads a
+point. Each read writes STATS_CTRL.SNAP and reads SNR_EST 8 words after the
+clock in which the specification puts the estimate of the chosen window,
+half a window before the next one. The clock is counted from the ADC word
+that completes the window, through the LLR latency of the chain less the 5
+clocks of the demapper, and the 15 clocks of SNR_EST. The reads are A
+windows apart (448 words at N = 64 and 64 words at N = 448) and start once
+the sums hold six windows of lead-in and A windows after it, so no two reads
+share a symbol. The demapper-input SNR of a point is taken from the
+bit-exact model of the chain with the same presets, whose demapper input
+symbols are those of the design: the power of the transmitted points over
+the power of their difference from the model's symbols, over every symbol
+of the spans read, with the quadrant rotation that fits best in each block
+of 64 symbols. The transmitted points are aligned by the timing preset and
+the equalizer delay, and the trained taps fix the polarization order. A
+point fails when fewer than 95 % of its reads, both polarizations counted,
+lie within 0.5 dB of its demapper-input SNR. Ten words into the second
+window after each read, DM_SCALE_RD must lie within 0.03 dB of the scale
+that the same estimate gives, 8192 10^(SNR_EST / 10) / P in Q4.12,
+saturated at 65535, where P is the mean decided power of the same symbols
+in squared grid units from the model. Because P belongs to one span of
+symbols, a scale taken from other sums than those of SNR_EST misses this
+bound (by 0.04 to 0.13 dB at 10 dB with the scale of a single window).
+``top_snr_single_long`` runs the N = 64 grid with 60 reads a point.
+``top_cfo_preset_commit`` acquires from
+reset at 20 dB and 1 GHz with every loop register at its reset value but
+CFO_CTRL.PRESET set and CFO_FREQ at 0.7 GHz, and checks that the NCO holds
+CFO_FREQ after the release. Once locked it commits DM_CTRL.SCALE_OVR with
+DM_SCALE, and later a CFO_FREQ of 0.4 GHz with the SNR scale again. For
+1,024 words after each commit every read of STATUS shows both LOCK bits and
+every read of CFO_EST lies within 40 MHz of its value before the commit,
+and COMMIT_DONE, DM_SCALE_RD and CFO_FREQ show that each commit was
+applied. A host restart then loads 0.4 GHz, which CFO_EST must show
+exactly, the receiver locks again and the NCO tracks 1 GHz, with
+LOSS_COUNT at 0 throughout.
+
 ``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_slips_n448``,
 ``top_lock_time_n256_full``, ``top_lock_time_n448_full``,
-``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``
-and ``top_adapt_sco_n448`` run for longer than continuous integration
+``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``,
+``top_adapt_sco_n448`` and ``top_snr_single_long`` run for longer than continuous integration
 allows. They are listed in LONG_TESTS of the Makefile, so ``make test``
 leaves them out, and they run with ``make long``. ``top_lock_slips``,
 ``top_lock_slips_acq`` and ``top_lock_slips_n448`` also run with ``make
@@ -326,6 +364,16 @@ changed to fit a result.
        earliest allowed word 453. ``top_lock_nolock_n448`` sets no LOCK
        bit in 6,690 words in either case. The full grids at N = 256 and 448
        have not been run.
+   * - At least 95 % of single SNR_EST reads within 0.5 dB of the
+       demapper-input SNR from 10 to 24 dB, with the LLR scale taken from
+       the same estimate
+     - N = 64 and 448 through the chain, every loop preset
+     - ``make test-top_snr_single`` (seven points from 10.24 to 23.73 dB,
+       40 of 40 reads within the bound at every point, at most 0.32 dB off,
+       DM_SCALE_RD within 0.007 dB of the scale of the estimate read) and
+       ``make test-top_snr_single_n448`` (10.38 to 23.61 dB, 40 of 40 at
+       every point, at most 0.28 dB off, DM_SCALE_RD within 0.007 dB).
+       The reads are not taken during an acquisition from reset.
    * - At most one cycle slip in 2^20 symbols at the SNR of BER 1e-3 in the
        floating-point chain
      - N = 448
@@ -621,7 +669,8 @@ covered on the register side only, and so is a lock in progress
        on every clock), ``top_lock_ctrl`` (ACQ_RESTART through the ports),
        ``top_lock_restart`` (ACQ_RESTART in SETTLE and in TRACK: state back
        to SETTLE, lock after 233 and 138 words, no loss), ``top_lock_loss``
-       (the start of AUTO_REACQ after a loss)
+       (the start of AUTO_REACQ after a loss), ``top_cfo_preset_commit``
+       (ACQ_RESTART while locked loads the CFO_FREQ of the last commit)
 
 7 Concurrent requests and errors
 ================================
@@ -934,7 +983,10 @@ counts as reached only through the check of the test named for it.
        ``top_lock_launch45`` (load with a 45-degree launch), ``cfo_fine``,
        ``cfo_fine_n256`` and ``cfo_fine_n448`` (phase-search term against
        the loop model), ``cfo_fine_unit`` (pending step of the term clock by
-       clock: steps added while one waits, saturation, drop after a load)
+       clock: steps added while one waits, saturation, drop after a load),
+       ``top_cfo_preset_commit`` (PRESET set: the NCO takes CFO_FREQ at the
+       release and at a host restart, and two commits while locked leave it
+       and lock alone)
    * - Phase search
      - slip in each direction, quadrant step at a word seam
      - ``cpr_n64`` (slip flags of every word against the model, and a
@@ -961,7 +1013,10 @@ counts as reached only through the check of the test named for it.
        0.5 dB of the SNR against the transmitted points, and DM_SCALE_RD
        within 4 % of the model scale of the windows in use, in both
        polarizations), ``top_lock_snr_low`` below it (10.6 to 11.5 dB),
-       which fails with the estimate 0.6 to 1.3 dB high
+       which fails with the estimate 0.6 to 1.3 dB high,
+       ``top_snr_single`` and ``top_snr_single_n448`` (single reads of the
+       estimate over the sliding sums at seven points from 10 to 24 dB, each
+       with the scale of the same sums in both polarizations)
    * - Reset
      - each source, with each of commit, swap, generation and scan in
        progress
