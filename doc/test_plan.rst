@@ -107,11 +107,11 @@ preset, as ``top_lock_snr`` does, and take single reads of SNR_EST at seven
 channel SNRs whose demapper-input SNR lies between 10 and 24 dB, 20 reads a
 point. Each read writes STATS_CTRL.SNAP and reads SNR_EST 8 words after the
 clock in which the specification puts the estimate of the chosen window,
-half a window before the next one. The clock is counted from the ADC word
-that completes the window, through the LLR latency of the chain less the 5
-clocks of the demapper, and the 15 clocks of SNR_EST. The reads are A
-windows apart (448 words at N = 64 and 64 words at N = 448) and start once
-the sums hold six windows of lead-in and A windows after it, so no two reads
+half a window before the next one. That clock follows from the ADC word
+that completes the window, the LLR latency of the chain less the 5 clocks
+of the demapper, and the 15 clocks to SNR_EST. The reads are A windows
+apart (448 words at N = 64 and 64 words at N = 448) and begin after six
+windows of lead-in, once the sums hold A windows after them, so no two reads
 share a symbol. The demapper-input SNR of a point is taken from the
 bit-exact model of the chain with the same presets, whose demapper input
 symbols are those of the design: the power of the transmitted points over
@@ -124,30 +124,34 @@ lie within 0.5 dB of its demapper-input SNR. Ten words into the second
 window after each read, DM_SCALE_RD must lie within 0.03 dB of the scale
 that the same estimate gives, 8192 10^(SNR_EST / 10) / P in Q4.12,
 saturated at 65535, where P is the mean decided power of the same symbols
-in squared grid units from the model. Because P belongs to one span of
-symbols, a scale taken from other sums than those of SNR_EST misses this
-bound (by 0.04 to 0.13 dB at 10 dB with the scale of a single window).
-``top_snr_single_long`` runs the N = 64 grid with 60 reads a point.
-``top_cfo_preset_commit`` acquires from
-reset at 20 dB and 1 GHz with every loop register at its reset value but
-CFO_CTRL.PRESET set and CFO_FREQ at 0.7 GHz, and checks that the NCO holds
-CFO_FREQ after the release. Once locked it commits DM_CTRL.SCALE_OVR with
-DM_SCALE, and later a CFO_FREQ of 0.4 GHz with the SNR scale again. For
-1,024 words after each commit every read of STATUS shows both LOCK bits and
-every read of CFO_EST lies within 40 MHz of its value before the commit,
-and COMMIT_DONE, DM_SCALE_RD and CFO_FREQ show that each commit was
-applied. A host restart then loads 0.4 GHz, which CFO_EST must show
-exactly, the receiver locks again and the NCO tracks 1 GHz, with
-LOSS_COUNT at 0 throughout.
+in squared grid units from the model. P belongs to one span of symbols, so
+a scale taken from other sums than those of SNR_EST misses this bound (by
+0.04 to 0.13 dB at 10 dB with the scale of a single window). The two tests
+run in the simulator only and take about 6 and 11 minutes, most of it in
+the model that writes the stimulus. ``top_snr_single_long`` runs the N = 64
+grid with 60 reads a point.
+
+``top_cfo_preset_commit`` acquires from reset at 20 dB and 1 GHz with every
+loop register at its reset value but CFO_CTRL.PRESET set and CFO_FREQ at
+0.7 GHz, and checks that the NCO holds CFO_FREQ after the release. Once
+locked it commits DM_CTRL.SCALE_OVR with DM_SCALE, and later a CFO_FREQ of
+0.4 GHz with the SNR scale again. For 1,024 words after each commit every
+read of STATUS shows both LOCK bits and every read of CFO_EST lies within
+40 MHz of its value before the commit, while a reload of either preset
+would move it by 300 MHz or more. COMMIT_DONE, DM_SCALE_RD and CFO_FREQ
+show that each commit was applied. A host restart then loads 0.4 GHz,
+which CFO_EST must show exactly, the receiver locks again and the NCO
+tracks 1 GHz, with LOSS_COUNT at 0 throughout. It runs in the simulator in
+under a minute.
 
 ``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_slips_n448``,
 ``top_lock_time_n256_full``, ``top_lock_time_n448_full``,
 ``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``,
-``top_adapt_sco_n448`` and ``top_snr_single_long`` run for longer than continuous integration
-allows. They are listed in LONG_TESTS of the Makefile, so ``make test``
-leaves them out, and they run with ``make long``. ``top_lock_slips``,
-``top_lock_slips_acq`` and ``top_lock_slips_n448`` also run with ``make
-slips``. The simulation of ``top_adapt_sco_n448`` holds about 3 GB.
+``top_adapt_sco_n448`` and ``top_snr_single_long`` run for longer than
+continuous integration allows. They are listed in LONG_TESTS of the
+Makefile, so ``make test`` leaves them out, and they run with ``make
+long``. ``top_lock_slips``, ``top_lock_slips_acq`` and
+``top_lock_slips_n448`` also run with ``make slips``. The simulation of ``top_adapt_sco_n448`` holds about 3 GB.
 
 A test listed in ``dv/tests/known_failing.txt`` fails today and covers
 nothing until it passes. The tables name it as failing, with its reason. A
