@@ -142,7 +142,9 @@ would move it by 300 MHz or more. COMMIT_DONE, DM_SCALE_RD and CFO_FREQ
 show that each commit was applied. A host restart then loads 0.4 GHz,
 which CFO_EST must show exactly, the receiver locks again and the NCO
 tracks 1 GHz, with LOSS_COUNT at 0 throughout. It runs in the simulator in
-under a minute.
+under a minute. In ``make test-top_cfo_preset_commit`` the receiver locked
+at word 1,545, CFO_EST stayed within 8.7 and 20.7 MHz of its value before
+each commit, and the receiver locked again 1,384 words after the restart.
 
 ``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_slips_n448``,
 ``top_lock_time_n256_full``, ``top_lock_time_n448_full``,
