@@ -119,7 +119,7 @@ SNR_LOW = 10.0
 SNR_HIGH = 24.0
 SNR_TOLERANCE = 0.5
 LEAST_PERMIL = 950
-# Windows ahead of the first read, as the mean-of-eight tests wait
+# Windows at the start of a record that the sums of the first read leave out
 LEAD_WINDOWS = 6
 # DM_SCALE_RD against the scale of the estimate read: the tables round the
 # logarithm, the reciprocal and the bias factor to about 0.01 dB each
@@ -191,7 +191,7 @@ def scenario_single(sc, n, reads, seed_base):
         for k, n_read in enumerate(windows):
             span_first = (n_read - span + 1) * WINDOW_WORDS
             deliver = case.demap_arrival((n_read + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
-            scale_word = case.demap_arrival(((n_read + APPLY_WINDOWS) * WINDOW_WORDS)) + SCALE_READ_OFFSET
+            scale_word = case.demap_arrival((n_read + APPLY_WINDOWS) * WINDOW_WORDS) + SCALE_READ_OFFSET
             power = decided_power(cpr, s, span_first, span * WINDOW_WORDS)
             name = f"{tag}_read{k}"
             sc(f"waitw {deliver + SNAP_OFFSET}")
