@@ -129,7 +129,7 @@ a scale taken from other sums than those of SNR_EST misses this bound (by
 0.04 to 0.13 dB at 10 dB with the scale of a single window). The two tests
 run in the simulator only and take about 6 and 11 minutes, most of it in
 the model that writes the stimulus. ``top_snr_single_long`` runs the N = 64
-grid with 60 reads a point.
+grid with 60 reads a point, and takes about 17 minutes.
 
 ``top_cfo_preset_commit`` acquires from reset at 20 dB and 1 GHz with every
 loop register at its reset value but CFO_CTRL.PRESET set and CFO_FREQ at
@@ -379,7 +379,10 @@ changed to fit a result.
        DM_SCALE_RD within 0.007 dB of the scale of the estimate read) and
        ``make test-top_snr_single_n448`` (10.38 to 23.61 dB, 40 of 40 at
        every point, at most 0.28 dB off, DM_SCALE_RD within 0.007 dB).
-       The reads are not taken during an acquisition from reset.
+       The long ``make test-top_snr_single_long`` (N = 64, 10.18 to
+       23.72 dB) had 120 of 120 reads within the bound at every point, at
+       most 0.43 dB off at 10.2 dB. The reads are not taken during an
+       acquisition from reset.
    * - At most one cycle slip in 2^20 symbols at the SNR of BER 1e-3 in the
        floating-point chain
      - N = 448
