@@ -87,7 +87,8 @@ holds it to four times the target. ``top_lock_launch45`` and
 For coverage (section 8), ``top_lock_loss``, ``top_lock_cfo_step`` and
 ``top_cfo_loop_edge`` also run one seed in Verilator from a second model,
 because no other Verilator run reaches a singularity, a loss of lock, a slip
-in both polarizations or the CFO range edge. The other top tests at N = 64 run in the simulator only, to
+in both polarizations or the CFO range edge. ``top_snr_single`` runs one
+seed in the same model. The other top tests at N = 64 run in the simulator only, to
 keep continuous integration inside its time.
 
 ``top_lock_nolock`` (N = 64) and ``top_lock_nolock_n448`` acquire from
@@ -127,8 +128,10 @@ saturated at 65535, where P is the mean decided power of the same symbols
 in squared grid units from the model. P belongs to one span of symbols, so
 a scale taken from other sums than those of SNR_EST misses this bound (by
 0.04 to 0.13 dB at 10 dB with the scale of a single window). The two tests
-run in the simulator only and take about 6 and 11 minutes, most of it in
-the model that writes the stimulus. ``top_snr_single_long`` runs the N = 64
+take about 6 and 11 minutes in the simulator, most of it in the model that
+writes the stimulus, and ``top_snr_single`` also runs one seed in Verilator
+from the shared model of ``tb_top_lock`` in about 18 minutes, with the same
+reads as in the simulator. ``top_snr_single_long`` runs the N = 64
 grid with 60 reads a point, and takes about 17 minutes.
 
 ``top_cfo_preset_commit`` acquires from reset at 20 dB and 1 GHz with every

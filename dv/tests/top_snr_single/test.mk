@@ -7,8 +7,12 @@ top_snr_single_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_
 top_snr_single_TOP     := tb_top_lock
 top_snr_single_DEFINES := IB_N=64
 top_snr_single_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_single.py single
-top_snr_single_SIMS    := sim
+top_snr_single_SIMS    := sim verilator
 top_snr_single_DUT     := ib_rxeq_top
-top_snr_single_TIMEOUT := 1800
-# The whole chain runs in the simulator only, to keep continuous integration
-# inside its time, because the seven points play about 65,000 words.
+top_snr_single_TIMEOUT := 2700
+
+# One seed runs in the shared Verilator model of this testbench. The seven
+# points play about 65,000 words, which take about 18 minutes there.
+top_snr_single_VERILATOR_BUILD := top_lock_n64
+top_snr_single_VERILATOR_FLAGS := $(TOP_VERILATOR_FLAGS)
+top_snr_single_VERILATOR_SEEDS := 1
