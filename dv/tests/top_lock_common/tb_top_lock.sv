@@ -598,7 +598,7 @@ module tb_top_lock;
       reads++;
     end
     $display(
-        "tb_top_lock: %s: %0d reads over %0d words, CFO_EST at most %0d from the mark (allowed %0d)",
+        "tb_top_lock: %s: %0d reads over %0d words, CFO_EST at most %0d from the mark, %0d allowed",
         name, reads, words_played() - base, worst, tolerance);
     check(reads > 0 && words_played() - base >= count, $sformatf(
           "%s: play ended %0d words after the start, before %0d", name, words_played() - base, count
@@ -656,7 +656,7 @@ module tb_top_lock;
   //   snrone NAME LOX HIX LOY HIY      SNR_EST snapshot, counted within [LO, HI]
   //   scaleone NAME PX PY TOL          DM_SCALE_RD within TOL milli-dB of the scale of the
   //                                    last snrone, P the decided power in grid units
-  //   snrfrac PERMIL                   at least PERMIL / 1000 of the group's reads within
+  //   snrfrac PERMIL                   at least PERMIL / 1000 of the snrone reads in bounds
   //   ncomark NAME                     keep CFO_EST
   //   ncohold COUNT DATA MASK TOL NAME STATUS masked equal to DATA and CFO_EST within
   //                                    TOL of the mark, over COUNT words
