@@ -551,7 +551,9 @@ passes.
      - ``demap_snr`` and ``demap_snr_n448`` (every averaged estimate against
        the model), ``regs_lock`` (SNR_EST from the averaged estimate), and
        ``make snr-spread`` (single reads through the chain model at N = 64
-       and 448). A count of single reads through the RTL chain is open.
+       and 448), ``top_snr_single`` and ``top_snr_single_n448`` (single
+       reads through the chain at seven points from 10 to 24 dB, each with
+       DM_SCALE_RD against the scale of the same sums)
    * - DR-39
      - low
      - A LOCK_CFG write while a polarization was unlocked compared blocks
