@@ -130,8 +130,8 @@ a scale taken from other sums than those of SNR_EST misses this bound (by
 0.04 to 0.13 dB at 10 dB with the scale of a single window). The two tests
 take about 6 and 11 minutes in the simulator, most of it in the model that
 writes the stimulus, and ``top_snr_single`` also runs one seed in Verilator
-from the shared model of ``tb_top_lock`` in about 18 minutes, with the same
-reads as in the simulator. ``top_snr_single_long`` runs the N = 64
+from the shared model of ``tb_top_lock`` in 13 to 18 minutes, with the
+same reads as in the simulator. ``top_snr_single_long`` runs the N = 64
 grid with 60 reads a point, and takes about 17 minutes.
 
 ``top_cfo_preset_commit`` acquires from reset at 20 dB and 1 GHz with every

@@ -12,7 +12,7 @@ top_snr_single_DUT     := ib_rxeq_top
 top_snr_single_TIMEOUT := 2700
 
 # One seed runs in the shared Verilator model of this testbench. The seven
-# points play about 65,000 words, which take about 18 minutes there.
+# points play about 65,000 words, which take 13 to 18 minutes there.
 top_snr_single_VERILATOR_BUILD := top_lock_n64
 top_snr_single_VERILATOR_FLAGS := $(TOP_VERILATOR_FLAGS)
 top_snr_single_VERILATOR_SEEDS := 1
