@@ -11,5 +11,6 @@ top_snr_single_SIMS    := sim
 top_snr_single_DUT     := ib_rxeq_top
 top_snr_single_TIMEOUT := 2700
 
-# One seed runs in the shared Verilator model of this testbench. The seven
-# points play about 65,000 words, which take 13 to 18 minutes there.
+# The seven points play about 65,000 words, which take 13 to 18 minutes in
+# the shared Verilator model and about one minute in the simulator, so the
+# test runs in the simulator only.
