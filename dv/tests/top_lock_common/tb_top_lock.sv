@@ -577,6 +577,9 @@ module tb_top_lock;
       @(posedge clk);
     end
     probe_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Single SNR_EST reads and the scale of the same estimate
   // ---------------------------------------------------------------------------
   localparam logic [11:0] A_DM_SCALE_RD = 12'h1C8;
