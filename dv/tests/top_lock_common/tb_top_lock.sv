@@ -905,6 +905,7 @@ module tb_top_lock;
             automatic int every = a;
             probe_loops(every);
           join_none
+        end
         "snrone": begin
           int lo_single[NPOL];
           int hi_single[NPOL];
