@@ -92,7 +92,8 @@ module ib_regs_acq_formal
     .o_scan_start   (scan_start),
     .o_window_ok    (),
     .o_run          (),
-    .o_acq_ctl      ()
+    .o_acq_ctl      (),
+    .o_snr_ctl      ()
   );
 
   // ---------------------------------------------------------------------------

@@ -93,6 +93,7 @@ localparam int W_TABLE = 16;
 
 csym_t    [NPOL-1:0][S-1:0]      data = '0;
 dm_cfg_t                         cfg = '0;
+snr_ctl_t                        snr_ctl = '0;
 llr_t     [NPOL-1:0][S-1:0][3:0] out_data;
 snr_sts_t                        out_snr;
 
@@ -103,12 +104,13 @@ ib_demap u_dut (
     .i_data (data),
     .i_side (side),
     .i_cfg  (cfg),
-    .i_epoch(epoch),
-    .o_valid(out_valid),
-    .o_data (out_data),
-    .o_side (out_side),
-    .o_sat  (out_sat),
-    .o_snr  (out_snr)
+    .i_epoch  (epoch),
+    .i_snr_ctl(snr_ctl),
+    .o_valid  (out_valid),
+    .o_data   (out_data),
+    .o_side   (out_side),
+    .o_sat    (out_sat),
+    .o_snr    (out_snr)
 );
 
 `endif

@@ -351,6 +351,12 @@ package ib_regs_pkg;
     logic            lock_loss;  // pulse, a polarization lost lock
   } acq_ctl_t;
 
+  // SNR average, register side to the demapper
+  typedef struct packed {
+    logic [NPOL-1:0] restart;  // pulse, sums restart at a start or a loss
+    logic            stale;    // last window holds a word from before a start
+  } snr_ctl_t;
+
   // ---------------------------------------------------------------------------
   // Coefficient bank write port
   // ---------------------------------------------------------------------------

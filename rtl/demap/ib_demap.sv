@@ -17,6 +17,9 @@ module ib_demap
   input dm_cfg_t i_cfg,
   input logic    i_epoch,
 
+  // Restarts of the SNR average from the acquisition sequencer
+  input snr_ctl_t i_snr_ctl,
+
   output logic                            o_valid,
   output llr_t     [NPOL-1:0][S-1:0][3:0] o_data,
   output side_t                           o_side,
@@ -115,6 +118,8 @@ module ib_demap
     .i_rst_n    (i_rst_n),
     .i_valid    (i_valid),
     .i_data     (i_data),
+    .i_restart  (i_snr_ctl.restart),
+    .i_stale    (i_snr_ctl.stale),
     .o_valid    (snr_valid),
     .o_snr_db   (snr_db),
     .o_avg_valid(avg_valid),

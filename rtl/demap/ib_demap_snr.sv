@@ -12,6 +12,10 @@ module ib_demap_snr
   input logic                    i_valid,
   input csym_t [NPOL-1:0][S-1:0] i_data,
 
+  // Restart of the sliding sums per polarization, and a window to leave out
+  input logic [NPOL-1:0] i_restart,
+  input logic            i_stale,
+
   // Estimate of each window
   output logic                  o_valid,
   output logic [NPOL-1:0][15:0] o_snr_db,
@@ -216,9 +220,12 @@ module ib_demap_snr
   logic              avg_ready_r;
   avg_t   [NPOL-1:0] avg_err;
   avg_t   [NPOL-1:0] avg_sig;
-  count_t            avg_count;
+  count_t [NPOL-1:0] avg_count;
 
   assign window_done = load[ACC+1] && last_tag[ACC+1];
+
+  // The register side marks a window that holds a word from before the last
+  // start in the clock after its last word, ahead of its load here.
 
   ib_demap_snr_avg #(
     .NWIN   (AVG_WINDOWS),
@@ -227,14 +234,15 @@ module ib_demap_snr
     .W_OUT  (W_AVG),
     .W_COUNT(W_K)
   ) u_avg (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_load (window_done),
-    .i_err  (acc_err_r),
-    .i_sig  (acc_sig_r),
-    .o_err  (avg_err),
-    .o_sig  (avg_sig),
-    .o_count(avg_count)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_restart(i_restart),
+    .i_load   (window_done && !i_stale),
+    .i_err    (acc_err_r),
+    .i_sig    (acc_sig_r),
+    .o_err    (avg_err),
+    .o_sig    (avg_sig),
+    .o_count  (avg_count)
   );
 
   always_ff @(posedge i_clk) begin
@@ -242,6 +250,16 @@ module ib_demap_snr
       avg_ready_r <= 1'b0;
     end else begin
       avg_ready_r <= window_done;
+    end
+  end
+
+  // The count is taken with the sums, because a restart can clear it while
+  // their conversion is still in the pipeline
+  count_t [NPOL-1:0] count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (avg_ready_r) begin
+      count_r <= avg_count;
     end
   end
 
@@ -387,6 +405,7 @@ module ib_demap_snr
   part_low_t  [NPOL-1:0]               recip_low_r;
   part_high_t [NPOL-1:0]               recip_high_r;
   logic       [NPOL-1:0]               zero_r;
+  logic       [NPOL-1:0]               empty_r;
   logic       [NPOL-1:0]               scale_full_r;
   logic       [NPOL-1:0][W_LENGTH-1:0] scale_shift_r;
 
@@ -400,25 +419,29 @@ module ib_demap_snr
     end
   end
 
-  logic [W_COUNT_HIGH-1:0] count_high;
-  logic [ COUNT_ZEROS-1:0] unused_count;
+  logic [NPOL-1:0][W_COUNT_HIGH-1:0] count_high;
+  logic [NPOL-1:0][ COUNT_ZEROS-1:0] unused_count;
 
-  assign {count_high, unused_count} = avg_count;
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      {count_high[p], unused_count[p]} = count_r[p];
+    end
+  end
 
   // The count times RC(i) is taken in two halves of the count, which the next
   // stage adds with its rounding offset. The product exceeds 65535 for every
   // symbol count, so a bit length of SCALE_SHIFT or less saturates the scale
-  // directly. The count changes only at the next window end, after the
-  // product is taken. The scale of a window estimate is formed too, and
-  // dropped at the output.
+  // directly. The scale of a window estimate is formed too, and dropped at
+  // the output.
   always_ff @(posedge i_clk) begin
     if (lookup_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
         diff_r[p]        <= ((diff_t'(lookup_length_sig_r[p]) - diff_t'(lookup_length_err_r[p])) <<< DM_LOG_W)
                           + diff_t'(log_sig_r[p]) - diff_t'(log_err_r[p]);
-        recip_low_r[p] <= part_low_t'(count_high[COUNT_SPLIT-1:0]) * part_low_t'(recip_r[p]);
-        recip_high_r[p] <= part_high_t'(count_high[W_COUNT_HIGH-1:COUNT_SPLIT]) * part_high_t'(recip_r[p]);
+        recip_low_r[p] <= part_low_t'(count_high[p][COUNT_SPLIT-1:0]) * part_low_t'(recip_r[p]);
+        recip_high_r[p] <= part_high_t'(count_high[p][W_COUNT_HIGH-1:COUNT_SPLIT]) * part_high_t'(recip_r[p]);
         zero_r[p] <= (lookup_length_err_r[p] == '0);
+        empty_r[p] <= (count_r[p] == '0);
         scale_full_r[p] <= (lookup_length_err_r[p] <= length_t'(SCALE_SHIFT));
         scale_shift_r[p] <= lookup_length_err_r[p] - length_t'(SCALE_SHIFT);
       end
@@ -447,6 +470,7 @@ module ib_demap_snr
   factor_t  [NPOL-1:0]               factor_r;
   recip_x_t [NPOL-1:0]               recip_round_r;
   logic     [NPOL-1:0]               round_zero_r;
+  logic     [NPOL-1:0]               round_empty_r;
   logic     [NPOL-1:0]               round_full_r;
   logic     [NPOL-1:0][W_LENGTH-1:0] round_shift_r;
 
@@ -470,6 +494,7 @@ module ib_demap_snr
                           + (recip_x_t'(recip_low_r[p]) << COUNT_ZEROS)
                           + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
         round_zero_r[p] <= zero_r[p];
+        round_empty_r[p] <= empty_r[p];
         round_full_r[p] <= scale_full_r[p];
         round_shift_r[p] <= scale_shift_r[p];
       end
@@ -484,6 +509,7 @@ module ib_demap_snr
   logic     [NPOL-1:0][15:0] snr_db_r;
   logic     [NPOL-1:0][15:0] raw_scale_r;
   factor_t  [NPOL-1:0]       raw_factor_r;
+  logic     [NPOL-1:0]       result_empty_r;
   db_prod_t [NPOL-1:0]       db_shifted;
   recip_x_t [NPOL-1:0]       scale_shifted;
 
@@ -501,6 +527,7 @@ module ib_demap_snr
       snr_db_r       <= '0;
       raw_scale_r    <= {NPOL{SCALE_ONE}};
       raw_factor_r   <= '0;
+      result_empty_r <= '0;
     end else begin
       result_valid_r <= round_valid_r;
       result_avg_r   <= round_avg_r;
@@ -518,7 +545,8 @@ module ib_demap_snr
           end else begin
             raw_scale_r[p] <= scale_shifted[p][15:0];
           end
-          raw_factor_r[p] <= factor_r[p];
+          raw_factor_r[p]   <= factor_r[p];
+          result_empty_r[p] <= round_empty_r[p];
         end
       end
     end
@@ -529,6 +557,7 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // The scale from the decided error follows the corrected estimate, so it is
   // multiplied by 10^(-CR / 10) of the same step. The factor is at most one.
+  // Sums that hold no window since a restart give the values of the reset.
   logic                         window_valid_r;
   logic                         avg_valid_r;
   logic        [NPOL-1:0][15:0] window_db_r;
@@ -557,9 +586,14 @@ module ib_demap_snr
         window_db_r <= snr_db_r;
       end
       if (result_valid_r && result_avg_r) begin
-        avg_db_r <= snr_db_r;
         for (int p = 0; p < NPOL; p++) begin
-          result_scale_r[p] <= 16'(scale_prod[p] >> SCALE_FRAC);
+          if (result_empty_r[p]) begin
+            avg_db_r[p]       <= '0;
+            result_scale_r[p] <= SCALE_ONE;
+          end else begin
+            avg_db_r[p]       <= snr_db_r[p];
+            result_scale_r[p] <= 16'(scale_prod[p] >> SCALE_FRAC);
+          end
         end
       end
     end
@@ -638,6 +672,15 @@ module ib_demap_snr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ratio_valid_r && (diff_r[p] >= CORR_BASE + diff_t'(CORR_SPAN)) |=> corr_r[p] == '0);
   end
+
+  // The count stays with its sums until their scale product is taken
+  a_count_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_valid_r && lookup_avg_r |->
+    $stable(
+      count_r
+  ) && $past(
+      count_r, 2
+  ) == count_r);
 
   // The window and sliding sums never meet in the conversion
   a_convert_apart :

@@ -14,15 +14,16 @@ module ib_demap_snr_avg
   input logic i_clk,
   input logic i_rst_n,
 
-  // Sums of one complete window
+  // Restart per polarization, and the sums of one complete window
+  input logic [NPOL-1:0]           i_restart,
   input logic                      i_load,
   input logic [NPOL-1:0][W_IN-1:0] i_err,
   input logic [NPOL-1:0][W_IN-1:0] i_sig,
 
-  // Sums over the last NWIN windows, and their symbols per polarization
-  output logic [   NPOL-1:0][W_OUT-1:0] o_err,
-  output logic [   NPOL-1:0][W_OUT-1:0] o_sig,
-  output logic [W_COUNT-1:0]            o_count
+  // Sums over the last NWIN windows since the restart, and their symbols
+  output logic [NPOL-1:0][  W_OUT-1:0] o_err,
+  output logic [NPOL-1:0][  W_OUT-1:0] o_sig,
+  output logic [NPOL-1:0][W_COUNT-1:0] o_count
 );
 
   // ---------------------------------------------------------------------------
@@ -62,31 +63,47 @@ module ib_demap_snr_avg
   // The window that leaves with the next load is taken off a copy of the sums
   // two clocks after each load, so a load adds one term only. Loads come a
   // window of 16 words apart, so the copy is always ready in time.
-  logic                  full;
-  logic    [        1:0] load_r;
-  logic                  full_r;
-  window_t [   NPOL-1:0] leave_err;
-  window_t [   NPOL-1:0] leave_sig;
-  sum_t    [   NPOL-1:0] err_r;
-  sum_t    [   NPOL-1:0] sig_r;
-  sum_t    [   NPOL-1:0] base_err_r;
-  sum_t    [   NPOL-1:0] base_sig_r;
-  logic    [W_COUNT-1:0] count_r;
+  //
+  // A restart wins over a load in the same clock and drops that window. It
+  // also clears the copy and the full flag, so a copy taken from the old sums
+  // in the two clocks after it is never subtracted from the new ones.
+  typedef logic [W_COUNT-1:0] count_t;
 
-  assign full = (count_r == COUNT_FULL);
+  logic    [NPOL-1:0] full;
+  logic    [     1:0] load_r;
+  logic    [NPOL-1:0] full_r;
+  window_t [NPOL-1:0] leave_err;
+  window_t [NPOL-1:0] leave_sig;
+  sum_t    [NPOL-1:0] err_r;
+  sum_t    [NPOL-1:0] sig_r;
+  sum_t    [NPOL-1:0] base_err_r;
+  sum_t    [NPOL-1:0] base_sig_r;
+  count_t  [NPOL-1:0] count_r;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      full[p] = (count_r[p] == COUNT_FULL);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r   <= '0;
       sig_r   <= '0;
       count_r <= '0;
-    end else if (i_load) begin
+    end else begin
       for (int p = 0; p < NPOL; p++) begin
-        err_r[p] <= base_err_r[p] + sum_t'(i_err[p]);
-        sig_r[p] <= base_sig_r[p] + sum_t'(i_sig[p]);
-      end
-      if (!full) begin
-        count_r <= count_r + COUNT_STEP;
+        if (i_restart[p]) begin
+          err_r[p]   <= '0;
+          sig_r[p]   <= '0;
+          count_r[p] <= '0;
+        end else if (i_load) begin
+          err_r[p] <= base_err_r[p] + sum_t'(i_err[p]);
+          sig_r[p] <= base_sig_r[p] + sum_t'(i_sig[p]);
+          if (!full[p]) begin
+            count_r[p] <= count_r[p] + COUNT_STEP;
+          end
+        end
       end
     end
   end
@@ -95,19 +112,23 @@ module ib_demap_snr_avg
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_r <= '0;
-      full_r <= 1'b0;
+      full_r <= '0;
     end else begin
       load_r <= {load_r[0], i_load};
-      if (load_r[0]) begin
-        full_r <= full;
+      for (int p = 0; p < NPOL; p++) begin
+        if (i_restart[p]) begin
+          full_r[p] <= 1'b0;
+        end else if (load_r[0]) begin
+          full_r[p] <= full[p];
+        end
       end
     end
   end
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      leave_err[p] = full_r ? history_err_r[NWIN-1][p] : '0;
-      leave_sig[p] = full_r ? history_sig_r[NWIN-1][p] : '0;
+      leave_err[p] = full_r[p] ? history_err_r[NWIN-1][p] : '0;
+      leave_sig[p] = full_r[p] ? history_sig_r[NWIN-1][p] : '0;
     end
   end
 
@@ -115,10 +136,15 @@ module ib_demap_snr_avg
     if (!i_rst_n) begin
       base_err_r <= '0;
       base_sig_r <= '0;
-    end else if (load_r[1]) begin
+    end else begin
       for (int p = 0; p < NPOL; p++) begin
-        base_err_r[p] <= err_r[p] - sum_t'(leave_err[p]);
-        base_sig_r[p] <= sig_r[p] - sum_t'(leave_sig[p]);
+        if (i_restart[p]) begin
+          base_err_r[p] <= '0;
+          base_sig_r[p] <= '0;
+        end else if (load_r[1]) begin
+          base_err_r[p] <= err_r[p] - sum_t'(leave_err[p]);
+          base_sig_r[p] <= sig_r[p] - sum_t'(leave_sig[p]);
+        end
       end
     end
   end
@@ -140,12 +166,14 @@ module ib_demap_snr_avg
 
   default disable iff (!i_rst_n);
 
-  // The sums and the count move only with a window
+  // The sums and the count move only with a window or a restart
   a_hold :
   assert property ($past(
       i_rst_n
   ) && !$past(
       i_load
+  ) && !$past(
+      |i_restart
   ) |-> $stable(
       err_r
   ) && $stable(
@@ -158,17 +186,29 @@ module ib_demap_snr_avg
   a_load_apart :
   assert property (i_load |=> !i_load ##1 !i_load);
 
-  // The count steps by one window up to the full average and stays there
-  a_count_step :
-  assert property (i_load |=> count_r == ($past(full) ? COUNT_FULL : $past(count_r) + COUNT_STEP));
-
-  a_count_range :
-  assert property (count_r <= COUNT_FULL);
-
-  // A sum never goes below the window that has just entered, so it never wraps
   for (genvar p = 0; p < NPOL; p++) begin : g_sum_check
+    // A restart empties the sums, even with a window in the same clock
+    a_restart :
+    assert property (i_restart[p] |=> err_r[p] == '0 && sig_r[p] == '0 && count_r[p] == '0);
+
+    // The count steps by one window up to the full average and stays there
+    a_count_step :
+    assert property (i_load && !i_restart[p] |=> count_r[p] == ($past(
+        full[p]
+    ) ? COUNT_FULL : $past(
+        count_r[p]
+    ) + COUNT_STEP));
+
+    a_count_range :
+    assert property (count_r[p] <= COUNT_FULL);
+
+    // Empty sums hold no window
+    a_empty :
+    assert property (count_r[p] == '0 |-> err_r[p] == '0 && sig_r[p] == '0);
+
+    // A sum never goes below the window that has just entered, so it never wraps
     a_no_wrap :
-    assert property (i_load |=> err_r[p] >= sum_t'($past(
+    assert property (i_load && !i_restart[p] |=> err_r[p] >= sum_t'($past(
         i_err[p]
     )) && sig_r[p] >= sum_t'($past(
         i_sig[p]

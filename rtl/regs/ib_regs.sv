@@ -27,6 +27,7 @@ module ib_regs
   output logic     o_epoch,
   output cd_cfg_t  o_cd_cfg,
   output acq_ctl_t o_acq_ctl,
+  output snr_ctl_t o_snr_ctl,
 
   // Coefficient banks and scan
   output logic                 o_bank,
@@ -460,7 +461,8 @@ module ib_regs
     .o_scan_start   (seq_scan_start),
     .o_window_ok    (window_ok),
     .o_run          (acq_run),
-    .o_acq_ctl      (o_acq_ctl)
+    .o_acq_ctl      (o_acq_ctl),
+    .o_snr_ctl      (o_snr_ctl)
   );
 
   // ---------------------------------------------------------------------------

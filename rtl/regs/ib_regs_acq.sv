@@ -35,7 +35,8 @@ module ib_regs_acq
   output logic                  o_scan_start,
   output logic                  o_window_ok,
   output logic       [     2:0] o_run,
-  output acq_ctl_t              o_acq_ctl
+  output acq_ctl_t              o_acq_ctl,
+  output snr_ctl_t              o_snr_ctl
 );
 
   localparam int W_SETTLE = 8;
@@ -54,6 +55,7 @@ module ib_regs_acq
   logic                      run_r;
   logic                      restart_r;
   logic                      lock_loss_r;
+  logic       [    NPOL-1:0] snr_restart_r;
 
   // ---------------------------------------------------------------------------
   // Starts
@@ -250,11 +252,15 @@ module ib_regs_acq
       run_r          <= 1'b0;
       restart_r      <= 1'b0;
       lock_loss_r    <= 1'b0;
+      snr_restart_r  <= '0;
     end else begin
       state_r     <= state_nxt;
       run_r       <= run_nxt;
       restart_r   <= start;
       lock_loss_r <= |i_loss;
+      for (int p = 0; p < NPOL; p++) begin
+        snr_restart_r[p] <= start || i_loss[p];
+      end
 
       if (state_nxt != ACQ_SETTLE || start) begin
         settle_count_r <= '0;
@@ -287,6 +293,8 @@ module ib_regs_acq
   assign o_run = {cfo_run_r, eq_run_r, run_r};
   assign o_acq_ctl.lock = i_lock;
   assign o_acq_ctl.lock_loss = lock_loss_r;
+  assign o_snr_ctl.restart = snr_restart_r;
+  assign o_snr_ctl.stale = result_stale_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -65,6 +65,7 @@ module ib_rxeq_top
   ib_cpr_pkg::cpr_phase_t                                cpr_phase;
   snr_sts_t                                              snr_sts;
   acq_ctl_t                                              acq_ctl;
+  snr_ctl_t                                              snr_ctl;
 
   // ---------------------------------------------------------------------------
   // Streams
@@ -131,6 +132,7 @@ module ib_rxeq_top
     .o_epoch           (epoch),
     .o_cd_cfg          (cd_cfg),
     .o_acq_ctl         (acq_ctl),
+    .o_snr_ctl         (snr_ctl),
     .o_bank            (bank),
     .o_host_wr         (host_wr),
     .o_rd_pol          (rd_pol),
@@ -325,18 +327,19 @@ module ib_rxeq_top
   // Demapper
   // ---------------------------------------------------------------------------
   ib_demap u_demap (
-    .i_clk  (i_clk),
-    .i_rst_n(dp_rst_n),
-    .i_valid(cpr_valid),
-    .i_data (cpr_data),
-    .i_side (cpr_side),
-    .i_cfg  (cfg.dm),
-    .i_epoch(epoch),
-    .o_valid(dm_valid),
-    .o_data (dm_data),
-    .o_side (dm_side),
-    .o_sat  (sat[SAT_DEMAP]),
-    .o_snr  (snr_sts)
+    .i_clk    (i_clk),
+    .i_rst_n  (dp_rst_n),
+    .i_valid  (cpr_valid),
+    .i_data   (cpr_data),
+    .i_side   (cpr_side),
+    .i_cfg    (cfg.dm),
+    .i_epoch  (epoch),
+    .i_snr_ctl(snr_ctl),
+    .o_valid  (dm_valid),
+    .o_data   (dm_data),
+    .o_side   (dm_side),
+    .o_sat    (sat[SAT_DEMAP]),
+    .o_snr    (snr_sts)
   );
 
   assign sat_valid[SAT_DEMAP] = dm_valid;

@@ -142,15 +142,22 @@ class SnrModel:
 
     results holds, per window, the window estimate (for lock), the estimate
     over the last avg_windows windows (SNR_EST) and the scale from it. The
-    scale of window n applies from window n + 2."""
+    scale of window n applies from window n + 2.
 
-    def __init__(self, s):
+    A window enters the sliding sums when close() is called for it, in the
+    clock of its load, unless it is stale. restart() empties the sums of one
+    polarization. Sums that hold no window read 0 dB and give the scale 1.0.
+    Unless staged, every window is closed at its last word."""
+
+    def __init__(self, s, staged=False):
         self.s = s
         self.k = WINDOW * s
         self.m = avg_windows(s)
+        self.staged = staged
         self.words = 0
         self.sums = [[0, 0], [0, 0]]
-        self.history = []         # window sums [(error, signal)] * 2
+        self.pending = []         # complete windows not yet loaded
+        self.history = [[], []]   # per polarization, window sums (error, signal)
         self.results = []         # (window snr_db[2], snr_db[2], scale[2]) per window
         self.scale = [4096, 4096]
 
@@ -167,17 +174,36 @@ class SnrModel:
             self.sums[p][0] = min(self.sums[p][0] + e, (1 << W_SUM) - 1)
             self.sums[p][1] = min(self.sums[p][1] + s, (1 << W_SUM) - 1)
         if index == WINDOW - 1:
-            self.history.append([tuple(self.sums[p]) for p in range(2)])
-            last = self.history[-self.m:]
-            count = len(last) * self.k
-            esum = [sum(w[p][0] for w in last) for p in range(2)]
-            psum = [sum(w[p][1] for w in last) for p in range(2)]
-            windows = [snr_db(self.sums[p][1], self.sums[p][0]) for p in range(2)]
-            snrs = [snr_db(psum[p], esum[p]) for p in range(2)]
-            scales = [scale(psum[p], esum[p], count) for p in range(2)]
-            self.results.append((windows, snrs, scales))
+            self.pending.append([tuple(self.sums[p]) for p in range(2)])
+            if not self.staged:
+                self.close()
         self.words += 1
         return used
+
+    def restart(self, p):
+        self.history[p] = []
+
+    def close(self, stale=False, restart=(False, False)):
+        """Load the oldest pending window, and form its estimates."""
+        sums = self.pending.pop(0)
+        for p in range(2):
+            if restart[p]:
+                self.history[p] = []
+            elif not stale:
+                self.history[p].append(sums[p])
+        windows = [snr_db(sums[p][1], sums[p][0]) for p in range(2)]
+        snrs, scales = [], []
+        for p in range(2):
+            last = self.history[p][-self.m:]
+            if not last:
+                snrs.append(0)
+                scales.append(4096)
+                continue
+            esum = sum(w[0] for w in last)
+            psum = sum(w[1] for w in last)
+            snrs.append(snr_db(psum, esum))
+            scales.append(scale(psum, esum, len(last) * self.k))
+        self.results.append((windows, snrs, scales))
 
 
 # Q4.12 scale to the Q4.2 multiplier operand

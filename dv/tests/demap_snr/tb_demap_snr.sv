@@ -10,9 +10,9 @@ module tb_demap_snr;
   import ib_regs_pkg::*;
 
   localparam string TB_NAME = "tb_demap_snr";
-  localparam int MAX_CYCLES = 4096;
+  localparam int MAX_CYCLES = 8192;
   localparam bit FEED_WORDS = 1'b1;
-  localparam int MAX_WIN = 256;
+  localparam int MAX_WIN = 512;
   localparam int MAX_STEP = 8;
 
   `include "ib_sym_harness.svh"
@@ -20,8 +20,8 @@ module tb_demap_snr;
   // ---------------------------------------------------------------------------
   // Script
   // ---------------------------------------------------------------------------
-  // Control bits: reset, valid, epoch, scale override and the scale in bits
-  // 16 to 31. Expected words hold the LLRs and the clip count above them.
+  // Control bits: reset, valid, epoch, scale override, the restarts of the
+  // SNR average, a stale window and the scale in bits 16 to 31. Expected words hold the LLRs and the clip count above them.
   logic [31:0] control_mem[MAX_CYCLES];
   logic [31:0] scale_mem  [MAX_CYCLES];
   logic [31:0] snr_mem    [   MAX_WIN];
@@ -56,6 +56,7 @@ module tb_demap_snr;
     cfg           = '0;
     cfg.scale_ovr = c[3];
     cfg.scale     = c[31:16];
+    snr_ctl       = '{restart: c[5:4], stale: c[6]};
   endtask
 
   // ---------------------------------------------------------------------------

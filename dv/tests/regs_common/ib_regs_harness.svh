@@ -33,6 +33,7 @@ dp_cfg_t              cfg;
 logic                 epoch;
 cd_cfg_t              cd_cfg;
 acq_ctl_t             acq_ctl;
+snr_ctl_t             snr_ctl;
 logic                 bank;
 coef_wr_t             host_wr;
 logic                 rd_pol;
@@ -76,6 +77,7 @@ ib_regs u_dut (
   .o_epoch           (epoch),
   .o_cd_cfg          (cd_cfg),
   .o_acq_ctl         (acq_ctl),
+  .o_snr_ctl         (snr_ctl),
   .o_bank            (bank),
   .o_host_wr         (host_wr),
   .o_rd_pol          (rd_pol),
