@@ -424,7 +424,15 @@ the demapper delivers once per window of 16 words (ib_demap: 16-QAM
 decisions and soft bits, section 4.2). The detector does not use SNR_EST,
 which the demapper forms over the sliding sums of the last windows that hold
 12,544 symbols per polarization, and its windows, rates and reset values
-below are those of the window estimate. After a start the detector discards
+below are those of the window estimate. The sliding sums restart in both
+polarizations in the clock after every start and in one polarization in the
+clock after its loss of lock, and leave out the windows that the detector
+discards after a start, as described below. After a start, SNR_EST keeps its
+value up to the first window end, then reads 0 while the discarded windows
+pass, and then holds the estimate over the windows since the start. After a
+loss, the next window end gives the estimate of that polarization over one
+window. Windows of a dropout that follow the loss are summed like any other
+(ib_demap: 16-QAM decisions and soft bits, section 4.5). After a start the detector discards
 every window that holds a word that entered the equalizer in or before the
 clock of the start, or as one of the two words after it, because those words
 may have met the old taps. A discarded window counts neither above nor

@@ -386,7 +386,8 @@ sets (ib_cfo: carrier frequency offset removal, section 4.5), and is skipped
 while the phase search shows the NCO to be right (section 4.6 of the same).
 DM_SCALE_RD holds the scale that the demapper selects for each polarization,
 DM_SCALE while DM_CTRL.SCALE_OVR is set and the SNR-driven scale otherwise.
-The SNR-driven scale comes from the same sliding sums as SNR_EST. The sums
+The SNR-driven scale comes from the same sliding sums as SNR_EST, and is
+4096 (1.0) while they hold no window after a start. The sums
 at the end of window n set the scale of every word of window n + 2, so it
 changes only at the first word of a window, and SNR_EST and the scale agree
 in dB within the rounding (ib_demap: 16-QAM decisions and soft bits, section
@@ -492,17 +493,24 @@ search and demapper. A saturation counter adds the count of each valid word
 of its stage.
 
 SNR_EST holds the last estimate over the sliding sums of the demapper
-(ib_demap: 16-QAM decisions and soft bits, sections 4.2 to 4.4), and reads 0
+(ib_demap: 16-QAM decisions and soft bits, sections 4.2 to 4.5), and reads 0
 until the first one after the datapath leaves reset. It changes once per
 window of 16 valid words at the demapper input, 15 clocks after the last
 word of the window entered the demapper (14 clocks to ``o_snr.avg_valid``
 and one to the register), and then holds the estimate over the last A
 windows, that is the last 448, 112 and 64 words (12,544 symbols per
-polarization) at N = 64, 256 and 448. In the first A - 1 windows after the
-datapath leaves reset it holds the estimate over the windows since the
-release. Its accuracy is given in section 4.4 of the same specification. The
-lock detector uses the estimates of single windows instead (section 3.4 of
-the interface specification).
+polarization) at N = 64, 256 and 448. The sums hold only windows since the
+last start of the acquisition sequencer, and for each polarization since its
+last loss of lock. Windows that the lock detector discards after a start are
+left out, which includes the first window after a release. After a start,
+SNR_EST keeps the value from before it until the first window end after the
+start, then reads 0 until a window that holds no older word has entered the
+sums, and then the estimate over the windows since the start. After a loss
+of lock, the next window end gives the estimate of that polarization over
+one window and later ones the estimate over the windows since the loss. Its
+accuracy is given in section 4.4 of the same specification, once the sums
+hold A windows. The lock detector uses the estimates of single windows
+instead (section 3.4 of the interface specification).
 
 The outcome of a request that meets a statistic update in the same clock is
 given below.

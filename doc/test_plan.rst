@@ -961,8 +961,13 @@ counts as reached only through the check of the test named for it.
        reads start once the sliding sums of SNR_EST hold no word of the
        first four windows of a record or after a step.
        ``demap_snr`` and ``demap_snr_n448`` compare every averaged estimate
-       with the model, and ``make snr-spread`` counts single reads against
-       the demapper-input SNR on the chain model at N = 64 and 448
+       with the model. They include a start in mid-stream after windows of
+       12 dB, with the windows that hold older words marked stale, and a
+       loss of X after a dropout of X. The last averaged estimate of each
+       is held to the channel SNR of 20 dB, and the generator checks that
+       the same record without the restarts misses it. ``make snr-spread``
+       counts single reads against the demapper-input SNR on the chain
+       model at N = 64 and 448
    * - Reset
      - each source, with each of commit, swap, generation and scan in
        progress

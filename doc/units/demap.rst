@@ -35,7 +35,8 @@ polarization and symbol position.
 1.1 Ports
 ---------
 
-The ports are listed below. ``dm_cfg_t`` is defined in the register package.
+The ports are listed below. ``dm_cfg_t`` and ``snr_ctl_t`` are defined in
+the register package.
 
 =========  ===  =================================  ================================================
 Port       Dir  Type                               Meaning
@@ -47,6 +48,7 @@ i_data     in   csym_t [NPOL-1:0][S-1:0]           symbols, index 0 earliest
 i_side     in   side_t                             sideband of the word
 i_cfg      in   dm_cfg_t                           pending settings
 i_epoch    in   logic                              pending epoch, taken while in reset
+i_snr_ctl  in   snr_ctl_t                          restarts of the sliding sums (section 4.2)
 o_valid    out  logic                              output word valid
 o_data     out  llr_t [NPOL-1:0][S-1:0][3:0]       LLR b of symbol s of polarization p
 o_side     out  side_t                             sideband of the word
@@ -186,16 +188,44 @@ The sliding sums add the window sums of the last A windows, with
    A = ceil(12544 / K)
 
 which is 28, 7 and 4 windows (448, 112 and 64 words) at N = 64, 256 and 448,
-so that every build averages exactly 12,544 symbols per polarization. At the
-end of window w the sliding sums hold windows max(0, w - A + 1) to w, and
-their symbol count is C = min(w + 1, A) K. From window A - 1 on they cover
-the last A windows, and before that the windows since the reset. Each sum is
-kept as a running total in a 32-bit register, to which every window adds its
-own sum. The window sums of the last A windows are kept in a shift register,
-and the one that leaves with the next window is subtracted from a copy of
-the total two clocks after each window end. The sums are exact and never
-wrap. Only a datapath reset clears them. An acquisition start does not, so
-the first A windows after a start still hold words from before it.
+so that every build averages exactly 12,544 symbols per polarization. Each
+sum is kept as a running total in a 32-bit register, to which every window
+adds its own sum. The window sums of the last A windows are kept in a shift
+register, and the one that leaves with the next window is subtracted from a
+copy of the total two clocks after each window end. The sums are exact and
+never wrap.
+
+A window enters the sliding sums 6 clocks after its last word entered the
+unit. The sums of each polarization restart empty at a datapath reset and in
+every clock in which ``i_snr_ctl.restart[p]`` is set. A restart in the clock
+of an entry wins, and that window is dropped. A window that meets
+``i_snr_ctl.stale`` at its entry is left out of the sliding sums, although
+it still gives its window estimate. The sliding sums of polarization p
+therefore hold the last A windows that entered since its last restart, or
+all of them while there are fewer, and their symbol count C is K times the
+number of those windows. Sums that hold no window give ``o_snr.avg_db`` = 0
+and the scale 4096 (1.0), the values after reset.
+
+The fields of ``i_snr_ctl`` are listed below. Both leave flip-flops on the
+register side.
+
+=============  ==============================================================
+Field          Set by the register side
+=============  ==============================================================
+restart[p]     for one clock, in the clock after a start of the acquisition
+               sequencer (both polarizations) and in the clock after a loss of
+               lock of p
+stale          from the clock after a start until the clock after the last
+               word of the first window that holds no word from before the
+               start
+=============  ==============================================================
+
+A start is the release of the datapath, a write of 1 to CTRL.ACQ_RESTART, or
+a loss with CTRL.AUTO_REACQ set. The stale windows are exactly those that
+the lock detector discards after a start (interface specification, section
+3.4). A window is stale when it holds a word that entered the equalizer in
+or before the clock of the start or as one of the two words after it. The
+first window after a release is therefore left out as well.
 
 The window sums give the window estimate (``o_snr.snr_db``), and the sliding
 sums give the averaged estimate (``o_snr.avg_db``, read as SNR_EST) and the
@@ -238,7 +268,8 @@ for ``o_snr.avg_db``. Sums with Esum = 0 give 32767. Both polarizations are
 written together. ``o_snr.valid`` pulses for one clock 13 clocks after the
 last word of the window entered (clock 1 being the clock in which it
 entered), and ``o_snr.avg_valid`` pulses in the clock after, 14 clocks after
-that word.
+that word. The symbol count C is taken with the sliding sums, so a restart
+while they are converted does not reach their scale.
 
 4.4 Bias correction and accuracy
 --------------------------------
@@ -355,6 +386,33 @@ chain's bias and not the Gaussian one. The unit test therefore holds the
 estimate to the channel SNR from 14 dB up and compares every estimate with
 the model at every step.
 
+4.5 Reads after a start and after a loss
+----------------------------------------
+
+After a start, ``o_snr.avg_db`` keeps its value from before the start until
+the first window end after it. From then on it reads 0 at every window end
+while the stale windows pass, and after that the estimate over the windows
+since the start. The first kept window is the first one that holds only
+later words, which is the second or a later window after the start,
+depending on the words in flight between the equalizer input and the unit
+and on the position of the start in its window. The sums hold A windows
+once A - 1 more have followed the first kept one. Until then an estimate
+holds fewer symbols, and its spread is larger by the square root of the
+missing share (section 4.4).
+
+After a loss of lock of p, without CTRL.AUTO_REACQ, the next window end gives
+the estimate of p over that one window, and later ones the estimate over the
+windows since the loss. The other polarization keeps its sums. Every window
+after the loss is summed, including windows that still hold the dropout that
+caused it. With a dropout that outlasts the loss, the sums at the next lock
+therefore still hold the dropout windows that followed the loss, until A
+windows have passed after the last of them. Such a dropout window has about
+30 times the error power of a window at 22 dB, so a few of them among A
+windows still pull SNR_EST and the scale far down. With CTRL.AUTO_REACQ set
+the loss starts
+acquisition, and the rule after a start applies with the same limit for a
+dropout that outlasts the stale windows.
+
 5 LLR scale
 ===========
 
@@ -401,7 +459,9 @@ power, where the LLRs of the grid points are clipped to 6 bits in any case.
 The scale G'(n) of the sliding sums at the end of window n is used for every
 word of window n + 2, so window w uses G'(w - 2). It is taken in the clock of
 the last word of window n + 1, whatever the gaps. Windows 0 and 1 after
-reset use 4096 (1.0), and window w of 2 to A + 1 uses sums of w - 1 windows. With
+reset use 4096 (1.0), and window w of 2 to A + 1 uses sums of w - 1 windows
+less those left out (section 4.2). After a restart the scale follows the
+sliding sums in the same way, and sums that hold no window give 4096. With
 DM_CTRL.SCALE_OVR set in the settings of a word, every symbol of that word
 uses DM_SCALE, and the SNR scale keeps being computed and replaced as above.
 ``o_snr.scale`` holds the scales that the latest valid word used, after this

@@ -398,7 +398,10 @@ class SnrEstimator:
     uncorrected value. avg holds SNR_EST at each window end, formed in the
     same way from the sums over the last windows that hold SNR_AVG_SYMBOLS
     symbols (fewer after reset), and scale the SNR scale from those sums
-    times the factor of their step.
+    times the factor of their step. restart() empties the sums of the given
+    polarizations, as a start or a loss of lock does, and a window ended with
+    stale set stays out of them. Sums that hold no window give 0 dB and the
+    scale 1.0.
     """
 
     def __init__(self):
@@ -407,6 +410,8 @@ class SnrEstimator:
         self.position = 0
         self.window = 0
         self.history = []          # per window, (esum, psum)
+        self.kept = []             # per window, entered the sliding sums
+        self.since = [0] * NPOL    # first window after the last restart
         self.snr = []              # per window, (NPOL,) dB
         self.raw = []              # per window, (NPOL,) dB, uncorrected
         self.avg = []              # per window, (NPOL,) dB, SNR_EST
@@ -423,7 +428,11 @@ class SnrEstimator:
         snr = np.where(esum > 0, raw - BIAS_CR[step] / 256.0, raw)
         return raw, snr, BIAS_CF[step] / 32768.0
 
-    def word(self, x):
+    def restart(self, pols=range(NPOL)):
+        for p in pols:
+            self.since[p] = len(self.history)
+
+    def word(self, x, stale=False):
         """x (NPOL, S) complex symbols in grid units; True when a window ends."""
         d = decide(x.real) + 1j * decide(x.imag)
         self.esum += np.sum(np.abs(x - d) ** 2, axis=-1)
@@ -435,13 +444,21 @@ class SnrEstimator:
         count = snr_avg_windows(x.shape[-1])
         raw, snr, _ = self.corrected(self.psum, self.esum)
         self.history.append((self.esum.copy(), self.psum.copy()))
-        last = self.history[-count:]
-        esum = np.sum([e for e, _ in last], axis=0)
-        psum = np.sum([q for _, q in last], axis=0)
+        self.kept.append(not stale)
+        esum = np.zeros(NPOL)
+        psum = np.zeros(NPOL)
+        held = np.zeros(NPOL)
+        for p in range(NPOL):
+            last = [w for w in range(self.since[p], len(self.history)) if self.kept[w]][-count:]
+            esum[p] = sum(self.history[w][0][p] for w in last)
+            psum[p] = sum(self.history[w][1][p] for w in last)
+            held[p] = len(last)
         _, avg, factor = self.corrected(psum, esum)
         with np.errstate(divide="ignore", invalid="ignore"):
-            scale = np.where(esum > 0, 2.0 * k * len(last) / esum * SCALE_ONE, SCALE_MAX)
+            scale = np.where(esum > 0, 2.0 * k * held / esum * SCALE_ONE, SCALE_MAX)
         scale = np.minimum(np.round(scale), SCALE_MAX) * factor
+        avg = np.where(held > 0, avg, 0.0)
+        scale = np.where(held > 0, scale, SCALE_ONE)
         self.raw.append(raw)
         self.snr.append(snr)
         self.avg.append(avg)
