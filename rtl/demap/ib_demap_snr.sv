@@ -224,9 +224,8 @@ module ib_demap_snr
 
   assign window_done = load[ACC+1] && last_tag[ACC+1];
 
-  // The register side marks a window that holds a word from before the last
-  // start in the clock after its last word, ahead of its load here.
-
+  // The register side sets the stale bit of a window in the clock after its
+  // last word, so the bit is settled when the window is loaded 6 clocks later
   ib_demap_snr_avg #(
     .NWIN   (AVG_WINDOWS),
     .K      (K),
