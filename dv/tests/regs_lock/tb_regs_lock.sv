@@ -188,6 +188,7 @@ module tb_regs_lock;
   logic        [31:0] m_cfo                                              [NPOL];
   logic        [31:0] m_tone;
   bit                 m_restart;
+  bit                 m_snr_restart                                      [NPOL];
   bit                 m_run;
   bit                 m_eq_run;
   bit                 m_cfo_run;
@@ -231,6 +232,7 @@ module tb_regs_lock;
     m_irq         = '0;
     m_tone        = '0;
     m_restart     = 0;
+    m_snr_restart = '{default: 0};
     m_run         = 0;
     m_eq_run      = 0;
     m_cfo_run     = 0;
@@ -532,7 +534,8 @@ module tb_regs_lock;
       m_eq_run = dp_next && looping_next && !start && (m_eq_run || (tone_ok && tr_sts.tone_valid));
       if (!(dp_next && looping_next) || start) m_run_age = 0;
       else if (m_run && m_run_age < L_TED) m_run_age++;
-      m_restart    = start;
+      m_restart = start;
+      for (int p = 0; p < NPOL; p++) m_snr_restart[p] = start || loss[p];
       m_run        = dp_next && (next == M_IDLE || next == M_TRACK || next == M_LOCKED);
       m_loss_pulse = any_loss;
       m_scan_pulse = dp_next && ((w_scan_go) || seq_scan);
@@ -607,6 +610,9 @@ module tb_regs_lock;
                    });
       expect_value($sformatf("cycle %0d: acq_ctl.lock_loss", cycle), acq_ctl.lock_loss,
                    m_loss_pulse);
+      expect_value($sformatf("cycle %0d: snr_ctl.restart", cycle), snr_ctl.restart, {
+                   m_snr_restart[1], m_snr_restart[0]});
+      expect_value($sformatf("cycle %0d: snr_ctl.stale", cycle), snr_ctl.stale, m_result_stale);
       expect_value($sformatf("cycle %0d: o_scan_start", cycle), scan_start, m_scan_pulse);
       expect_value($sformatf("cycle %0d: o_gen_start", cycle), gen_start, m_gen_pulse);
     end
