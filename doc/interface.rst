@@ -432,15 +432,15 @@ value up to the first window end, then reads 0 while the discarded windows
 pass, and then holds the estimate over the windows since the start. After a
 loss, the next window end gives the estimate of that polarization over one
 window. Windows of a dropout that follow the loss are summed like any other
-(ib_demap: 16-QAM decisions and soft bits, section 4.5). After a start the detector discards
-every window that holds a word that entered the equalizer in or before the
-clock of the start, or as one of the two words after it, because those words
-may have met the old taps. A discarded window counts neither above nor
-below, and it neither ends nor extends a run. The window grid and the words
-in flight are counted on the register side from the valid bits of the
-equalizer input and of the demapper input, which give the same grid as the
-estimator. A window counts as above when its estimate is at least
-LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. A
+(ib_demap: 16-QAM decisions and soft bits, section 4.5). After a start the
+detector discards every window that holds a word that entered the equalizer
+in or before the clock of the start, or as one of the two words after it,
+because those words may have met the old taps. A discarded window counts
+neither above nor below, and it neither ends nor extends a run. The window
+grid and the words in flight are counted on the register side from the valid
+bits of the equalizer input and of the demapper input, which give the same
+grid as the estimator. A window counts as above when its estimate is at
+least LOCK_CFG.THRESHOLD, in a signed comparison, and as below otherwise. A
 WINDOWS of 0 acts as 1.
 
 A lock means that the estimate has stopped rising as well as crossed the

@@ -393,28 +393,26 @@ After a start, ``o_snr.avg_db`` keeps its value from before the start until
 the first window that reaches the sliding sums after the restart, which is
 the next window end. From then on it reads 0 at every window end while the
 stale windows pass, and after that the estimate over the windows since the
-start. The first kept window is the first one that holds only
-later words, which is the second or a later window after the start,
-depending on the words in flight between the equalizer input and the unit
-and on the position of the start in its window. The sums hold A windows
-once A - 1 more have followed the first kept one. Until then an estimate
-holds fewer symbols, and its spread is larger by the square root of the
-missing share (section 4.4).
+start. The first kept window is the first one that holds only later words,
+which is the second or a later window after the start, depending on the
+words in flight between the equalizer input and the unit and on the position
+of the start in its window. The sums hold A windows once A - 1 more have
+followed the first kept one. Until then an estimate holds fewer symbols, and
+its spread grows as 1 / sqrt(C) (section 4.4).
 
-After a loss of lock of p, without CTRL.AUTO_REACQ, the next window end gives
-the estimate of p over that one window, and later ones the estimate over the
-windows since the loss. The other polarization keeps its sums. A loss that
-comes from a gearbox overflow can meet the entry of a window, which is then
-dropped, and the next window end reads 0 for p. Every window
+After a loss of lock of p, without CTRL.AUTO_REACQ, the next window end
+gives the estimate of p over that one window, and later ones the estimate
+over the windows since the loss. The other polarization keeps its sums. A
+loss that comes from a gearbox overflow can meet the entry of a window,
+which is then dropped, and the next window end reads 0 for p. Every window
 after the loss is summed, including windows that still hold the dropout that
 caused it. With a dropout that outlasts the loss, the sums at the next lock
 therefore still hold the dropout windows that followed the loss, until A
 windows have passed after the last of them. Such a dropout window has about
 30 times the error power of a window at 22 dB, so a few of them among A
 windows still pull SNR_EST and the scale far down. With CTRL.AUTO_REACQ set
-the loss starts
-acquisition, and the rule after a start applies with the same limit for a
-dropout that outlasts the stale windows.
+the loss starts acquisition, and the rule after a start applies with the
+same limit for a dropout that outlasts the stale windows.
 
 5 LLR scale
 ===========
