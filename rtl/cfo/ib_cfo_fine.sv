@@ -197,18 +197,31 @@ module ib_cfo_fine
   // Steps wait here for the next word that the NCO does not load otherwise.
   // The sum saturates at the frequency limit.
   product_t shifted;
+  sum_t     sum_alone;
   sum_t     sum;
+  freq_t    step_alone;
+  freq_t    step_held;
   freq_t    step_r;
   logic     pending_r;
 
+  function automatic freq_t saturate(sum_t value);
+    return (value > sum_t'(STEP_MAX)) ? STEP_MAX : (value < sum_t'(STEP_MIN)) ? STEP_MIN : freq_t'(value);
+  endfunction
+
   assign shifted = product_r >>> ({1'b0, i_shift} + 1'b1);
 
+  // Both sums are saturated ahead of the select, so the taken flag, which
+  // follows the valid input late in the clock, only picks one of them.
   always_comb begin
-    sum = sum_t'(shifted);
-    if (pending_r && !i_taken) begin
+    sum_alone = sum_t'(shifted);
+    sum       = sum_alone;
+    if (pending_r) begin
       sum = sum + sum_t'(step_r);
     end
   end
+
+  assign step_alone = saturate(sum_alone);
+  assign step_held  = saturate(sum);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,8 +231,7 @@ module ib_cfo_fine
       step_r    <= '0;
       pending_r <= 1'b0;
     end else if (use_step) begin
-      step_r    <= (sum > sum_t'(STEP_MAX)) ? STEP_MAX
-                 : (sum < sum_t'(STEP_MIN)) ? STEP_MIN : freq_t'(sum);
+      step_r    <= i_taken ? step_alone : step_held;
       pending_r <= 1'b1;
     end else if (i_taken) begin
       step_r    <= '0;
