@@ -244,7 +244,7 @@ programmed number of words or when the error power falls below a threshold
 while the signal power of both outputs is near the 16-QAM mean.
 
 The update is a delayed LMS on G_LMS = S/7 lanes per word, with power-of-two
-step sizes, tap leakage and a loop delay of at most 10 words. The step per
+step sizes, tap leakage and a loop delay of at most 11 words. The step per
 word grows with G_LMS (by 1, 2 and 1.75 times at N = 64, 256 and 448), and a
 gear of 1, 2 or 4 from the measured input power keeps the convergence time
 at the front end's reset gain target. The gradient

@@ -690,8 +690,16 @@ passes.
        SNR of the words before it for up to A - 1 windows.
      - The sliding sums must restart at every start and with every run of
        windows above the threshold, so that at lock they hold only windows
-       of that run, or A must not exceed WINDOWS at any build.
-     - open
+       of that run, or A must not exceed WINDOWS at any build. The sums
+       now restart at every start and, per polarization, at a loss of lock,
+       and leave out the windows that the lock detector discards
+       (ib_demap: 16-QAM decisions and soft bits, section 4.5). Windows of a
+       dropout that follow the loss are still summed, so a dropout that
+       lasts well past the loss still pulls SNR_EST low at the next lock.
+       A restart at each new lock would close that but make the first reads
+       after every lock noisier, and is not done.
+     - ``demap_snr`` (a start in mid-stream, a loss after a dropout),
+       ``regs_lock`` (restart and stale bits every clock); partly open
    * - DR-44
      - medium
      - The extra register of the filter sum in ib_eq moves the tap update
@@ -710,8 +718,13 @@ passes.
      - The architecture must state the new bound with the stability margin
        of the reset steps at the reset level of every build, or the delay
        must stay at 10 words by taking the clock from another adaptation
-       stage.
-     - open, ``eq_adapt_rotation`` fails
+       stage. The architecture now gives a loop delay of at most 11 words.
+       The stability margin at the reset level of every build is not
+       restated. The 60/-30 launch of ``eq_adapt_rotation`` is still
+       converging at the end of its 1,500 words in both the float chain and
+       the unit (``make eq-rotation-study``), and a step scaled by 15/16 or
+       doubled made it worse.
+     - open, ``eq_adapt_rotation`` fails (known failure)
    * - DR-45
      - low
      - The extra clock in ib_ifo moves the spectrum of block m to
@@ -724,8 +737,10 @@ passes.
        specification, section 3.5, was restated with the new latency (581
        and 635 words), which this review recomputed to the same totals.
      - The lead figures and the lead of ``tr_loop`` must follow the new
-       latency.
-     - open
+       latency. The timing datasheet now gives 14, 17 and 18 clocks and 6
+       angles. ``tr_loop`` still feeds a lead of 13 clocks, which is above
+       L_TED + L_ANGLE, so the unit test holds for the order it checks.
+     - ``tr_loop``, ``top_chain``; the unit test at the new lead is open
    * - DR-46
      - high
      - At N = 64 the SNR at the 2^17-symbol mark was up to 1.50 dB from its

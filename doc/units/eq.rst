@@ -238,11 +238,9 @@ clock t from the clock after t.
 Each valid word yields one gradient per tap. It is formed from the output
 symbols of G_LMS = S / 7 gradient lanes of the word (4, 16 and 28 at N = 64,
 256 and 448) and is applied to all taps at clock t_k + 11, so the update delay
-is 11 clocks, which is 11 words at full duty and fewer with gaps. Note that
-this is one word more than the loop delay of at most 10 words that the
-architecture description allows (section 4.8). The extra clock is the register
-of the filter sum ahead of the saturation (section 6.1), which the slow-corner
-clock needs at N = 448. A word whose gradient is applied is said to update the
+is 11 clocks, which is 11 words at full duty and fewer with gaps. One of
+these clocks is the register of the filter sum ahead of the saturation
+(section 6.1), which the slow-corner clock needs at N = 448. A word whose gradient is applied is said to update the
 taps. The steps and the clock at which each result of word k is registered are
 given in the following table.
 

@@ -392,9 +392,9 @@ angle queued in clock c can be popped by a word in clock c or later. A word
 that finds the queue empty, or pops an empty entry, makes no update. When
 the queue holds TONE_DEPTH entries a new angle is discarded. In the
 subsystem the spectrum of block m reaches the unit L_IFFT + 2 clocks before
-word m (13, 16 and 17 clocks at N = 64, 256 and 448), which is at least the
+word m (14, 17 and 18 clocks at N = 64, 256 and 448), which is at least the
 L_TED + L_ANGLE (12, 12 and 13) that the pairing needs. The queue then holds
-at most 5 angles. A testbench that drives the unit alone must keep the same
+at most 6 angles. A testbench that drives the unit alone must keep the same
 order, with the spectrum of a block at least L_TED + L_ANGLE clocks ahead of
 its word.
 
