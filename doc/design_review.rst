@@ -135,15 +135,15 @@ passes.
        Interface specification, section 3.5, comes to 633 words at the
        95th percentile of the load error, with the bank in place before
        release. A bank generated or scanned during acquisition is DR-33.
-     - ``make test-top_lock_time_n448`` (five cases, lock by word 545,
-       median 513, against 669, SNR at the mark within 0.35 dB) and
-       ``make test-top_lock_time_n256`` (eight cases, lock by word 719
-       against 1,170). ``make test-cdest_n448`` (223 clocks per bank). The
-       full grids (``top_lock_time_n256_full`` and
-       ``top_lock_time_n448_full``) have not been run on the current design.
-       ``top_lock_time`` (N = 64) is a known failure, because the SNR at the
-       mark is more than 0.5 dB from its final value in seven of its 31
-       cases, although every case locks inside 4,681 words.
+     - ``make test-top_lock_time_n448`` (five cases, lock by word 563,
+       median 483, against 669, SNR at the mark within 0.40 dB),
+       ``make test-top_lock_time_n256`` (eight cases, lock by word 849
+       against 1,170) and ``make test-top_lock_time`` (31 cases at N = 64,
+       lock by word 2,155 against 4,681, SNR at the mark within 0.22 dB).
+       ``make test-cdest_n448`` (223 clocks per bank). The full grid at
+       N = 448 (``top_lock_time_n448_full``, long) is a known failure: 30 of
+       31 cases lock inside 669 words and one 30/60 launch at about 1.1 GHz
+       locks at word 671.
    * - DR-07
      - high
      - Layout of the N = 64 build unit by unit still puts 2 to 3 million
@@ -470,10 +470,9 @@ passes.
        inside the target with the SNR at the mark within 0.34 and 0.35 dB
        of its final value), ``top_lock_early`` (first lock at word 633
        against the earliest allowed word 453), ``top_lock_nolock`` and
-       ``top_lock_nolock_n448`` (no lock in ten times the target). At
-       N = 64 the check is open, because ``top_lock_time`` is a known
-       failure with the SNR at the mark more than 0.5 dB from its final
-       value in seven of 31 cases.
+       ``top_lock_nolock_n448`` (no lock in ten times the target), and
+       ``top_lock_time`` at N = 64 (SNR at the mark within 0.22 dB in all 31
+       cases).
    * - DR-29
      - high
      - A gear shift of the CFO tracking after the gain-1 load takes
@@ -486,9 +485,9 @@ passes.
        own gain (Carrier frequency offset removal, section 4.2).
      - ``top_lock_time_n256`` and ``top_lock_time_n448`` (gear and
        phase-search term at their reset values, lock inside the target, the
-       NCO on the channel's offset). At N = 64 the case is open because
-       ``top_lock_time`` is a known failure. The gear's end on the keep
-       level is not checked against a model in any test.
+       NCO on the channel's offset) and ``top_lock_time`` at N = 64. The
+       gear's end on the keep level is not checked against a model in any
+       test.
    * - DR-30
      - high
      - A guard that reloads the CFO after a loss of lock or a
@@ -518,8 +517,8 @@ passes.
        Stokes space (ib_eq: 2x2 butterfly equalizer).
      - The case with a quarter-symbol skew and 1 dB of PDL of
        ``top_lock_time_n256`` and ``top_lock_time_n448`` (lock inside the
-       target, SNR at the mark within 0.5 dB). At N = 64 the same case is
-       one of the seven that fail the 0.5 dB check of ``top_lock_time``.
+       target, SNR at the mark within 0.5 dB), and the same case of
+       ``top_lock_time`` at N = 64.
    * - DR-32
      - high
      - At a 45-degree launch a centre-spike start puts CMA on a saddle. The
@@ -537,8 +536,7 @@ passes.
        ``top_lock_time_n256`` (+/-1.98 GHz and 0 GHz) and
        ``top_lock_time_n448`` (+/-1.98 GHz), which lock inside the target,
        and ``top_lock_launch45`` at N = 64 (lock in 1,129 to 2,057 words
-       against 4,681). At N = 64 the 45/45 case at +1.98 GHz and 20 dB
-       fails the 0.5 dB check of ``top_lock_time``.
+       against 4,681), and the ten 45/45 cases of ``top_lock_time``.
    * - DR-33
      - high
      - The lock budget at N = 448 leaves out the dispersion scan and the
