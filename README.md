@@ -44,7 +44,8 @@ the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
   build, and a start drops SNR windows of words equalized before it.
 - Front end: per-lane skew of 0 to 15 samples, DC removal, IQ
   orthogonalization and AGC, preset from block statistics with gear
-  shifting.
+  shifting. The reset gain preset and AGC target leave the forward FFT
+  unclipped at 12 dB of ADC back-off at every build.
 - Overlap-save CDC on a prime-factor FFT (N = 64, 256 and 448, DFT-7 and
   radix-4 stages), two coefficient banks per polarization with a hitless
   swap, and a coefficient generator (optionally windowed) that builds a
@@ -53,8 +54,9 @@ the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
 - Dispersion scan: 16 candidates per group scored from the forward spectrum
   ahead of the coefficient multiply, the winner loaded into the generator
   (or only reported while the host owns the banks).
-- Timing recovery: Godard detector with a PI loop on the timing NCO, Farrow
-  interpolator (16 taps, cubic) and symbol gearbox with counted overflow.
+- Timing recovery: Godard detector with a PI loop on the timing NCO, whose
+  gains halve while both polarizations are locked, Farrow interpolator (16
+  taps, cubic) and symbol gearbox with counted overflow.
 - 2x2 butterfly equalizer (7 to 21 taps): a start from a Stokes-space
   polarization estimate, CMA, then radius-directed LMS, delayed and
   decimated with a rotating gradient lane, with leakage, a singularity
@@ -65,12 +67,13 @@ the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
   gain 1, taken when both polarizations agree, first-order tracking of one
   shared NCO with a gear after the load, a fine frequency term from the
   phase advance that the phase search reports, and a keep decision from
-  that residual that holds a right NCO across a loss of lock.
+  that residual that holds a right NCO across a loss of lock. The CFO_FREQ
+  preset is loaded at the start of an acquisition only, never at a commit.
 - Two-stage blind phase search with an unwrap that runs across word seams,
-  SNR estimate per polarization with a bias correction fitted to the
-  chain, and a max-log
-  demapper with SNR-scaled LLRs, quadrant-differential decoding and a
-  polarization swap.
+  SNR estimate per polarization over the last 12,544 symbols at every
+  build, restarted at a start and at a loss of lock, with a bias correction
+  fitted to the chain, and a max-log demapper with LLRs scaled by that
+  estimate, quadrant-differential decoding and a polarization swap.
 
 ## Results
 
@@ -80,32 +83,36 @@ the target says otherwise.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| CDC output SNR against double precision | within 0.3 dB | 0.018 / 0.010 dB (N = 64), 0.013 / 0.010 dB (256), 0.017 / 0.017 dB (448) | `make test-cdc_snr_n64`, `-n256`, `-n448` |
-| Latency, ADC word to CDC output | 96 clocks | 36 (N = 64), 42 (256), 44 (448), fixed | `make test-top_chain`, `make test-top_chain_n256`, `make test-top_chain_n448` |
-| Latency, ADC word to LLR output | 320 clocks | 94 (N = 64), 100 (256), 102 (448), fixed | same |
-| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 0.08 to 0.2 dB below at N = 64 (18.5 to 18.9 dB against 18.7 to 19.0 dB), converged in 768 to 928 words against 768 to 928 for the float chain, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
-| The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.75 to 18.93 dB against bounds of 18.16 to 18.31 dB, converged in 864 to 1,248 words against bounds of 1,024 to 1,704 | `make test-top_adapt_rotation` |
-| The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | 18.93 to 18.97 dB against 18.44 dB (256), 18.80 to 18.86 dB against 18.30 dB (448), converged in 608 and 480 to 576 words, no drop | `make test-top_adapt_sco_n256`, `-n448` (long) |
-| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound now includes the frequency loop | 18.79 / 18.94 dB against a bound of 18.23 dB, converged in 1,184 words against 1,624; at 1 GHz 18.82 / 18.86 dB against 18.27 dB, converged in 1,056 words against 1,504 | `make test-top_adapt_converge` |
-| Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 18.0 to 19.0 dB against bounds of 16.5 to 18.3 dB | `make test-eq_adapt_rotation` |
-| Timing loop at +/-100 ppm with jitter | no gearbox drop | settled in 128 and 512 words, mean period within 1 ppm, no drop; within 1.3 ppm at N = 448 | `make test-tr_loop`, `make test-top_adapt_sco_n448` |
-| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | every case locks, worst 1,833 words, median 1,433; SNR at the mark up to 1.53 dB from final: not met | `make test-top_lock_time` |
-| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 719 words, median 575, SNR at the mark within 0.34 dB: met | `make test-top_lock_time_n256` |
-| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 545 words, median 513, SNR at the mark within 0.35 dB: met | `make test-top_lock_time_n448` |
-| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 785 to 865 words for three launches, measured before the last fixes of the sequencer and the equalizer switch | `make test-top_lock_scan_n448` (long) |
-| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,810 words (N = 64) and 6,690 (448), measured before the last fixes | `make test-top_lock_nolock`, `-n448` (long) |
-| Cycle slips at the SNR of BER 1e-3 (16.94 dB, `make ber-point`) | 1 in 2^20 symbols | 0 in 2^20 symbols per polarization with every loop acquiring from reset at 1 GHz (N = 64); 0 in 1,068,544 symbols per polarization at N = 448 (lock at 545 words, measured before the last fixes) | `make slips` |
-| CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 87 MHz (N = 64) and 144 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
-| CFO tracking with the phase-search term | not a target | within 0.2 MHz static, -0.25 MHz 400 words after a 60 MHz step, 5 MHz lag on a ramp of 60 MHz in 1,200 words; within 1.0 MHz of the loop model at N = 256 and 448 | `make test-cfo_fine`, `-n256`, `-n448` |
-| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,129 to 2,057 words (N = 64) | `make test-top_lock_launch45` |
-| SNR estimate against the demapper-input SNR | within 0.5 dB | chain at N = 64: the mean of eight reads within 0.24 dB from 10.4 to 23.7 dB (one read has about 0.6 dB rms noise at 11 dB); at N = 256 and 448 only on the chain model | `make test-top_lock_snr`, `make test-top_lock_snr_low`, `make snr-calibration` |
+| CDC output SNR against double precision | within 0.3 dB | 0.030 / 0.013 dB (N = 64), 0.017 / 0.019 dB (256), 0.028 / 0.030 dB (448) | `make test-cdc_snr_n64`, `-n256`, `-n448` |
+| Latency, ADC word to CDC output | 96 clocks | 37 (N = 64), 43 (256), 45 (448), fixed | `make test-top_chain`, `make test-top_chain_n256`, `make test-top_chain_n448` |
+| Latency, ADC word to LLR output | 320 clocks | 96 (N = 64), 102 (256), 104 (448), fixed | same |
+| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 18.47 to 18.93 dB against bounds of 18.08 to 18.42 dB (the float chain less 0.6 dB), converged in 768 to 928 words against bounds of 1,024 to 1,224, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
+| The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.73 to 18.97 dB against bounds of 18.20 to 18.34 dB, converged in 864 to 1,376 words against bounds of 1,024 to 1,464 | `make test-top_adapt_rotation` |
+| The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | at N = 448 and 12 dB of back-off 19.00 to 19.04 dB against 18.50 dB, converged in 704 words, measured with the front-end level change before the other changes of this release; N = 256 not run since the earlier figure of 18.93 to 18.97 dB against 18.44 dB | `make test-top_adapt_sco_n256`, `-n448` (long) |
+| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.88 / 19.01 dB against a bound of 18.21 dB, converged in 1,088 words against 1,624; at 1 GHz 18.98 / 19.04 dB against 18.28 dB, converged in 1,088 words against 1,544 | `make test-top_adapt_converge` |
+| Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 17.02 to 18.98 dB against bounds of 17.35 to 18.22 dB: the Y output of the 60/-30 launch misses (known issues) | `make test-eq_adapt_rotation` |
+| Timing loop at +/-100 ppm with jitter | no gearbox drop | settled by word 128 and 512, mean period within 1.1 ppm over the settled span, no drop | `make test-tr_loop` |
+| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,155 words, median 1,435, SNR at the mark within 0.22 dB: met | `make test-top_lock_time` |
+| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 849 words, median 657, SNR at the mark within 0.35 dB: met | `make test-top_lock_time_n256` |
+| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 563 words, median 483, SNR at the mark within 0.40 dB: met | `make test-top_lock_time_n448` |
+| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 547, median 499; one 30/60 launch at about 1.1 GHz locks at word 671 with the SNR at the mark 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
+| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
+| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64) and 6,691 (448) | `make test-top_lock_nolock`, `-n448` (long) |
+| Cycle slips at the SNR of BER 1e-3 (16.94 dB, `make ber-point`) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 2^20 symbols per polarization, measured before the changes of this release | `make slips` |
+| CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 88 MHz (N = 64) and 147 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
+| CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64 and 1.17 MHz at 256 and 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
+| CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 21 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
+| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,227 to 2,059 words (N = 64) | `make test-top_lock_launch45` |
+| SNR estimate, single reads of SNR_EST against the demapper-input SNR | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.7 dB, 40 reads per point (N = 64, worst 0.32 dB); the LLR scale within 0.007 dB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
 | Dispersion scan | within one step | every link within one step at N = 64, 256 and 448 | `make test-cdc_scan_n64`, `-n256`, `-n448` |
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
 | Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
-| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.5 % of branches, 51 of 51 cover points | `make coverage` |
+| Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
+| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.3 % of lines, 95.4 % of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, three of them bounded at a stated depth (known issues) | `make formal` |
-| Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage; the built package costs 0.067 dB of symbol SNR and 0.301 dB of GMI against the float chain (0.050 and 0.289 dB before the narrowing); widths still above the study's choice are listed under known issues | `make sym-study` |
+| Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage; the built package costs 0.067 dB of symbol SNR and 0.301 dB of GMI against the float chain, measured before the front-end level and the added stages of this release; widths still above the study's choice are listed under known issues | `make sym-study` |
+| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 116.2 CPU-minutes (109 user, 8 system), 19.4 minutes wall; the longest job is the shared top model build at 6.3 CPU-minutes | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
@@ -124,26 +131,27 @@ splits each lane border by its own estimate, and the unit's summary slack
 leaves the paths across the border out (tools/README.rst, section 4). The
 estimate includes the sizing and buffering that synthesis expects of the
 layout. The netlist timing is before sizing, with high-fanout nets
-unbuffered. The figures are given in the following table. The rows of
-ib_regs, ib_fe, ib_cdest, ib_tr and ib_demap are from runs on the current
-RTL. The rows of ib_cdc, ib_eq, ib_cfo and ib_cpr are older, and the last
-three predate the narrowed word lengths, so they overstate area.
+unbuffered. The figures are given in the following table, every row from a
+run on the RTL of this release (the rows of ib_fe and ib_cdest from runs
+before it, on RTL that it leaves unchanged). The output column is the unit
+output check of the synthesis script.
 
-| Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
-|---|---|---|---|---|
-| ib_regs | 26,604 | 3,444 | +23 ps | -411 ps |
-| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps |
-| ib_cdest | 779,179 | 100,693 | +14 ps | -668 ps |
-| ib_cdc (commutator, four FFTs, multiply, output) | 6,636,562 | 895,232 | -17 ps | no negative slack inside the unit (older run) |
-| ib_tr (unit with 198 lane boxes, and the lane alone) | 1,596,800 + 198 x 37,850 | 207,427 + 198 x 5,162 | +36 ps unit, +257 ps lane | -1,306 ps unit (unbuffered fanout), 0 lane |
-| ib_eq (gradient lanes kept) | 22,348,394 | 2,955,071 | -24 ps | not reported, out of memory (older run) |
-| ib_cfo | 1,520,260 | 189,994 | +57 ps | -744 ps (older run) |
-| ib_cpr | 19,992,737 | 2,620,862 | +11 ps | not reported, out of memory (older run) |
-| ib_demap | 819,411 | 96,214 | +714 ps | -364 ps |
+| Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist | Outputs from logic |
+|---|---|---|---|---|---|
+| ib_regs | 26,781 | 3,454 | +5 ps | -83 ps | the 36 APB, reset and interrupt outputs (architecture, section 7) |
+| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps | none |
+| ib_cdest | 779,179 | 100,693 | +14 ps | -668 ps | none |
+| ib_cdc (commutator, four FFTs, multiply, output) | 6,647,035 | 898,173 | -3 ps (ib_cmul_lane bank register to its coefficient output) | no negative slack | none |
+| ib_tr (unit with 198 lane boxes, and the lane alone) | 1,592,651 + 198 x 37,850 | 207,134 + 198 x 5,162 | +23 ps unit, +257 ps lane | -1,306 ps unit (unbuffered fanout), none in the lane | none |
+| ib_eq (gradient lanes kept) | 16,722,411 | 2,233,303 | +4 ps | -841 ps (start estimate, unbuffered fanout) | o_sts.sep and o_sts.mode (3 bits) |
+| ib_cfo | 1,364,093 | 168,325 | +164 ps | -688 ps (inside a CFO lane) | none |
+| ib_cpr | 17,060,961 | 2,180,483 | +1 ps | -1,310 ps (configuration register fanout) | none |
+| ib_demap | 822,846 | 96,701 | +612 ps | -548 ps | none |
 
-The narrowed word lengths were synthesized at N = 64 only, module by module
-(`make synth-MODULE SYNTH_N=64`), against the same RTL before the change.
-The figures are given in the following table.
+The narrowed word lengths, and the sliding sums of the SNR estimate, were
+synthesized at N = 64 only, module by module (`make synth-MODULE
+SYNTH_N=64`), against the same RTL before the change. The figures are given
+in the following table.
 
 | Module at N = 64 | Before: cells, area (um2), estimate | After: cells, area (um2), estimate |
 |---|---|---|
@@ -151,16 +159,20 @@ The figures are given in the following table.
 | ib_eq_grad_lane (symbol select before the result register) | 157,895, 21,017, +9 ps | 158,815, 21,049, +21 ps |
 | ib_cpr (8-bit phasors, 5-bit distance, 12-bit symbol) | not recorded, 376,991, not recorded | not recorded, 343,938, not recorded |
 | ib_demap (2-bit scale operand, 12-bit symbol) | 195,560, 22,449, +356 ps | 131,732, 15,634, +540 ps |
+| ib_demap_snr (sliding sums over 12,544 symbols) | 26,165, 3,325, +38 ps | 35,531, 4,925, +173 ps |
 
 Modules synthesized alone at N = 448 (`make synth-MODULE SYNTH_N=448`) are
-given in the following table.
+given in the following table. The rows of ib_cfo_loop and ib_tr_loop are
+from runs on the RTL of this release, the others from earlier runs (the
+ib_eq_lane row before its 10-bit operand and its added register).
 
 | Module | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
 |---|---|---|---|---|
 | ib_eq_lane | 85,726 | 11,547 | +20 ps | -353 ps |
 | ib_cmul_lane | 689 | 83 | +897 ps | no negative slack |
 | ib_cpr_metric (16 phases) | 20,354 | 2,687 | +7 ps | -501 ps |
-| ib_cfo_loop | not recorded | not recorded | +105 ps | -23 ps |
+| ib_cfo_loop | not recorded | not recorded | +3 ps | -122 ps |
+| ib_tr_loop | not recorded | not recorded | +96 ps | -80 ps (from the valid input) |
 | ib_cfo_keep | not recorded | not recorded | +1,021 ps | not recorded |
 | ib_regs_acq | not recorded | not recorded | +780 ps | not recorded |
 
@@ -242,16 +254,21 @@ Python 3 with NumPy and SciPy is needed for the models and the stimulus.
 
 Targets not met or not measured:
 
-- Lock inside 2^17 symbols with the SNR within 0.5 dB of its final value
-  is missed at N = 64 (`top_lock_time`, listed in
-  `dv/tests/known_failing.txt`). Every one of the 31 cases locks by word
-  1,833 against 4,681, but at the mark the SNR is still up to 1.12 dB
-  (0/0 launch) and 1.53 dB (45/45 launch) away from its final value, mostly
-  at +/-1.98 GHz, where it keeps moving after lock although the NCO is
-  within a few MHz of the channel. The cause is not found. At N = 256 and
-  448 the target is met on the grids that continuous integration runs.
+- Lock inside 2^17 symbols is met on the grids that continuous
+  integration runs at N = 64, 256 and 448. The full grid at N = 448
+  (`top_lock_time_n448_full`, long, listed in `dv/tests/known_failing.txt`)
+  misses it in one of 31 cases: a 30/60 launch at about 1.1 GHz locks at
+  word 671 against 669, with the SNR at the mark 0.72 dB from its final
+  value. The full grid at N = 256 was not run on this release.
+- The N = 64 miss of the earlier release came from the timing loop, whose
+  NCO jittered at +/-1.98 GHz because the band edges move 1.85 bins against
+  the five-bin detector window, and from the noise of a read of two 16-word
+  windows. The timing loop now halves its gains while both polarizations
+  are locked, and SNR_EST averages 12,544 symbols (design review, DR-46).
+  A detector window that follows the CFO would remove the first cause and
+  is not built.
 - The lock budget of the interface specification (section 3.5) closes at
-  N = 448 only at the 95th percentile of the CFO load error at 16 dB (633
+  N = 448 only at the 95th percentile of the CFO load error at 16 dB (635
   words against 669). At 13 dB the load sigma is about 200 MHz and about
   12 % of loads start beyond the 300 MHz where the phase search still pulls
   the right way (`cfo_load_study.py` under `dv/tests/cfo_common`, integer
@@ -259,11 +276,14 @@ Targets not met or not measured:
 - The budget assumes a bank generated before release with
   ACQ_CTRL.KEEP_BANK set, or loaded by the host. With the scan and the
   generator in acquisition they add about 290 words, and the three launches
-  of `make test-top_lock_scan_n448` (long) lock in 785 to 865 words.
-- SNR_EST and the LLR scale come from one window of 16 words. At N = 64
-  and 11 dB about 41 % of single reads miss the demapper-input SNR by more
-  than 0.5 dB, although the mean of eight reads is within 0.29 dB from
-  10.4 to 23.7 dB (`make test-top_lock_snr`, `-snr_low`).
+  of `make test-top_lock_scan_n448` (long) lock in 755 to 867 words.
+- SNR_EST and the LLR scale average the last 12,544 symbols per
+  polarization, so they lag an SNR change by up to 448 words at N = 64 and
+  64 at N = 448. The sums restart at a start and at a loss of lock, but a
+  dropout that lasts past the loss stays in the average and pulls SNR_EST
+  and the LLR scale low for up to that span after the next lock (design
+  review, DR-43). The single-read test runs with the loops preset and no
+  CFO, one seed per point.
 - The SNR bias table is fitted to the chain model. Through the RTL chain it
   was checked at N = 64 only, and with Gaussian noise at the demapper it
   reads low below 14 dB.
@@ -281,23 +301,30 @@ Targets not met or not measured:
   on the separation level was tried and removed, because it started RDE on
   an eye that two symbols of DGD had left closed (`make
   test-top_adapt_dgd`).
-- With CFO_CTRL.PRESET set every commit reloads CFO_FREQ, also while the
-  loop tracks, so the host must clear PRESET once the loop has locked. The
-  NCO is kept only across the restart that follows a loss of lock; a host
-  restart loads the preset.
+- A new CFO preset takes effect at the next start. A restart written while
+  its commit still travels takes the old preset, and the first start after
+  a loss of lock keeps the NCO, so the host waits for STATUS.COMMIT_BUSY and
+  restarts a second time after a loss (register description, design review
+  DR-41 and DR-42). No test writes the restart during the commit.
+- The equalizer update delay is 11 words since the register added for the
+  slow corner. `eq_adapt_rotation` (listed in `dv/tests/known_failing.txt`)
+  misses its bound on the Y output of the 60/-30 launch (17.02 dB against
+  17.35 dB), which both the unit and the float chain are still converging
+  on at the end of its 1,500 words (`make eq-rotation-study`); a step scaled
+  by 15/16 or doubled made it worse. The stability margin of the reset
+  steps at the new front-end level is not restated (DR-44).
 - The keep decision of the CFO loop was studied on the phase-search model
   with white noise only, not through the chain and not with laser phase
   noise.
 - Timing at the slow corner by the synthesis estimate at N = 448 (`make
-  synth`): the last runs of ib_eq (-24 ps, from its result register into
-  the kept gradient lanes) and ib_cdc (-17 ps, from the inverse FFT output
-  into the kept output lanes) miss 3.125 ns, after two attempts at each
-  path. ib_eq has not been synthesized at N = 448 since its 10-bit filter
-  operand and the gradient symbol select moved ahead of the result
-  register, and ib_cfo and ib_cpr not since the narrowed word lengths. ib_eq and ib_cpr were never timed as netlists at N = 448,
-  because the reports ran out of memory. The timing and area of the
-  equalizer's start and separation stages are not measured. The whole top
-  has not been synthesized at N = 448 in one run.
+  synth`): ib_cdc misses 3.125 ns by 3 ps, from the bank register of
+  ib_cmul_lane to its coefficient output, after the added register of the
+  inverse FFT output (-16 ps) and the rounding lane built inside the unit
+  (the path moved). ib_eq meets with 4 ps to spare after its added register
+  and a window copy per gradient lane. The whole top has not been
+  synthesized at N = 448 in one run.
+- The outputs o_sts.sep and o_sts.mode of ib_eq are driven from logic in
+  the adaptation, against the rule of the architecture, section 7.
 - The registers at the kept lane ports hold the true value. Only ib_tr
   times its lane borders against the lane budget of the constraints (lane
   alone, then the unit with the lane as a box), and the box pins carry no
@@ -310,13 +337,6 @@ Targets not met or not measured:
   and the estimate splits each border by itself. With kept lanes the
   summary slack leaves the border paths out (ib_tr at N = 64 before the
   change: +5 ps in the summary, -9 ps on a border path).
-- The unit output check of the synthesis script passes on ib_fe, ib_cdest,
-  ib_tr, ib_demap and ib_cdc (N = 64) and lists the APB outputs,
-  o_dp_rst_n and o_irq of ib_regs as driven from inputs (the APB and reset
-  exceptions of the architecture, section 7). ib_cdest passes since its
-  write valid and status outputs moved to flip-flops, with the scan's done
-  pulse and the clamp one clock later. The outputs of ib_eq, ib_cfo and
-  ib_cpr were not checked on the current RTL.
 - Word lengths (architecture, section 11, `make sym-study`): the equalizer
   filter operand (10 bits, rounded from the 16-bit stored tap), W_SYM (10
   bits) and the phase search phasors (8 bits) are built at the study's
@@ -329,7 +349,9 @@ Targets not met or not measured:
   phasor (8 of 13) and the LLR scale operand (0 of 2 fraction bits); these
   were not narrowed. The study runs at one operating point at N = 64 with
   the loops preset, except three rows with the equalizer adapting, and its
-  stored-tap row is measured before the acquisition ends.
+  stored-tap row is measured before the acquisition ends. The table was not
+  measured again after the front-end level and the added registers of this
+  release.
 - The LLR scale operand is rounded to 2 fraction bits. Near the lock
   threshold of 12 dB a scale halfway between two steps costs up to
   0.08 dB of GMI against 12 bits (0.0004 dB on average over the scale),
@@ -347,33 +369,17 @@ Targets not met or not measured:
   below 40,000 cells at N = 64. The whole top and the larger modules of
   ib_fe, ib_cdest, ib_tr (ib_tr_ted), ib_cfo (ib_cfo_est), ib_eq (ib_eq_sing,
   ib_eq_adapt) and ib_cpr (ib_cpr_pol) are not laid out, the equalizer lane
-  only at 7 taps, and the layout figures predate the last lane port changes.
+  only at 7 taps, and the layout figures predate the last lane port changes
+  and the registers added in ib_ifo_lane and ib_eq_lane. The gate-level test
+  (`make gate`) was not run on this release.
   The equivalence proofs of ib_regs, ib_cfo_lane and ib_cfo_loop let an
   unknown value of the RTL from an out-of-range read match any netlist
   value.
-- Continuous integration aims at thirty minutes on eight cores and must
-  stay under 200 CPU-minutes; both are missed after two attempts. A
-  `.ci/run` on a clean clone of this tree, on an otherwise idle machine of
-  eight cores, took 42 minutes and 259 CPU-minutes (242 user, 18 system),
-  with 291 checks passed and the one known failure. The first trial took
-  49 minutes and 265 CPU-minutes while other runs shared the machine. On
-  two cores the run would take over two hours. The EQY proofs of the four
-  mutants M003, M007, M013 and M019 take about a third of the CPU time by
-  the times of their proof logs,
-  because each proves every output of its module (about 2,300
-  processor-seconds for M003 alone); the shared Verilator models and the
-  top-level tests take most of the rest. The longest single job is
-  `top_cfo_loop_edge` in Verilator with coverage (about 16 minutes).
-
 Verification gaps:
 
 - The split Verilator lint of the 256 and 448-point builds does not see a
   combinational loop that crosses two linted modules. The single lint at
   N = 64 and `make elab` cover such loops.
-- The full lock grids at N = 256 and 448 (`top_lock_time_n256_full`,
-  `top_lock_time_n448_full`, long) have not been run on the final design.
-- At N = 448 the top tests use 14 dB ADC back-off, because the frozen
-  front-end gain clips the forward FFT at 12 dB.
 - The scan runs in acquisition with a fixed bin window. At N = 64 a winner
   can be the second-nearest grid point, and the reset CD_SCAN_CFG covers
   1,600 ps/nm only.
@@ -395,6 +401,16 @@ Verification gaps:
 - The gate-level chain test does not check the internal CDC output words,
   and it needs a 15-minute, 9 GB synthesis, so it runs outside continuous
   integration.
+- The EQY proofs of the equal mutants (M003, M007, M013 and M019) cover
+  the outputs whose cone holds a cell of the changed line or a cell that
+  still differs after identical cells are merged. The other outputs are
+  equal because both sides share the same merged cells, not by a proof of
+  EQY (`dv/mutants/equiv.py`).
+- Fourteen tests whose Verilator runs hit no line, branch or cover point
+  that other runs miss run in the simulator only (`dv/coverage/redundant.py`
+  chose them from the counts of one run). A later change can make one of
+  them the only run that reaches a point, which only the coverage limits
+  and the cover-point check would show.
 - No mutant survives. M005 and M010 are waived in `dv/mutants/waivers.tsv`.
   M004 is proved equal by the bounded proof `ib_cdest_stage` (task `bits`
   in `make formal`, N = 64, one estimate from reset, bit 0 of each data
