@@ -597,16 +597,13 @@ The budget is measured end to end by the lock-time tests, which acquire
 from reset with every register at its reset value. At N = 448 the five
 cases of ``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45
 degrees, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock
-by word 545, median 513, with the SNR at word 669 within 0.36 dB of its
+by word 563, median 483, with the SNR at word 669 within 0.40 dB of its
 final value. At N = 256 the eight cases of ``make test-top_lock_time_n256``
-lock by word 719, median 575, against 1,170, with the SNR at word 1,170
-within 0.32 dB of its final value. At N = 64 the 31 cases of ``make
-test-top_lock_time`` lock by word 2,073, median 1,433, against 4,681, and
-the SNR at word 4,681 is within 0.80 dB of its final value. Three cases miss
-the 0.5 dB, mostly because a read of two 16-word windows of the SNR
-estimate differs from the read of eight by about 0.26 dB rms even once
-every loop has settled (Design review, DR-41). The rows marked as a budget
-are not measured one by one.
+lock by word 849, median 657, against 1,170, with the SNR at word 1,170
+within 0.35 dB of its final value. At N = 64 the 31 cases of ``make
+test-top_lock_time`` lock by word 2,155, median 1,435, against 4,681, with
+the SNR at word 4,681 within 0.22 dB of its final value. The rows marked as
+a budget are not measured one by one.
 
 4 Register map
 ==============
