@@ -312,7 +312,11 @@ Targets not met or not measured:
   17.35 dB), which both the unit and the float chain are still converging
   on at the end of its 1,500 words (`make eq-rotation-study`); a step scaled
   by 15/16 or doubled made it worse. The stability margin of the reset
-  steps at the new front-end level is not restated (DR-44).
+  steps at the new front-end level is not restated (DR-44). With the same
+  change the generator of `top_cfo_loop_pull` (listed as well) refuses its
+  -1 GHz case, because its own model decodes one bit wrong after settling
+  (an LLR of -2 at 24 dB with phase noise), which the zero-error check of
+  the case does not allow. The design was not run on that case.
 - The keep decision of the CFO loop was studied on the phase-search model
   with white noise only, not through the chain and not with laser phase
   noise.
