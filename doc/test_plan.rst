@@ -371,19 +371,18 @@ changed to fit a result.
        scan off, and ``make test-top_lock_scan_n448`` (a long test) measures
        the lock time with the scan on. ``top_lock_nolock``,
        ``top_lock_nolock_n448`` and ``top_lock_early`` cover the false
-       locks. At N = 64 all 31 cases lock in 697 to 2,073 words (median
-       1,433) against 4,681, with the SNR at the mark within 0.29 dB of its
-       final value since SNR_EST is taken from the sliding sums of the
-       demapper. At N = 256 the eight cases lock by word 719 (median 575)
-       against 1,170, within 0.35 dB. At N = 448 the five cases lock by word
-       545 (median 513) against 669, within 0.36 dB. With the scan in acquisition the three launches
-       lock in 785 to 865 words, each scan winning at 400 ps/nm.
-       ``top_lock_nolock`` sets no LOCK bit in 46,810 words in either case
-       (estimate 16.3 dB against a threshold of 18.44 dB), and in
-       ``top_lock_early`` the first lock comes at word 633, after the
-       earliest allowed word 453. ``top_lock_nolock_n448`` sets no LOCK
-       bit in 6,690 words in either case. The full grids at N = 256 and 448
-       have not been run.
+       locks. At N = 64 all 31 cases lock by word 2,155 (median 1,435)
+       against 4,681, with the SNR at the mark within 0.22 dB of its final
+       value since SNR_EST is taken from the sliding sums of the demapper.
+       At N = 256 the eight cases lock by word 849 (median 657) against
+       1,170, within 0.35 dB. At N = 448 the five cases lock by word 563
+       (median 483) against 669, within 0.40 dB. With the scan in
+       acquisition the three launches lock in 755 to 867 words.
+       ``top_lock_nolock`` sets no LOCK bit in 46,821 words in either case,
+       and ``top_lock_nolock_n448`` none in 6,691 words. The full grid at
+       N = 448 locks 30 of 31 cases inside 669 words and one 30/60 launch
+       at word 671 (a known failure). The full grid at N = 256 was not run
+       on this release.
    * - At least 95 % of single SNR_EST reads within 0.5 dB of the
        demapper-input SNR from 10 to 24 dB, with the LLR scale taken from
        the same estimate

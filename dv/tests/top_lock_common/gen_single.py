@@ -128,7 +128,7 @@ SCALE_TOLERANCE_MDB = 30
 # point lies inside 10 to 24 dB: about 10.3, 11.2, 12.0, 14, 17, 20 and 23.6 dB
 # at N = 64 (chain SNR bias of the Demapper datasheet, section 4.4)
 SINGLE_SNRS = {64: (11.3, 11.8, 12.4, 14.2, 17.4, 21.0, 26.5),
-               448: (11.5, 11.9, 12.5, 14.3, 17.7, 21.8, 26.2)}
+               448: (11.3, 11.9, 12.5, 14.3, 17.7, 21.8, 26.2)}
 
 
 def span_windows():
