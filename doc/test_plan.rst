@@ -379,7 +379,9 @@ changed to fit a result.
        (median 483) against 669, within 0.40 dB. With the scan in
        acquisition the three launches lock in 755 to 867 words.
        ``top_lock_nolock`` sets no LOCK bit in 46,821 words in either case,
-       and ``top_lock_nolock_n448`` none in 6,691 words. The full grid at
+       and ``top_lock_nolock_n448`` none in 6,691 words. In
+       ``top_lock_early`` the first lock comes at word 635, after the
+       earliest allowed word 471. The full grid at
        N = 448 locks 30 of 31 cases inside 669 words and one 30/60 launch
        at word 671 (a known failure). The full grid at N = 256 was not run
        on this release.
