@@ -96,6 +96,7 @@ the target says otherwise.
 | Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 849 words, median 657, SNR at the mark within 0.35 dB: met | `make test-top_lock_time_n256` |
 | Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 563 words, median 483, SNR at the mark within 0.40 dB: met | `make test-top_lock_time_n448` |
 | Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 547, median 499; one 30/60 launch at about 1.1 GHz locks at word 671 with the SNR at the mark 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
+| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 897 words, median 673, SNR at the mark within 0.33 dB: met | `make test-top_lock_time_n256_full` (long) |
 | Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
 | No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64) and 6,691 (448) | `make test-top_lock_nolock`, `-n448` (long) |
 | Cycle slips at the SNR of BER 1e-3 (16.94 dB, `make ber-point`) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 2^20 symbols per polarization, measured before the changes of this release | `make slips` |
@@ -259,7 +260,8 @@ Targets not met or not measured:
   (`top_lock_time_n448_full`, long, listed in `dv/tests/known_failing.txt`)
   misses it in one of 31 cases: a 30/60 launch at about 1.1 GHz locks at
   word 671 against 669, with the SNR at the mark 0.72 dB from its final
-  value. The full grid at N = 256 was not run on this release.
+  value. The full grid at N = 256 (`top_lock_time_n256_full`, long) locks
+  all 31 cases by word 897, median 673, within 0.33 dB.
 - The N = 64 miss of the earlier release came from the timing loop, whose
   NCO jittered at +/-1.98 GHz because the band edges move 1.85 bins against
   the five-bin detector window, and from the noise of a read of two 16-word
