@@ -104,7 +104,7 @@ the target says otherwise.
 | CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64 and 1.17 MHz at 256 and 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
 | CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 21 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
 | First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,227 to 2,059 words (N = 64) | `make test-top_lock_launch45` |
-| SNR estimate, single reads of SNR_EST against the demapper-input SNR | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.7 dB, 40 reads per point (N = 64, worst 0.32 dB); the LLR scale within 0.007 dB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
+| SNR estimate, single reads of SNR_EST against the demapper-input SNR | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.7 dB (N = 64, worst 0.32 dB) and from 10.2 to 24.0 dB (N = 448), 40 reads per point; the LLR scale within 0.007 dB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
 | Dispersion scan | within one step | every link within one step at N = 64, 256 and 448 | `make test-cdc_scan_n64`, `-n256`, `-n448` |
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
 | Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
