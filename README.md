@@ -214,8 +214,9 @@ registers of ib_cmul_lane and ib_eq_lane moved into their units).
 | ib_tr_gearbox | 41,642 | 4,910 | +1265 / +1744 | +36 / +31 | 0 | 0 | proved |
 | ib_demap_snr | 41,301 | 5,107 | +1141 / +1906 | +38 / +31 | 0 | 0 | proved |
 
-The synthesized netlist of the N = 64 top (9,321,069 cells, lane modules
-kept) passes the chain test in the simulator from unknown register values,
+On the RTL of the earlier release, before the registers added in this
+one, the synthesized netlist of the N = 64 top (9,321,069 cells, lane modules
+kept) passed the chain test in the simulator from unknown register values,
 with every LLR word equal to the model in all five gap patterns, a fixed
 latency of 94 clocks, and o_pready, o_pslverr, o_prdata, o_llr_tvalid and
 o_irq known in every clock after reset (`make gate`, outside continuous
