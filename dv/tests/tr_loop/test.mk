@@ -12,5 +12,9 @@ tr_loop_DEFINES := IB_N=64
 tr_loop_GEN      = $(PYTHON) dv/tests/tr_common/gen_loop.py 64
 tr_loop_SEEDS   := 1 2 3 4 5
 tr_loop_SIMS    := sim verilator
+
+# Every seed runs in the simulator. Verilator runs only the seeds whose
+# coverage no other run gives (dv/coverage/redundant.py).
+tr_loop_VERILATOR_SEEDS := 4
 tr_loop_DUT     := ib_tr
 tr_loop_TIMEOUT := 900

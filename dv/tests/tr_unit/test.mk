@@ -10,4 +10,8 @@ tr_unit_DEFINES := IB_N=64
 tr_unit_GEN      = $(PYTHON) dv/tests/tr_common/gen.py 64
 tr_unit_SEEDS   := 1 2 3 4
 tr_unit_SIMS    := verilator sim
+
+# Every seed runs in the simulator. Verilator runs only the seeds whose
+# coverage no other run gives (dv/coverage/redundant.py).
+tr_unit_VERILATOR_SEEDS := 1 3
 tr_unit_DUT     := ib_tr
