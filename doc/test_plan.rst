@@ -801,7 +801,11 @@ reaches. ``cdc_fullscale``, ``cdc_gaps``, ``cdest_n256``,
 ``dv/coverage/redundant.py`` found on the counts of the unit-level Verilator
 runs of one continuous integration run, so they run in the simulator only.
 For the same reason ``cdc_gen_bank`` and ``cdc_reset_dp``, which ran in
-Verilator only, run in the simulator only.
+Verilator only, run in the simulator only. The same script, run on the
+counts of each seed, keeps in Verilator only seed 4 of ``tr_loop``, seeds 1
+and 3 of ``tr_unit``, seeds 1, 3 and 4 of ``cpr_n64`` and seed 1 of
+``eq_adapt_exact``, ``regs_lock``, ``regs_access`` and ``cfo_unit``. Every
+seed of these tests still runs in the simulator.
 
 The top-level models keep their hierarchical blocks. The files compiled
 into a block (the lane modules, the modules below them and the packages)

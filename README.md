@@ -414,7 +414,8 @@ Verification gaps:
   equal because both sides share the same merged cells, not by a proof of
   EQY (`dv/mutants/equiv.py`).
 - Fourteen tests whose Verilator runs hit no line, branch or cover point
-  that other runs miss run in the simulator only (`dv/coverage/redundant.py`
+  that other runs miss run in the simulator only, and seven run in
+  Verilator only the seeds that add coverage (`dv/coverage/redundant.py`
   chose them from the counts of one run). A later change can make one of
   them the only run that reaches a point, which only the coverage limits
   and the cover-point check would show.
