@@ -446,23 +446,25 @@ coverage: $(COVERAGE_RESULTS)
 # CI_FIRST_DUTS, the other Verilator models, then everything else.
 #
 # make ci writes the CPU and wall time of every job beside its result and
-# lists the longest (build/results/times.txt). In one run of 122 CPU-minutes,
-# with top_cfo_loop_edge still in Verilator (6.2 CPU-minutes), every job
-# stayed under 8 CPU-minutes. The longest are now the following:
-#  - the two top-level Verilator models (7.6 CPU-minutes each, on two
+# lists the longest (build/results/times.txt). In a clean-clone run of 134
+# CPU-minutes every job stayed under 8 CPU-minutes. The longest are:
+#  - the two top-level Verilator models (7.8 CPU-minutes each, on two
 #    cores). A testbench is the top of its model, and tb_top (every LLR word
 #    against the model) and tb_top_lock (acquisition, loss of lock, slips and
 #    the CFO range edge, which no other Verilator run reaches) are two
 #    testbenches, so they cannot share one model.
-#  - top_lock_cfo_step in Verilator (4.0 CPU-minutes with its stimulus),
+#  - top_snr_single_n448 and top_snr_single in the simulator (7.1 and 3.7
+#    CPU-minutes, most of it the chain model that gives the demapper-input
+#    SNR of every read).
+#  - top_lock_cfo_step in Verilator (5.2 CPU-minutes with its stimulus),
 #    which reaches a point that no other Verilator run reaches.
-#  - the Verilator models of tr_loop, tr_unit and cdc_impulse (3 to 4.3
-#    CPU-minutes), each of which reaches lines or arms that no other
-#    Verilator run reaches (dv/coverage/redundant.py).
-#  - top_lock_time at N = 64 and 448 and top_cfo_loop_pull in the simulator
-#    (2.8 to 3.6 CPU-minutes), the lock-time grids of the specification.
-#  - the Verilator lint of the ib_cdc block at N = 448 and 256 (2.5 and 1.7
-#    CPU-minutes), which elaborates every FFT lane of its build.
+#  - the Verilator models of tr_loop, tr_unit, cdc_reset_chip and
+#    cdc_impulse (2.9 to 4.5 CPU-minutes), each of which reaches lines or
+#    arms that no other Verilator run reaches (dv/coverage/redundant.py).
+#  - top_lock_time at N = 64, 448 and 256 in the simulator (2.5 to 3.5
+#    CPU-minutes), the lock-time grids of the specification.
+#  - the Verilator lint of the ib_cdc block at N = 448 (2.2 CPU-minutes),
+#    which elaborates every FFT lane of its build.
 CI_FIRST_BLOCKS ?= ib_cdc ib_cpr_pol ib_eq ib_cpr ib_tr ib_fe ib_cdest
 CI_FIRST_DUTS   ?= ib_rxeq_top ib_cdc ib_cpr ib_eq ib_tr ib_cdest
 CI_RESULTS      := $(LINT_RESULTS) $(TEST_RESULTS) $(ELAB_RESULTS) $(COVERAGE_RESULTS) $(FORMAL_RESULTS) $(MUTANT_RESULTS)
