@@ -331,8 +331,8 @@ def derotate(re, im, phases):
     t_b = sm.CFO_TABLE[256 - a]
     cos = np.select([q == 0, q == 1, q == 2, q == 3], [t_b, -t_a, -t_b, t_a])
     sin = np.select([q == 0, q == 1, q == 2, q == 3], [t_a, t_b, -t_a, -t_b])
-    yr, _ = sm.sat(sm.rs(re * cos + im * sin, 11), sm.W_SYM)
-    yi, _ = sm.sat(sm.rs(im * cos - re * sin, 11), sm.W_SYM)
+    yr, _ = sm.sat(sm.rs(re * cos + im * sin, sm.CFO_SHIFT), sm.W_SYM)
+    yi, _ = sm.sat(sm.rs(im * cos - re * sin, sm.CFO_SHIFT), sm.W_SYM)
     return yr, yi
 
 

@@ -288,7 +288,10 @@ def equalize(re, im, taps, exact=False, shift=EQ_SHIFT, w_sym=W_SYM, tap_bits=W_
 # -----------------------------------------------------------------------------
 # Frequency offset
 # -----------------------------------------------------------------------------
-CFO_TABLE = round_half_up(2048 * np.sin(np.pi * np.arange(257) / 512))
+# The 12-bit quarter-wave sine rounded again to the 8-bit phasor, whose unit
+# 2^CFO_SHIFT is 1.0
+CFO_SHIFT = 6
+CFO_TABLE = rs(round_half_up(2048 * np.sin(np.pi * np.arange(257) / 512)), 11 - CFO_SHIFT)
 
 
 def cfo_phase(count, freq):
@@ -310,8 +313,8 @@ def cfo_derotate(re, im, freq, exact=False, w_sym=W_SYM):
     t_b = CFO_TABLE[256 - a]
     cos = np.select([q == 0, q == 1, q == 2, q == 3], [t_b, -t_a, -t_b, t_a])
     sin = np.select([q == 0, q == 1, q == 2, q == 3], [t_a, t_b, -t_a, -t_b])
-    yr, hr = requantize_symbol(re * cos + im * sin, 11, w_sym)
-    yi, hi = requantize_symbol(im * cos - re * sin, 11, w_sym)
+    yr, hr = requantize_symbol(re * cos + im * sin, CFO_SHIFT, w_sym)
+    yi, hi = requantize_symbol(im * cos - re * sin, CFO_SHIFT, w_sym)
     return yr, yi, hr.sum(axis=0) + hi.sum(axis=0)
 
 

@@ -27,7 +27,7 @@ module ib_cfo_lane
   localparam int W_INDEX = CFO_SINE_ADDR + 2;  // quadrant and address
   localparam int QUARTER = 1 << CFO_SINE_ADDR;
   localparam int W_PHASOR = CFO_SINE_W + 1;
-  localparam int W_PROD = W_SYM + W_PHASOR;
+  localparam int W_PROD = W_SYM + W_PHASOR - 1;  // phasor parts within 2^SHIFT
   localparam int W_SUM = W_PROD + 1;
   localparam int SHIFT = CFO_SINE_W - 1;
   localparam int W_SHIFT = W_SUM - SHIFT;
@@ -133,6 +133,8 @@ module ib_cfo_lane
   // ---------------------------------------------------------------------------
   // Round, shift and saturate
   // ---------------------------------------------------------------------------
+  // The rounded phasor reaches 1.0103 in magnitude, so a symbol near full
+  // scale can leave the range after its rotation and is clipped here.
   logic signed [  W_SUM-1:0]            sum    [2*NPOL];
   logic signed [W_SHIFT-1:0]            shifted[2*NPOL];
   logic        [ 2*NPOL-1:0]            over;

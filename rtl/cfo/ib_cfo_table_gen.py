@@ -5,9 +5,12 @@
 """Write ib_cfo_table_pkg.sv beside this script, or to the path given.
 
 Entry i of the quarter-wave table is sin(pi/2 * i / 2^ADDR) scaled by
-2^(W-1) and rounded half up. The endpoint i = 2^ADDR is kept so that the
-mirrored cosine lookup needs no special case. Entry i of the CORDIC table is
-atan(2^-i) in turns, scaled by 2^ATAN_W and rounded half up.
+2^(SOURCE_W-1) and rounded half up, then rounded half up again to WIDTH bits
+on the scale 2^(WIDTH-1). The double rounding is kept because the 8-bit
+phasor was sized with it, and a single rounding differs in six entries. The
+endpoint i = 2^ADDR is kept so that the mirrored cosine lookup needs no
+special case. Entry i of the CORDIC table is atan(2^-i) in turns, scaled by
+2^ATAN_W and rounded half up.
 """
 
 import math
@@ -15,20 +18,23 @@ import sys
 from pathlib import Path
 
 ADDR = 8
-WIDTH = 12
+SOURCE_W = 12
+WIDTH = 7
 ATAN_W = 24
 ATAN_N = 15
 
 
 def table():
     size = 1 << ADDR
-    scale = 1 << (WIDTH - 1)
+    scale = 1 << (SOURCE_W - 1)
+    drop = SOURCE_W - WIDTH
     values = []
     for i in range(size + 1):
         exact = math.sin(math.pi / 2 * i / size) * scale
         if abs(exact - math.floor(exact) - 0.5) < 1e-9:
             raise SystemExit(f"entry {i} sits on a rounding tie")
-        values.append(math.floor(exact + 0.5))
+        source = math.floor(exact + 0.5)
+        values.append((source + (1 << (drop - 1))) >> drop)
     return values
 
 

@@ -32,7 +32,9 @@ CONSTANT = FULL * 700 // 2048
 LATENCY = 7
 MASK = (1 << 32) - 1
 
-TABLE = [math.floor(2048 * math.sin(math.pi * i / 512) + 0.5) for i in range(257)]
+# Quarter-wave sine rounded to 12 bits, then to the 8-bit phasor of unit 2^6
+SHIFT = 6
+TABLE = [(math.floor(2048 * math.sin(math.pi * i / 512) + 0.5) + 16) >> 5 for i in range(257)]
 
 
 def phasor(phi):
@@ -42,14 +44,29 @@ def phasor(phi):
     return [(hi, lo), (-lo, hi), (-hi, -lo), (lo, -hi)][q]
 
 
+def step_tolerance():
+    """Bound on the error of a phase step between two outputs of the constant.
+
+    Each output angle is off by at most the phase rounding to the 1024-point
+    grid, the angle error of its table phasor and the output rounding of a
+    part, and a step takes the difference of two angles.
+    """
+    lo = np.array(TABLE, dtype=float)
+    hi = lo[::-1]
+    angle = np.max(np.abs(np.arctan2(lo, hi) - np.pi / 2 * np.arange(257) / 256))
+    radius = CONSTANT * np.min(np.hypot(lo, hi)) / (1 << SHIFT)
+    rounding = math.asin(math.sqrt(0.5) / (radius - math.sqrt(0.5)))
+    return 2 * (math.pi / 1024 + angle + rounding)
+
+
 def derotate(x, phases):
     """x [pol][S] complex integers, phases [S] -> outputs and clip count."""
     c = np.array([phasor(p)[0] for p in phases], dtype=np.int64)
     s = np.array([phasor(p)[1] for p in phases], dtype=np.int64)
     xr = x.real.astype(np.int64)
     xi = x.imag.astype(np.int64)
-    yr, clip_r = stim.saturate(stim.round_shift(xr * c + xi * s, 11), W_SYM)
-    yi, clip_i = stim.saturate(stim.round_shift(xi * c - xr * s, 11), W_SYM)
+    yr, clip_r = stim.saturate(stim.round_shift(xr * c + xi * s, SHIFT), W_SYM)
+    yi, clip_i = stim.saturate(stim.round_shift(xi * c - xr * s, SHIFT), W_SYM)
     return yr, yi, clip_r + clip_i
 
 
@@ -168,7 +185,7 @@ def checks(cycles, freqs, results):
         steps.extend(np.diff(angle))
         previous = angle[-1]
     expected = -2 * np.pi * 2e9 / 60e9
-    if len(steps) < 100 or np.max(np.abs(np.array(steps) - expected)) > 0.01:
+    if len(steps) < 100 or np.max(np.abs(np.array(steps) - expected)) > step_tolerance():
         raise SystemExit("constant input does not rotate at the programmed frequency")
     # Zero frequency after the reset is the identity
     identity = [r for r in results if cycles[r[3]]["select"] == 3 and (cycles[r[3]]["flags"] & 1) == 0]
