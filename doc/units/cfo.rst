@@ -649,14 +649,19 @@ reported, because without the phase-search term a kept residual of up to
 5.1 Sine table
 --------------
 
-The table has 2^8 + 1 = 257 entries of 12 bits:
+The table has 2^8 + 1 = 257 entries of 7 bits. Each is the 12-bit sine
+rounded half up to the unit 64:
 
 .. code-block:: text
 
-   T(i) = floor(2^11 sin(pi i / 512) + 0.5),   i = 0 .. 256
+   U(i) = floor(2^11 sin(pi i / 512) + 0.5)
+   T(i) = floor((U(i) + 16) / 32),             i = 0 .. 256
 
-so T(0) = 0 and T(256) = 2048, which is 1.0. The table is a constant package
-written by its generator script, which is kept beside the RTL.
+so T(0) = 0 and T(256) = 64, which is 1.0. The 8-bit phasor was chosen with
+this double rounding (Architecture, section 11). It differs from a single
+rounding of 64 sin(pi i / 512) in six entries (i = 14, 32, 64, 102, 166 and
+171), each one step higher. The table is a constant package written by its
+generator script, which is kept beside the RTL.
 
 5.2 Phasor
 ----------
@@ -668,7 +673,7 @@ The phase of a symbol is rounded to 10 bits,
    m = floor((phi + 2^21) / 2^22) mod 1024
 
 and split into the quadrant q = floor(m / 256) and the address a = m mod 256.
-The phasor C + jS, an approximation of 2048 exp(j 2 pi m / 1024), is given
+The phasor C + jS, an approximation of 64 exp(j 2 pi m / 1024), is given
 in the following table.
 
 ========  ============  ============
@@ -688,16 +693,18 @@ x exp(-j 2 pi phi), computed as
 
 .. code-block:: text
 
-   yr = saturate(round_shift(xr C + xi S, 11), 10)
-   yi = saturate(round_shift(xi C - xr S, 11), 10)
+   yr = saturate(round_shift(xr C + xi S, 6), 10)
+   yi = saturate(round_shift(xi C - xr S, 6), 10)
 
 with exact integer products and sums. round_shift(x, n) adds 2^(n-1) and
 shifts right arithmetically by n bits, and saturate(x, n) clips to the range
 of n-bit two's complement. Each clipped real part of the output counts once
-in ``o_sat`` (0 to 4S per word). Because \|C + jS\| can exceed 2048 slightly
-and a full-scale corner grows by up to sqrt(2) when it is rotated, saturation
-is possible only near full scale. The estimator's saturations are not
-counted in ``o_sat``.
+in ``o_sat`` (0 to 4S per word). The magnitude \|C + jS\| lies between 63.41
+and 64.66, so the rotation can scale a symbol by up to 1.03 %, and a part of
+a full-scale corner grows by up to sqrt(2) when it is rotated. Saturation is
+therefore possible only near full scale. No part of the phasor exceeds 64,
+so each product fits in 17 bits. The estimator's saturations are not counted
+in ``o_sat``.
 
 6 Settings
 ==========
@@ -734,7 +741,7 @@ Clock  Stage
 1      input register, start phase and frequency of the word
 2      symbol phase theta + k w
 3      rounding to the table index, table lookup and quadrant signs
-4      real products, 10-bit by 13-bit
+4      real products, 10-bit by 8-bit
 5      sums, shift, saturation
 6      result hold
 7      clip count and output register
