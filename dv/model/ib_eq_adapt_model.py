@@ -22,11 +22,13 @@ import numpy as np
 
 NPOL = 2
 WE = 10
+W_INTERP = 8
 W_SYM = 10
 W_TAP = 16
 W_TAP_OP = 10
 LOG2_SYM_UNIT = W_SYM - 4
-LOG2_IN_UNIT = WE - 4
+LOG2_IN_UNIT = W_INTERP - 4
+IN_ALIGN = WE - W_INTERP
 TAP_ONE = 1 << (W_TAP - 2)
 
 # Output shift of the filter, and the shifts that bring a squared magnitude
@@ -281,7 +283,8 @@ class EqAdapt:
         yi = saturate(yi_raw, W_SYM)
         clips = int(np.count_nonzero(yr != yr_raw) + np.count_nonzero(yi != yi_raw))
         lanes = (k % 7) + 7 * np.arange(self.g)
-        uq = ur[:, lanes, :] + 1j * ui[:, lanes, :]                      # (in, G, T)
+        # The gradient lanes take the samples back to the CDC output scale
+        uq = (ur[:, lanes, :] << IN_ALIGN) + 1j * (ui[:, lanes, :] << IN_ALIGN)  # (in, G, T)
 
         # Only the last word and its history are read again
         keep = 4 * s + 2 * t_n

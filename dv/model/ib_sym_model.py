@@ -35,6 +35,7 @@ import ib_model
 
 NPOL = 2
 WE = 10
+W_INTERP = 8
 W_SYM = 10
 W_LLR = 6
 W_TAP = 16
@@ -43,7 +44,7 @@ W_TAP_OP = 10
 # The grid unit keeps 8.5 dB of headroom above the outer level at any W_SYM
 LOG2_SYM_UNIT = W_SYM - 4
 SYM_UNIT = 1 << LOG2_SYM_UNIT
-LOG2_IN_UNIT = WE - 4
+LOG2_IN_UNIT = W_INTERP - 4
 TAP_ONE = 1 << (W_TAP - 2)
 
 # -----------------------------------------------------------------------------
@@ -73,26 +74,31 @@ def round_half_up(v):
 TR_TAPS = 16
 TR_MU_BITS = 8
 TR_DELAY = 9
+TR_COEF_FRAC = 8
+TR_FRAC_V = 3
 TR_COEF = np.array([
-    [-57, 91, -137, 202, -300, 464, -830, 2593],
-    [6, -12, 23, -42, 81, -179, 542, -5171],
-    [238, -381, 576, -849, 1254, -1936, 3410, -2224],
-    [-24, 49, -93, 172, -333, 732, -2200, 4345],
+    [-4, 6, -9, 13, -19, 29, -52, 162],
+    [0, -1, 1, -3, 5, -11, 34, -323],
+    [15, -24, 36, -53, 78, -121, 213, -139],
+    [-1, 3, -6, 11, -21, 46, -137, 272],
 ], dtype=np.int64)
 TR_DEFAULT_PERIOD = 0x12492492
 
 
 def farrow(x, mu):
-    """Interpolants of windows x (..., 16) at codes mu (...), WE-bit, with clip mask."""
+    """Interpolants of windows x (..., 16) at codes mu (...), W_INTERP-bit, with clip mask.
+
+    The interpolant keeps the range of the WE-bit input and drops its low bits.
+    """
     x = np.asarray(x, dtype=np.int64)
     even = x[..., :8] + x[..., 15:7:-1]
     odd = x[..., :8] - x[..., 15:7:-1]
-    v = [rs((even if p % 2 == 0 else odd) @ TR_COEF[p], 9) for p in range(4)]
+    v = [rs((even if p % 2 == 0 else odd) @ TR_COEF[p], TR_COEF_FRAC - TR_FRAC_V) for p in range(4)]
     m = np.asarray(mu, dtype=np.int64) - 128
     a = v[3]
     for p in (2, 1, 0):
         a = rs(a * m, 8) + v[p]
-    return sat(rs(a, 3), WE)
+    return sat(rs(a, TR_FRAC_V + WE - W_INTERP), W_INTERP)
 
 
 @dataclass
@@ -224,7 +230,7 @@ def tap_operand(taps, tap_bits=W_TAP_OP):
     return operand
 
 
-def eq_shift(tap_bits=W_TAP_OP, in_bits=WE):
+def eq_shift(tap_bits=W_TAP_OP, in_bits=W_INTERP):
     """Output shift of the butterfly sum: operand fraction less the gain to the grid."""
     return (tap_bits - 2) - (LOG2_SYM_UNIT - (in_bits - 4))
 

@@ -69,7 +69,7 @@ def built_widths():
     """Widths the models carry, which are those of the packages."""
     build = model.Build()
     return dict(w_adc=model.W_ADC, wd=build.wd, wt=build.wt, wf=build.wf, we=model.WE,
-                coef=signed_width(sm.TR_COEF), interp=sm.WE, w_tap=sm.W_TAP_OP, store=sm.W_TAP,
+                coef=signed_width(sm.TR_COEF), interp=sm.W_INTERP, w_tap=sm.W_TAP_OP, store=sm.W_TAP,
                 w_sym=sm.W_SYM, cfo=signed_width(sm.CFO_TABLE), phasor=sm.CPR_PHASOR_BITS,
                 dist=sm.CPR_DIST_BITS, derot=sm.CPR_DEROT_BITS, w_llr=sm.W_LLR, scale=sm.SCALE_OP_FRAC)
 
@@ -142,20 +142,21 @@ def farrow(x, mu, coef, in_exp, out_width):
     """Interpolants as the model forms them, with another coefficient table,
     an input 2^in_exp times the package scale and an output of out_width bits.
 
-    A narrower output keeps the range and drops low bits, a wider one adds
-    fraction bits, so the output is 2^(out_width - WE) times the package
-    scale when wider and on the package scale otherwise.
+    The output keeps the range of the CDC output and drops low bits, so
+    the output is 2^(out_width - W_INTERP) times the package scale when wider
+    and on the package scale otherwise.
     """
     x = np.asarray(x, dtype=np.int64)
     even = x[..., :8] + x[..., 15:7:-1]
     odd = x[..., :8] - x[..., 15:7:-1]
-    v = [sm.rs((even if p % 2 == 0 else odd) @ coef[p], 9) for p in range(4)]
+    v = [sm.rs((even if p % 2 == 0 else odd) @ coef[p], sm.TR_COEF_FRAC - sm.TR_FRAC_V)
+         for p in range(4)]
     m = np.asarray(mu, dtype=np.int64) - 128
     a = v[3]
     for p in (2, 1, 0):
         a = sm.rs(a * m, 8) + v[p]
     out_exp = out_width - BUILT["interp"]
-    y, hit = sm.sat(sm.rs(a, 3 + in_exp - out_exp), out_width)
+    y, hit = sm.sat(sm.rs(a, sm.TR_FRAC_V + in_exp + BUILT["we"] - out_width), out_width)
     return (y << -out_exp if out_exp < 0 else y), hit
 
 

@@ -28,7 +28,7 @@ satword_t out_sat;
 localparam int LATENCY = 7;
 localparam int W_TABLE = $bits(eq_taps_t);
 
-ce_t      [NPOL-1:0][S-1:0][1:0] data = '0;
+cinterp_t [NPOL-1:0][S-1:0][1:0] data = '0;
 eq_cfg_t                         cfg = '0;
 eq_taps_t                        taps = '0;
 acq_ctl_t                        acq = '0;

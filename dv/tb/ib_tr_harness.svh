@@ -27,7 +27,7 @@ tr_cfg_t                         cfg = '0;
 logic                            epoch = 1'b0;
 acq_ctl_t                        acq = '0;
 logic                            out_valid;
-ce_t      [NPOL-1:0][S-1:0][1:0] out_data;
+cinterp_t [NPOL-1:0][S-1:0][1:0] out_data;
 side_t                           out_side;
 satword_t                        out_sat;
 tr_sts_t                         sts;

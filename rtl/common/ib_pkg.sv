@@ -58,7 +58,8 @@ package ib_pkg;
   // Widths
   // ---------------------------------------------------------------------------
   localparam int W_ADC = 6;
-  localparam int WE = 10;  // CDC output and equalizer input, per real part
+  localparam int WE = 10;  // CDC output, per real part
+  localparam int W_INTERP = 8;  // interpolant and equalizer input, per real part
   localparam int W_TAP = 16;  // equalizer tap, per real part
   localparam int W_TAP_OP = 10;  // equalizer filter operand, per real part
   localparam int W_SYM = 10;  // symbol after equalizer, CFO and CPR, per real part
@@ -140,6 +141,12 @@ package ib_pkg;
     logic signed [WE-1:0] re;
   } ce_t;
 
+  // Interpolant, on the range of ce_t with the low WE - W_INTERP bits dropped
+  typedef struct packed {
+    logic signed [W_INTERP-1:0] im;
+    logic signed [W_INTERP-1:0] re;
+  } cinterp_t;
+
   typedef struct packed {
     logic signed [W_SYM-1:0] im;
     logic signed [W_SYM-1:0] re;
@@ -203,6 +210,7 @@ package ib_pkg;
     if (WF < WF_MIN || WF > WF_MAX) ok = 1'b0;
     if (EQ_TAPS < EQ_TAPS_MIN || EQ_TAPS > EQ_TAPS_MAX || EQ_TAPS % 2 == 0) ok = 1'b0;
     if (W_SYM != LOG2_SYM_UNIT + 4 || SYM_POWER_SHIFT < 1) ok = 1'b0;
+    if (W_INTERP > WE) ok = 1'b0;
     return ok;
   endfunction
 

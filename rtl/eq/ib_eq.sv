@@ -9,9 +9,9 @@ module ib_eq
   input logic i_clk,
   input logic i_rst_n,
 
-  input logic                         i_valid,
-  input ce_t   [NPOL-1:0][S-1:0][1:0] i_data,
-  input side_t                        i_side,
+  input logic                            i_valid,
+  input cinterp_t [NPOL-1:0][S-1:0][1:0] i_data,
+  input side_t                           i_side,
 
   // Pending settings, tap window and acquisition control
   input eq_cfg_t  i_cfg,
@@ -89,10 +89,10 @@ module ib_eq
   // Window sample 0 is the oldest. The current word fills TAIL onwards and the
   // history keeps the last TAIL samples of earlier valid words. The window of
   // the next clock also feeds the sample copies in the lanes.
-  ce_t current_r [NPOL][  WORD];
-  ce_t history_r [NPOL][  TAIL];
-  ce_t window    [NPOL][WINDOW];
-  ce_t window_nxt[NPOL][WINDOW];
+  cinterp_t current_r [NPOL][  WORD];
+  cinterp_t history_r [NPOL][  TAIL];
+  cinterp_t window    [NPOL][WINDOW];
+  cinterp_t window_nxt[NPOL][WINDOW];
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -150,8 +150,8 @@ module ib_eq
   tap_operand_t                           lane_operands[2*NPOL][EQ_TAPS];
 
   for (genvar s = 0; s < S; s++) begin : g_lane
-    ce_t              samples_nxt[NPOL][EQ_TAPS];
-    csym_t [NPOL-1:0] lane_data;
+    cinterp_t            samples_nxt[NPOL][EQ_TAPS];
+    csym_t    [NPOL-1:0] lane_data;
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
       for (genvar t = 0; t < EQ_TAPS; t++) begin : g_tap
@@ -199,8 +199,8 @@ module ib_eq
   ce_t                            on_time    [NGRAD] [NPOL];
 
   for (genvar g = 0; g < NGRAD; g++) begin : g_grad
-    ce_t   grad_window_nxt[NPOL][GRAD_SPAN];
-    csym_t grad_symbols   [   7][     NPOL];
+    cinterp_t grad_window_nxt[NPOL][GRAD_SPAN];
+    csym_t    grad_symbols   [   7][     NPOL];
 
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
       for (genvar j = 0; j < GRAD_SPAN; j++) begin : g_sample
@@ -317,8 +317,8 @@ module ib_eq
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [LATENCY:0]             run_r;
-  ce_t  [ NPOL-1:0][WINDOW-1:0] window_flat;
+  logic     [LATENCY:0]             run_r;
+  cinterp_t [ NPOL-1:0][WINDOW-1:0] window_flat;
 
   always_ff @(posedge i_clk) begin
     run_r <= {run_r[LATENCY-1:0], i_rst_n};

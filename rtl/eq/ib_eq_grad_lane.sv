@@ -19,8 +19,8 @@ module ib_eq_grad_lane
   input logic       i_load_term,
 
   // Samples of the seven candidate lanes and the start lane of the word
-  input logic [2:0] i_start,
-  input ce_t        i_window_nxt[NPOL][TAPS+12],
+  input logic     [2:0] i_start,
+  input cinterp_t       i_window_nxt[NPOL][TAPS+12],
 
   // Symbols of the seven candidate lanes, as they leave the filter lanes and
   // before the result register of the parent
@@ -52,6 +52,7 @@ module ib_eq_grad_lane
   localparam int W_TERM = W_ERR + W_Q;
   localparam int NCAND = 4;  // CMA and three RDE radii
   localparam int W_USQ = 2 * WE;  // squared magnitude of a sample
+  localparam int ALIGN = WE - W_INTERP;
 
   localparam logic signed [W_ERR-1:0] ERR_MAX = {1'b0, {(W_ERR - 1) {1'b1}}};
   localparam logic signed [W_ERR-1:0] ERR_MIN = {1'b1, {(W_ERR - 1) {1'b0}}};
@@ -71,7 +72,7 @@ module ib_eq_grad_lane
   // Loaded on the same clock as the window of the parent, so the border from
   // the window lies in front of a register and the select below starts from
   // a register of the lane.
-  ce_t window_r[NPOL][TAPS+12];
+  cinterp_t window_r[NPOL][TAPS+12];
 
   always_ff @(posedge i_clk) begin
     window_r <= i_window_nxt;
@@ -81,9 +82,9 @@ module ib_eq_grad_lane
   // Sample selection and hold
   // ---------------------------------------------------------------------------
   // Candidate a reads window index 2a + CENTRE - t for tap t.
-  ce_t        select_nxt[NPOL] [TAPS];
-  ce_t        sample_r  [   5] [NPOL] [TAPS];
-  logic [2:0] start_r   [   4];
+  cinterp_t       select_nxt[NPOL] [TAPS];
+  cinterp_t       sample_r  [   5] [NPOL] [TAPS];
+  logic     [2:0] start_r   [   4];
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
@@ -142,6 +143,23 @@ module ib_eq_grad_lane
   end
 
   // ---------------------------------------------------------------------------
+  // Samples on the CDC output scale
+  // ---------------------------------------------------------------------------
+  // The error terms, input power and start estimate keep the scale of the CDC
+  // output, so the interpolant is shifted back up by the bits it dropped. The
+  // zero bits fall out of the products in synthesis.
+  ce_t aligned[NPOL][TAPS];
+
+  always_comb begin
+    for (int i = 0; i < NPOL; i++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        aligned[i][t].re = WE'(sample_r[4][i][t].re) <<< ALIGN;
+        aligned[i][t].im = WE'(sample_r[4][i][t].im) <<< ALIGN;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Squares and y conj(u) products
   // ---------------------------------------------------------------------------
   logic signed [W_P-1:0] square_nxt[NPOL][   2];
@@ -155,10 +173,10 @@ module ib_eq_grad_lane
       square_nxt[o][1] = W_P'(symbol_r[o].im) * W_P'(symbol_r[o].im);
       for (int i = 0; i < NPOL; i++) begin
         for (int t = 0; t < TAPS; t++) begin
-          yu_nxt[o][i][t][PART_RR] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[4][i][t].re);
-          yu_nxt[o][i][t][PART_II] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[4][i][t].im);
-          yu_nxt[o][i][t][PART_IR] = W_YU'(symbol_r[o].im) * W_YU'(sample_r[4][i][t].re);
-          yu_nxt[o][i][t][PART_RI] = W_YU'(symbol_r[o].re) * W_YU'(sample_r[4][i][t].im);
+          yu_nxt[o][i][t][PART_RR] = W_YU'(symbol_r[o].re) * W_YU'(aligned[i][t].re);
+          yu_nxt[o][i][t][PART_II] = W_YU'(symbol_r[o].im) * W_YU'(aligned[i][t].im);
+          yu_nxt[o][i][t][PART_IR] = W_YU'(symbol_r[o].im) * W_YU'(aligned[i][t].re);
+          yu_nxt[o][i][t][PART_RI] = W_YU'(symbol_r[o].re) * W_YU'(aligned[i][t].im);
         end
       end
     end
@@ -178,8 +196,8 @@ module ib_eq_grad_lane
 
   always_comb begin
     for (int i = 0; i < NPOL; i++) begin
-      in_square_nxt[i] = W_USQ'(sample_r[4][i][CENTRE].re) * W_USQ'(sample_r[4][i][CENTRE].re)
-                       + W_USQ'(sample_r[4][i][CENTRE].im) * W_USQ'(sample_r[4][i][CENTRE].im);
+      in_square_nxt[i] = W_USQ'(aligned[i][CENTRE].re) * W_USQ'(aligned[i][CENTRE].re)
+                       + W_USQ'(aligned[i][CENTRE].im) * W_USQ'(aligned[i][CENTRE].im);
     end
   end
 
@@ -196,7 +214,7 @@ module ib_eq_grad_lane
 
   always_comb begin
     for (int i = 0; i < NPOL; i++) begin
-      o_on_time[i] = sample_r[4][i][CENTRE];
+      o_on_time[i] = aligned[i][CENTRE];
     end
   end
 

@@ -15,7 +15,7 @@ module ib_eq_lane
 
   // Sample under tap t of each input polarization on the next clock, and
   // the filter operands
-  input ce_t          i_samples_nxt[  NPOL][EQ_TAPS],
+  input cinterp_t     i_samples_nxt[  NPOL][EQ_TAPS],
   input tap_operand_t i_operands   [2*NPOL][EQ_TAPS],
 
   output csym_t [NPOL-1:0]      o_data,
@@ -28,7 +28,7 @@ module ib_eq_lane
   // Sizes come from the package only, so that the lane can be built once as
   // a hierarchical block for every instance.
   localparam int TAPS = EQ_TAPS;
-  localparam int SHIFT = W_TAP_OP - 2 - (W_SYM - WE);
+  localparam int SHIFT = W_TAP_OP - 2 - (W_SYM - W_INTERP);
   localparam int NFILTER = 2 * NPOL;
   localparam int NOUT = 2 * NPOL;  // x re, x im, y re, y im
   localparam int NPART = 4;  // real products per complex tap
@@ -36,7 +36,7 @@ module ib_eq_lane
   localparam int GROUP = 8;
   localparam int NGROUP = (NLEAF + GROUP - 1) / GROUP;
   localparam int NBLOCK = (NGROUP + GROUP - 1) / GROUP;
-  localparam int W_PROD = WE + W_TAP_OP;
+  localparam int W_PROD = W_INTERP + W_TAP_OP;
   localparam int W_ACC = W_PROD + $clog2(NLEAF);
   localparam int W_SHIFT = W_ACC - SHIFT;
 
@@ -60,7 +60,7 @@ module ib_eq_lane
   // same clock as the window of the parent. A window register then drives
   // one register input in each lane instead of the multipliers of up to
   // eight lanes, and the whole period is left to the products.
-  ce_t samples_r[NPOL][EQ_TAPS];
+  cinterp_t samples_r[NPOL][EQ_TAPS];
 
   always_ff @(posedge i_clk) begin
     samples_r <= i_samples_nxt;

@@ -87,7 +87,7 @@ module ib_rxeq_top
   coef_wr_t               [G_COEF-1:0]                   gen_wr;
 
   logic                                                  tr_valid;
-  ce_t                    [  NPOL-1:0][S-1:0][      1:0] tr_data;
+  cinterp_t               [  NPOL-1:0][S-1:0][      1:0] tr_data;
   side_t                                                 tr_side;
 
   logic                                                  eq_valid;

@@ -26,7 +26,7 @@ module ib_tr
   input acq_ctl_t i_acq,
 
   output logic                            o_valid,
-  output ce_t      [NPOL-1:0][S-1:0][1:0] o_data,
+  output cinterp_t [NPOL-1:0][S-1:0][1:0] o_data,
   output side_t                           o_side,
   output satword_t                        o_sat,
   output tr_sts_t                         o_sts
@@ -179,9 +179,9 @@ module ib_tr
   tr_sym_t [LANES-1:0] lane_sym;
 
   for (genvar i = 0; i < LANES; i++) begin : g_lane
-    ce_t  [  NPOL-1:0][WINDOW-1:0] window;
-    ce_t  [  NPOL-1:0][       1:0] data;
-    logic [W_CLIP-1:0]             clip;
+    ce_t      [  NPOL-1:0][WINDOW-1:0] window;
+    cinterp_t [  NPOL-1:0][       1:0] data;
+    logic     [W_CLIP-1:0]             clip;
 
     // Window elements beyond the history are never selected by a symbol
     for (genvar p = 0; p < NPOL; p++) begin : g_pol
@@ -239,7 +239,7 @@ module ib_tr
   logic        [         1:0]                       out_valid_r;
   logic        [         1:0]                       out_load;
   side_t       [         1:0]                       out_side_r;
-  ce_t         [         1:0][NPOL-1:0][S-1:0][1:0] out_data_r;
+  cinterp_t    [         1:0][NPOL-1:0][S-1:0][1:0] out_data_r;
   logic signed [       S-1:0][W_CLIP:0]             clip_term;
   logic signed [W_SATSUM-1:0]                       clip_total;
 

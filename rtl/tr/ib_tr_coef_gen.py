@@ -9,10 +9,14 @@ polynomial in m = mu - 1/2. Its coefficients are symmetric, c[p][15 - j] =
 (-1)^p c[p][j], so only j = 0 to 7 are fitted. The fit is a least-squares
 match of the interpolator response to exp(j 2 pi f mu), weighted by the
 raised-cosine spectrum (roll-off 0.1) of the signal at 8/7 samples per
-symbol, over 1000 frequencies in [0, 0.5) and 128 values of m. Each
-coefficient is rounded to COEF_FRAC fractional bits. The script refuses a
-value within 1e-6 of a rounding tie, so the table does not depend on the
-numerical library.
+symbol, over 1000 frequencies in [0, 0.5) and 128 values of m.
+
+Each coefficient is rounded to FIT_FRAC = 12 fractional bits and then, half
+up, to COEF_FRAC = 8, which gives 10-bit signed values. The word-length study
+narrows the 12-bit table in the same two steps, and the table must be the one
+it measured. Row 3, column 0 (-1.53 LSB) is therefore -1 and not -2. The
+script refuses a value within 1e-6 of a tie at 12 bits, so the table does not
+depend on the numerical library.
 """
 
 import sys
@@ -26,7 +30,9 @@ import numpy as np
 TAPS = 16
 HALF = TAPS // 2
 ORDER = 3
-COEF_FRAC = 12
+FIT_FRAC = 12
+COEF_FRAC = 8
+COEF_BITS = 10
 ROLLOFF = 0.1
 SPS = 8.0 / 7.0
 FIT_FREQS = 1000
@@ -67,12 +73,18 @@ def fit():
 
 
 def quantized():
-    """Integer coefficients A[p][j] = floor(c 2^COEF_FRAC + 0.5)."""
-    scaled = fit() * (1 << COEF_FRAC)
+    """Integer coefficients A[p][j] at COEF_FRAC fractional bits."""
+    scaled = fit() * (1 << FIT_FRAC)
     frac = scaled - np.floor(scaled)
     if np.any(np.abs(frac - 0.5) < 1e-6):
         raise SystemExit("coefficient within 1e-6 of a rounding tie")
-    return np.floor(scaled + 0.5).astype(np.int64)
+    fitted = np.floor(scaled + 0.5).astype(np.int64)
+    drop = FIT_FRAC - COEF_FRAC
+    table = (fitted + (1 << (drop - 1))) >> drop
+    limit = 1 << (COEF_BITS - 1)
+    if np.any(table >= limit) or np.any(table < -limit):
+        raise SystemExit("coefficient outside %d bits" % COEF_BITS)
+    return table
 
 
 # -----------------------------------------------------------------------------

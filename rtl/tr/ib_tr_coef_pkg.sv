@@ -6,14 +6,14 @@ package ib_tr_coef_pkg;
 
   localparam int COEF_TAPS  = 16;
   localparam int COEF_ORDER = 3;
-  localparam int COEF_FRAC  = 12;
+  localparam int COEF_FRAC  = 8;
 
   // Row p is the polynomial power, column j pairs taps j and 15 - j
   localparam int COEF[4][8] = '{
-    '{   -57,     91,   -137,    202,   -300,    464,   -830,   2593},
-    '{     6,    -12,     23,    -42,     81,   -179,    542,  -5171},
-    '{   238,   -381,    576,   -849,   1254,  -1936,   3410,  -2224},
-    '{   -24,     49,    -93,    172,   -333,    732,  -2200,   4345}
+    '{    -4,      6,     -9,     13,    -19,     29,    -52,    162},
+    '{     0,     -1,      1,     -3,      5,    -11,     34,   -323},
+    '{    15,    -24,     36,    -53,     78,   -121,    213,   -139},
+    '{    -1,      3,     -6,     11,    -21,     46,   -137,    272}
   };
 
 endpackage

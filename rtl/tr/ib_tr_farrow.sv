@@ -11,7 +11,7 @@ module ib_tr_farrow
   input  logic        [LANE_STAGES-1:0]         i_load,
   input  logic signed [       TAPS-1:0][WE-1:0] i_taps,
   input  logic        [    MU_BITS-1:0]         i_mu,
-  output logic signed [         WE-1:0]         o_value,
+  output logic signed [   W_INTERP-1:0]         o_value,
   output logic                                  o_clip
 );
 
@@ -145,25 +145,25 @@ module ib_tr_farrow
   // ---------------------------------------------------------------------------
   // Stage 8: rounding and saturation
   // ---------------------------------------------------------------------------
-  localparam int W_OUT_FULL = W_V - FRAC_V + 1;
+  localparam int W_OUT_FULL = W_V - OUT_SHIFT + 1;
 
   logic signed [W_OUT_FULL-1:0] rounded;
   logic                         high;
   logic                         low;
 
-  assign rounded = W_OUT_FULL'((acc0_r + value_t'(1 << (FRAC_V - 1))) >>> FRAC_V);
-  assign high    = rounded > W_OUT_FULL'((1 << (WE - 1)) - 1);
-  assign low     = rounded < -W_OUT_FULL'(1 << (WE - 1));
+  assign rounded = W_OUT_FULL'((acc0_r + value_t'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+  assign high    = rounded > W_OUT_FULL'((1 << (W_INTERP - 1)) - 1);
+  assign low     = rounded < -W_OUT_FULL'(1 << (W_INTERP - 1));
 
   always_ff @(posedge i_clk) begin
     if (i_load[6]) begin
       o_clip <= high || low;
       if (high) begin
-        o_value <= {1'b0, {(WE - 1) {1'b1}}};
+        o_value <= {1'b0, {(W_INTERP - 1) {1'b1}}};
       end else if (low) begin
-        o_value <= {1'b1, {(WE - 1) {1'b0}}};
+        o_value <= {1'b1, {(W_INTERP - 1) {1'b0}}};
       end else begin
-        o_value <= WE'(rounded);
+        o_value <= W_INTERP'(rounded);
       end
     end
   end

@@ -17,8 +17,8 @@ module ib_tr_lane
   input logic [MU_BITS-1:0]             i_mu_half,
 
   // Stage 8 symbol
-  output ce_t  [  NPOL-1:0][1:0] o_data,
-  output logic [W_CLIP-1:0]      o_clip
+  output cinterp_t [  NPOL-1:0][1:0] o_data,
+  output logic     [W_CLIP-1:0]      o_clip
 );
 
   // Keep one copy of the lane code in simulation models

@@ -17,7 +17,8 @@ package ib_tr_pkg;
   localparam int DELAY = HALF + 1;
   localparam int FRAC_V = 3;  // fractional bits of v(p) and a(p)
   localparam int W_PRE = WE + 1;  // pre-added pair
-  localparam int W_COEF = 15;
+  localparam int W_COEF = 10;
+  localparam int OUT_SHIFT = FRAC_V + WE - W_INTERP;  // a(0) to the interpolant LSB
   localparam int W_HALFSUM = W_PRE + W_COEF + 2;
   localparam int W_V = 17;
 
@@ -112,9 +113,9 @@ package ib_tr_pkg;
   localparam int W_FILL = $clog2(QUEUE + 1);
 
   typedef struct packed {
-    side_t               side;
-    logic [W_CLIP-1:0]   clip;
-    ce_t [NPOL-1:0][1:0] data;
+    side_t                    side;
+    logic [W_CLIP-1:0]        clip;
+    cinterp_t [NPOL-1:0][1:0] data;
   } tr_sym_t;
 
   // ---------------------------------------------------------------------------

@@ -30,7 +30,7 @@ N = 64
 P = N // 2
 S = 7 * P // 8
 NPOL = 2
-WE = 10
+W_INTERP = em.W_INTERP
 TAPS_MAX = 21
 IN_UNIT = 1 << em.LOG2_IN_UNIT
 SYM_UNIT = 1 << em.LOG2_SYM_UNIT
@@ -63,7 +63,7 @@ def data_word(data):
             for h in range(2):
                 v = data[p, s, h]
                 fields += [int(np.real(v)), int(np.imag(v))]
-    return pack(fields, WE)
+    return pack(fields, W_INTERP)
 
 
 def taps_word(taps):
@@ -109,7 +109,7 @@ def eq_input(words, seed, theta=0.0, phi=0.0, dgd=0.0, snr=SNR_DB, noise_only=Fa
         pos = np.stack([inst, inst + lm.SPS / 2], axis=-1).reshape(-1)
         u = lm.sinc_interpolate(x, pos)
     u = u * IN_UNIT
-    lim = 1 << (WE - 1)
+    lim = 1 << (W_INTERP - 1)
     u = np.clip(np.round(u.real), -lim, lim - 1) + 1j * np.clip(np.round(u.imag), -lim, lim - 1)
     return u.reshape(NPOL, words, S, 2).transpose(1, 0, 2, 3)
 
@@ -411,7 +411,7 @@ SCENARIOS = dict(exact=scenario_exact, rotation=scenario_rotation, singular=scen
 def write(sc, snaps, out):
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(7)
-    data_bits = NPOL * S * 2 * 2 * WE
+    data_bits = NPOL * S * 2 * 2 * W_INTERP
     taps_bits = 4 * TAPS_MAX * 2 * em.W_TAP
     out_bits = NPOL * S * 2 * em.W_SYM
     with open(out / "sizes.txt", "w") as f:
@@ -435,7 +435,7 @@ def write(sc, snaps, out):
             if c["data"] is not None:
                 f.write(hexline(data_word(c["data"]), data_bits) + "\n")
             else:
-                half = 1 << (WE - 1)
+                half = 1 << (W_INTERP - 1)
                 junk = rng.integers(-half, half, size=(NPOL, S, 2)) + 1j * rng.integers(-half, half, size=(NPOL, S, 2))
                 f.write(hexline(data_word(junk), data_bits) + "\n")
     with open(out / "exp_taps.hex", "w") as f:

@@ -23,7 +23,7 @@ import stim  # noqa: E402
 N = 64
 S = 7 * (N // 2) // 8
 NPOL = 2
-WE = 10
+W_INTERP = 8
 W_TAP = 16
 W_TAP_OP = 10
 W_SYM = 10
@@ -31,8 +31,8 @@ TAPS_MAX = 21
 LATENCY = 7
 ONE = 1 << (W_TAP - 2)
 SYM_UNIT = 1 << (W_SYM - 4)
-IN_UNIT = 1 << (WE - 4)
-SHIFT = (W_TAP_OP - 2) - (W_SYM - WE)
+IN_UNIT = 1 << (W_INTERP - 4)
+SHIFT = (W_TAP_OP - 2) - (W_SYM - W_INTERP)
 
 
 # -----------------------------------------------------------------------------
@@ -77,7 +77,7 @@ def taps_word(w):
 # Input words, [pol][2S] complex integers
 # -----------------------------------------------------------------------------
 def random_word(rng, full=False):
-    lo, hi = -(1 << (WE - 1)), (1 << (WE - 1)) - 1
+    lo, hi = -(1 << (W_INTERP - 1)), (1 << (W_INTERP - 1)) - 1
     if full:
         return rng.choice([lo, hi], (NPOL, 2 * S)) + 1j * rng.choice([lo, hi], (NPOL, 2 * S))
     return rng.integers(lo, hi + 1, (NPOL, 2 * S)) + 1j * rng.integers(lo, hi + 1, (NPOL, 2 * S))
@@ -100,7 +100,7 @@ def word_value(word):
     for p in range(NPOL):
         for i in range(2 * S):
             fields += [int(word[p, i].real), int(word[p, i].imag)]
-    return stim.pack(fields, WE)
+    return stim.pack(fields, W_INTERP)
 
 
 # -----------------------------------------------------------------------------
@@ -249,7 +249,7 @@ def main():
     if sum(r[2] for r in results) == 0:
         raise SystemExit("saturation case clipped nothing")
 
-    data_bits = NPOL * S * 2 * 2 * WE
+    data_bits = NPOL * S * 2 * 2 * W_INTERP
     out_bits = NPOL * S * 2 * W_SYM
     expect = []
     for re, im, sat, t in results:

@@ -180,7 +180,9 @@ def train_taps(build, coef, cfg, chan, offset):
     count = int((x.shape[1] - 40) / SPS)
     pos = timing.exact_positions(count)
     y = sm.sinc_interpolate(x, np.stack([pos, pos + timing.period / 2.0**29], axis=-1).reshape(-1))
-    u = y.reshape(2, -1)
+    # The equalizer input is the interpolant, which drops the low bits of the
+    # CDC output scale
+    u = y.reshape(2, -1) / 2.0 ** (sm.WE - sm.W_INTERP)
     c = (EQ_TAPS - 1) // 2
     n = np.arange(200, count - 40)
     rows = np.concatenate([np.stack([u[pol, 2 * n + c - t] for t in range(EQ_TAPS)], axis=1)

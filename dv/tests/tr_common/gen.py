@@ -22,6 +22,7 @@ import tr_model as tm  # noqa: E402
 
 WD = tm.WD_DEFAULT
 WE = tm.WE
+W_INTERP = tm.W_INTERP
 PERIOD_NOMINAL = 0x12492492
 LIMIT_DB = -30.0
 
@@ -108,8 +109,9 @@ def interp_error(out_dir):
         mu = code / (1 << tm.MU_BITS)
         yr, _ = tm.interpolate(xr[idx], np.full(len(base), code))
         yi, _ = tm.interpolate(xi[idx], np.full(len(base), code))
+        y = (yr + 1j * yi) * 2.0 ** (WE - W_INTERP)
         ideal = np.fft.ifft(spec * np.exp(2j * np.pi * freq * mu))[base]
-        err = np.mean(np.abs(yr + 1j * yi - ideal) ** 2) / np.mean(np.abs(ideal) ** 2)
+        err = np.mean(np.abs(y - ideal) ** 2) / np.mean(np.abs(ideal) ** 2)
         db = 10 * np.log10(err)
         rows.append((code, db))
         worst = max(worst, (db, code))
@@ -311,7 +313,7 @@ def write(sch, out_dir, name):
             word, bits = cfg_word(cfg)
             f.write(hexline(word, bits) + "\n")
 
-    out_bits = 2 * b["S"] * 2 * 2 * WE
+    out_bits = 2 * b["S"] * 2 * 2 * W_INTERP
     with open(out_dir / "exp_words.hex", "w") as f:
         for w in words:
             values = []
@@ -320,7 +322,7 @@ def write(sch, out_dir, name):
                     for h in range(2):
                         values += [w["symbols"][s]["values"][p, h, 0], w["symbols"][s]["values"][p, h, 1]]
             side = w["side"]["epoch"] | w["side"]["bank"] << 1
-            word = pack(values, WE) | w["sat"] << out_bits | side << (out_bits + 16) | w["cycle"] << (out_bits + 18)
+            word = pack(values, W_INTERP) | w["sat"] << out_bits | side << (out_bits + 16) | w["cycle"] << (out_bits + 18)
             f.write(hexline(word, out_bits + 18 + 32) + "\n")
 
     with open(out_dir / "exp_events.txt", "w") as f:

@@ -13,7 +13,7 @@ module tb_tr;
 
   `include "ib_tr_harness.svh"
 
-  localparam int OUT_BITS = NPOL * S * 2 * 2 * WE;
+  localparam int OUT_BITS = NPOL * S * 2 * 2 * W_INTERP;
   localparam int EXP_BITS = OUT_BITS + 16 + 2 + 32;
 
   // ---------------------------------------------------------------------------
@@ -62,10 +62,11 @@ module tb_tr;
     for (int p = 0; p < NPOL; p++) begin
       for (int s = 0; s < S; s++) begin
         for (int h = 0; h < 2; h++) begin
-          if (out_data[p][s][h] !== e[((p*S+s)*2+h)*2*WE+:2*WE]) begin
+          if (out_data[p][s][h] !== e[((p*S+s)*2+h)*2*W_INTERP+:2*W_INTERP]) begin
             $display("  pol %0d symbol %0d interp %0d: %0d %0d, expected %0d %0d", p, s, h,
                      out_data[p][s][h].re, out_data[p][s][h].im,
-                     $signed(e[((p*S+s)*2+h)*2*WE+:WE]), $signed(e[((p*S+s)*2+h)*2*WE+WE+:WE]));
+                     $signed(e[((p*S+s)*2+h)*2*W_INTERP+:W_INTERP]),
+                     $signed(e[((p*S+s)*2+h)*2*W_INTERP+W_INTERP+:W_INTERP]));
           end
         end
       end

@@ -21,12 +21,13 @@ import ib_tr_coef_gen as coef_gen  # noqa: E402
 # Constants of the specification
 # -----------------------------------------------------------------------------
 WE = 10
+W_INTERP = 8
 WD_DEFAULT = 11
 TAPS = 16
 HALF = 8
 DELAY = HALF + 1
 MU_BITS = 8
-COEF_FRAC = 12
+COEF_FRAC = coef_gen.COEF_FRAC
 EXTRA = 3
 ONE = 1 << 32
 MU_HALF_LSB = 1 << (32 - MU_BITS - 1)
@@ -73,12 +74,12 @@ def interpolate(taps, mu):
     v = []
     for p in range(4):
         u = even if p % 2 == 0 else odd
-        v.append(round_shift((u * COEF[p]).sum(axis=-1), COEF_FRAC - 3))
+        v.append(round_shift((u * COEF[p]).sum(axis=-1), COEF_FRAC - EXTRA))
     m = np.asarray(mu, dtype=np.int64) - (1 << (MU_BITS - 1))
     acc = v[3]
     for p in (2, 1, 0):
         acc = round_shift(acc * m, MU_BITS) + v[p]
-    return sat(round_shift(acc, 3), WE)
+    return sat(round_shift(acc, EXTRA + WE - W_INTERP), W_INTERP)
 
 
 # -----------------------------------------------------------------------------
