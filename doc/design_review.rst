@@ -61,7 +61,7 @@ passes.
      - The interpolator is specified by its error, at least 30 dB below the
        signal at every mu over the occupied band. Its length and order
        follow from that.
-     - ``make test-tr_unit`` (error at every mu code, worst 32.3 dB below
+     - ``make test-tr_unit`` (error at every mu code, worst 31.4 dB below
        the signal).
    * - DR-03
      - high

@@ -485,8 +485,9 @@ table.
        N = 256 and 448 are not built yet.
    * - DR-02
      - interpolation error at every mu step, at least 30 dB below the signal
-     - ``make test-tr_unit`` (all 256 codes measured, worst -32.3 dB, and
-       the design against the model at every code)
+     - ``make test-tr_unit`` (all 256 codes measured, worst -31.4 dB with
+       the 10-bit coefficients and the 8-bit output, and the design against
+       the model at every code)
    * - DR-03
      - full duty at exactly 8/7 and slightly above with DROP_COUNT at zero,
        and a run below the limit that checks DROP_COUNT, GB_OVERFLOW and

@@ -43,7 +43,7 @@ Port       Dir  Type                             Meaning
 i_clk      in   logic                            clock
 i_rst_n    in   logic                            datapath reset, synchronous, active low
 i_valid    in   logic                            input word valid
-i_data     in   ce_t [NPOL-1:0][S-1:0][1:0]      samples, [p][s][0] on time, [p][s][1] T/2 later
+i_data     in   cinterp_t [NPOL-1:0][S-1:0][1:0] samples, [p][s][0] on time, [p][s][1] T/2 later
 i_side     in   side_t                           sideband of the word
 i_cfg      in   eq_cfg_t                         pending settings
 i_epoch    in   logic                            pending epoch, taken while in reset
@@ -63,14 +63,21 @@ o_sts      out  eq_sts_t                         status
 2.1 Samples and symbols
 -----------------------
 
-An input sample is a complex pair of WE-bit (10-bit) two's complement
-integers. An output symbol is a complex pair of W_SYM-bit (10-bit) integers.
+An input sample is a complex pair of W_INTERP-bit (8-bit) two's complement
+integers, the interpolant of ``ib_tr``. It keeps the range of the WE-bit CDC
+output and drops its two low bits. An output symbol is a complex pair of
+W_SYM-bit (10-bit) integers.
 
 The symbol scale places the 16-QAM levels -3, -1, +1 and +3 at SYM_UNIT times
 these values, with SYM_UNIT = 64, so the outer level is 192 and the full
 scale of 511 leaves 8.5 dB of headroom above it. The demapper and the phase
 search assume this scale. With the centre spike taps the equalizer gain is 1,
-so an input grid of 64 per level unit gives the nominal output scale.
+so an input grid of 16 per level unit gives the nominal output scale.
+
+The adaptation keeps the scale of the CDC output, which is 64 per level
+unit. The gradient lanes, the input power and the start estimate therefore
+take every input sample times 2^(WE - W_INTERP) = 4, and u in sections 5.2
+to 5.12 denotes a sample on that scale.
 
 2.2 Taps
 --------
@@ -164,7 +171,7 @@ Each real part of A is rounded and saturated once:
 
    y = saturate(round_shift(A, SHIFT_EQ), W_SYM)
 
-where SHIFT_EQ = W_TAP_OP - 2 - (W_SYM - WE), which is 8 at W_SYM = 10,
+where SHIFT_EQ = W_TAP_OP - 2 - (W_SYM - W_INTERP), which is 6 at W_SYM = 10,
 round_shift(v, k) adds 2^(k-1) and shifts right arithmetically by k bits
 (floor((v + 2^(k-1)) / 2^k)), and saturate(v, b) clips to the range of a
 b-bit two's complement integer. A real part that is clipped counts once in
@@ -516,7 +523,7 @@ because no word updates the taps.
 --------------
 
 The LMS step is proportional to the input power, and the front end sets that
-power by its gain target. The unit's scale of 64 per level unit puts a 16-QAM
+power by its gain target. The adaptation scale of 64 per level unit puts a 16-QAM
 input at 10 squared level units, while the reset gain target of the front end
 gives about 2.4 at the equalizer input (1.8 at N = 448), which would slow both
 CMA and RDE by a factor of 4 to 5.5. The unit therefore measures its input
@@ -705,7 +712,7 @@ below.
 Clock  Stage
 =====  ==================================================================
 1      sample window (current word and history)
-2      real products, 10-bit operand by 10-bit sample
+2      real products, 10-bit operand by 8-bit sample
 3      sums of groups of eight leaves (three adder levels)
 4      sums of groups of eight group sums
 5      last addition and shift

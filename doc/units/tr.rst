@@ -55,7 +55,7 @@ i_cfg           in   tr_cfg_t                          pending settings
 i_epoch         in   logic                             pending epoch, taken while in reset
 i_acq           in   acq_ctl_t                         acquisition control (restart, run)
 o_valid         out  logic                             output word valid
-o_data          out  ce_t [NPOL-1:0][S-1:0][1:0]       symbols, [p][s][0] on time, [p][s][1] T/2 later
+o_data          out  cinterp_t [NPOL-1:0][S-1:0][1:0]  symbols, [p][s][0] on time, [p][s][1] T/2 later
 o_side          out  side_t                            sideband of the word
 o_sat           out  satword_t                         real components clipped in this word
 o_sts           out  tr_sts_t                          drop pulse and count, NCO period, tone and its valid
@@ -73,7 +73,7 @@ Constant          Value                   Meaning
 TAPS              16                      interpolator taps
 ORDER             3                       polynomial order in mu
 MU_BITS           8                       fractional delay code
-COEF_FRAC         12                      fractional bits of a coefficient
+COEF_FRAC         8                       fractional bits of a coefficient (10-bit signed)
 DELAY             9                       window offset in samples (TAPS/2 + 1)
 LANES             S + 2                   symbols an input word can yield
 BACKLOG           S + 3                   symbols the gearbox holds between words
@@ -194,18 +194,21 @@ The coefficients c(p, j) are fitted by least squares to the ideal delay
 exp(j 2 pi f mu) over 1000 frequencies f = (i + 0.5) / 2000 and 128 values
 m = (r + 0.5) / 128 - 1/2, weighted by the raised-cosine power spectrum of
 the signal (roll-off 0.1, 8/7 samples per symbol, zero above 0.48125 of the
-sample rate). They are quantized as A(p, j) = floor(c(p, j) 2^12 + 0.5). The
-integer coefficients are given in the following table. They are generated
-into a constant package, whose generator refuses any value near a rounding
-tie.
+sample rate). They are quantized in two steps, first as
+F(p, j) = floor(c(p, j) 2^12 + 0.5) and then as A(p, j) = rs(F(p, j), 4),
+which is how the word-length study (architecture, section 11) narrows them.
+The 10-bit integer coefficients are given in the following table. They are
+generated into a constant package, whose generator refuses any value near a
+rounding tie of the first step. Note that A(3, 0) is -1, where a single
+rounding of c(3, 0) 2^8 = -1.53 would give -2.
 
 =====  ======  ======  ======  ======  ======  ======  ======  ======
 p      j = 0   1       2       3       4       5       6       7
 =====  ======  ======  ======  ======  ======  ======  ======  ======
-0      -57     91      -137    202     -300    464     -830    2593
-1      6       -12     23      -42     81      -179    542     -5171
-2      238     -381    576     -849    1254    -1936   3410    -2224
-3      -24     49      -93     172     -333    732     -2200   4345
+0      -4      6       -9      13      -19     29      -52     162
+1      0       -1      1       -3      5       -11     34      -323
+2      15      -24     36      -53     78      -121    213     -139
+3      -1      3       -6      11      -21     46      -137    272
 =====  ======  ======  ======  ======  ======  ======  ======  ======
 
 3.2 Arithmetic
@@ -218,16 +221,18 @@ package function ``round_shift``:
 .. code-block:: text
 
    e(j) = x(j) + x(15 - j),   o(j) = x(j) - x(15 - j)              j = 0..7
-   v(p) = rs(sum over j of A(p, j) e(j), 9)                         p = 0, 2
-   v(p) = rs(sum over j of A(p, j) o(j), 9)                         p = 1, 3
+   v(p) = rs(sum over j of A(p, j) e(j), 5)                         p = 0, 2
+   v(p) = rs(sum over j of A(p, j) o(j), 5)                         p = 1, 3
    M    = mu - 128                                                  -128 to 127
    a3   = v(3)
    a(p) = rs(a(p+1) M, 8) + v(p)                                    p = 2, 1, 0
-   y    = saturate(rs(a0, 3), 10)
+   y    = saturate(rs(a0, 5), 8)
 
 So v(p) carries 3 fractional bits, and M / 256 is m. The largest magnitude
-of any v(p) or a(p) is below 2^15, so no value wraps. The result y is a WE-bit
-sample, and every real part that the saturation changes counts once in
+of any v(p) or a(p) is below 2^15, so no value wraps. The result y is a
+W_INTERP-bit sample (``cinterp_t``, W_INTERP = 8). It keeps the range of the
+WE-bit input and drops its two low bits, so one LSB of y is four LSBs of the
+input. Every real part that the saturation changes counts once in
 ``o_sat``.
 
 3.3 Measured error
@@ -239,22 +244,23 @@ real part, rounded to integers as the input. For each mu code the
 interpolants of the specified arithmetic at every basepoint are compared with
 the ideal band-limited value of the unrounded signal at n + mu / 256. The
 ratio of the error power to the signal power is given in the following table
-for every 16th code. The worst is -32.30 dB (codes 129 and 132), so the
-margin to the required -30 dB is at least 2.3 dB at every code.
-``make test-tr_unit`` measures all 256 codes and fails if any ratio is above
--30 dB.
+for every 16th code, with y taken back to the input scale. It includes the
+rounding of the coefficients and of the 8-bit output. The worst is -31.44 dB
+(code 132), so the margin to the required -30 dB is at least 1.4 dB at every
+code. ``make test-tr_unit`` measures all 256 codes and fails if any ratio is
+above -30 dB.
 
 ======  ======  ==========  ======  ======  ==========
 Code    mu      Error (dB)  Code    mu      Error (dB)
 ======  ======  ==========  ======  ======  ==========
-0       0.0000  -38.72      128     0.5000  -32.32
-16      0.0625  -44.36      144     0.5625  -32.52
-32      0.1250  -39.73      160     0.6250  -33.10
-48      0.1875  -36.97      176     0.6875  -34.04
-64      0.2500  -35.26      192     0.7500  -35.32
-80      0.3125  -34.04      208     0.8125  -36.95
-96      0.3750  -33.12      224     0.8750  -39.72
-112     0.4375  -32.51      240     0.9375  -44.31
+0       0.0000  -36.12      128     0.5000  -31.45
+16      0.0625  -37.98      144     0.5625  -31.62
+32      0.1250  -36.38      160     0.6250  -32.08
+48      0.1875  -34.86      176     0.6875  -32.93
+64      0.2500  -33.81      192     0.7500  -33.82
+80      0.3125  -32.81      208     0.8125  -35.03
+96      0.3750  -32.21      224     0.8750  -36.37
+112     0.4375  -31.72      240     0.9375  -38.30
 ======  ======  ==========  ======  ======  ==========
 
 The rounding of the sampling instant to the code adds a timing error of at
