@@ -269,20 +269,20 @@ table.
        lock-time tests (SING_COUNT at 0 in every case of the launch grid)
        and
        ``make test-top_adapt_converge`` (the 45-degree launch with every
-       loop at its reset settings, 18.82 and 18.95 dB against 18.23 dB,
-       and 18.85 and 18.89 dB against 18.27 dB at 1 GHz).
+       loop at its reset settings, 18.80 and 18.93 dB against 18.21 dB,
+       and 18.86 and 18.94 dB against 18.28 dB at 1 GHz).
        ``make test-top_lock_launch45`` (theta and phi of 45 degrees at
        +1.98, -1.98 and 0 GHz from reset, and a launch on the axes at
        +1.98 GHz as a reference) locks in 3,017 to 3,481 words against
        4,682, with one reinitialization in each 45-degree case and a right
        first CFO load (section 5, DR-16). On the equalizer alone,
        ``make test-eq_adapt_rotation`` (a grid of rotations that includes a
-       45-degree launch with 45 degrees between the polarizations, 17.02 to
-       18.98 dB against bounds of 17.35 to 18.22 dB, a known failure because
+       45-degree launch with 45 degrees between the polarizations, 16.79 to
+       18.98 dB against bounds of 17.40 to 18.24 dB, a known failure because
        the Y output of the 60/-30 launch, still converging at the end of its
        1,500 words, misses its bound) and
        ``make test-eq_adapt_singular`` (singular start, one recovery, then
-       18.76 and 18.93 dB against 18.18 dB), and ``cfo_launch45`` and
+       18.76 and 18.86 dB against 18.17 dB), and ``cfo_launch45`` and
        ``cfo_guard`` for the CFO load. The lock-time tests run the
        45/45 launch beside the 0/0 and 30/60 launches and print the lock
        time of each launch (section 3).
@@ -344,18 +344,19 @@ changed to fit a result.
        18.97 dB against bounds of 18.45 and 18.44 dB, converged in 608 words
        against 824 and 744, mean period within 7.8 ppm, DROP_COUNT zero). At
        N = 64 with the front-end gain loop and the frequency loop held:
-       ``make test-top_adapt_sco`` (+100 ppm, 18.51 and 18.52 dB against
-       18.69 dB for the floating-point chain, converged in 768 words against
-       a bound of 1,024, and -100 ppm, 18.58 and 18.54 dB against 18.73 dB),
+       ``make test-top_adapt_sco`` (+100 ppm, 18.43 and 18.41 dB against a
+       bound of 18.08 dB, the floating-point chain less 0.6 dB, converged in
+       768 words against a bound of 1,024, and -100 ppm, 18.50 and 18.45 dB
+       against 18.12 dB),
        ``make test-top_adapt_sco_sj`` (the jitter and DGD of the N = 448
        run, 18.60 to 18.78 dB against 18.09 and 18.17 dB),
        ``make test-top_adapt_snapshot`` (18.86 and 18.85 dB against
        19.01 dB), ``make test-top_adapt_reset`` (18.76 to 18.84 dB after
        each of four starts, against 18.88 dB), and with every loop at its
-       reset settings ``make test-top_adapt_converge`` (18.82 and 18.95 dB
-       against 18.23 dB, converged in 1,184 words against 1,624, and at
-       1 GHz with the floating-point chain's frequency loop 18.85 and
-       18.89 dB against 18.27 dB, converged in 960 words against 1,504).
+       reset settings ``make test-top_adapt_converge`` (18.80 and 18.93 dB
+       against 18.21 dB, converged in 1,088 words against 1,624, and at
+       1 GHz with the floating-point chain's frequency loop 18.86 and
+       18.94 dB against 18.28 dB, converged in 1,408 words against 1,544).
    * - Latency at most 96 clocks to the CDC output and 320 to the LLR output
        at full duty
      - every tested size
