@@ -354,10 +354,10 @@ changed to fit a result.
        bound of 18.42 dB), ``make test-top_adapt_reset`` (18.72 to 18.83 dB
        after each of four starts, against a bound of 18.27 dB), and with
        every loop at its reset settings ``make test-top_adapt_converge``
-       (18.80 and 18.93 dB
-       against 18.21 dB, converged in 1,088 words against 1,624, and at
-       1 GHz with the floating-point chain's frequency loop 18.86 and
-       18.94 dB against 18.28 dB, converged in 1,408 words against 1,544).
+       (18.80 and 18.93 dB against 18.21 dB, converged in 1,088 words
+       against 1,624, and at 1 GHz with the floating-point chain's frequency
+       loop 18.86 and 18.94 dB against 18.28 dB, converged in 1,408 words
+       against 1,544).
    * - Latency at most 96 clocks to the CDC output and 320 to the LLR output
        at full duty
      - every tested size
