@@ -41,6 +41,15 @@ SLOPE_STEP_DB = 0.5
 BUDGET_DB = 0.02
 TARGET = "make sym-study"
 
+# Lock threshold of LOCK_CFG, as a demapper-input SNR, where the LLR scale is
+# smallest relative to its operand step
+LOCK_SNR_DB = 12.0
+LOCK_FRACTIONS = (0, 1, 2, 3, 12)
+
+# The stored tap row is noisy from draw to draw, so it takes many more draws
+# and is chosen only with two standard errors inside the budget
+TAP_SEEDS = 120
+
 # An LLR step of the port is half a natural-log unit
 LLR_SHIFTS = tuple(sm.LLR_SHIFT + k for k in (-2, -1, 0, 1, 2))
 
@@ -85,6 +94,7 @@ class Row:
     measure: str
     sweep: tuple
     adaptive: bool = False
+    lock: bool = False
 
     @property
     def values(self):
@@ -118,8 +128,9 @@ ROWS = (
     Row("derot", "CPR derotation phasor", "W_DEROT", SNR, (6, 7, 8, 9, 10, 12, 14)),
     Row("w_llr", "Demapper LLR", "W_LLR", GMI, (3, 4, 5, 6, 7, 8)),
     Row("scale", "LLR scale operand", "scale fraction", GMI, (0, 1, 2, 3, 4, 6, 8, 12)),
+    Row("scale", "LLR scale operand, lock threshold", "scale fraction", GMI, LOCK_FRACTIONS, lock=True),
     Row("w_tap", "Equalizer filter operand, adapting", "W_TAP", SNR, (8, 9, 10, 11, 12, 16), True),
-    Row("store", "Equalizer stored tap, acquiring", "W_TAP (stored)", SNR, (12, 13, 14, 15, 16), True),
+    Row("store", "Equalizer stored tap, acquiring", "W_TAP (stored)", SNR, (12, 14, 15, 16), True),
     Row("w_sym", "Equalizer symbol, adapting", "W_SYM", SNR, (8, 9, 10, 11, 12), True),
 )
 
@@ -133,6 +144,9 @@ FLOORS = dict(w_sym=BUILT["w_sym"] - (int(math.log2(sm.SYM_UNIT)) - 6), w_llr=BU
 # the ADC row from the unrounded samples, the coefficient row from the unrounded
 # response
 REFERENCE = dict(w_adc="analog", wf="response", store="acquire")
+
+# Built widths held above the study's choice for a reason outside this chain
+HELD = dict(dist="phase search accuracy bound (make test-cpr_n64)")
 
 
 # -----------------------------------------------------------------------------
@@ -456,6 +470,16 @@ def llr_scale(z, points):
     return min(int(round(2.0 / e * 2**sm.SCALE_FRAC)), 0xFFFF)
 
 
+def true_scale(z, points):
+    """Scale g = 2 / E as a real number, E the mean squared distance to the sent points.
+
+    Near the lock threshold the decisions are wrong often enough to make the
+    decided distance about 1 dB short, and the SNR estimate removes that bias,
+    so the lock rows take the distance to the sent points.
+    """
+    return 2.0 / np.mean(np.abs(z / sm.SYM_UNIT - points) ** 2)
+
+
 class Measure:
     """Symbol SNR, BER and GMI of one chain output over every record."""
 
@@ -469,6 +493,7 @@ class Measure:
         self.slips = 0
         self.nats = None
         self.rate = None
+        self.scales = []
 
     def add_symbols(self, z, points):
         self.signal += float(np.sum(np.abs(points) ** 2))
@@ -490,6 +515,7 @@ class Measure:
         self.slips += other.slips
         self.nats = other.nats
         self.rate = None
+        self.scales += other.scales
 
     def snr(self):
         return 10 * math.log10(self.signal / self.noise)
@@ -513,8 +539,14 @@ def float_measure(rec, reference="float"):
     return result
 
 
-def fixed_measure(rec, z, llr=None):
-    """Fixed chain output z; llr = (w_llr, llr_shift, scale fraction) or the built LLR path."""
+def fixed_measure(rec, z, llr=None, place=None):
+    """Fixed chain output z; llr = (w_llr, llr_shift, scale fraction) or the built LLR path.
+
+    With place the scale is taken against the sent points, and an operand of
+    place = +1 or -1 sits half an operand step above or below it, which is
+    the worst rounding that the fraction allows. place = 0 rounds the scale
+    as the demapper does.
+    """
     result = Measure()
     count = z.shape[-1]
     part = rec.window(count)
@@ -525,7 +557,16 @@ def fixed_measure(rec, z, llr=None):
     result.add_symbols(z[:, part], rotated[:, part])
     w_llr, shift, fraction = llr if llr is not None else (BUILT["w_llr"], sm.LLR_SHIFT, BUILT["scale"])
     result.nats = 0.5 * 2.0 ** (shift - sm.LLR_SHIFT)
-    scale = llr_scale(z[:, part], rotated[:, part])
+    if place is None:
+        scale = llr_scale(z[:, part], rotated[:, part])
+    else:
+        g = true_scale(z[:, part], rotated[:, part])
+        result.scales.append(g)
+        if place:
+            # Full-precision operand at the worst placement
+            g += place * 2.0 ** -(fraction + 1)
+            fraction = sm.SCALE_FRAC
+        scale = int(round(g * 2**sm.SCALE_FRAC))
     zi = np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64)
     values, _ = sm.demap(*zi, scale, w_llr=w_llr, llr_shift=shift, scale_frac=fraction)
     result.add_llr(values[:, part].astype(np.int8), gray_bits(rotated[:, part]))
@@ -551,20 +592,11 @@ def draw(task):
     package = rec.fixed_chain(BUILT)
     rec.count = package.shape[-1]
     out = {("reference", name): float_measure(rec, name) for name in ("float", "analog", "response")}
-    if adaptive:
-        acq = Record(seed, snr, ACQUIRE_WORDS, ACQUIRE_SKIP)
-        acq.package = acq.symbols(BUILT)
-        acq.count = acq.fixed_chain(BUILT).shape[-1]
-        out[("reference", "acquire")] = float_measure(acq)
     for row in ROWS:
-        if row.measure != SNR or (row.adaptive and not adaptive):
+        if row.measure != SNR or row.key == "store" or (row.adaptive and not adaptive):
             continue
         for bits in row.values:
             widths = dict(BUILT, **{row.key: bits})
-            if row.key == "store":
-                z = acq.adapt_chain(widths, acquire=True)
-                out[(row.key, row.adaptive, bits)] = fixed_measure(acq, z)
-                continue
             if row.adaptive:
                 z = rec.adapt_chain(widths)
             elif widths == BUILT:
@@ -580,6 +612,41 @@ def draw(task):
     return out
 
 
+def tap_draw(task):
+    """Stored tap row of one acquisition draw."""
+    seed, snr = task
+    acq = Record(seed, snr, ACQUIRE_WORDS, ACQUIRE_SKIP)
+    acq.package = acq.symbols(BUILT)
+    acq.count = acq.fixed_chain(BUILT).shape[-1]
+    out = {("reference", "acquire"): float_measure(acq)}
+    for bits in ROWS_BY_KEY["store"].values:
+        z = acq.adapt_chain(dict(BUILT, store=bits), acquire=True)
+        out[("store", True, bits)] = fixed_measure(acq, z)
+    return out
+
+
+def lock_point(task):
+    """Package chain of one draw at one channel SNR, scale against the sent points."""
+    seed, snr = task
+    rec = Record(seed, snr)
+    z = rec.fixed_chain(BUILT)
+    return fixed_measure(rec, z, place=0)
+
+
+def scale_draw(task):
+    """Scale operand fractions of one draw at the lock threshold: rounded, half a step over and under."""
+    seed, snr = task
+    rec = Record(seed, snr)
+    z = rec.fixed_chain(BUILT)
+    rec.count = z.shape[-1]
+    out = {("lock", "float"): float_measure(rec)}
+    for fraction in ROWS_BY_KEY["lock"].values:
+        for place in (0, 1, -1):
+            llr = (BUILT["w_llr"], sm.LLR_SHIFT, fraction)
+            out[("lock", place, fraction)] = fixed_measure(rec, z, llr, place)
+    return out
+
+
 def together(task):
     """The chain of one draw with the given widths together, and with the built ones."""
     seed, snr, chosen = task
@@ -590,7 +657,9 @@ def together(task):
             "built": fixed_measure(rec, rec.fixed_chain(BUILT))}
 
 
-ROWS_BY_KEY = {row.key: row for row in ROWS if not row.adaptive}
+ROWS_BY_KEY = {row.key: row for row in ROWS if not row.adaptive and not row.lock}
+ROWS_BY_KEY["store"] = next(row for row in ROWS if row.key == "store")
+ROWS_BY_KEY["lock"] = next(row for row in ROWS if row.lock)
 
 
 def merge(parts):
@@ -619,6 +688,21 @@ def operating_snr(pool, seeds):
     return points[-1][0]
 
 
+def lock_snr(pool, seeds):
+    """Channel SNR at which the package gives the lock threshold at the demapper input."""
+    def symbol_snr(snr):
+        return merge([{0: m} for m in pool.map(lock_point, [(s, snr) for s in seeds])])[0].snr()
+
+    points = [(snr, symbol_snr(snr)) for snr in (LOCK_SNR_DB + 0.5, LOCK_SNR_DB + 1.0)]
+    for _ in range(3):
+        (s0, l0), (s1, l1) = points[-2:]
+        snr = round(s1 + (LOCK_SNR_DB - l1) * (s1 - s0) / (l1 - l0), 2)
+        points.append((snr, symbol_snr(snr)))
+        if abs(points[-1][1] - LOCK_SNR_DB) < 0.03:
+            break
+    return points[-1][0]
+
+
 def choose(results, measure):
     """Smallest width whose penalty is within the budget of the widest one swept."""
     widest = results[max(results)]
@@ -632,6 +716,8 @@ def we_floor():
     """Smallest CDC output width within the budget at N = 448, by the CDC's own study."""
     import we_study
     rows = we_study.penalties(448)
+    if sorted(rows) != sorted(we_study.WIDTHS) or not all(math.isfinite(p) for p, _ in rows.values()):
+        raise SystemExit(f"CDC output study at N = 448 gave no penalty for every width: {rows}")
     return choose({width: penalty for width, (penalty, _) in rows.items()}, lambda p: p), rows
 
 
@@ -646,28 +732,51 @@ def print_table(lines):
     print(rule)
 
 
+def paired_spread(parts, key, bits, widest):
+    """Mean, deviation and standard error over draws of the SNR of widest less that of bits."""
+    gaps = np.array([part[(key, True, widest)].snr() - part[(key, True, bits)].snr() for part in parts])
+    deviation = float(gaps.std(ddof=1)) if gaps.size > 1 else math.inf
+    return float(gaps.mean()), deviation, deviation / math.sqrt(gaps.size)
+
+
 def main():
     parser = argparse.ArgumentParser(description="word-length study of the chain from ADC to LLR")
     parser.add_argument("--snr", type=float, default=None, help="channel SNR; found if omitted")
+    parser.add_argument("--lock-snr", type=float, default=None,
+                        help="channel SNR of the lock threshold rows; found if omitted")
     parser.add_argument("--seeds", type=int, default=SEEDS, help="channel draws")
+    parser.add_argument("--tap-seeds", type=int, default=TAP_SEEDS, help="acquisition draws of the stored tap row")
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
     parser.add_argument("--no-adaptive", action="store_true",
                         help="leave out the rows with the equalizer adapting")
     args = parser.parse_args()
     seeds = tuple(range(args.first_seed, args.first_seed + args.seeds))
+    tap_seeds = tuple(range(args.first_seed, args.first_seed + args.tap_seeds))
     adaptive = not args.no_adaptive
+
+    # The CDC output floor goes first, so that a failing study stops the run early
+    floor_we, we_rows = we_floor()
+    FLOORS["we"] = floor_we
 
     with Pool(args.jobs) as pool:
         snr = args.snr if args.snr is not None else operating_snr(pool, seeds[:2])
         higher = merge([{0: m} for m in pool.map(float_point, [(s, snr + SLOPE_STEP_DB) for s in seeds])])[0]
         results = merge(pool.map(draw, [(s, snr, adaptive) for s in seeds]))
-        floor_we, we_rows = we_floor()
-        FLOORS["we"] = floor_we
 
-        # Sweeps
+        lock = args.lock_snr if args.lock_snr is not None else lock_snr(pool, seeds[:2])
+        lock_higher = merge([{0: m} for m in pool.map(float_point, [(s, lock + SLOPE_STEP_DB)
+                                                                       for s in seeds])])[0]
+        results.update(merge(pool.map(scale_draw, [(s, lock) for s in seeds])))
+
+        tap_parts = pool.map(tap_draw, [(s, snr) for s in tap_seeds]) if adaptive else []
+        results.update(merge(tap_parts))
+
+        # Reference chains
         reference = results[("reference", "float")]
         slope = (higher.gmi() - reference.gmi()) / SLOPE_STEP_DB
+        lock_reference = results[("lock", "float")]
+        lock_slope = (lock_higher.gmi() - lock_reference.gmi()) / SLOPE_STEP_DB
         symbols = reference.bits // (4 * sm.NPOL)
         print(f"channel SNR {snr:.2f} dB, {symbols} symbols per polarization, N = {N}, "
               f"seeds {seeds[0]} to {seeds[-1]}")
@@ -675,7 +784,13 @@ def main():
             ref = results[("reference", name)]
             print(f"float chain ({name}): symbol SNR {ref.snr():.3f} dB, BER {ref.ber():.3e}, "
                   f"GMI {ref.gmi():.5f}")
+        if adaptive:
+            print(f"stored tap row: {len(tap_seeds)} acquisition draws, seeds {tap_seeds[0]} to {tap_seeds[-1]}")
         print(f"GMI slope {slope:.5f} per dB")
+        lock_package = results[("lock", 0, BUILT["scale"])]
+        print(f"lock threshold: channel SNR {lock:.2f} dB, package symbol SNR {lock_package.snr():.3f} dB, "
+              f"scale {min(lock_package.scales):.3f} to {max(lock_package.scales):.3f}, "
+              f"float chain GMI {lock_reference.gmi():.5f}, GMI slope {lock_slope:.5f} per dB")
         print()
 
         def penalty(row, result):
@@ -684,55 +799,116 @@ def main():
                 return (ref.gmi() - result.gmi()) / slope
             return ref.snr() - result.snr()
 
+        # Sweeps, the lock threshold first because it sets the scale floor
         print(f"{'stage':<38} {'bits':>5} {'SNR pen.':>9} {'GMI pen.':>9} {'BER':>10} {'slips':>6}")
-        table = []
+        lock_row = ROWS_BY_KEY["lock"]
+        order = [lock_row] + [row for row in ROWS if not row.lock and (adaptive or not row.adaptive)]
+        table = {}
         chosen_all = {}
-        for row in ROWS:
-            if row.adaptive and not adaptive:
-                continue
-            if row.key == "w_llr":
-                sweep = {bits: max((results[("w_llr", shift, bits)] for shift in LLR_SHIFTS),
-                                   key=lambda r: r.gmi()) for bits in row.values}
+        spreads = {}
+        for row in order:
+            if row.lock:
+                sweep = {bits: [results[("lock", place, bits)] for place in (0, 1, -1)] for bits in row.values}
+                penalties = {bits: max((lock_reference.gmi() - r.gmi()) / lock_slope for r in sweep[bits])
+                             for bits in row.values}
+                for bits, (rounded, over, under) in sweep.items():
+                    mark = "*" if bits == BUILT[row.key] else " "
+                    print(f"{row.stage:<38} {bits:>4}{mark} GMI pen. rounded "
+                          f"{(lock_reference.gmi() - rounded.gmi()) / lock_slope:6.3f} dB, half a step over "
+                          f"{(lock_reference.gmi() - over.gmi()) / lock_slope:6.3f} dB, under "
+                          f"{(lock_reference.gmi() - under.gmi()) / lock_slope:6.3f} dB", flush=True)
             else:
-                sweep = {bits: results[(row.key, row.adaptive, bits)] for bits in row.values}
-            ref = results[("reference", REFERENCE.get(row.key, "float"))]
-            for bits, result in sweep.items():
-                mark = "*" if bits == BUILT[row.key] else " "
-                print(f"{row.stage:<38} {bits:>4}{mark} {ref.snr() - result.snr():6.3f} dB "
-                      f"{(ref.gmi() - result.gmi()) / slope:6.3f} dB {result.ber():10.3e} "
-                      f"{result.slips:6d}", flush=True)
-            smallest = choose(sweep, lambda r, row=row: penalty(row, r))
-            chosen = FIXED.get(row.key, max(smallest, FLOORS.get(row.key, 0)))
-            less = sweep.get(chosen - 1)
-            widest = max(sweep)
-            table.append((row, smallest, chosen,
-                          f"{penalty(row, less):.3f}" if less is not None else "not swept",
-                          f"{penalty(row, sweep[chosen]):.3f}",
-                          f"{penalty(row, sweep[widest]):.3f} ({widest})"))
+                if row.key == "w_llr":
+                    sweep = {bits: max((results[("w_llr", shift, bits)] for shift in LLR_SHIFTS),
+                                       key=lambda r: r.gmi()) for bits in row.values}
+                else:
+                    sweep = {bits: results[(row.key, row.adaptive, bits)] for bits in row.values}
+                penalties = {bits: penalty(row, result) for bits, result in sweep.items()}
+                ref = results[("reference", REFERENCE.get(row.key, "float"))]
+                for bits, result in sweep.items():
+                    mark = "*" if bits == BUILT[row.key] else " "
+                    print(f"{row.stage:<38} {bits:>4}{mark} {ref.snr() - result.snr():6.3f} dB "
+                          f"{(ref.gmi() - result.gmi()) / slope:6.3f} dB {result.ber():10.3e} "
+                          f"{result.slips:6d}", flush=True)
+
+            widest = max(penalties)
+            if row.key == "store":
+                # Within the budget only by two standard errors of the paired gap
+                spreads = {bits: paired_spread(tap_parts, "store", bits, widest) for bits in penalties}
+                smallest = next(bits for bits in sorted(penalties)
+                                if spreads[bits][0] + 2 * spreads[bits][2] <= BUDGET_DB)
+            else:
+                smallest = choose(penalties, lambda p: p)
+            if row.lock:
+                chosen = smallest
+                FLOORS["scale"] = chosen
+            else:
+                chosen = FIXED.get(row.key, max(smallest, FLOORS.get(row.key, 0)))
+            less = penalties.get(chosen - 1)
+            table[row.stage] = (row, smallest, chosen, penalties, less, widest)
             if not row.adaptive:
                 chosen_all[row.key] = chosen
 
         # Chosen widths together
-        parts = pool.map(together, [(s, snr, chosen_all) for s in seeds])
-        both = merge(parts)
+        both = merge(pool.map(together, [(s, snr, chosen_all) for s in seeds]))
 
     print()
     print("CDC output study at N = 448 (make we-study): " + ", ".join(
         f"{width} bits {penalty:.3f} dB" for width, (penalty, _) in we_rows.items()))
+    if adaptive:
+        store_widest = max(spreads)
+        print(f"Stored tap, acquisition, gap to {store_widest} bits over {len(tap_seeds)} draws "
+              "(mean, deviation of one draw, standard error): " + ", ".join(
+                  f"{bits} bits {mean:.4f} {deviation:.4f} {error:.4f} dB"
+                  for bits, (mean, deviation, error) in sorted(spreads.items()) if bits != store_widest))
     print()
     print(f"Penalties in dB against the float chain, budget {BUDGET_DB} dB per width over the widest swept.")
     print("The ADC row is against the float chain from the unrounded samples, the coefficient row")
     print("against the float chain with the unrounded response, the stored tap row against the")
-    print("float chain on the longer draws of the acquisition.")
+    print("float chain on the longer draws of the acquisition. The lock threshold row gives the")
+    print("worst of the rounded scale and an operand half a step over or under it, with its own")
+    print("float chain and GMI slope.")
     print()
+
+    def reason(row, smallest, chosen):
+        built = BUILT[row.key]
+        if row.key in FIXED:
+            return "fixed by the specification" if smallest != chosen else ""
+        if row.key == "store":
+            mean, _, error = spreads[built - 1] if built - 1 in spreads else (math.nan, 0, math.nan)
+            return f"{built - 1} bits {mean:.3f} +/- {error:.3f} dB behind, {len(tap_seeds)} draws"
+        if row.key == "we" and chosen > smallest:
+            widest_we = max(we_rows)
+            over = we_rows[chosen - 1][0] - we_rows[widest_we][0]
+            return f"N = 448 floor, {chosen - 1} bits {over:.3f} dB over {widest_we} (make we-study)"
+        if row.key == "w_sym" and chosen > smallest:
+            return "phase search grid unit of 64"
+        if row.key == "w_llr" and chosen > smallest:
+            return "LLR port width"
+        if row.key == "scale" and not row.lock and chosen > smallest:
+            return "lock threshold row"
+        if built > chosen:
+            return HELD.get(row.key, "no measured reason")
+        if built < chosen:
+            return "over the budget at the package width"
+        return ""
+
     header = ("Stage", "Width", "Measure", "Package", "Chosen", "Chosen less one bit", "Chosen",
-              "Widest swept", "Make target")
-    print_table([header] + [(row.stage, row.name, row.measure, str(BUILT[row.key]), str(chosen), less, at,
-                             widest, TARGET) for row, _, chosen, less, at, widest in table])
+              "Widest swept", "Make target", "Reason")
+    lines = [header]
+    for row in ROWS:
+        if row.stage not in table:
+            continue
+        _, smallest, chosen, penalties, less, widest = table[row.stage]
+        lines.append((row.stage, row.name, row.measure, str(BUILT[row.key]), str(chosen),
+                      f"{less:.3f}" if less is not None else "not swept", f"{penalties[chosen]:.3f}",
+                      f"{penalties[widest]:.3f} ({widest})", TARGET, reason(row, smallest, chosen)))
+    print_table(lines)
     print()
-    for row, smallest, chosen, *_ in table:
-        if smallest != chosen:
-            print(f"{row.stage}: smallest width within the budget {smallest}, held at {chosen}")
+    for row in ROWS:
+        if row.stage in table and table[row.stage][1] != table[row.stage][2]:
+            print(f"{row.stage}: smallest width within the budget {table[row.stage][1]}, "
+                  f"held at {table[row.stage][2]}")
     for name, label in (("built", "package widths together"), ("chosen", "chosen widths together")):
         result = both[name]
         print(f"{label}: symbol SNR penalty {reference.snr() - result.snr():.3f} dB, "
