@@ -630,11 +630,14 @@ we-study:
 	$(PYTHON) dv/model/we_study.py
 
 # Chain penalty against each width from the ADC to the LLR, with the CDC output
-# study at N = 448 for the WE floor
+# study at N = 448 for the WE floor, the scale operand also at the lock
+# threshold and the stored tap over 120 acquisition draws. STUDY_ARGS passes
+# other settings, for example "--tap-seeds 40".
 STUDY_JOBS ?= 2
+STUDY_ARGS ?=
 
 sym-study:
-	$(PYTHON) dv/model/sym_study.py --jobs $(STUDY_JOBS)
+	$(PYTHON) dv/model/sym_study.py --jobs $(STUDY_JOBS) $(STUDY_ARGS)
 
 # Channel SNR of BER 1e-3 in the float chain, the operating point of the slip target
 ber-point:
