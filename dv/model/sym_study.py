@@ -694,7 +694,7 @@ def lock_snr(pool, seeds):
         return merge([{0: m} for m in pool.map(lock_point, [(s, snr) for s in seeds])])[0].snr()
 
     points = [(snr, symbol_snr(snr)) for snr in (LOCK_SNR_DB + 0.5, LOCK_SNR_DB + 1.0)]
-    for _ in range(3):
+    for _ in range(5):
         (s0, l0), (s1, l1) = points[-2:]
         snr = round(s1 + (LOCK_SNR_DB - l1) * (s1 - s0) / (l1 - l0), 2)
         points.append((snr, symbol_snr(snr)))
@@ -764,7 +764,7 @@ def main():
         higher = merge([{0: m} for m in pool.map(float_point, [(s, snr + SLOPE_STEP_DB) for s in seeds])])[0]
         results = merge(pool.map(draw, [(s, snr, adaptive) for s in seeds]))
 
-        lock = args.lock_snr if args.lock_snr is not None else lock_snr(pool, seeds[:2])
+        lock = args.lock_snr if args.lock_snr is not None else lock_snr(pool, seeds)
         lock_higher = merge([{0: m} for m in pool.map(float_point, [(s, lock + SLOPE_STEP_DB)
                                                                        for s in seeds])])[0]
         results.update(merge(pool.map(scale_draw, [(s, lock) for s in seeds])))
@@ -876,7 +876,10 @@ def main():
             return "fixed by the specification" if smallest != chosen else ""
         if row.key == "store":
             mean, _, error = spreads[built - 1] if built - 1 in spreads else (math.nan, 0, math.nan)
-            return f"{built - 1} bits {mean:.3f} +/- {error:.3f} dB behind, {len(tap_seeds)} draws"
+            gap = f"{built - 1} bits {mean:.3f} +/- {error:.3f} dB behind, {len(tap_seeds)} draws"
+            if chosen == built and mean <= BUDGET_DB:
+                return gap + ", inside the budget by less than two standard errors"
+            return gap
         if row.key == "we" and chosen > smallest:
             widest_we = max(we_rows)
             over = we_rows[chosen - 1][0] - we_rows[widest_we][0]
