@@ -563,7 +563,22 @@ is measured in acquisition instead: from the polarization start with the
 switch to RDE after 256 CMA words, on draws of 1,600 words, over words 1,000
 to 1,594, against the float chain on the same draws. The acquisition is not
 complete at word 1,000, so only the differences between the widths of that
-row are meaningful.
+row are meaningful. They vary by about 0.05 dB from one draw to the next,
+which is more than the budget, so the row runs over 120 draws of its own.
+The gap of each width to 16 bits is taken draw by draw, and a width is within
+the budget only when the mean gap plus two standard errors of it is.
+
+The scale fraction is measured again at the lock threshold of LOCK_CFG
+(12 dB at the demapper input), where the scale is near 3.2 and one step of
+the operand is largest against it. The channel SNR of that point is set so
+that the package gives 12 dB at the demapper input. The decisions are wrong
+too often there for the decided distance to give the scale, so the scale is
+taken against the transmitted points, which is the value that the
+bias-corrected SNR estimate aims at. Every fraction is run three times: with
+the scale rounded half up as the demapper rounds it, and with the operand
+half a step above and half a step below the scale, which are the worst
+placements of a scale between two steps. The row gives the worst of the
+three, converted to dB by the slope of the float chain's GMI at that point.
 
 11.3 Choice
 -----------
@@ -572,14 +587,24 @@ The chain target is 0.6 dB after convergence, and the CDC has its own target
 of 0.3 dB. Each width is allowed 0.02 dB over the widest value swept, and the
 width chosen is the smallest within that. The specification fixes the ADC at
 6 bits and the defaults WD = 11, WT = 9 and WF = 6, and their rows give the
-penalty of those values. Three widths have a floor set outside this chain:
+penalty of those values. Four widths have a floor set outside their own
+row:
 
 * WE takes the smallest width within the budget of the CDC output study at
   N = 448 (``make we-study``), which measures 0.049 dB at 9 bits, 0.033 dB
-  at 10 bits and 0.022 dB at 12 bits.
+  at 10 bits and 0.022 dB at 12 bits. Nine bits are 0.027 dB over 12 bits,
+  so the floor is 10 bits. ``make sym-study`` runs that study itself and
+  stops if it gives no penalty for every width.
 * W_SYM must give the phase search a grid unit of at least 64, which is
   10 bits with the 8.5 dB of headroom above the outer level.
 * W_LLR is the width of the LLR port.
+* The scale fraction at the operating point takes the choice of its row at
+  the lock threshold.
+
+The clipped distance W_DIST is built one bit above its choice for the
+accuracy of the phase search (section 11.5). The printed table gives the
+reason for every width whose choice differs from the package or from the
+smallest width within the budget.
 
 11.4 Results
 ------------
@@ -628,16 +653,16 @@ and both are fixed by the specification.
 With the equalizer adapting, the RDE update at the reset step adds about
 0.1 dB at every width (0.147 dB at the package widths). A 10-bit filter
 operand then costs 0.011 dB over 16 bits and a 10-bit symbol nothing over
-12 bits, so these choices hold with the taps moving. The stored tap needs its
-16 bits: at word 1,000 of the acquisition a 15-bit tap is 0.030 dB behind and
-a 12-bit tap 0.98 dB.
+12 bits, so these choices hold with the taps moving. On these six draws a
+15-bit stored tap is 0.030 dB behind 16 bits at word 1,000 of the acquisition
+and a 12-bit tap 0.98 dB. Section 11.6 repeats that row over 120 draws.
 
 The GMI penalty stays near 0.29 dB even at the widest values, because the
 float chain takes the carrier phase from the transmitted symbols where the
 design uses the blind phase search, so it belongs to the phase search and
-not to word length. The scale fraction is measured at the operating point
-only, where the scale is near 9. Its error at the lock threshold of 12 dB,
-where the scale is near 3.2, is not covered by this table.
+not to word length. This table measures the scale fraction at the operating
+point only, where the scale is near 9. The lock threshold is given in
+section 11.6.
 
 11.5 Narrowed package
 ---------------------
@@ -687,7 +712,64 @@ Equalizer symbol, adapting          W_SYM             symbol SNR  10       10   
 The narrowed package costs 0.067 dB of symbol SNR and 0.301 dB of GMI,
 against 0.050 dB and 0.289 dB before. With the chosen widths together both
 runs give the same figures (0.108 dB, 0.357 dB and a BER of 1.223e-3),
-because the narrowed words are the ones that the first run swept. The stored
-tap row moves with the other widths while the acquisition is incomplete: at
-15 bits it is 0.030 dB behind 16 bits on the earlier package and 0.005 dB on
-the narrowed one.
+because the narrowed words are the ones that the first run swept. On six
+draws the stored tap at 15 bits is 0.030 dB behind 16 bits on the earlier
+package and 0.005 dB on the narrowed one, and both lie within the spread of
+one draw (section 11.6).
+
+11.6 Lock threshold and stored tap
+----------------------------------
+
+The rows below were measured on the narrowed package with ``make
+sym-study``, which now also prints a reason for every width whose choice
+differs from the package or from the smallest width within the budget. The
+tables of sections 11.4 and 11.5 predate these rows and the reasons, and they
+show WE at 9 bits because the N = 448 floor was not yet applied in the table.
+The CDC output row now chooses 10 bits, with 9 bits 0.027 dB over 12 bits at
+N = 448 (``make we-study``) as its reason. With two worker processes the
+study takes 28 minutes and at most 2.3 GB of memory.
+
+The lock point is at a channel SNR of 12.45 dB, where the package gives
+11.83 dB at the demapper input and the scale of the six draws lies between
+2.94 and 3.30. The float chain has a GMI of 0.908 there, with a slope of
+0.0386 per dB. The GMI penalty of each scale fraction at that point is
+given in the following table, in dB against the float chain.
+
+=============  =======  ===================  ===================  ==================
+Fraction bits  Rounded  Operand half a step  Operand half a step  Worst over 12 bits
+                        above                below
+=============  =======  ===================  ===================  ==================
+0              1.238    1.402                1.204                0.155
+1              1.252    1.314                1.207                0.067
+2              1.243    1.276                1.223                0.029
+3              1.244    1.261                1.234                0.014
+12             1.247    1.247                1.247                0
+=============  =======  ===================  ===================  ==================
+
+Two fraction bits cost 0.029 dB over 12 bits when the operand is half a step
+above the scale, which is over the budget, and three bits cost 0.014 dB. The
+study therefore chooses 3 fraction bits, one more than the built
+LLR_OP_FRAC = 2, and the scale row at the operating point takes that as its
+floor. Only an operand above the scale costs anything. With the scale
+rounded where it falls every fraction is within 0.005 dB of 12 bits, and an
+operand below the scale does better than the exact one, so the best scale at
+this SNR lies below 2/E. The choice assumes that the SNR estimate delivers
+the unbiased scale 2/E at the threshold. A scale biased low was not measured.
+
+The gap of the stored tap to 16 bits over 120 acquisition draws is given in
+the following table in dB, with the deviation of a single draw and the
+standard error of the mean.
+
+=====  =====  ========  ==============
+Width  Gap    One draw  Standard error
+=====  =====  ========  ==============
+12     0.990  0.208     0.019
+14     0.034  0.066     0.006
+15     0.014  0.057     0.005
+=====  =====  ========  ==============
+
+A 15-bit stored tap is 0.014 dB behind 16 bits, which is outside the noise
+of the measurement. It is inside the budget of 0.02 dB, but by less than two
+standard errors (0.024 dB at two), so the study keeps 16 bits and the 16th bit
+is not shown to be needed. Fourteen bits are over the budget. The gaps hold
+for word 1,000 of the acquisition and not for a converged equalizer.
