@@ -727,23 +727,23 @@ tables of sections 11.4 and 11.5 predate these rows and the reasons, and they
 show WE at 9 bits because the N = 448 floor was not yet applied in the table.
 The CDC output row now chooses 10 bits, with 9 bits 0.027 dB over 12 bits at
 N = 448 (``make we-study``) as its reason. With two worker processes the
-study takes 28 minutes and at most 2.3 GB of memory.
+study took 20 and 28 minutes in two runs, and at most 2.4 GB of memory.
 
-The lock point is at a channel SNR of 12.45 dB, where the package gives
-11.83 dB at the demapper input and the scale of the six draws lies between
-2.94 and 3.30. The float chain has a GMI of 0.908 there, with a slope of
-0.0386 per dB. The GMI penalty of each scale fraction at that point is
+The lock point is at a channel SNR of 12.52 dB, where the package gives
+12.00 dB at the demapper input and the scale of the six draws lies between
+3.02 and 3.35. The float chain has a GMI of 0.911 there, with a slope of
+0.0376 per dB. The GMI penalty of each scale fraction at that point is
 given in the following table, in dB against the float chain.
 
 =============  =======  ===================  ===================  ==================
 Fraction bits  Rounded  Operand half a step  Operand half a step  Worst over 12 bits
                         above                below
 =============  =======  ===================  ===================  ==================
-0              1.238    1.402                1.204                0.155
-1              1.252    1.314                1.207                0.067
-2              1.243    1.276                1.223                0.029
-3              1.244    1.261                1.234                0.014
-12             1.247    1.247                1.247                0
+0              1.108    1.282                1.095                0.142
+1              1.138    1.203                1.100                0.063
+2              1.138    1.169                1.116                0.029
+3              1.132    1.154                1.125                0.014
+12             1.140    1.140                1.140                0
 =============  =======  ===================  ===================  ==================
 
 Two fraction bits cost 0.029 dB over 12 bits when the operand is half a step
@@ -751,9 +751,9 @@ above the scale, which is over the budget, and three bits cost 0.014 dB. The
 study therefore chooses 3 fraction bits, one more than the built
 LLR_OP_FRAC = 2, and the scale row at the operating point takes that as its
 floor. Only an operand above the scale costs anything. With the scale
-rounded where it falls every fraction is within 0.005 dB of 12 bits, and an
-operand below the scale does better than the exact one, so the best scale at
-this SNR lies below 2/E. The choice assumes that the SNR estimate delivers
+rounded where it falls no fraction does worse than 12 bits, and an operand
+below the scale does better than the exact one, so the best scale at this
+SNR lies below 2/E. The choice assumes that the SNR estimate delivers
 the unbiased scale 2/E at the threshold. A scale biased low was not measured.
 
 The gap of the stored tap to 16 bits over 120 acquisition draws is given in
