@@ -122,57 +122,33 @@ module ib_cmul
   end
 
   // ---------------------------------------------------------------------------
-  // Banks and bank selection
-  // ---------------------------------------------------------------------------
-  // The banks and the selected coefficient are kept out of the lanes. The
-  // read-back then runs from register to register inside this module, and the
-  // selected coefficient crosses the lane border in front of the multiplier
-  // as the bin does. With the banks in the lane, synthesis left the bank
-  // register too little of the border split on the read-back path.
-  logic [NPOL-1:0][N-1:0][     1:0]           wr_en;
-  logic [NPOL-1:0][N-1:0][     1:0][2*WF-1:0] bank_r;
-  logic [NPOL-1:0][N-1:0][2*WF-1:0]           coef_r;
-
-  for (genvar pol = 0; pol < NPOL; pol++) begin : g_bank_pol
-    for (genvar k = 0; k < N; k++) begin : g_bank_bin
-      for (genvar b = 0; b < 2; b++) begin : g_bank
-        assign wr_en[pol][k][b] = source[k%G_COEF].valid
-                               && (source[k%G_COEF].bank == 1'(b))
-                               && (source[k%G_COEF].pol == 1'(pol))
-                               && (source[k%G_COEF].index == LOG2N'(k));
-
-        always_ff @(posedge i_clk) begin
-          if (!i_cfg_rst_n) begin
-            bank_r[pol][k][b] <= '0;
-          end else if (wr_en[pol][k][b]) begin
-            bank_r[pol][k][b] <= {source[k%G_COEF].im, source[k%G_COEF].re};
-          end
-        end
-      end
-
-      // The block tag fans out to every bin, so the selected coefficient is
-      // registered before the multiplier rather than muxed in front of it.
-      always_ff @(posedge i_clk) begin
-        if (i_valid) begin
-          coef_r[pol][k] <= bank_r[pol][k][i_side.bank];
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  cd_t  [NPOL-1:0][N-1:0]      lane_result;
-  cd_t  [NPOL-1:0][N-1:0]      result;
-  logic [NPOL-1:0][N-1:0][1:0] clip;
+  logic [NPOL-1:0][N-1:0][1:0][2*WF-1:0] coef;
+  cd_t  [NPOL-1:0][N-1:0]                lane_result;
+  cd_t  [NPOL-1:0][N-1:0]                result;
+  logic [NPOL-1:0][N-1:0][1:0]           clip;
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_pol
     for (genvar k = 0; k < N; k++) begin : g_bin
+      logic [1:0] wr_en;
+
+      for (genvar b = 0; b < 2; b++) begin : g_wr_en
+        assign wr_en[b] = source[k%G_COEF].valid
+                       && (source[k%G_COEF].bank == 1'(b))
+                       && (source[k%G_COEF].pol == 1'(pol))
+                       && (source[k%G_COEF].index == LOG2N'(k));
+      end
+
       ib_cmul_lane u_lane (
         .i_clk         (i_clk),
-        .i_coef        (coef_r[pol][k]),
+        .i_cfg_rst_n   (i_cfg_rst_n),
+        .i_wr_en       (wr_en),
+        .i_wr_coef     ({source[k%G_COEF].im, source[k%G_COEF].re}),
+        .o_coef        (coef[pol][k]),
+        .i_load_select (i_valid),
         .i_load_product(select_valid_r),
+        .i_bank        (i_side.bank),
         .i_data        (data_r[pol][k]),
         .o_data        (lane_result[pol][k]),
         .o_clip        (clip[pol][k])
@@ -223,7 +199,7 @@ module ib_cmul
 
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_rd_pol
     for (genvar k = 0; k < N; k++) begin : g_rd_bin
-      assign inactive[pol][k] = bank_r[pol][k][!i_bank];
+      assign inactive[pol][k] = coef[pol][k][!i_bank];
     end
   end
 
@@ -268,14 +244,6 @@ module ib_cmul
 
   a_write_inactive: assert property (@(posedge i_clk) disable iff (!i_cfg_rst_n)
     !write_hazard);
-
-  // One bank of a bin at a time
-  for (genvar pol = 0; pol < NPOL; pol++) begin : g_write_pol
-    for (genvar k = 0; k < N; k++) begin : g_write_bin
-      a_one_write: assert property (@(posedge i_clk) disable iff (!i_cfg_rst_n)
-        !(&wr_en[pol][k]));
-    end
-  end
 
   // One owner of the inactive bank
   a_host_owner: assert property (@(posedge i_clk) disable iff (!i_cfg_rst_n)

@@ -6,13 +6,20 @@ module ib_cmul_lane
   import ib_pkg::*;
 (
   input logic i_clk,
+  input logic i_cfg_rst_n,
 
-  // Datapath, with the bin and its coefficient registered by the parent
-  input  logic [2*WF-1:0] i_coef,
-  input  logic            i_load_product,
-  input  cd_t             i_data,
-  output cd_t             o_data,
-  output logic [     1:0] o_clip
+  // Coefficient store
+  input  logic [     1:0]           i_wr_en,
+  input  logic [2*WF-1:0]           i_wr_coef,
+  output logic [     1:0][2*WF-1:0] o_coef,
+
+  // Datapath, with the bin registered by the parent on the select load
+  input  logic       i_load_select,
+  input  logic       i_load_product,
+  input  logic       i_bank,
+  input  cd_t        i_data,
+  output cd_t        o_data,
+  output logic [1:0] o_clip
 );
 
   // ---------------------------------------------------------------------------
@@ -33,9 +40,35 @@ module ib_cmul_lane
     logic signed [WF-1:0] re;
   } coef_t;
 
-  coef_t coef;
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  coef_t [1:0] bank_r;
 
-  assign coef = coef_t'(i_coef);
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    always_ff @(posedge i_clk) begin
+      if (!i_cfg_rst_n) begin
+        bank_r[b] <= '0;
+      end else if (i_wr_en[b]) begin
+        bank_r[b] <= coef_t'(i_wr_coef);
+      end
+    end
+  end
+
+  assign o_coef = bank_r;
+
+  // ---------------------------------------------------------------------------
+  // Bank selection
+  // ---------------------------------------------------------------------------
+  // The block tag fans out to every lane, so the selected coefficient is
+  // registered before the multiplier rather than muxed in front of it.
+  coef_t coef_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_select) begin
+      coef_r <= bank_r[i_bank];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Complex product with rounding offset
@@ -46,8 +79,8 @@ module ib_cmul_lane
   logic signed [W_SUM-1:0] sum_im_r;
 
   always_comb begin
-    sum_re_nxt = W_SUM'(i_data.re) * W_SUM'(coef.re) - W_SUM'(i_data.im) * W_SUM'(coef.im) + HALF;
-    sum_im_nxt = W_SUM'(i_data.re) * W_SUM'(coef.im) + W_SUM'(i_data.im) * W_SUM'(coef.re) + HALF;
+    sum_re_nxt = W_SUM'(i_data.re) * W_SUM'(coef_r.re) - W_SUM'(i_data.im) * W_SUM'(coef_r.im) + HALF;
+    sum_im_nxt = W_SUM'(i_data.re) * W_SUM'(coef_r.im) + W_SUM'(i_data.im) * W_SUM'(coef_r.re) + HALF;
   end
 
   always_ff @(posedge i_clk) begin
@@ -96,6 +129,9 @@ module ib_cmul_lane
   if (SHIFT < 1) begin : g_shift_check
     $error("coefficient width leaves no fraction bits");
   end
+
+  a_one_write: assert property (@(posedge i_clk) disable iff (!i_cfg_rst_n)
+    !(&i_wr_en));
 `endif
   // verilog_format: on
 
