@@ -755,7 +755,11 @@ products.
 7 Status
 ========
 
-The fields of ``o_sts`` are given in the following table.
+Every field of ``o_sts`` is driven by a flip-flop. The mode and the separation
+level are registered from the settings, switch state and pending flag of the
+next clock, so each field holds in clock c the value that sections 5.9 and
+5.13 give for clock c. The fields of ``o_sts`` are given in the following
+table.
 
 ============  =======  =================================================================
 Field         Width    Meaning
@@ -782,7 +786,8 @@ value of its stored tap, and that the taps are stable while frozen or held,
 and that no word updates the taps while a start estimate is pending. It also
 checks that the step gear stays 0 until the first input average is complete,
 that the input average stays in range, and that a switch on the error power
-comes with both signal powers at the floor. The singularity check asserts
+comes with both signal powers at the floor, and that the reported mode is
+the mode in use. The singularity check asserts
 that no check starts before the last lag product of the one before. The tap
 span, the latency and the unitary centre taps of the nine starts are checked
 at elaboration.

@@ -105,6 +105,7 @@ module ib_eq_adapt
   logic    update_fire;
   logic    hold;
   logic    pending_r;
+  logic    pending_nxt;
   logic    est_flag;
   logic    rewrite;
 
@@ -227,9 +228,10 @@ module ib_eq_adapt
   } word_mode_t;
 
   logic             state_rde;
+  logic             state_rde_nxt;
   logic             rde_now;
   logic       [1:0] gear_now;
-  word_mode_t       mode_word_r[7:10];
+  word_mode_t       mode_word_r   [7:10];
 
   always_comb begin
     case (cfg_r.mode)
@@ -508,13 +510,20 @@ module ib_eq_adapt
   assign start_add   = kept && run_r[UPD_LAT-1] && pending_r;
   assign start_fire  = pending_r && start_ready && !restart && !load;
 
+  always_comb begin
+    pending_nxt = pending_r;
+    if (restart) begin
+      pending_nxt = est_flag && !load_flag;
+    end else if ((load && i_cfg.load_taps) || start_fire) begin
+      pending_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= i_cfg.est && !i_cfg.load_taps;
-    end else if (restart) begin
-      pending_r <= est_flag && !load_flag;
-    end else if ((load && i_cfg.load_taps) || start_fire) begin
-      pending_r <= 1'b0;
+    end else begin
+      pending_r <= pending_nxt;
     end
   end
 
@@ -535,7 +544,10 @@ module ib_eq_adapt
   // ---------------------------------------------------------------------------
   // Separation level
   // ---------------------------------------------------------------------------
-  logic sep;
+  // The level is held low while a start estimate is pending, because the taps
+  // are about to change. The pending flag of the next clock masks it, so the
+  // level leaves the separation register.
+  logic separated;
 
   ib_eq_sep #(
     .NGRAD    (NGRAD),
@@ -548,13 +560,9 @@ module ib_eq_adapt
     .i_clear    (rewrite || lock_loss),
     .i_add      (kept),
     .i_threshold(cfg_r.sep_thr),
-    .o_sep      (sep)
+    .i_mask     (pending_nxt),
+    .o_sep      (separated)
   );
-
-  // The taps are about to change while an estimate is pending
-  logic separated;
-
-  assign separated = sep && !pending_r;
 
   // ---------------------------------------------------------------------------
   // Powers, step gear and switch
@@ -590,14 +598,42 @@ module ib_eq_adapt
     .i_in_power     (i_in_power),
     .o_gear         (gear_now),
     .o_rde          (state_rde),
+    .o_rde_nxt      (state_rde_nxt),
     .o_met          (met),
     .o_signal_pow   (signal_pow),
     .o_error_pow    (error_pow)
   );
 
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  // The reported mode is registered from the settings and switch state of the
+  // next clock, so it leaves a flip-flop and still equals rde_now.
+  logic [1:0] mode_sel_nxt;
+  logic       rde_sts_nxt;
+  logic [1:0] mode_sts_r;
+
+  assign mode_sel_nxt = load ? i_cfg.mode : cfg_r.mode;
+
+  always_comb begin
+    case (mode_sel_nxt)
+      2'd1:    rde_sts_nxt = 1'b0;
+      2'd2:    rde_sts_nxt = 1'b1;
+      default: rde_sts_nxt = state_rde_nxt;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_sts_r <= (i_cfg.mode == 2'd2) ? MODE_RDE : MODE_CMA;
+    end else begin
+      mode_sts_r <= rde_sts_nxt ? MODE_RDE : MODE_CMA;
+    end
+  end
+
   always_comb begin
     o_sts          = '0;
-    o_sts.mode     = rde_now ? MODE_RDE : MODE_CMA;
+    o_sts.mode     = mode_sts_r;
     o_sts.singular = singular_r;
     o_sts.cma_met  = met;
     o_sts.sep      = separated;
@@ -716,6 +752,10 @@ module ib_eq_adapt
   a_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_sts.mode == MODE_CMA || o_sts.mode == MODE_RDE);
+
+  // Registered status equals the mode in use
+  a_mode_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sts.mode == MODE_RDE) == rde_now);
 
   a_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(singular_r && $past(singular_r)));

@@ -29,9 +29,10 @@ module ib_eq_mode
   input logic signed [  W_ERR-1:0] i_rde_error[4][NPOL],
   input logic        [     2*WE:0] i_in_power [4],
 
-  // Step gear and switch state now, and the met pulse
+  // Step gear, switch state now and in the next clock, and the met pulse
   output logic [     1:0]       o_gear,
   output logic                  o_rde,
+  output logic                  o_rde_nxt,
   output logic                  o_met,
   output logic [NPOL-1:0][15:0] o_signal_pow,
   output logic [NPOL-1:0][15:0] o_error_pow
@@ -57,6 +58,7 @@ module ib_eq_mode
   } switch_e;
 
   switch_e        state_r;
+  switch_e        state_nxt;
   logic    [ 1:0] gear_now;
   logic    [15:0] power_floor_r;
 
@@ -210,11 +212,24 @@ module ib_eq_mode
               && (signal_pow[1] >= power_floor_r)
               && (error_pow[0] < i_switch_err) && (error_pow[1] < i_switch_err);
     switch_now = (state_r == SWITCH_CMA) && (error_low || cma_words_nxt >= i_switch_words);
+    state_nxt = state_r;
+    if (i_start) begin
+      state_nxt = SWITCH_CMA;
+    end else if (i_kept && switch_now) begin
+      state_nxt = SWITCH_RDE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SWITCH_CMA;
+    end else begin
+      state_r <= state_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      state_r     <= SWITCH_CMA;
       age_r       <= '0;
       cma_words_r <= '0;
       met_r       <= 1'b0;
@@ -223,15 +238,13 @@ module ib_eq_mode
       if (i_kept) begin
         age_r       <= age_nxt;
         cma_words_r <= cma_words_nxt;
-        if (switch_now) begin
-          state_r <= SWITCH_RDE;
-        end
       end
     end
   end
 
   assign o_gear       = gear_now;
   assign o_rde        = (state_r == SWITCH_RDE);
+  assign o_rde_nxt    = (state_nxt == SWITCH_RDE);
   assign o_met        = met_r;
   assign o_signal_pow = signal_pow;
   assign o_error_pow  = error_pow;

@@ -21,8 +21,9 @@ module ib_eq_sep
   input logic i_clear,
   input logic i_add,
 
-  // Separation level
+  // Separation level, held low in the clock after a mask
   input  logic [15:0] i_threshold,
+  input  logic        i_mask,
   output logic        o_sep
 );
 
@@ -187,7 +188,7 @@ module ib_eq_sep
       sep_r  <= 1'b0;
     end else begin
       full_r <= {full_r[1:0], full};
-      sep_r  <= full_r[2] && ((W_LIMIT + 2)'(magnitude_r[1]) << 15) < (W_LIMIT + 2)'(limit_r);
+      sep_r  <= full_r[2] && !i_mask && ((W_LIMIT + 2)'(magnitude_r[1]) << 15) < (W_LIMIT + 2)'(limit_r);
     end
   end
 
