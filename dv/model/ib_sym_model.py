@@ -76,12 +76,21 @@ TR_MU_BITS = 8
 TR_DELAY = 9
 TR_COEF_FRAC = 8
 TR_FRAC_V = 3
+# Farrow fit at 12 fraction bits, which the built table rounds half up to 8
+TR_FIT_FRAC = 12
+TR_FIT = np.array([
+    [-57, 91, -137, 202, -300, 464, -830, 2593],
+    [6, -12, 23, -42, 81, -179, 542, -5171],
+    [238, -381, 576, -849, 1254, -1936, 3410, -2224],
+    [-24, 49, -93, 172, -333, 732, -2200, 4345],
+], dtype=np.int64)
 TR_COEF = np.array([
     [-4, 6, -9, 13, -19, 29, -52, 162],
     [0, -1, 1, -3, 5, -11, 34, -323],
     [15, -24, 36, -53, 78, -121, 213, -139],
     [-1, 3, -6, 11, -21, 46, -137, 272],
 ], dtype=np.int64)
+assert np.array_equal(TR_COEF, rs(TR_FIT, TR_FIT_FRAC - TR_COEF_FRAC))
 TR_DEFAULT_PERIOD = 0x12492492
 
 
@@ -297,7 +306,9 @@ def equalize(re, im, taps, exact=False, shift=EQ_SHIFT, w_sym=W_SYM, tap_bits=W_
 # The 12-bit quarter-wave sine rounded again to the 8-bit phasor, whose unit
 # 2^CFO_SHIFT is 1.0
 CFO_SHIFT = 6
-CFO_TABLE = rs(round_half_up(2048 * np.sin(np.pi * np.arange(257) / 512)), 11 - CFO_SHIFT)
+CFO_SINE_SHIFT = 11
+CFO_SINE = round_half_up(2048 * np.sin(np.pi * np.arange(257) / 512))
+CFO_TABLE = rs(CFO_SINE, CFO_SINE_SHIFT - CFO_SHIFT)
 
 
 def cfo_phase(count, freq):
@@ -592,7 +603,8 @@ def run_float(build, fe_re, fe_im, coef, cfg, count, reference, eq_taps=15):
     on_time = timing.exact_positions(count)
     half = on_time + timing.period / 2.0**29
     pos = np.stack([on_time, half], axis=-1).reshape(-1)
-    y = sinc_interpolate(x, pos).reshape(NPOL, count, 2)
+    # The equalizer input is on the interpolant scale, below the CDC output's
+    y = sinc_interpolate(x, pos).reshape(NPOL, count, 2) / 2.0 ** (WE - W_INTERP)
     eq_re, eq_im, _ = equalize(y.real, y.imag, taps.astype(float), exact=True)
     cfo_re, cfo_im, _ = cfo_derotate(eq_re, eq_im, cfg.cfo_freq, exact=True)
     z = cfo_re + 1j * cfo_im
