@@ -102,13 +102,17 @@ class Row:
         built = BUILT[self.key]
         values = set(self.sweep) | {built}
         if self.key in NARROW_ONLY:
-            values = {v for v in values if v <= built}
+            values = {v for v in values if v <= SOURCE.get(self.key, built)}
         return tuple(sorted(values))
 
 
 # Widths that the models can only narrow: the tables have no bits below their
-# own, the symbol keeps its scale and the stored tap sets the operand's range
+# source, the symbol keeps its scale and the stored tap sets the operand's range
 NARROW_ONLY = ("coef", "cfo", "w_sym", "store")
+
+# The Farrow coefficients and the CFO phasor are rounded from wider source
+# tables, the 12-fraction-bit fit and the 12-bit sine, so they sweep up to those
+SOURCE = dict(coef=signed_width(sm.TR_FIT), cfo=signed_width(sm.CFO_SINE))
 
 SNR = "symbol SNR"
 GMI = "GMI"
@@ -163,7 +167,7 @@ def farrow(x, mu, coef, in_exp, out_width):
     x = np.asarray(x, dtype=np.int64)
     even = x[..., :8] + x[..., 15:7:-1]
     odd = x[..., :8] - x[..., 15:7:-1]
-    v = [sm.rs((even if p % 2 == 0 else odd) @ coef[p], sm.TR_COEF_FRAC - sm.TR_FRAC_V)
+    v = [sm.rs((even if p % 2 == 0 else odd) @ coef[p], sm.TR_FIT_FRAC - sm.TR_FRAC_V)
          for p in range(4)]
     m = np.asarray(mu, dtype=np.int64) - 128
     a = v[3]
@@ -179,6 +183,16 @@ def narrow_table(table, width, built):
     drop = built - width
     assert drop >= 0
     return sm.rs(table, drop) << drop if drop else np.asarray(table, dtype=np.int64)
+
+
+def coef_table(width):
+    """Farrow coefficients of width bits, on the scale of the 12-bit fit."""
+    return narrow_table(sm.TR_FIT, width, SOURCE["coef"])
+
+
+def cfo_table(width):
+    """CFO phasor table of width bits, on the scale of the 12-bit sine."""
+    return narrow_table(sm.CFO_SINE, width, SOURCE["cfo"])
 
 
 @contextmanager
@@ -296,7 +310,7 @@ class Record:
         coef_words = np.broadcast_to(coef, (fe_re.shape[0],) + coef.shape)
         with patched(model, WE=widths["we"]):
             cdc = model.cdc_run(b, fe_re, fe_im, coef_words)
-        table = narrow_table(sm.TR_COEF, widths["coef"], BUILT["coef"])
+        table = coef_table(widths["coef"])
 
         def interpolate(x, mu):
             return farrow(x, mu, table, widths["we"] - BUILT["we"], widths["interp"])
@@ -325,8 +339,8 @@ class Record:
             eq = sm.equalize(sym_re, sym_im, self.cfg.taps, shift=sm.EQ_SHIFT + interp_exp,
                              w_sym=widths["w_sym"], tap_bits=widths["w_tap"])
         eq_re, eq_im = eq[0], eq[1]
-        table = narrow_table(sm.CFO_TABLE, widths["cfo"], BUILT["cfo"])
-        with patched(sm, CFO_TABLE=table):
+        table = cfo_table(widths["cfo"])
+        with patched(sm, CFO_TABLE=table, CFO_SHIFT=sm.CFO_SINE_SHIFT):
             cfo_re, cfo_im, _ = sm.cfo_derotate(eq_re, eq_im, self.cfg.cfo_freq, w_sym=widths["w_sym"])
         cpr = sm.cpr_run(cfo_re, cfo_im, self.b.s, w_sym=widths["w_sym"],
                          phasor_bits=widths["phasor"], dist_bits=widths["dist"],
