@@ -444,7 +444,7 @@ QUADRANT_SIGNS = np.array([(-1, -1), (1, -1), (1, 1), (-1, 1)], dtype=np.int64)
 
 # Scale register and multiplier operand
 SCALE_FRAC = 12
-SCALE_OP_FRAC = 2
+SCALE_OP_FRAC = 3
 SCALE_INT = 4
 LLR_SHIFT = SCALE_FRAC + int(math.log2(SYM_UNIT))
 

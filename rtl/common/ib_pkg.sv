@@ -79,7 +79,7 @@ package ib_pkg;
   // takes the scale rounded to LLR_OP_FRAC fraction bits.
   localparam int W_LLR_SCALE = 16;  // unsigned Q4.12
   localparam int LLR_SCALE_FRAC = 12;
-  localparam int LLR_OP_FRAC = 2;
+  localparam int LLR_OP_FRAC = 3;
   localparam int W_LLR_OP = W_LLR_SCALE - LLR_SCALE_FRAC + LLR_OP_FRAC;
 
   // ---------------------------------------------------------------------------

@@ -206,15 +206,15 @@ class SnrModel:
         self.results.append((windows, snrs, scales))
 
 
-# Q4.12 scale to the Q4.2 multiplier operand
+# Q4.12 scale to the Q4.3 multiplier operand
 SCALE_FRAC = 12
-OPERAND_FRAC = 2
+OPERAND_FRAC = 3
 OPERAND_MAX = (1 << (4 + OPERAND_FRAC)) - 1
 LLR_SHIFT = OPERAND_FRAC + UNIT.bit_length() - 1
 
 
 def operand(g):
-    """Selected scale rounded half up to two fraction bits, saturated to 6 bits."""
+    """Selected scale rounded half up to three fraction bits, saturated to 7 bits."""
     drop = SCALE_FRAC - OPERAND_FRAC
     return min((int(g) + (1 << (drop - 1))) >> drop, OPERAND_MAX)
 

@@ -43,9 +43,9 @@ QUAD_SIGN = [(-1, -1), (1, -1), (1, 1), (-1, 1)]
 # -----------------------------------------------------------------------------
 # Model
 # -----------------------------------------------------------------------------
-# Q4.12 scale to the Q4.2 multiplier operand
+# Q4.12 scale to the Q4.3 multiplier operand
 SCALE_FRAC = 12
-OPERAND_FRAC = 2
+OPERAND_FRAC = 3
 OPERAND_MAX = (1 << (4 + OPERAND_FRAC)) - 1
 LLR_SHIFT = OPERAND_FRAC + UNIT.bit_length() - 1
 
@@ -56,9 +56,10 @@ def operand(scale):
 
 
 def distinct(x, gq):
-    """True when the LLRs of x at operand gq differ from those at gq - 1 and gq + 1."""
+    """True when the LLRs of x at operand gq differ from those at each operand next to it."""
     own = llrs_at(x, gq)[0]
-    return all(not np.array_equal(llrs_at(x, other)[0], own) for other in (gq - 1, gq + 1) if other >= 0)
+    return all(not np.array_equal(llrs_at(x, other)[0], own)
+               for other in (gq - 1, gq + 1) if 0 <= other <= OPERAND_MAX)
 
 
 def metrics(v):
@@ -162,7 +163,9 @@ def build(seed):
     rng = np.random.default_rng(seed)
     scales = [4096, 0xFFFF, 1, int(rng.integers(0, 1 << 16)), 2048 + 1024]
     # Operand rounding on both sides of its ties, and its saturation
-    rounding = [511, 512, 1535, 1536, 0xF9FF, 0xFA00, 0xFDFF, 0xFE00]
+    drop = SCALE_FRAC - OPERAND_FRAC
+    ties = [(k << drop) + (1 << (drop - 1)) for k in (0, 1, OPERAND_MAX - 1, OPERAND_MAX)]
+    rounding = [value for tie in ties for value in (tie - 1, tie)]
     scales += rounding
     levels = [-3, -1, 1, 3]
     grid = np.array([(i + 1j * q) for i in levels for q in levels])
