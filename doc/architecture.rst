@@ -679,7 +679,7 @@ study's choice, because with the 10-bit symbol 4 bits leave an estimate error
 of 1.797 degrees in the ramp case of ``make test-cpr_n64`` against its bound
 of one fine step (1.758 degrees). With 5 bits the error is 1.737 degrees, for
 4.4 % more area of ib_cpr at N = 64 (``make synth-ib_cpr SYNTH_N=64``). The
-LLR multiply takes the scale rounded half up to LLR_OP_FRAC = 2 fraction
+LLR multiply takes the scale rounded half up to LLR_OP_FRAC = 3 fraction
 bits, while DM_SCALE and the SNR scale keep 12.
 
 The same study on the narrowed package gives the penalties in the following

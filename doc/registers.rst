@@ -409,7 +409,7 @@ The SNR-driven scale comes from the same sliding sums as SNR_EST, and is
 at the end of window n set the scale of every word of window n + 2, so it
 changes only at the first word of a window, and SNR_EST and the scale agree
 in dB within the rounding (ib_demap: 16-QAM decisions and soft bits, section
-5). The LLR multiply takes this scale rounded to two fraction bits
+5). The LLR multiply takes this scale rounded to three fraction bits
 (ib_demap: 16-QAM decisions and soft bits, section 3.2), so DM_SCALE and
 DM_SCALE_RD read back every bit that was written or estimated.
 

@@ -7,7 +7,7 @@ ib_demap: 16-QAM decisions and soft bits
 
 ``ib_demap`` turns every symbol of both polarizations into four max-log LLRs
 of Gray-mapped 16-QAM. The LLRs are computed per dimension from the symbol
-component, multiplied by the LLR scale rounded to two fraction bits, and
+component, multiplied by the LLR scale rounded to three fraction bits, and
 saturated to W_LLR (6) bits. With DM_CTRL.DIFF set the quadrant bits are
 decoded differentially across consecutive symbols, and with DM_CTRL.POL_SWAP
 set the two polarizations change places at the output.
@@ -83,7 +83,7 @@ The LLR scale G is an unsigned 16-bit value in Q4.12, so 4096 is 1.0. Each
 polarization has its own scale. With DM_CTRL.SCALE_OVR set both use
 DM_SCALE, and with it clear each uses its SNR scale (section 5). The selected
 scale keeps all 16 bits in the registers and in ``o_snr.scale``, and the LLR
-multiply takes it rounded to LLR_OP_FRAC = 2 fraction bits (section 3.2).
+multiply takes it rounded to LLR_OP_FRAC = 3 fraction bits (section 3.2).
 
 The widths of the scale are listed in the following table. They are defined
 in the common package.
@@ -93,8 +93,8 @@ Constant        Value  Format   Use
 ==============  =====  =======  =====================================================
 W_LLR_SCALE     16     Q4.12    DM_SCALE, the SNR scale, ``o_snr.scale``
 LLR_SCALE_FRAC  12              fraction bits of W_LLR_SCALE
-LLR_OP_FRAC     2               fraction bits of the multiplier operand
-W_LLR_OP        6      Q4.2     multiplier operand gq, unsigned
+LLR_OP_FRAC     3               fraction bits of the multiplier operand
+W_LLR_OP        7      Q4.3     multiplier operand gq, unsigned
 ==============  =====  =======  =====================================================
 
 3 Plain LLRs
@@ -120,30 +120,30 @@ inner bit, any v              4 (abs(v) - 128)
 3.2 Scale and saturation
 ------------------------
 
-The selected scale G is first rounded half up to the operand gq in Q4.2,
-saturated to the 6-bit unsigned range. Each LLR is then
+The selected scale G is first rounded half up to the operand gq in Q4.3,
+saturated to the 7-bit unsigned range. Each LLR is then
 
 .. code-block:: text
 
-   gq = min(floor((G + 512) / 1024), 63)
-   l  = saturate(round_shift(m gq, 8), 6)
+   gq = min(floor((G + 256) / 512), 127)
+   l  = saturate(round_shift(m gq, 9), 6)
 
-where m gq is an exact integer product, round_shift adds 2^7 and shifts right
-arithmetically by 8 bits (2 fraction bits of the operand and log2(SYM_UNIT) =
-6 of the grid unit), and saturate clips to -32 .. 31. At G = 4096 (gq = 4, 1.0) a point on
+where m gq is an exact integer product, round_shift adds 2^8 and shifts right
+arithmetically by 9 bits (3 fraction bits of the operand and log2(SYM_UNIT) =
+6 of the grid unit), and saturate clips to -32 .. 31. At G = 4096 (gq = 8, 1.0) a point on
 the grid therefore gets LLRs of magnitude 4 to 16. Every clipped plain LLR
 counts once in ``o_sat``.
 
-A scale of 65024 (0xFE00) or more gives gq = 63 (15.75) instead of 16.0.
+A scale of 65280 (0xFF00) or more gives gq = 127 (15.875) instead of 16.0.
 This changes no LLR of a grid point, because all of them are clipped at
-either value. A scale below 512 gives gq = 0 and LLRs of zero.
+either value. A scale below 256 gives gq = 0 and LLRs of zero.
 
 Every symbol of a word uses the scale of its polarization for that word, so
 the scale changes only between words. Each source of the scale (DM_SCALE
 pending and active, and the SNR scale of each polarization) is rounded ahead
 of the selection, so the selection alone lies between the input word and the
 lanes. Each lane forms the product v gq per component as one product of the
-symbol component and the 6-bit operand, and assembles m gq from it and gq by
+symbol component and the 7-bit operand, and assembles m gq from it and gq by
 shifts and adds. The result is the exact product m gq of the formula above.
 
 4 SNR estimate
