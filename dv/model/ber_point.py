@@ -19,7 +19,7 @@ TARGET_BER = 1e-3
 
 
 def ber_at(snr, seeds):
-    result, _ = study.float_ber(snr, seeds)
+    result = study.merge([{0: study.float_point((seed, snr))} for seed in seeds])[0]
     return result.errors, result.bits
 
 

@@ -592,7 +592,8 @@ def run_float(build, fe_re, fe_im, coef, cfg, count, reference, eq_taps=15):
     on_time = timing.exact_positions(count)
     half = on_time + timing.period / 2.0**29
     pos = np.stack([on_time, half], axis=-1).reshape(-1)
-    y = sinc_interpolate(x, pos).reshape(NPOL, count, 2)
+    # Scaled to the interpolant, which drops the low bits of the CDC output
+    y = sinc_interpolate(x, pos).reshape(NPOL, count, 2) / 2.0 ** (WE - W_INTERP)
     eq_re, eq_im, _ = equalize(y.real, y.imag, taps.astype(float), exact=True)
     cfo_re, cfo_im, _ = cfo_derotate(eq_re, eq_im, cfg.cfo_freq, exact=True)
     z = cfo_re + 1j * cfo_im
