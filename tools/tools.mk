@@ -29,6 +29,10 @@ ELAB_RUN   = gatesyn lint --top $(1) --rules chip --no-latches \
 # $(1) top, $(2) defines, $(3) output folder
 SYNTH_RUN  = mkdir -p $(3) && TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(3) $(2) 2>&1 | tee $(3)/synth.log; test $${PIPESTATUS[0]} -eq 0
 
+# Table of the units from their logs. $(1) synthesis folder, $(2) units,
+# $(3) --box UNIT=LANE,.. for each unit with boxed lanes
+SYNTH_TABLE_RUN = $(PYTHON) tools/synth_table.py $(1) $(2) $(3)
+
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
