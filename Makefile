@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab coverage mutants synth pnr gate loop-study cd-accuracy fe-level we-study eq-rotation-study sym-study ber-point snr-calibration snr-spread lock-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab coverage mutants synth synth-table pnr gate loop-study cd-accuracy fe-level we-study eq-rotation-study sym-study ber-point snr-calibration snr-spread lock-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -500,13 +500,29 @@ SYNTH_KEEP_ib_cfo  := ib_cfo_lane
 SYNTH_KEEP_ib_cpr  := ib_cpr_pol,ib_cpr_metric
 SYNTH_KEEP_ib_demap := ib_demap_lane
 
+# Every run records its size, the commit it was built from, and whether the
+# sources differed from that commit, in source.txt beside its log.
+SYNTH_SOURCE = mkdir -p $(1) && \
+               commit=$$(git rev-parse --short=12 HEAD 2>/dev/null || echo none) && \
+               changes=$$(git status --porcelain -- rtl syn/ib_rxeq.sdc tools/synth.tcl 2>/dev/null || echo unknown) && \
+               echo "IB_N=$(SYNTH_N), commit $$commit$${changes:+, with local changes to the RTL, constraints or synthesis script}" \
+                 > $(1)/source.txt
+
 synth:
 	@for unit in $(SYNTH_UNITS); do $(MAKE) --no-print-directory synth-$$unit || exit 1; done
+	@$(MAKE) --no-print-directory synth-table
+
+# The table of the README, from the logs of the last run of every unit
+synth-table:
+	@$(call SYNTH_TABLE_RUN,$(BUILD)/synth,$(SYNTH_UNITS),$(foreach u,$(SYNTH_UNITS),$(if $(SYNTH_BOX_$(u)),--box $(u)=$(SYNTH_BOX_$(u))))) \
+	  | tee $(BUILD)/synth/table.md; test $${PIPESTATUS[0]} -eq 0
 
 synth-%:
 	@for lane in $(subst $(comma), ,$(SYNTH_BOX_$*)); do \
+	   $(call SYNTH_SOURCE,$(BUILD)/synth/$*/$$lane) || exit 1; \
 	   ( $(call SYNTH_RUN,$$lane,IB_N=$(SYNTH_N),$(BUILD)/synth/$*/$$lane) ) || exit 1; \
 	 done
+	@$(call SYNTH_SOURCE,$(BUILD)/synth/$*)
 	$(call SYNTH_RUN,$*,IB_N=$(SYNTH_N) $(if $(SYNTH_KEEP_$*),keep=$(SYNTH_KEEP_$*)) $(if $(SYNTH_BOX_$*),box=$(SYNTH_BOX_$*)),$(BUILD)/synth/$*)
 
 # -----------------------------------------------------------------------------
