@@ -43,15 +43,18 @@ def read_text(path):
     return path.read_text(errors="replace")
 
 
-def read_log(path):
+def read_log(path, top):
     results = []
+    named = False
     latest = None
     paths = []
     wns = []
     outputs = []
     borders = []
     for number, line in enumerate(read_text(path).splitlines(), 1):
-        if "[FLOW-040]" in line:
+        if line.startswith(f"Module {top}: period "):
+            named = True
+        elif "[FLOW-040]" in line:
             match = RESULT_NOTE.match(line)
             if not match:
                 raise TableError(f"{path}:{number}: unparsed result note: {line}")
@@ -82,6 +85,8 @@ def read_log(path):
                 raise TableError(f"{path}:{number}: unparsed lane border line: {line}")
             borders.append(match.group(1))
 
+    if not named:
+        raise TableError(f"{path}: no timing summary of the module {top}, not a run of {top}")
     if len(results) != 1:
         raise TableError(f"{path}: {len(results)} result notes (FLOW-040), expected one")
     if not paths:
@@ -104,6 +109,7 @@ def read_log(path):
     return {
         "cells": int(result.group(1)),
         "area": float(result.group(3)),
+        "period": float(result.group(4)),
         "estimate": worst,
         "netlist": wns[0],
         "outputs": outputs[0],
@@ -132,7 +138,7 @@ def read_outputs(path, checked, failed):
 
 
 def read_run(folder, top):
-    run = read_log(folder / "synth.log")
+    run = read_log(folder / "synth.log", top)
     if not (folder / f"{top}.v").is_file():
         raise TableError(f"missing netlist {folder / f'{top}.v'}")
     checked, failed = run["outputs"]
@@ -140,7 +146,7 @@ def read_run(folder, top):
     source = read_text(folder / "source.txt").strip()
     if not source:
         raise TableError(f"{folder / 'source.txt'}: empty")
-    run["source"] = source
+    run["source"] = f"{source}, clock {run['period']:g} ps"
     return run
 
 
@@ -257,7 +263,7 @@ def main():
             missed.append(unit)
 
     print()
-    print("RTL of each run:")
+    print("Runs:")
     for line in sources:
         print(f"- {line}")
     if missed:
