@@ -16,6 +16,8 @@ from pathlib import Path
 
 NUMBER = r"-?\d+(?:\.\d+)?"
 
+MODULE_LINE = re.compile(rf"Module (\S+): period {NUMBER}, ")
+
 RESULT_NOTE = re.compile(
     rf"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ({NUMBER}); "
     rf"the clock of ({NUMBER}) ps is (met with|missed by) ({NUMBER}) ps\b")
@@ -46,14 +48,19 @@ def read_text(path):
 def read_log(path, top):
     results = []
     named = False
+    module = None
     latest = None
     paths = []
     wns = []
     outputs = []
     borders = []
     for number, line in enumerate(read_text(path).splitlines(), 1):
-        if line.startswith(f"Module {top}: period "):
-            named = True
+        if line.startswith("Module "):
+            match = MODULE_LINE.match(line)
+            if not match:
+                raise TableError(f"{path}:{number}: unparsed module line: {line}")
+            module = match.group(1)
+            named = named or module == top
         elif "[FLOW-040]" in line:
             match = RESULT_NOTE.match(line)
             if not match:
@@ -68,7 +75,9 @@ def read_log(path, top):
             match = ESTIMATE_PATH.match(line)
             if not match:
                 raise TableError(f"{path}:{number}: unparsed estimate path: {line}")
-            paths.append((float(match.group(3)), match.group(1), match.group(2)))
+            if module is None:
+                raise TableError(f"{path}:{number}: estimate path before any module line")
+            paths.append((float(match.group(3)), match.group(1), match.group(2), module))
         elif line.startswith("wns "):
             match = NETLIST_WNS.match(line)
             if not match:
@@ -105,7 +114,7 @@ def read_log(path, top):
         if latest is None:
             raise TableError(f"{path}: no latest path note (FLOW-046) beside a result slack "
                              f"below every estimate path")
-        worst = (result_slack, *latest)
+        worst = (result_slack, *latest, top)
     return {
         "cells": int(result.group(1)),
         "area": float(result.group(3)),
@@ -114,6 +123,7 @@ def read_log(path, top):
         "netlist": wns[0],
         "outputs": outputs[0],
         "borders": borders,
+        "top": top,
     }
 
 
@@ -175,9 +185,10 @@ def picoseconds(value):
 
 
 def estimate_text(run):
-    slack, start, end = run["estimate"]
+    slack, start, end, module = run["estimate"]
     if slack < 0:
-        return f"{picoseconds(slack)} ({start} to {end})"
+        where = "" if module == run["top"] else f", inside {module}"
+        return f"{picoseconds(slack)} ({start} to {end}{where})"
     return picoseconds(slack)
 
 
