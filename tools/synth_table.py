@@ -21,7 +21,8 @@ MODULE_LINE = re.compile(rf"Module (\S+): period {NUMBER}, ")
 RESULT_NOTE = re.compile(
     rf"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ({NUMBER}); "
     rf"the clock of ({NUMBER}) ps is (met with|missed by) ({NUMBER}) ps\b")
-LATEST_NOTE = re.compile(r"Note: \[FLOW-046\] the latest path runs from (.+?) to (.+?); ")
+LATEST_NOTE = re.compile(
+    r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module (\S+))?[,;] ")
 ESTIMATE_PATH = re.compile(
     rf"Path from (.+?) to (.+?): starts at {NUMBER}, arrives at {NUMBER}, "
     rf"is needed at {NUMBER}, slack ({NUMBER})$")
@@ -70,7 +71,7 @@ def read_log(path, top):
             match = LATEST_NOTE.match(line)
             if not match:
                 raise TableError(f"{path}:{number}: unparsed latest path note: {line}")
-            latest = (match.group(1), match.group(2))
+            latest = (match.group(1), match.group(2), match.group(3) or top)
         elif line.startswith("Path from "):
             match = ESTIMATE_PATH.match(line)
             if not match:
@@ -114,7 +115,7 @@ def read_log(path, top):
         if latest is None:
             raise TableError(f"{path}: no latest path note (FLOW-046) beside a result slack "
                              f"below every estimate path")
-        worst = (result_slack, *latest, top)
+        worst = (result_slack, *latest)
     return {
         "cells": int(result.group(1)),
         "area": float(result.group(3)),
