@@ -96,7 +96,8 @@ def read_log(path, top):
             borders.append(match.group(1))
 
     if not named:
-        raise TableError(f"{path}: no timing summary of the module {top}, not a run of {top}")
+        raise TableError(f"{path}: no timing summary of the module {top}, "
+                         f"the run stopped early or built another top")
     if len(results) != 1:
         raise TableError(f"{path}: {len(results)} result notes (FLOW-040), expected one")
     if not paths:
