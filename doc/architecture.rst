@@ -521,12 +521,12 @@ WD                 ``ib_fe`` output, FFT data and the coefficient multiply outpu
 WT                 FFT twiddles and DFT-7 constants
 WF                 coefficient bank of ``ib_cmul``
 WE                 ``ib_ifo`` output, which is the CDC output
-coefficient        Farrow coefficients of ``ib_tr``, 14 bits held in W_COEF = 15
-WE (interpolant)   ``ib_tr`` output and equalizer input
+coefficient        Farrow coefficients of ``ib_tr`` (W_COEF), rounded from a 14-bit fit
+W_INTERP           ``ib_tr`` output and equalizer input
 W_TAP              equalizer lane multiplier operand
 W_TAP (stored)     equalizer tap registers, which the LMS update writes
 W_SYM              output of ``ib_eq``, ``ib_cfo`` and ``ib_cpr``
-phasor (C, S)      derotation phasor of ``ib_cfo``, signed, from the 12-bit sine table
+phasor (C, S)      derotation phasor of ``ib_cfo``, signed, rounded from a 12-bit sine
 W_TEST             phase search test phasor
 W_DIST             phase search clipped distance
 W_DEROT            phase search derotation phasor
@@ -542,7 +542,8 @@ word keeps its range and drops low bits, and a wider one adds fraction bits.
 The front end runs at unit gain, so its output is the ADC code times
 2^(WD - 6), and the ADC row requantizes the channel samples at the same
 back-off. The Farrow coefficients and the CFO phasor are rounded from their
-built values, so they are swept only below them.
+source tables (the fit at 12 fraction bits and the 12-bit sine) in the same
+steps as the built tables, so they are swept up to the source width.
 
 The penalty of a width ahead of the demapper is the loss of symbol SNR at the
 demapper input. The penalty of the LLR path is the loss of bitwise GMI, with
@@ -601,159 +602,123 @@ row:
 * The scale fraction at the operating point takes the choice of its row at
   the lock threshold.
 
-The clipped distance W_DIST is built one bit above its choice for the
-accuracy of the phase search (section 11.5). The printed table gives the
+The stored tap row is measured over many draws with its spread. There a
+narrower width is taken only if it lies within the budget by two standard
+errors of its gap, because a single draw moves by more than the budget. The
+clipped distance W_DIST is built one bit above its choice for the accuracy
+of the phase search (section 11.5). The printed table gives the
 reason for every width whose choice differs from the package or from the
 smallest width within the budget.
 
 11.4 Results
 ------------
 
-The penalties on the package before W_TAP, W_SYM, the phase search widths
-and the LLR scale fraction were narrowed are given in the following table,
-in dB against the float chain, as ``make sym-study`` prints them.
+The penalties of the built package are given in the following table, in dB
+against the float chain, as ``make sym-study`` prints them. The run took
+about 22 minutes with three worker processes.
 
-==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
-Stage                               Width             Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target
-==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
-ADC sample                          W_ADC             symbol SNR  6        6       0.905                0.281   0.053 (10)    make sym-study
-Front end and FFT data              WD                symbol SNR  11       11      0.054                0.050   0.046 (14)    make sym-study
-FFT twiddle                         WT                symbol SNR  9        9       0.051                0.050   0.046 (12)    make sym-study
-CDC coefficient                     WF                symbol SNR  6        6       0.214                0.112   0.051 (8)     make sym-study
-CDC output                          WE                symbol SNR  10       9       0.070                0.056   0.047 (12)    make sym-study
-Interpolator coefficient            coefficient       symbol SNR  14       10      0.089                0.060   0.050 (14)    make sym-study
-Interpolator output                 WE (interpolant)  symbol SNR  10       8       0.093                0.062   0.050 (13)    make sym-study
-Equalizer filter operand            W_TAP             symbol SNR  16       10      0.086                0.061   0.050 (16)    make sym-study
-Equalizer, CFO, CPR symbol          W_SYM             symbol SNR  12       10      0.061                0.053   0.050 (12)    make sym-study
-CFO derotation phasor               phasor (C, S)     symbol SNR  13       8       0.085                0.060   0.050 (13)    make sym-study
-CPR test phasor                     W_TEST            symbol SNR  9        8       0.079                0.061   0.050 (10)    make sym-study
-CPR clipped distance                W_DIST            symbol SNR  5        4       0.082                0.060   0.049 (6)     make sym-study
-CPR derotation phasor               W_DEROT           symbol SNR  14       8       0.081                0.062   0.050 (14)    make sym-study
-Demapper LLR                        W_LLR             GMI         6        6       0.295                0.289   0.285 (8)     make sym-study
-LLR scale operand                   scale fraction    GMI         12       0       not swept            0.280   0.289 (12)    make sym-study
-Equalizer filter operand, adapting  W_TAP             symbol SNR  16       10      0.194                0.158   0.147 (16)    make sym-study
-Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       16      1.126                1.096   1.096 (16)    make sym-study
-Equalizer symbol, adapting          W_SYM             symbol SNR  12       10      0.156                0.147   0.147 (12)    make sym-study
-==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
+==================================  ==============  ==========  =======  ======  ===================  ======  ============  ==============  ================================================================================================
+Stage                               Width           Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target     Reason
+==================================  ==============  ==========  =======  ======  ===================  ======  ============  ==============  ================================================================================================
+ADC sample                          W_ADC           symbol SNR  6        6       0.944                0.324   0.099 (10)    make sym-study  fixed by the specification
+Front end and FFT data              WD              symbol SNR  11       11      0.099                0.094   0.090 (14)    make sym-study  fixed by the specification
+FFT twiddle                         WT              symbol SNR  9        9       0.092                0.094   0.089 (12)    make sym-study  fixed by the specification
+CDC coefficient                     WF              symbol SNR  6        6       0.250                0.156   0.090 (8)     make sym-study  fixed by the specification
+CDC output                          WE              symbol SNR  10       10      0.098                0.094   0.092 (12)    make sym-study  N = 448 floor, 9 bits 0.027 dB over 12 (make we-study)
+Interpolator coefficient            coefficient     symbol SNR  10       10      0.129                0.094   0.085 (14)    make sym-study
+Interpolator output                 W_INTERP        symbol SNR  8        8       0.127                0.094   0.083 (13)    make sym-study
+Equalizer filter operand            W_TAP           symbol SNR  10       10      0.119                0.094   0.086 (16)    make sym-study
+Equalizer, CFO, CPR symbol          W_SYM           symbol SNR  10       10      0.104                0.094   0.094 (10)    make sym-study  phase search grid unit of 64
+CFO derotation phasor               phasor (C, S)   symbol SNR  8        8       0.118                0.094   0.084 (13)    make sym-study
+CPR test phasor                     W_TEST          symbol SNR  8        8       0.133                0.094   0.100 (10)    make sym-study
+CPR clipped distance                W_DIST          symbol SNR  5        4       0.120                0.102   0.093 (6)     make sym-study  phase search accuracy bound (make test-cpr_n64)
+CPR derotation phasor               W_DEROT         symbol SNR  8        8       0.138                0.094   0.101 (14)    make sym-study
+Demapper LLR                        W_LLR           GMI         6        6       0.378                0.365   0.365 (8)     make sym-study  LLR port width
+LLR scale operand                   scale fraction  GMI         3        3       0.367                0.365   0.363 (12)    make sym-study  lock threshold row
+LLR scale operand, lock threshold   scale fraction  GMI         3        3       1.259                1.243   1.231 (12)    make sym-study
+Equalizer filter operand, adapting  W_TAP           symbol SNR  10       10      0.216                0.179   0.171 (16)    make sym-study
+Equalizer stored tap, acquiring     W_TAP (stored)  symbol SNR  16       16      1.256                1.242   1.242 (16)    make sym-study  15 bits 0.013 +/- 0.008 dB behind, 120 draws, inside the budget by less than two standard errors
+Equalizer symbol, adapting          W_SYM           symbol SNR  10       10      0.221                0.179   0.179 (10)    make sym-study
+==================================  ==============  ==========  =======  ======  ===================  ======  ============  ==============  ================================================================================================
 
-Where the chosen width is below the package width the study admits the
-narrower word. That holds for WE (9 bits), the Farrow coefficient (10), the
-interpolant (8), W_TAP (10), W_SYM (10), the CFO phasor (8), W_TEST (8),
-W_DIST (4), W_DEROT (8) and the scale fraction (0). With every width at its
-package value the symbol SNR penalty is 0.050 dB and the GMI penalty
-0.289 dB. With the chosen widths together they are 0.108 dB and 0.357 dB,
-because the budget holds each width alone and ten narrowings of up to
-0.012 dB each add up. Neighbouring wide values differ by up to 0.005 dB,
-which is the resolution of the measurement.
+Every width is at the study's choice except the clipped distance, which is
+one bit above it for the accuracy of the phase search (section 11.5), and the
+fixed widths of the specification. With every width at its package value the
+symbol SNR penalty is 0.094 dB and the GMI penalty 0.365 dB, at a BER of
+1.231e-3. With the chosen widths together they are 0.102 dB and 0.370 dB.
+Neighbouring wide values differ by up to 0.005 dB, which is the resolution
+of the rows that have no spread of their own.
 
 Below the chosen widths the penalty rises steeply. The 6-bit ADC costs
-0.28 dB against unrounded samples and WF = 6 costs 0.06 dB more than 8 bits,
+0.23 dB against unrounded samples and WF = 6 costs 0.07 dB more than 8 bits,
 and both are fixed by the specification.
 
 With the equalizer adapting, the RDE update at the reset step adds about
-0.1 dB at every width (0.147 dB at the package widths). A 10-bit filter
-operand then costs 0.011 dB over 16 bits and a 10-bit symbol nothing over
-12 bits, so these choices hold with the taps moving. On these six draws a
-15-bit stored tap is 0.030 dB behind 16 bits at word 1,000 of the acquisition
-and a 12-bit tap 0.98 dB. Section 11.6 repeats that row over 120 draws.
+0.085 dB at every width. A 10-bit filter operand then costs 0.008 dB over
+16 bits, and 9 bits of symbol 0.042 dB over 10, so these choices hold with
+the taps moving.
 
-The GMI penalty stays near 0.29 dB even at the widest values, because the
+The GMI penalty stays near 0.36 dB even at the widest values, because the
 float chain takes the carrier phase from the transmitted symbols where the
 design uses the blind phase search, so it belongs to the phase search and
-not to word length. This table measures the scale fraction at the operating
-point only, where the scale is near 9. The lock threshold is given in
-section 11.6.
+not to word length.
 
-11.5 Narrowed package
----------------------
+11.5 Built package
+------------------
 
-The narrowed widths are built as follows. The equalizer lanes multiply by a
-10-bit operand (W_TAP_OP) rounded from the stored tap, which keeps
-W_TAP = 16 for the low bits of the LMS update. W_SYM is 10 bits with a grid
-unit of 64 LSB, and every power, radius and scale that the host sees stays in
-grid units. The phase search uses W_TEST = 8, W_DIST = 5 and W_DEROT = 8
-(ib_cpr: carrier phase recovery, sections 2.2 and 4). Its test and
-derotation phasors share the unit 64, so each symbol is turned by exactly the
-phasor that won its search. The clipped distance is kept one bit above the
-study's choice, because with the 10-bit symbol 4 bits leave an estimate error
-of 1.797 degrees in the ramp case of ``make test-cpr_n64`` against its bound
-of one fine step (1.758 degrees). With 5 bits the error is 1.737 degrees, for
-4.4 % more area of ib_cpr at N = 64 (``make synth-ib_cpr SYNTH_N=64``). The
-LLR multiply takes the scale rounded half up to LLR_OP_FRAC = 3 fraction
-bits, while DM_SCALE and the SNR scale keep 12.
+The equalizer lanes multiply an 8-bit interpolant (W_INTERP) by a 10-bit
+operand (W_TAP_OP) rounded from the stored tap, which keeps W_TAP = 16 for
+the low bits of the LMS update. The interpolant keeps the range of the
+10-bit CDC output and drops its two low bits, and the gradient lanes shift it
+back up so that the adaptation keeps its scale. The Farrow coefficients are
+10 bits, rounded half up from the fit at 12 fraction bits to 8. The CFO
+derotation phasor is 8 bits with a unit of 64, rounded half up from the
+12-bit sine. W_SYM is 10 bits with a grid unit of 64 LSB, and every power,
+radius and scale that the host sees stays in grid units. The phase search
+uses W_TEST = 8, W_DIST = 5 and W_DEROT = 8 (ib_cpr: carrier phase recovery,
+sections 2.2 and 4). Its test and derotation phasors share the unit 64, so
+each symbol is turned by exactly the phasor that won its search. The clipped
+distance is kept one bit above the study's choice, because with the 10-bit
+symbol 4 bits leave an estimate error of 1.797 degrees in the ramp case of
+``make test-cpr_n64`` against its bound of one fine step (1.758 degrees).
+With 5 bits the error is 1.737 degrees, for 4.4 % more area of ib_cpr at
+N = 64 (``make synth-ib_cpr SYNTH_N=64``). The LLR multiply takes the scale
+rounded half up to LLR_OP_FRAC = 3 fraction bits, while DM_SCALE and the SNR
+scale keep 12.
 
-The same study on the narrowed package gives the penalties in the following
-table. The symbol can only be narrowed there, so its figures above 10 bits
-are those of the table in section 11.4.
-
-==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
-Stage                               Width             Measure     Package  Chosen  Chosen less one bit  Chosen  Widest swept  Make target
-==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
-ADC sample                          W_ADC             symbol SNR  6        6       0.920                0.298   0.069 (10)    make sym-study
-Front end and FFT data              WD                symbol SNR  11       11      0.068                0.067   0.061 (14)    make sym-study
-FFT twiddle                         WT                symbol SNR  9        9       0.064                0.067   0.059 (12)    make sym-study
-CDC coefficient                     WF                symbol SNR  6        6       0.225                0.129   0.066 (8)     make sym-study
-CDC output                          WE                symbol SNR  10       9       0.084                0.070   0.062 (12)    make sym-study
-Interpolator coefficient            coefficient       symbol SNR  14       10      0.108                0.075   0.067 (14)    make sym-study
-Interpolator output                 WE (interpolant)  symbol SNR  10       8       0.109                0.075   0.065 (13)    make sym-study
-Equalizer filter operand            W_TAP             symbol SNR  10       10      0.092                0.067   0.057 (16)    make sym-study
-Equalizer, CFO, CPR symbol          W_SYM             symbol SNR  10       10      0.075                0.067   0.067 (10)    make sym-study
-CFO derotation phasor               phasor (C, S)     symbol SNR  13       8       0.101                0.076   0.067 (13)    make sym-study
-CPR test phasor                     W_TEST            symbol SNR  8        8       0.105                0.067   0.071 (10)    make sym-study
-CPR clipped distance                W_DIST            symbol SNR  5        4       0.094                0.074   0.064 (6)     make sym-study
-CPR derotation phasor               W_DEROT           symbol SNR  8        8       0.112                0.067   0.074 (14)    make sym-study
-Demapper LLR                        W_LLR             GMI         6        6       0.310                0.301   0.299 (8)     make sym-study
-LLR scale operand                   scale fraction    GMI         2        0       not swept            0.294   0.299 (12)    make sym-study
-Equalizer filter operand, adapting  W_TAP             symbol SNR  10       10      0.184                0.156   0.141 (16)    make sym-study
-Equalizer stored tap, acquiring     W_TAP (stored)    symbol SNR  16       15      1.113                1.093   1.088 (16)    make sym-study
-Equalizer symbol, adapting          W_SYM             symbol SNR  10       10      0.194                0.156   0.156 (10)    make sym-study
-==================================  ================  ==========  =======  ======  ===================  ======  ============  ==============
-
-The narrowed package costs 0.067 dB of symbol SNR and 0.301 dB of GMI,
-against 0.050 dB and 0.289 dB before. With the chosen widths together both
-runs give the same figures (0.108 dB, 0.357 dB and a BER of 1.223e-3),
-because the narrowed words are the ones that the first run swept. On six
-draws the stored tap at 15 bits is 0.030 dB behind 16 bits on the earlier
-package and 0.005 dB on the narrowed one, and both lie within the spread of
-one draw (section 11.6).
+Before the Farrow coefficients (14 bits), the interpolant (10 bits), the
+CFO phasor (13 bits) and the scale fraction (2 bits) took these widths, the
+same study gave 0.067 dB of symbol SNR and 0.301 dB of GMI. That run was
+taken before the front-end level and the register stages of the previous
+release changed, so the difference of the two totals does not measure these
+narrowings alone.
 
 11.6 Lock threshold and stored tap
 ----------------------------------
 
-The rows below were measured on the narrowed package with ``make
-sym-study``, which now also prints a reason for every width whose choice
-differs from the package or from the smallest width within the budget. The
-tables of sections 11.4 and 11.5 predate these rows and the reasons, and they
-show WE at 9 bits because the N = 448 floor was not yet applied in the table.
-The CDC output row now chooses 10 bits, with 9 bits 0.027 dB over 12 bits at
-N = 448 (``make we-study``) as its reason. With two worker processes the
-study took 20 and 28 minutes in two runs, and at most 2.4 GB of memory.
-
-The lock point is at a channel SNR of 12.52 dB, where the package gives
-12.00 dB at the demapper input and the scale of the six draws lies between
-3.02 and 3.35. The float chain has a GMI of 0.911 there, with a slope of
-0.0376 per dB. The GMI penalty of each scale fraction at that point is
-given in the following table, in dB against the float chain.
+The lock point is at a channel SNR of 12.54 dB, where the package gives
+11.93 dB at the demapper input and the scale of the six draws lies between
+2.86 and 3.21. The float chain has a GMI of 0.912 there, with a slope of
+0.0375 per dB. The GMI penalty of each scale fraction at that point is given
+in the following table, in dB against the float chain.
 
 =============  =======  ===================  ===================  ==================
 Fraction bits  Rounded  Operand half a step  Operand half a step  Worst over 12 bits
                         above                below
 =============  =======  ===================  ===================  ==================
-0              1.108    1.282                1.095                0.142
-1              1.138    1.203                1.100                0.063
-2              1.138    1.169                1.116                0.029
-3              1.132    1.154                1.125                0.014
-12             1.140    1.140                1.140                0
+0              1.209    1.373                1.194                0.142
+1              1.209    1.294                1.194                0.063
+2              1.232    1.259                1.209                0.028
+3              1.232    1.243                1.221                0.012
+12             1.231    1.231                1.231                0
 =============  =======  ===================  ===================  ==================
 
-Two fraction bits cost 0.029 dB over 12 bits when the operand is half a step
-above the scale, which is over the budget, and three bits cost 0.014 dB. The
-study therefore chooses 3 fraction bits, one more than the built
-LLR_OP_FRAC = 2, and the scale row at the operating point takes that as its
-floor. Only an operand above the scale costs anything. With the scale
-rounded where it falls no fraction does worse than 12 bits, and an operand
-below the scale does better than the exact one, so the best scale at this
-SNR lies below 2/E. The choice assumes that the SNR estimate delivers
+Two fraction bits cost 0.028 dB over 12 bits when the operand is half a step
+above the scale, which is over the budget, and three bits cost 0.012 dB, so
+the study chooses 3 fraction bits, and the scale row at the operating point
+takes that as its floor. Only an operand above the scale costs anything. An
+operand below the scale does better than the exact one, so the best scale at
+this SNR lies below 2/E. The choice assumes that the SNR estimate delivers
 the unbiased scale 2/E at the threshold. A scale biased low was not measured.
 
 The gap of the stored tap to 16 bits over 120 acquisition draws is given in
@@ -763,13 +728,15 @@ standard error of the mean.
 =====  =====  ========  ==============
 Width  Gap    One draw  Standard error
 =====  =====  ========  ==============
-12     0.990  0.208     0.019
-14     0.034  0.066     0.006
-15     0.014  0.057     0.005
+12     0.950  0.172     0.016
+14     0.031  0.056     0.005
+15     0.013  0.091     0.008
 =====  =====  ========  ==============
 
-A 15-bit stored tap is 0.014 dB behind 16 bits, which is outside the noise
-of the measurement. It is inside the budget of 0.02 dB, but by less than two
-standard errors (0.024 dB at two), so the study keeps 16 bits and the 16th bit
-is not shown to be needed. Fourteen bits are over the budget. The gaps hold
-for word 1,000 of the acquisition and not for a converged equalizer.
+A 15-bit stored tap is 0.013 dB behind 16 bits. That is inside the budget
+of 0.02 dB by its mean, but not by two standard errors (0.030 dB), so under
+the rule of section 11.3 for rows with a spread the study keeps 16 bits.
+Fourteen bits are over the budget. The gaps hold for word 1,000 of the
+acquisition and not for a converged equalizer, and the step gears of the
+tracking phase, whose smaller updates a narrower tap would round away, were
+not measured.

@@ -123,7 +123,7 @@ ROWS = (
     Row("wf", "CDC coefficient", "WF", SNR, (4, 5, 6, 7, 8)),
     Row("we", "CDC output", "WE", SNR, (8, 9, 10, 11, 12)),
     Row("coef", "Interpolator coefficient", "coefficient", SNR, (9, 10, 11, 12, 13, 14)),
-    Row("interp", "Interpolator output", "WE (interpolant)", SNR, (6, 7, 8, 9, 10, 11, 12, 13)),
+    Row("interp", "Interpolator output", "W_INTERP", SNR, (6, 7, 8, 9, 10, 11, 12, 13)),
     Row("w_tap", "Equalizer filter operand", "W_TAP", SNR, (8, 9, 10, 11, 12, 14, 16)),
     Row("w_sym", "Equalizer, CFO, CPR symbol", "W_SYM", SNR, (8, 9, 10, 11, 12)),
     Row("cfo", "CFO derotation phasor", "phasor (C, S)", SNR, (7, 8, 9, 10, 11, 12, 13)),
