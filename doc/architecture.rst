@@ -78,15 +78,17 @@ to it and flagged.
 
 The other widths are package constants, listed in the following table.
 Section 11 gives the word-length study behind the widths of the symbol path.
-W_SYM is built at the width that the study chose. Where the study chose a
-narrower width for another constant, the value below is still the one built.
+Every width below is built at the study's choice or at a floor that section
+11.3 gives.
 
 ==========  =====  ===============================================
 Constant    Value  Use
 ==========  =====  ===============================================
 W_ADC       6      ADC sample
-WE          10     CDC output and equalizer input, per real part
+WE          10     CDC output, per real part
+W_INTERP    8      interpolant and equalizer input, per real part
 W_TAP       16     equalizer tap, per real part
+W_TAP_OP    10     equalizer filter operand, per real part
 W_SYM       10     symbol after the equalizer, CFO and CPR
 W_LLR       6      LLR
 W_PHASE     32     NCO phase, turns in Q0.32
