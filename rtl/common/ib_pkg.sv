@@ -156,6 +156,7 @@ package ib_pkg;
   typedef logic [1:0][W_TAP_OP-1:0] tap_operand_t;
 
   typedef logic signed [W_LLR-1:0] llr_t;
+  typedef logic signed [W_LLR:0] llr_quad_t;  // l0 + l2 or l0 - l2
   typedef logic [W_LLR_SCALE-1:0] llr_scale_t;
   typedef logic [W_LLR_OP-1:0] llr_op_t;
 

@@ -183,21 +183,21 @@ module ib_demap
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  // Lane s of a polarization takes l0 and l2 of lane s - 1, and lane 0 those
-  // of the last symbol of the previous word.
-  llr_t [NPOL-1:0][S-1:0][1:0] plain;
-  llr_t [NPOL-1:0][  1:0]      history_r;
-  llr_t [NPOL-1:0][S-1:0][3:0] result;
-  logic [NPOL-1:0][S-1:0][5:0] clip;
+  // Lane s of a polarization takes the quadrant sums of lane s - 1, and lane 0
+  // those of the last symbol of the previous word.
+  llr_quad_t [NPOL-1:0][S-1:0][1:0] quad;
+  llr_quad_t [NPOL-1:0][  1:0]      history_r;
+  llr_t      [NPOL-1:0][S-1:0][3:0] result;
+  logic      [NPOL-1:0][S-1:0][5:0] clip;
 
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     for (genvar s = 0; s < S; s++) begin : g_lane
-      llr_t [1:0] prev;
+      llr_quad_t [1:0] prev;
 
       if (s == 0) begin : g_first
         assign prev = history_r[p];
       end else begin : g_next
-        assign prev = plain[p][s-1];
+        assign prev = quad[p][s-1];
       end
 
       ib_demap_lane u_lane (
@@ -210,7 +210,7 @@ module ib_demap
         .i_scale      (word_operand[p]),
         .i_diff       (word_cfg.diff),
         .i_prev       (prev),
-        .o_plain      (plain[p][s]),
+        .o_quad       (quad[p][s]),
         .o_llr        (result[p][s]),
         .o_clip       (clip[p][s])
       );
@@ -222,7 +222,7 @@ module ib_demap
       history_r <= '0;
     end else if (valid_r[1]) begin
       for (int p = 0; p < NPOL; p++) begin
-        history_r[p] <= plain[p][S-1];
+        history_r[p] <= quad[p][S-1];
       end
     end
   end

@@ -17,9 +17,9 @@ module ib_demap_lane
   input llr_op_t i_scale,
   input logic    i_diff,
 
-  // Sign-bit LLRs (l0, l2) of the previous symbol, and of this one
-  input  llr_t [1:0] i_prev,
-  output llr_t [1:0] o_plain,
+  // Sums l0 + l2 and l0 - l2 of the previous symbol, and of this one
+  input  llr_quad_t [1:0] i_prev,
+  output llr_quad_t [1:0] o_quad,
 
   output llr_t [3:0] o_llr,
   output logic [5:0] o_clip
@@ -43,9 +43,11 @@ module ib_demap_lane
   localparam logic signed [W_LLR-1:0] LLR_MAX = {1'b0, {(W_LLR - 1) {1'b1}}};
   localparam logic signed [W_LLR-1:0] LLR_MIN = {1'b1, {(W_LLR - 1) {1'b0}}};
 
-  // Dimensions
+  // Dimensions and quadrant sums
   localparam int DIM_I = 0;
   localparam int DIM_Q = 1;
+  localparam int QUAD_SUM = 0;
+  localparam int QUAD_DIFF = 1;
 
   typedef logic signed [W_PROD-1:0] prod_t;
   typedef logic signed [W_COMPONENT_PROD-1:0] component_prod_t;
@@ -105,6 +107,8 @@ module ib_demap_lane
   logic        [        3:0] plain_clip_r;
   logic        [        1:0] negative_plain_r;
   logic                      diff_plain_r;
+  llr_quad_t   [        1:0] quad_nxt;
+  llr_quad_t   [        1:0] quad_r;
 
   assign unit_scale = W_PROD'($signed({1'b0, scale_r})) <<< (LOG2_UNIT + 3);
 
@@ -130,6 +134,8 @@ module ib_demap_lane
       under[b]     = shifted[b] < W_SHIFT'(LLR_MIN);
       plain_nxt[b] = over[b] ? LLR_MAX : under[b] ? LLR_MIN : shifted[b][W_LLR-1:0];
     end
+    quad_nxt[QUAD_SUM]  = llr_quad_t'(plain_nxt[0]) + llr_quad_t'(plain_nxt[2]);
+    quad_nxt[QUAD_DIFF] = llr_quad_t'(plain_nxt[0]) - llr_quad_t'(plain_nxt[2]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -138,10 +144,14 @@ module ib_demap_lane
       plain_clip_r     <= over | under;
       negative_plain_r <= negative_r;
       diff_plain_r     <= diff_metric_r;
+      quad_r           <= quad_nxt;
     end
   end
 
-  assign o_plain = {plain_r[2], plain_r[0]};
+  // The next lane adds these sums to its own quadrant metrics. Forming them
+  // here, where the plain stage has time to spare, leaves one adder between
+  // the lane border and the pair register.
+  assign o_quad = quad_r;
 
   // ---------------------------------------------------------------------------
   // Quadrant step metrics
@@ -149,7 +159,6 @@ module ib_demap_lane
   // Twice the quadrant metric: quadrant 0 is -l0 - l2, 1 is l0 - l2, 2 is
   // l0 + l2 and 3 is -l0 + l2. Step d keeps the best previous and current
   // quadrant pair whose difference is d.
-  pair_t [3:0] metric_prev;
   pair_t [3:0] metric_cur;
   pair_t [3:0] step_nxt;
   pair_t [3:0] step_r;
@@ -171,22 +180,39 @@ module ib_demap_lane
     endcase
   endfunction
 
+  // Current metric plus the previous quadrant q, one add or subtract
+  function automatic pair_t add_previous(pair_t current, llr_quad_t [1:0] previous, int q);
+    pair_t sum;
+    pair_t diff;
+    sum  = W_PAIR'(previous[QUAD_SUM]);
+    diff = W_PAIR'(previous[QUAD_DIFF]);
+    case (q)
+      0:       return current - sum;
+      1:       return current + diff;
+      2:       return current + sum;
+      default: return current - diff;
+    endcase
+  endfunction
+
   function automatic pair_t pair_max(pair_t a, pair_t b);
     return (a > b) ? a : b;
   endfunction
 
   always_comb begin
     for (int q = 0; q < 4; q++) begin
-      metric_prev[q] = quadrant_metric(i_prev[0], i_prev[1], q);
-      metric_cur[q]  = quadrant_metric(plain_r[0], plain_r[2], q);
+      metric_cur[q] = quadrant_metric(plain_r[0], plain_r[2], q);
     end
     for (int d = 0; d < 4; d++) begin
       step_nxt[d] = pair_max(
         pair_max(
-          metric_prev[0] + metric_cur[d%4], metric_prev[1] + metric_cur[(d+1)%4]
+          add_previous(metric_cur[d%4], i_prev, 0), add_previous(metric_cur[(d+1)%4], i_prev, 1)
         ),
         pair_max(
-          metric_prev[2] + metric_cur[(d+2)%4], metric_prev[3] + metric_cur[(d+3)%4])
+          add_previous(
+            metric_cur[(d+2)%4], i_prev, 2
+          ),
+          add_previous(
+            metric_cur[(d+3)%4], i_prev, 3))
       );
     end
   end
