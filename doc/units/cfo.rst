@@ -773,7 +773,10 @@ Clock      Stage
 The phase-search term takes the report in its input register, forms the
 segment differences in the next clock, their sum in the one after, the
 product with round(2^21 / S) in the fourth and the shifted sum into the
-pending step in the fifth. The keep decision forms the departures c from
+pending step in the fifth. The fifth stage forms the shifted sum and its
+saturation for each of the 16 values of FINE from registers alone, because a
+word with a new epoch takes FINE from the pending settings late in the clock.
+FINE and the taken flag then only select one of these sums. The keep decision forms the departures c from
 the registered differences in the third clock, their sum over the report in
 the fourth, adds the report's sums into the block sums in the fifth and
 compares the block sums with the limit into the keep level in the sixth.

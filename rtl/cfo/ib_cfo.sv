@@ -165,22 +165,24 @@ module ib_cfo
   logic                                     fresh;
 
   ib_cfo_fine u_fine (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_valid     (i_valid),
-    .i_phase     (i_phase),
-    .i_shift     (word_cfg.fine),
-    .i_enable    (fine_enable),
-    .i_nco_load  (nco_load),
-    .i_start     (start_word),
-    .i_taken     (fine_taken),
-    .o_pending   (fine_pending),
-    .o_step      (fine_step),
-    .o_diff_valid(diff_valid),
-    .o_diff      (diff),
-    .o_advance   (advance),
-    .o_accept    (accept),
-    .o_fresh     (fresh)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_valid        (i_valid),
+    .i_phase        (i_phase),
+    .i_shift        (cfg_r.fine),
+    .i_shift_pending(i_cfg.fine),
+    .i_shift_load   (load),
+    .i_enable       (fine_enable),
+    .i_nco_load     (nco_load),
+    .i_start        (start_word),
+    .i_taken        (fine_taken),
+    .o_pending      (fine_pending),
+    .o_step         (fine_step),
+    .o_diff_valid   (diff_valid),
+    .o_diff         (diff),
+    .o_advance      (advance),
+    .o_accept       (accept),
+    .o_fresh        (fresh)
   );
 
   // ---------------------------------------------------------------------------

@@ -15,6 +15,8 @@ module ib_cfo_fine
 
   // Settings and loop state
   input logic [W_FINE_SHIFT-1:0] i_shift,
+  input logic [W_FINE_SHIFT-1:0] i_shift_pending,
+  input logic                    i_shift_load,
   input logic                    i_enable,
   input logic                    i_nco_load,
   input logic                    i_start,
@@ -196,32 +198,50 @@ module ib_cfo_fine
   // ---------------------------------------------------------------------------
   // Steps wait here for the next word that the NCO does not load otherwise.
   // The sum saturates at the frequency limit.
-  product_t shifted;
-  sum_t     sum_alone;
-  sum_t     sum;
-  freq_t    step_alone;
-  freq_t    step_held;
-  freq_t    step_r;
-  logic     pending_r;
+  localparam int NSHIFT = 1 << W_FINE_SHIFT;
+
+  product_t [NSHIFT-1:0] shifted;
+  sum_t     [NSHIFT-1:0] sum_alone;
+  sum_t     [NSHIFT-1:0] sum;
+  freq_t    [NSHIFT-1:0] step_alone;
+  freq_t    [NSHIFT-1:0] step_held;
+  freq_t                 alone_active;
+  freq_t                 alone_pending;
+  freq_t                 held_active;
+  freq_t                 held_pending;
+  freq_t                 step_alone_word;
+  freq_t                 step_held_word;
+  freq_t                 step_r;
+  logic                  pending_r;
 
   function automatic freq_t saturate(sum_t value);
     return (value > sum_t'(STEP_MAX)) ? STEP_MAX : (value < sum_t'(STEP_MIN)) ? STEP_MIN : freq_t'(value);
   endfunction
 
-  assign shifted = product_r >>> ({1'b0, i_shift} + 1'b1);
-
-  // Both sums are saturated ahead of the select, so the taken flag, which
-  // follows the valid input late in the clock, only picks one of them.
+  // The shift of an epoch word comes from the pending settings, and the load
+  // that picks them follows the valid input late in the clock. Every shift
+  // therefore gets its own adder and saturation from registers alone. Both
+  // shift sources select ahead of the load, and the load and the taken flag
+  // only pick one of four.
   always_comb begin
-    sum_alone = sum_t'(shifted);
-    sum       = sum_alone;
-    if (pending_r) begin
-      sum = sum + sum_t'(step_r);
+    for (int k = 0; k < NSHIFT; k++) begin
+      shifted[k]   = product_r >>> (k + 1);
+      sum_alone[k] = sum_t'(shifted[k]);
+      sum[k]       = sum_alone[k];
+      if (pending_r) begin
+        sum[k] = sum[k] + sum_t'(step_r);
+      end
+      step_alone[k] = saturate(sum_alone[k]);
+      step_held[k]  = saturate(sum[k]);
     end
   end
 
-  assign step_alone = saturate(sum_alone);
-  assign step_held  = saturate(sum);
+  assign alone_active    = step_alone[i_shift];
+  assign alone_pending   = step_alone[i_shift_pending];
+  assign held_active     = step_held[i_shift];
+  assign held_pending    = step_held[i_shift_pending];
+  assign step_alone_word = i_shift_load ? alone_pending : alone_active;
+  assign step_held_word  = i_shift_load ? held_pending : held_active;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -231,7 +251,7 @@ module ib_cfo_fine
       step_r    <= '0;
       pending_r <= 1'b0;
     end else if (use_step) begin
-      step_r    <= i_taken ? step_alone : step_held;
+      step_r    <= i_taken ? step_alone_word : step_held_word;
       pending_r <= 1'b1;
     end else if (i_taken) begin
       step_r    <= '0;

@@ -26,6 +26,9 @@ module tb_cfo_fine_unit;
   logic                                      valid = 1'b0;
   ib_cpr_pkg::cpr_phase_t                    phase = '0;
   logic                   [W_FINE_SHIFT-1:0] shift = '0;
+  logic                   [W_FINE_SHIFT-1:0] shift_active = '0;
+  logic                   [W_FINE_SHIFT-1:0] shift_pending = '1;
+  logic                                      shift_load = 1'b0;
   logic                                      enable = 1'b0;
   logic                                      nco_load = 1'b0;
   logic                                      taken = 1'b0;
@@ -34,22 +37,24 @@ module tb_cfo_fine_unit;
   logic                                      progress = 1'b0;
 
   ib_cfo_fine u_fine (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_valid     (valid),
-    .i_phase     (phase),
-    .i_shift     (shift),
-    .i_enable    (enable),
-    .i_nco_load  (nco_load),
-    .i_start     (1'b0),
-    .i_taken     (taken),
-    .o_pending   (pending),
-    .o_step      (step),
-    .o_diff_valid(),
-    .o_diff      (),
-    .o_advance   (),
-    .o_accept    (),
-    .o_fresh     ()
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_valid        (valid),
+    .i_phase        (phase),
+    .i_shift        (shift_active),
+    .i_shift_pending(shift_pending),
+    .i_shift_load   (shift_load),
+    .i_enable       (enable),
+    .i_nco_load     (nco_load),
+    .i_start        (1'b0),
+    .i_taken        (taken),
+    .o_pending      (pending),
+    .o_step         (step),
+    .o_diff_valid   (),
+    .o_diff         (),
+    .o_advance      (),
+    .o_accept       (),
+    .o_fresh        ()
   );
 
   ib_watchdog #(
@@ -142,19 +147,25 @@ module tb_cfo_fine_unit;
       @(negedge clk);
       check_cycle(c);
 
-      row         = stim_mem[c];
-      rst_n       = row[W_PHASES+9];
-      valid       = row[W_PHASES+8];
-      nco_load    = row[W_PHASES+7];
-      apply       = row[W_PHASES+6];
-      enable      = row[W_PHASES+5];
-      shift       = row[W_PHASES+1+:4];
-      phase.valid = row[W_PHASES];
-      phase.phase = row[W_PHASES-1:0];
-      progress    = ~progress;
+      row           = stim_mem[c];
+      rst_n         = row[W_PHASES+9];
+      valid         = row[W_PHASES+8];
+      nco_load      = row[W_PHASES+7];
+      apply         = row[W_PHASES+6];
+      enable        = row[W_PHASES+5];
+      shift         = row[W_PHASES+1+:4];
+      phase.valid   = row[W_PHASES];
+      phase.phase   = row[W_PHASES-1:0];
+      progress      = ~progress;
+
+      // The script shift comes from one source and its complement from the
+      // other, so a wrong source select changes the step
+      shift_load    = ((c * 7 + seed) % 3) == 0;
+      shift_active  = shift_load ? ~shift : shift;
+      shift_pending = shift_load ? shift : ~shift;
 
       // A word takes the waiting step unless it loads or applies a tracking step
-      taken       = valid && !nco_load && !apply && enable && pending;
+      taken         = valid && !nco_load && !apply && enable && pending;
       takes += taken;
     end
     @(negedge clk);
