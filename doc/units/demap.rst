@@ -25,9 +25,9 @@ follows the corrected estimate. None of these needs a divider, because all
 are read from tables indexed by the normalized sums or by the logarithm.
 
 The unit is an array of 2S identical lanes, one per polarization and symbol
-position. Lane s takes the plain sign-bit LLRs of lane s - 1 for the
-differential decoding, and lane 0 takes those of the last symbol of the
-previous word from a small history. A shared part holds the active settings,
+position. Lane s takes the sums l0 + l2 and l0 - l2 of the plain sign-bit
+LLRs of lane s - 1 for the differential decoding, and lane 0 takes those of
+the last symbol of the previous word from a small history. A shared part holds the active settings,
 swaps the polarizations and counts the clipped LLRs. The SNR estimator is a
 module of its own beside the lanes, with one decision and power lane per
 polarization and symbol position.
@@ -514,8 +514,8 @@ positive. With DM_CTRL.DIFF clear the output is l0 to l3.
 
 The previous symbol of symbol s > 0 is symbol s - 1 of the same word and
 polarization. For symbol 0 it is symbol S - 1 of the previous valid word.
-The history of l0 and l2 is updated by every valid word whatever the
-setting of DIFF, and it is zero after any reset of the datapath.
+The history of l0 + l2 and l0 - l2 is updated by every valid word whatever
+the setting of DIFF, and it is zero after any reset of the datapath.
 
 7 Polarization swap
 ===================
@@ -544,7 +544,8 @@ sideband of the same word. The pipeline stages are listed below.
 Clock  Stage
 =====  ==================================================================
 1      rounded scale sources, select of gq, product v gq, regions
-2      m gq from shifts and adds with the rounding offset, saturation
+2      m gq from shifts and adds with the rounding offset, saturation,
+       sums l0 + l2 and l0 - l2
 3      quadrant metrics and best pair per step
 4      differential LLRs, output select
 5      polarization swap, clip count and output register
@@ -553,7 +554,11 @@ Clock  Stage
 The scale multiply has a stage of its own because the input word arrives
 late in the first stage. The rounding of the scale depends on registers only
 and settles ahead of the word. Stages 3 and 4 work on values of at most 10
-bits, so their several comparison levels fit the clock period.
+bits, so their several comparison levels fit the clock period. The sums
+l0 + l2 and l0 - l2 are registered in stage 2, where the lane has time to
+spare. A lane therefore adds or subtracts the registered sums of the lane
+before it in one step, and the path across the lane border passes a single
+adder and the comparisons before the stage 3 register.
 
 The SNR estimator takes the same input words. Its stages are listed below,
 counted from the clock in which the last word of a window enters. The
