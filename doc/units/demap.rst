@@ -545,7 +545,7 @@ Clock  Stage
 =====  ==================================================================
 1      rounded scale sources, select of gq, product v gq, regions
 2      m gq from shifts and adds with the rounding offset, saturation,
-       sums l0 + l2 and l0 - l2
+       sums l0 + l2 and l0 - l2 passed to the next lane
 3      quadrant metrics and best pair per step
 4      differential LLRs, output select
 5      polarization swap, clip count and output register
@@ -554,11 +554,13 @@ Clock  Stage
 The scale multiply has a stage of its own because the input word arrives
 late in the first stage. The rounding of the scale depends on registers only
 and settles ahead of the word. Stages 3 and 4 work on values of at most 10
-bits, so their several comparison levels fit the clock period. The sums
-l0 + l2 and l0 - l2 are registered in stage 2, where the lane has time to
-spare. A lane therefore adds or subtracts the registered sums of the lane
-before it in one step, and the path across the lane border passes a single
-adder and the comparisons before the stage 3 register.
+bits, so their several comparison levels fit the clock period. A lane forms
+the sums l0 + l2 and l0 - l2 in stage 2, where it has time to spare, and
+the next lane registers them at the end of that stage beside its own plain
+LLRs. No path between two lanes therefore runs from a register into
+arithmetic of the other lane. The history for lane 0 is written in the same
+clock. In stage 3 a lane adds or subtracts the registered sums of the
+previous symbol to its own quadrant metrics in one step.
 
 The SNR estimator takes the same input words. Its stages are listed below,
 counted from the clock in which the last word of a window enters. The

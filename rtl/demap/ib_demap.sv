@@ -220,7 +220,7 @@ module ib_demap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       history_r <= '0;
-    end else if (valid_r[1]) begin
+    end else if (valid_r[0]) begin
       for (int p = 0; p < NPOL; p++) begin
         history_r[p] <= quad[p][S-1];
       end
@@ -288,7 +288,7 @@ module ib_demap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) && !$past(
-      valid_r[1]
+      valid_r[0]
   ) |-> $stable(
       history_r
   ));

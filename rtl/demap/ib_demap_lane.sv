@@ -108,7 +108,7 @@ module ib_demap_lane
   logic        [        1:0] negative_plain_r;
   logic                      diff_plain_r;
   llr_quad_t   [        1:0] quad_nxt;
-  llr_quad_t   [        1:0] quad_r;
+  llr_quad_t   [        1:0] prev_r;
 
   assign unit_scale = W_PROD'($signed({1'b0, scale_r})) <<< (LOG2_UNIT + 3);
 
@@ -144,14 +144,15 @@ module ib_demap_lane
       plain_clip_r     <= over | under;
       negative_plain_r <= negative_r;
       diff_plain_r     <= diff_metric_r;
-      quad_r           <= quad_nxt;
+      prev_r           <= i_prev;
     end
   end
 
-  // The next lane adds these sums to its own quadrant metrics. Forming them
-  // here, where the plain stage has time to spare, leaves one adder between
-  // the lane border and the pair register.
-  assign o_quad = quad_r;
+  // The sums leave before the plain register, and the sums of the previous
+  // lane enter a register of their own. No lane border then lies between a
+  // register and arithmetic of the next lane, which would leave the wire
+  // between the lanes almost no time.
+  assign o_quad = quad_nxt;
 
   // ---------------------------------------------------------------------------
   // Quadrant step metrics
@@ -205,14 +206,14 @@ module ib_demap_lane
     for (int d = 0; d < 4; d++) begin
       step_nxt[d] = pair_max(
         pair_max(
-          add_previous(metric_cur[d%4], i_prev, 0), add_previous(metric_cur[(d+1)%4], i_prev, 1)
+          add_previous(metric_cur[d%4], prev_r, 0), add_previous(metric_cur[(d+1)%4], prev_r, 1)
         ),
         pair_max(
           add_previous(
-            metric_cur[(d+2)%4], i_prev, 2
+            metric_cur[(d+2)%4], prev_r, 2
           ),
           add_previous(
-            metric_cur[(d+3)%4], i_prev, 3))
+            metric_cur[(d+3)%4], prev_r, 3))
       );
     end
   end
