@@ -579,7 +579,8 @@ def scenario_reset(sc):
 def scenario_timing(sc):
     """Small codes, a pure-delay bank, centre spike, CFO zero and the phase
     search bypassed at zero, so that at the largest LLR scale each sign-bit
-    LLR is the negated on-time interpolant of the timing unit."""
+    LLR is the negated on-time interpolant of the timing unit, times the gain
+    of the equalizer from the interpolant to the symbol scale."""
     words = 40
     b = sc.build
     rng = np.random.default_rng(5)
@@ -593,8 +594,9 @@ def scenario_timing(sc):
         delay = sm.CPR_H + sm.eq_delay(EQ_TAPS)
         llr = fixed["llr"]
         j = llr.shape[1] - delay
-        if not (np.all(-llr[:, delay:, 0] == tr.re[:, fixed["kept"][:j], 0])
-                and np.all(-llr[:, delay:, 2] == tr.im[:, fixed["kept"][:j], 0])):
+        gain = 1 << (sm.W_SYM - sm.W_INTERP)
+        if not (np.all(-llr[:, delay:, 0] == gain * tr.re[:, fixed["kept"][:j], 0])
+                and np.all(-llr[:, delay:, 2] == gain * tr.im[:, fixed["kept"][:j], 0])):
             raise SystemExit("the LLRs do not carry the interpolants exactly; reduce the codes")
         write_adc(sc.out / f"{tag}_adc.hex", adc)
         with open(sc.out / f"{tag}_regs.txt", "w") as f:
