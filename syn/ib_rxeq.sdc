@@ -33,8 +33,13 @@ set output_min  [expr {-0.02 * $clock_period}]
 set lane_share 0.15
 set kept_lanes {ib_fft_r4_lane ib_cmul_lane ib_ifo_lane ib_tr_lane ib_eq_lane
                 ib_cfo_lane ib_cpr_metric ib_demap_lane}
+# The layout returns the design by its name and synthesis as an object, whose
+# name is then read.
 set design_name {}
-catch {set design_name [get_name [current_design]]}
+catch {set design_name [current_design]}
+if {[lsearch -exact $kept_lanes $design_name] < 0} {
+  catch {set design_name [get_name $design_name]}
+}
 if {[lsearch -exact $kept_lanes $design_name] >= 0} {
   set input_max  [expr {$lane_share * $clock_period}]
   set output_max [expr {$lane_share * $clock_period}]
