@@ -531,6 +531,10 @@ PNR_DIR      := $(abspath $(BUILD))/pnr
 PNR_DEFINES_ib_eq_lane := IB_EQ_TAPS=7
 PNR_FLOW_DIR  = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 
+# Stage databases, dropped once the figures are read. A block of 190,000 cells
+# leaves about 3 GB of them, and every layout starts again from synthesis.
+PNR_STAGE_FILES := 1_*.odb 2_*.odb 3_*.odb 4_*.odb 5_*.odb 6_1_fill.odb 6_1_merged.gds
+
 pnr:
 	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block; done
 	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory eq-$$block; done
@@ -551,6 +555,7 @@ pnr-%: FORCE
 	@TIMEOUT=60 $(CHECK) cmd $(PNR_DIR)/$*/figures.result pnr:$*:figures $(PNR_DIR)/$*/figures.md -- \
 	  $(PYTHON) syn/pnr_report.py $(PNR_DIR)/$*
 	@cat $(PNR_DIR)/$*/figures.md
+	@rm -f $(addprefix $(call PNR_FLOW_DIR,$*)/,$(PNR_STAGE_FILES))
 	@$(CHECK) report $(PNR_DIR)/$*/synth.result $(PNR_DIR)/$*/layout.result $(PNR_DIR)/$*/figures.result
 
 # Routed netlist of one block against its RTL. It needs no layout tool, so it
