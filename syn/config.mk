@@ -30,10 +30,11 @@ export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
-# ib_regs, ib_tr_gearbox, ib_cdest_store and ib_osc (about 6,800, 5,000, 4,600
-# and 4,200 ports) have more ports than the edges of their cores hold at every
-# second track, so they get larger cores and pins on every track
-ifneq ($(filter $(DESIGN_NAME),ib_regs ib_tr_gearbox ib_cdest_store ib_osc),)
+# ib_eq_adapt, ib_regs, ib_tr_gearbox, ib_cdest_store and ib_osc (about 25,200,
+# 6,800, 5,000, 4,600 and 4,200 ports) have more ports than the edges of their
+# cores hold at every second track, so they get larger cores and pins on every
+# track
+ifneq ($(filter $(DESIGN_NAME),ib_eq_adapt ib_regs ib_tr_gearbox ib_cdest_store ib_osc),)
 export CORE_UTILIZATION      = 35
 export PLACE_PINS_ARGS       = -min_distance 1 -min_distance_in_tracks
 endif
