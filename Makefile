@@ -514,21 +514,29 @@ synth-%:
 # -----------------------------------------------------------------------------
 # The top and its units are far past what one layout on this flow can take, so
 # each block below is laid out alone at N = 64: the lane modules that
-# synthesis keeps, ib_regs, and the modules of the other units that stay below
-# 40,000 cells. One layout runs at a time.
+# synthesis keeps, ib_regs, and the modules of the other units that pass every
+# check of the layout. The largest, ib_cdest_scan at 336,000 cells, takes about
+# nine minutes and 5 GB to lay out on two cores, and its equivalence check
+# takes about 10 GB. One layout runs at a time.
+#
+# Two modules are left out. ib_eq_adapt is routed, but misses setup at the slow
+# corner by 76 ps from its term inputs, which get the input delay of 0.3 of the
+# period although flip-flops of the gradient lanes drive them. ib_cpr_pol
+# synthesizes to 935,000 cells, and its equivalence check would need more than
+# 20 GB at the rate of the other blocks, so it is not laid out.
 PNR_N        ?= 64
 PNR_LANES    ?= ib_ifo_lane ib_cmul_lane ib_demap_lane ib_cfo_lane ib_fft_r4_lane ib_cpr_metric \
-                ib_tr_lane ib_eq_lane
+                ib_tr_lane ib_eq_lane ib_eq_grad_lane
 PNR_MODULES  ?= ib_cpr_argmin ib_cfo_fine ib_cfo_loop ib_tr_angle ib_tr_loop ib_cpr_unwrap ib_osc \
-                ib_regs ib_tr_nco ib_tr_gearbox ib_demap_snr
+                ib_regs ib_tr_nco ib_tr_gearbox ib_demap_snr ib_fe_dc ib_fe_iq ib_fe_agc \
+                ib_cdest_store ib_cdest_phasor ib_cdest_bfly ib_cdest_scan ib_cfo_est ib_eq_sing \
+                ib_tr_ted
 PNR_BLOCKS   ?= $(PNR_LANES) $(PNR_MODULES)
 PNR_CORES    ?= 2
 PNR_TIMEOUT  ?= 3600
 EQ_BUDGET    ?= 1800
 PNR_DIR      := $(abspath $(BUILD))/pnr
 
-# Reduced sizes of blocks past 40,000 cells at the default build
-PNR_DEFINES_ib_eq_lane := IB_EQ_TAPS=7
 PNR_FLOW_DIR  = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 
 # Stage databases, dropped once the figures are read. A block of 190,000 cells
