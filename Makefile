@@ -515,8 +515,8 @@ synth-%:
 # The top and its units are far past what one layout on this flow can take, so
 # each block below is laid out alone at N = 64: the lane modules that
 # synthesis keeps, ib_regs, and the modules of the other units that pass every
-# check of the layout. The largest, ib_cdest_scan at 336,000 cells, takes about
-# nine minutes and 5 GB to lay out on two cores, and its equivalence check
+# check of the layout. The largest, ib_cdest_scan at 336,000 cells, takes nine
+# to ten minutes and 5 GB to lay out on two cores, and its equivalence check
 # takes about 10 GB. One layout runs at a time.
 #
 # Two modules are left out. ib_eq_adapt is routed, but misses setup at the slow
