@@ -450,10 +450,10 @@ its select. At N = 448 the copies add about 148,000 flip-flops to the
 equalizer (118,000 in the filter lanes, 30,000 in the gradient lanes) and
 148,000 to the phase search.
 
-The layout target, which is not part of the Makefile yet, is to lay out the
-N = 64 build unit by unit, and a unit past about 150,000 cells as its lane
-module and its shared module, all from one configuration and one constraint
-file. The README will state which units are split.
+``make pnr`` lays out the N = 64 build block by block from one
+configuration and one constraint file: the lane modules that synthesis
+keeps and the modules of each unit that pass every check of the layout.
+The README lists the blocks and what is not laid out.
 
 9 Memories
 ===========

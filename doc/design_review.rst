@@ -155,11 +155,12 @@ passes.
        configuration and one constraint file.
      - Open in part. ``make synth`` synthesizes the full size unit by unit
        at N = 448, because the top does not fit the memory of the build
-       machine, and the last runs of ib_eq (-24 ps) and ib_cdc (-17 ps) miss
-       the period. ``make pnr`` lays out the lane modules, ib_regs and the
-       modules below 40,000 cells at N = 64, every one routed with no DRC
-       violation, positive slack and a proved equivalence. The whole top and
-       the larger modules are not laid out.
+       machine, and every unit meets the period by the estimate but ib_cdc
+       (-3 ps). ``make pnr`` lays out 30 blocks at N = 64 (the kept lanes
+       and the modules that pass every check, up to 335,570 cells), every
+       one routed with no DRC violation, positive slack and a proved
+       equivalence. The whole top, the unit shells, ib_cpr_pol and
+       ib_eq_adapt (-76 ps at the slow corner) are not laid out.
    * - DR-08
      - medium
      - A dispersion scan that loads a bank per candidate costs a load, about
