@@ -86,38 +86,38 @@ the target says otherwise.
 | CDC output SNR against double precision | within 0.3 dB | 0.030 / 0.013 dB (N = 64), 0.017 / 0.019 dB (256), 0.028 / 0.030 dB (448) | `make test-cdc_snr_n64`, `-n256`, `-n448` |
 | Latency, ADC word to CDC output | 96 clocks | 37 (N = 64), 43 (256), 45 (448), fixed | `make test-top_chain`, `make test-top_chain_n256`, `make test-top_chain_n448` |
 | Latency, ADC word to LLR output | 320 clocks | 96 (N = 64), 102 (256), 104 (448), fixed | same |
-| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 18.47 to 18.93 dB against bounds of 18.08 to 18.42 dB (the float chain less 0.6 dB), converged in 768 to 928 words against bounds of 1,024 to 1,224, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
-| The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.73 to 18.97 dB against bounds of 18.20 to 18.34 dB, converged in 864 to 1,376 words against bounds of 1,024 to 1,464 | `make test-top_adapt_rotation` |
-| The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | at N = 448 and 12 dB of back-off 19.00 to 19.04 dB against 18.50 dB, converged in 704 words, measured with the front-end level change before the other changes of this release; N = 256 not run since the earlier figure of 18.93 to 18.97 dB against 18.44 dB | `make test-top_adapt_sco_n256`, `-n448` (long) |
-| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.88 / 19.01 dB against a bound of 18.21 dB, converged in 1,088 words against 1,624; at 1 GHz 18.98 / 19.04 dB against 18.28 dB, converged in 1,088 words against 1,544 | `make test-top_adapt_converge` |
-| Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 17.02 to 18.98 dB against bounds of 17.35 to 18.22 dB: the Y output of the 60/-30 launch misses (known issues) | `make test-eq_adapt_rotation` |
+| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 18.41 to 18.84 dB against bounds of 18.08 to 18.42 dB (the float chain less 0.6 dB), converged in 768 to 928 words against bounds of 1,024 to 1,224, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
+| The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.68 to 18.89 dB against bounds of 18.20 to 18.34 dB, converged in 864 to 1,376 words against bounds of 1,024 to 1,464 | `make test-top_adapt_rotation` |
+| The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | 18.83 to 18.86 dB against 18.44 to 18.45 dB at N = 256, converged in 608 to 672 words against 744 to 824; 18.88 to 18.93 dB against 18.50 dB at N = 448 and 12 dB of back-off, converged in 608 to 704 words against 864 to 904 | `make test-top_adapt_sco_n256`, `-n448` (long) |
+| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.80 / 18.94 dB against a bound of 18.21 dB, converged in 1,088 words against 1,624; at 1 GHz 18.85 / 18.92 dB against 18.28 dB, converged in 1,408 words against 1,544 (1,088 with the 10-bit interpolant) | `make test-top_adapt_converge` |
+| Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 16.79 to 18.98 dB against bounds of 17.40 to 18.24 dB: the Y output of the 60/-30 launch misses (known issues) | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled by word 128 and 512, mean period within 1.1 ppm over the settled span, no drop | `make test-tr_loop` |
-| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,155 words, median 1,435, SNR at the mark within 0.22 dB: met | `make test-top_lock_time` |
-| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 849 words, median 657, SNR at the mark within 0.35 dB: met | `make test-top_lock_time_n256` |
-| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 563 words, median 483, SNR at the mark within 0.40 dB: met | `make test-top_lock_time_n448` |
-| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 547, median 499; one 30/60 launch at about 1.1 GHz locks at word 671 with the SNR at the mark 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
-| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 897 words, median 673, SNR at the mark within 0.33 dB: met | `make test-top_lock_time_n256_full` (long) |
-| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
-| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64) and 6,691 (448) | `make test-top_lock_nolock`, `-n448` (long) |
-| Cycle slips at the SNR of BER 1e-3 (16.94 dB, `make ber-point`) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 2^20 symbols per polarization, measured before the changes of this release | `make slips` |
+| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,219 words, median 1,435, SNR at the mark within 0.26 dB: met | `make test-top_lock_time` |
+| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 769 words, median 657, SNR at the mark within 0.27 dB: met | `make test-top_lock_time_n256` |
+| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 563 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
+| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 547, median 499; one 30/60 launch at about 1.1 GHz locks at word 671 with the SNR at the mark 0.72 dB from final: not met (known issues); measured before the narrowed widths of this release | `make test-top_lock_time_n448_full` (long) |
+| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 897 words, median 673, SNR at the mark within 0.33 dB: met, measured before the narrowed widths of this release | `make test-top_lock_time_n256_full` (long) |
+| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches, before the narrowed widths of this release | `make test-top_lock_scan_n448` (long) |
+| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64) and 6,691 (448), before the narrowed widths of this release | `make test-top_lock_nolock`, `-n448` (long) |
+| Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531), before the narrowed widths of this release; at N = 64 0 in 2^20 symbols per polarization, measured two releases back | `make slips` |
 | CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 88 MHz (N = 64) and 147 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
-| CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64 and 1.17 MHz at 256 and 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
-| CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 21 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
+| CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64, 1.03 MHz at 256 and 1.17 MHz at 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
+| CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 15.5 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
 | First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,227 to 2,059 words (N = 64) | `make test-top_lock_launch45` |
-| SNR estimate, single reads of SNR_EST against the demapper-input SNR | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.7 dB (N = 64, worst 0.32 dB) and from 10.2 to 24.0 dB (N = 448), 40 reads per point; the LLR scale within 0.007 dB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
+| SNR estimate, single reads of SNR_EST against the demapper-input SNR | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.7 dB (N = 64) and from 10.2 to 24.0 dB (N = 448), 40 of 40 reads per point; the LLR scale within 0.007 dB of the scale of the same estimate, measured before the scale operand took 3 fraction bits | `make test-top_snr_single`, `-n448` |
 | Dispersion scan | within one step | every link within one step at N = 64, 256 and 448 | `make test-cdc_scan_n64`, `-n256`, `-n448` |
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
-| Interpolation error at every mu | 30 dB below signal | 32.3 dB below, worst at mu = 1/2 | `make test-tr_unit` |
+| Interpolation error at every mu | 30 dB below signal | 31.4 dB below with 10-bit coefficients and the 8-bit interpolant, worst at mu code 132 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
-| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.3 % of lines, 95.4 % of branches, 51 of 51 cover points | `make coverage` |
+| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.2 % of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, three of them bounded at a stated depth (known issues) | `make formal` |
-| Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage; the built package costs 0.067 dB of symbol SNR and 0.301 dB of GMI against the float chain, measured before the front-end level and the added stages of this release; widths still above the study's choice are listed under known issues | `make sym-study` |
+| Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
 | Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 133.6 CPU-minutes (124 user, 10 system), 21.0 minutes wall, 274 checks passed and two known failures; the longest job is the shared top model build at 7.8 CPU-minutes; an earlier trial of the same tree with more Verilator seeds took 146.2 CPU-minutes, and the figure moves by about a tenth from run to run on this machine | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
-machine: ib_cpr alone passes 12 GB, and the top holds about 63 million
+machine: ib_cpr alone takes 13.7 GB, and the units hold about 50 million
 cells. Every unit output leaves a flip-flop and the top holds only wires
 (architecture, section 7), so each path between units is timed in the
 receiving unit against its input delay of 0.3 of the period. That holds
@@ -128,29 +128,36 @@ lane budget of the constraints (0.15 of the period at each port), then the
 unit with the lane as a box whose pins carry the same budget, so both sides
 of each lane border are checked against one split of the period. The other
 units keep their lane modules and build them once, and there synthesis
-splits each lane border by its own estimate, and the unit's summary slack
-leaves the paths across the border out (tools/README.rst, section 4). The
-estimate includes the sizing and buffering that synthesis expects of the
-layout. The netlist timing is before sizing, with high-fanout nets
-unbuffered. The figures are given in the following table, every row from a
-run on the RTL of this release (the rows of ib_fe and ib_cdest from runs
-before it, on RTL that it leaves unchanged). The output column is the unit
-output check of the synthesis script.
+splits each lane border by its own estimate. The estimate slack of the
+table is the lower of the unit's summary slack and its worst listed path,
+which includes the paths across lane borders that the summary leaves out
+(tools/README.rst, section 4). The estimate includes the sizing and
+buffering that synthesis expects of the layout. The netlist timing is
+before sizing, with high-fanout nets unbuffered. `make synth` ends by
+printing the table from the logs and fails on a unit that misses the clock,
+as ib_cdc does. The figures are given in the following table. The rows of
+ib_cfo and ib_demap come from runs on the RTL of this release, the other
+rows from runs on an earlier commit of it whose RTL of those units is the
+same (only a demapper constant and a demapper type of the shared package
+changed after it). The output column is the unit output check of the
+synthesis script. In ib_regs the APB answer, the datapath reset and the
+interrupt come from inputs through logic (architecture, section 7).
 
 | Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist | Outputs from logic |
 |---|---|---|---|---|---|
-| ib_regs | 26,781 | 3,454 | +5 ps | -83 ps | the 36 APB, reset and interrupt outputs (architecture, section 7) |
+| ib_regs | 26,781 | 3,454 | +5 ps | -83 ps | o_prdata (32 bits), o_pready, o_pslverr, o_dp_rst_n and o_irq, from inputs |
 | ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps | none |
 | ib_cdest | 779,179 | 100,693 | +14 ps | -668 ps | none |
-| ib_cdc (commutator, four FFTs, multiply, output) | 6,647,035 | 898,173 | -3 ps (ib_cmul_lane bank register to its coefficient output) | no negative slack | none |
-| ib_tr (unit with 198 lane boxes, and the lane alone) | 1,592,651 + 198 x 37,850 | 207,134 + 198 x 5,162 | +23 ps unit, +257 ps lane | -1,306 ps unit (unbuffered fanout), none in the lane | none |
-| ib_eq (gradient lanes kept) | 16,722,411 | 2,233,303 | +4 ps | -841 ps (start estimate, unbuffered fanout) | o_sts.sep and o_sts.mode (3 bits) |
-| ib_cfo | 1,364,093 | 168,325 | +164 ps | -688 ps (inside a CFO lane) | none |
-| ib_cpr | 17,060,961 | 2,180,483 | +1 ps | -1,310 ps (configuration register fanout) | none |
-| ib_demap | 822,846 | 96,701 | +612 ps | -548 ps | none |
+| ib_cdc | 6,647,035 | 898,173 | -3 ps (bank register to coefficient output, inside ib_cmul_lane) | no negative slack | none |
+| ib_tr (unit with 198 ib_tr_lane boxes, and the lane alone) | 1,526,821 + 198 x 32,531 | 198,203 + 198 x 4,338 | +26 ps unit, +76 ps lane | -1,306 ps unit, -297 ps lane | none (lane outputs: o_clip, 4 bits) |
+| ib_eq | 14,514,632 | 1,909,088 | +5 ps | -1,121 ps | none |
+| ib_cfo | 1,131,773 | 142,175 | +2 ps | -632 ps | none |
+| ib_cpr | 17,060,961 | 2,180,483 | +1 ps | -1,310 ps | none |
+| ib_demap | 858,816 | 102,207 | +6 ps | -315 ps | none |
 
-The narrowed word lengths, and the sliding sums of the SNR estimate, were
-synthesized at N = 64 only, module by module (`make synth-MODULE
+Earlier narrowed word lengths, the sliding sums of the SNR estimate and two
+width changes of this release were synthesized at N = 64 only, module by
+module (`make synth-MODULE
 SYNTH_N=64`), against the same RTL before the change. The figures are given
 in the following table.
 
@@ -161,6 +168,8 @@ in the following table.
 | ib_cpr (8-bit phasors, 5-bit distance, 12-bit symbol) | not recorded, 376,991, not recorded | not recorded, 343,938, not recorded |
 | ib_demap (2-bit scale operand, 12-bit symbol) | 195,560, 22,449, +356 ps | 131,732, 15,634, +540 ps |
 | ib_demap_snr (sliding sums over 12,544 symbols) | 26,165, 3,325, +38 ps | 35,531, 4,925, +173 ps |
+| ib_cfo_lane (8-bit derotation phasor, 13 before) | 3,559, 420, +62 ps | 2,402, 285, +224 ps |
+| ib_demap_lane (3-bit scale fraction, 2 before, measured ahead of the lane border change that moved it to +274 ps) | 1,509, 178, +466 ps | 1,556, 184, +201 ps |
 
 Modules synthesized alone at N = 448 (`make synth-MODULE SYNTH_N=448`) are
 given in the following table. The rows of ib_cfo_loop and ib_tr_loop are
@@ -177,50 +186,71 @@ ib_eq_lane row before its 10-bit operand and its added register).
 | ib_cfo_keep | not recorded | not recorded | +1,021 ps | not recorded |
 | ib_regs_acq | not recorded | not recorded | +780 ps | not recorded |
 
-The top synthesizes to 9.3 million cells at N = 64 (`make gate`), more than
+The top synthesizes to 7.6 million cells at N = 64 (`make gate`), more than
 one layout run can take, so `make pnr` lays out blocks one at a time at
 N = 64 from one configuration (`syn/config.mk`) and one SDC
-(`syn/ib_rxeq.sdc`). The blocks are the lane modules that synthesis keeps,
-ib_regs, and the modules of the other units that stay below 40,000 cells.
-The equalizer lane is laid out at 7 taps, its smallest tested size. Each
-block goes through synthesis, the OpenROAD flow scripts on ASAP7 at the
-slow and fast corners at 320 MHz with separate minimum and maximum delays
-on every port, and an equivalence check of the routed netlist against its
-RTL. The resets are a false path until the clock tree is built and are
-timed from then on. The figures of `make pnr` (read by `syn/pnr_report.py`)
-are given in the following table. They were taken on the RTL before the
-last changes of the lane ports (lane budget of 0.15 of the period, output
-registers of ib_cmul_lane and ib_eq_lane moved into their units).
+(`syn/ib_rxeq.sdc`). The blocks are the lane modules that synthesis keeps
+and the modules of the units that pass every check of the layout, the
+largest being ib_cdest_scan (335,570 cells). The equalizer lane is laid out
+at its full 15 taps. Each block goes through synthesis, the OpenROAD flow
+scripts on ASAP7 at the slow (WC) and fast (BC) corners at 320 MHz with
+separate minimum and maximum delays on every port, and an equivalence check
+of the routed netlist against its RTL. A kept lane has the lane budget of
+0.15 of the period at its ports, every other block 0.3. The resets are a
+false path until the clock tree is built and are timed from then on. The
+figures of `make pnr` (read by `syn/pnr_report.py`) are given in the
+following table. Every block is routed with no DRC violation and its routed
+netlist is proved equal to its RTL. ib_eq_adapt is routed and proved equal
+but misses setup at the slow corner by 76 ps, from its term inputs (driven
+by flip-flops of the gradient lanes, but given the 0.3 input delay of a unit
+port) into its group sums, so it is left out of the blocks of `make pnr`.
+ib_cpr_pol (935,014 cells) is not laid out, because the equivalence check
+of a block that size would pass the memory of the machine. The rows of
+ib_cfo_fine and ib_demap_lane were taken on the RTL of this release, the
+others on an earlier commit of it whose RTL of those blocks is the same.
 
-| Block | Cells | Area (um2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Unrouted | Equivalence |
-|---|---|---|---|---|---|---|---|
-| ib_ifo_lane | 191 | 18 | +1773 / +1986 | +68 / +7 | 0 | 0 | proved |
-| ib_cmul_lane | 1,025 | 123 | +1698 / +2037 | +17 / +26 | 0 | 0 | proved |
-| ib_demap_lane | 3,101 | 363 | +759 / +1506 | +34 / +34 | 0 | 0 | proved |
-| ib_cfo_lane | 4,965 | 598 | +1329 / +1995 | +27 / +36 | 0 | 0 | proved, X as don't care |
-| ib_fft_r4_lane | 5,228 | 660 | +740 / +1497 | +60 / +38 | 0 | 0 | proved |
-| ib_cpr_metric | 24,910 | 3,153 | +722 / +1495 | +51 / +36 | 0 | 0 | proved |
-| ib_tr_lane | 41,420 | 5,864 | +1135 / +1730 | +48 / +28 | 0 | 0 | proved |
-| ib_eq_lane (7 taps) | 49,912 | 6,436 | +487 / +1385 | +41 / +36 | 0 | 0 | proved |
-| ib_cpr_argmin | 1,247 | 124 | +874 / +1554 | +57 / +38 | 0 | 0 | proved |
-| ib_cfo_fine | 1,106 | 135 | +250 / +1235 | +13 / +33 | 0 | 0 | proved |
-| ib_cfo_loop | 1,217 | 138 | +528 / +1134 | +8 / +28 | 0 | 0 | proved, X as don't care |
-| ib_tr_angle | 2,947 | 358 | +238 / +1194 | +42 / +37 | 0 | 0 | proved |
-| ib_tr_loop | 3,200 | 418 | +1140 / +1693 | +27 / +32 | 0 | 0 | proved |
-| ib_cpr_unwrap | 7,258 | 949 | +1693 / +1978 | +32 / +29 | 0 | 0 | proved |
-| ib_osc | 22,544 | 2,705 | +1827 / +2021 | +39 / +26 | 0 | 0 | proved |
-| ib_regs | 49,853 | 5,604 | +456 / +859 | +50 / +34 | 0 | 0 | proved, X as don't care |
-| ib_tr_nco | 34,877 | 4,664 | +290 / +816 | +50 / +22 | 0 | 0 | proved |
-| ib_tr_gearbox | 41,642 | 4,910 | +1265 / +1744 | +36 / +31 | 0 | 0 | proved |
-| ib_demap_snr | 41,301 | 5,107 | +1141 / +1906 | +38 / +31 | 0 | 0 | proved |
+| Block | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets | Targets |
+|---|---|---|---|---|---|---|---|---|---|
+| ib_ifo_lane | 268 | 29 | +2437 | +54 | +2554 | +8 | 0 | 0 of 241 | met |
+| ib_cmul_lane | 939 | 105 | +1453 | +49 | +2084 | +15 | 0 | 0 of 989 | met |
+| ib_demap_lane | 2,029 | 237 | +1129 | +19 | +1908 | +29 | 0 | 0 of 2,142 | met |
+| ib_cfo_lane | 2,917 | 349 | +1807 | +9 | +2474 | +28 | 0 | 0 of 3,010 | met |
+| ib_fft_r4_lane | 5,191 | 657 | +1082 | +50 | +1906 | +35 | 0 | 0 of 5,896 | met |
+| ib_cpr_metric | 22,475 | 2,770 | +1596 | +41 | +2390 | +36 | 0 | 0 of 24,618 | met |
+| ib_tr_lane | 37,313 | 5,050 | +1301 | +39 | +2153 | +24 | 0 | 0 of 44,231 | met |
+| ib_eq_lane | 69,961 | 8,699 | +1310 | +40 | +2088 | +32 | 0 | 0 of 81,371 | met |
+| ib_eq_grad_lane | 169,550 | 21,660 | +597 | +75 | +1471 | +35 | 0 | 0 of 192,733 | met |
+| ib_cpr_argmin | 1,247 | 124 | +874 | +57 | +1554 | +38 | 0 | 0 of 1,394 | met |
+| ib_cfo_fine | 1,193 | 141 | +229 | +11 | +1236 | +33 | 0 | 0 of 1,197 | met |
+| ib_cfo_loop | 1,305 | 149 | +533 | +5 | +1128 | +29 | 0 | 0 of 1,373 | met |
+| ib_tr_angle | 2,947 | 358 | +238 | +42 | +1194 | +37 | 0 | 0 of 3,095 | met |
+| ib_tr_loop | 3,288 | 425 | +1168 | +28 | +1708 | +32 | 0 | 0 of 3,241 | met |
+| ib_cpr_unwrap | 7,258 | 949 | +1693 | +32 | +1978 | +29 | 0 | 0 of 7,274 | met |
+| ib_osc | 22,544 | 2,705 | +1827 | +39 | +2021 | +26 | 0 | 0 of 23,030 | met |
+| ib_regs | 49,852 | 5,539 | +426 | +43 | +855 | +30 | 0 | 0 of 50,920 | met |
+| ib_tr_nco | 34,917 | 4,654 | +252 | +43 | +788 | +25 | 0 | 0 of 37,924 | met |
+| ib_tr_gearbox | 33,539 | 3,948 | +1290 | +37 | +1764 | +31 | 0 | 0 of 34,216 | met |
+| ib_demap_snr | 50,125 | 6,339 | +1149 | +45 | +1810 | +21 | 0 | 0 of 53,913 | met |
+| ib_fe_dc | 4,651 | 543 | +434 | +17 | +1342 | +32 | 0 | 0 of 4,996 | met |
+| ib_fe_iq | 42,273 | 5,135 | +308 | +44 | +1285 | +35 | 0 | 0 of 47,443 | met |
+| ib_fe_agc | 29,827 | 3,756 | +181 | +57 | +1229 | +34 | 0 | 0 of 33,955 | met |
+| ib_cdest_store | 17,428 | 1,969 | +1770 | +37 | +1998 | +24 | 0 | 0 of 17,781 | met |
+| ib_cdest_phasor | 54,751 | 5,684 | +553 | +65 | +1422 | +34 | 0 | 0 of 55,346 | met |
+| ib_cdest_bfly | 150,662 | 18,500 | +81 | +46 | +1206 | +19 | 0 | 0 of 170,995 | met |
+| ib_cdest_scan | 335,570 | 44,837 | +767 | +42 | +1162 | +12 | 0 | 0 of 385,326 | met |
+| ib_cfo_est | 100,153 | 13,112 | +552 | +71 | +1420 | +33 | 0 | 0 of 117,243 | met |
+| ib_eq_sing | 157,694 | 20,469 | +267 | +71 | +1278 | +34 | 0 | 0 of 183,564 | met |
+| ib_tr_ted | 185,855 | 24,130 | +1029 | +53 | +1692 | +31 | 0 | 0 of 223,516 | met |
+| ib_eq_adapt | 477,205 | 54,662 | -76 | +53 | +1170 | +20 | 0 | 0 of 538,234 | MISSED |
 
-On the RTL of the earlier release, before the registers added in this
-one, the synthesized netlist of the N = 64 top (9,321,069 cells, lane modules
-kept) passed the chain test in the simulator from unknown register values,
-with every LLR word equal to the model in all five gap patterns, a fixed
-latency of 94 clocks, and o_pready, o_pslverr, o_prdata, o_llr_tvalid and
-o_irq known in every clock after reset (`make gate`, outside continuous
-integration).
+On the RTL of this release the synthesized netlist of the N = 64 top
+(7,563,693 cells, lane modules kept, 3.4 minutes and 11.6 GB for synthesis)
+passed the chain test in the simulator from unknown register values, with
+every LLR word equal to the model in all five gap patterns, 0 bit errors, a
+sign-bit LLR SNR of 20.91 dB against its floor of 20.40 dB from the float
+chain, a fixed latency of 96 clocks, and o_pready, o_pslverr, o_prdata,
+o_llr_tvalid and o_irq known in every clock after reset (`make gate`,
+outside continuous integration).
 
 ## Use
 
@@ -311,10 +341,14 @@ Targets not met or not measured:
   DR-41 and DR-42). No test writes the restart during the commit.
 - The equalizer update delay is 11 words since the register added for the
   slow corner. `eq_adapt_rotation` (listed in `dv/tests/known_failing.txt`)
-  misses its bound on the Y output of the 60/-30 launch (17.02 dB against
-  17.35 dB), which both the unit and the float chain are still converging
-  on at the end of its 1,500 words (`make eq-rotation-study`); a step scaled
-  by 15/16 or doubled made it worse. The stability margin of the reset
+  misses its bound on the Y output of the 60/-30 launch (16.79 dB against
+  17.40 dB with the 8-bit interpolant, 17.02 dB against 17.35 dB with 10
+  bits and 16.97 dB against 17.36 dB with 9 bits, seed 1), which both the
+  unit and the float chain are still converging on at the end of its 1,500
+  words (`make eq-rotation-study`); a step scaled by 15/16 or doubled made
+  it worse. The margin of that launch scatters over seeds by more than the
+  difference between the interpolant widths, so this one seed does not
+  measure the cost of the narrower interpolant. The stability margin of the reset
   steps at the new front-end level is not restated (DR-44). With the same
   change the generator of `top_cfo_loop_pull` (listed as well) refuses its
   -1 GHz case, because its own model decodes one bit wrong after settling
@@ -325,45 +359,46 @@ Targets not met or not measured:
   noise.
 - Timing at the slow corner by the synthesis estimate at N = 448 (`make
   synth`): ib_cdc misses 3.125 ns by 3 ps, from the bank register of
-  ib_cmul_lane to its coefficient output, after the added register of the
-  inverse FFT output (-16 ps) and the rounding lane built inside the unit
-  (the path moved). ib_eq meets with 4 ps to spare after its added register
-  and a window copy per gradient lane. The whole top has not been
-  synthesized at N = 448 in one run.
-- The outputs o_sts.sep and o_sts.mode of ib_eq are driven from logic in
-  the adaptation, against the rule of the architecture, section 7.
+  ib_cmul_lane to its coefficient output. This is listed as a miss after
+  five attempts: the added register of the inverse FFT output and the
+  rounding lane built inside the unit in the earlier release, and in this
+  one the banks held in the unit (-53 ps on a new lane border), the
+  multiply lane built with the unit (-43 ps on the inverse FFT lane
+  borders) and a read-back copy of the banks (-44 ps). The forward FFT
+  lane borders sit near -3 ps in the same runs, so a fix of the multiply
+  alone would not close the unit. Every other unit meets, with thin
+  margins in ib_cpr (+1 ps), ib_cfo (+2 ps), ib_regs (+5 ps), ib_eq (+5 ps)
+  and ib_demap (+6 ps, a border between two demapper lanes). The whole top
+  has not been synthesized at N = 448 in one run.
 - The registers at the kept lane ports hold the true value. Only ib_tr
   times its lane borders against the lane budget of the constraints (lane
   alone, then the unit with the lane as a box), and the box pins carry no
   load, so the load of a lane input is timed on neither side. The lane
   outputs of ib_tr pass a gearbox select in the unit before a flip-flop,
-  which the estimate meets but the netlist misses (-159 ps at N = 64). In
+  which the estimate meets but the netlist misses (-159 ps at N = 64, and
+  -297 ps inside the lane alone at N = 448). In
   ib_cdc, ib_cfo and ib_demap a box does not fit, because lane inputs come
   from unit inputs or unit logic and the clip outputs pass unit logic
   before a flip-flop, so those units and ib_eq and ib_cpr keep their lanes
   and the estimate splits each border by itself. With kept lanes the
   summary slack leaves the border paths out (ib_tr at N = 64 before the
   change: +5 ps in the summary, -9 ps on a border path).
-- Word lengths (architecture, section 11, `make sym-study`): the equalizer
-  filter operand (10 bits, rounded from the 16-bit stored tap), W_SYM (10
-  bits) and the phase search phasors (8 bits) are built at the study's
-  choice. The clipped distance of the phase search is one bit above it
-  (5 bits), because 4 bits with the 10-bit symbol miss the one-fine-step
-  bound of `make test-cpr_n64`. The LLR multiply takes the scale rounded to
-  2 fraction bits. The study's table now admits narrower words than built
-  for WE (9 of 10), the interpolator coefficients (10 of the 14 they need,
-  held in 15 bits), the interpolator output (8 of 10), the CFO derotation
-  phasor (8 of 13) and the LLR scale operand (0 of 2 fraction bits); these
-  were not narrowed. The study runs at one operating point at N = 64 with
-  the loops preset, except three rows with the equalizer adapting, and its
-  stored-tap row is measured before the acquisition ends. The table was not
-  measured again after the front-end level and the added registers of this
-  release.
-- The LLR scale operand is rounded to 2 fraction bits. Near the lock
-  threshold of 12 dB a scale halfway between two steps costs up to
-  0.08 dB of GMI against 12 bits (0.0004 dB on average over the scale),
-  measured with a copy of the study's LLR loop, not a make target. At the
-  operating point the cost is at most 0.006 dB.
+- Word lengths (architecture, section 11, `make sym-study`): every width
+  from the ADC to the LLR is built at the study's choice or at a floor that
+  the study gives, except two. The clipped distance of the phase search is
+  one bit above it (5 bits), because 4 bits with the 10-bit symbol miss the
+  one-fine-step bound of `make test-cpr_n64`. The stored tap is 16 bits,
+  where 15 bits are 0.013 dB behind at word 1,000 of the acquisition over
+  120 draws, inside the budget of 0.02 dB by the mean but not by two
+  standard errors (0.030 dB), which the study requires of that row. The
+  step gears of the tracking phase were not measured at 15 bits, and the
+  taps are Q2.14 in the register description. The study runs at one
+  operating point at N = 64 with the loops preset, except three rows with
+  the equalizer adapting and two rows at the lock threshold.
+- The LLR multiply takes the scale with 3 fraction bits, the choice of the
+  study at the lock threshold, where 2 bits cost up to 0.028 dB of GMI
+  against 12 bits and 3 bits 0.012 dB with the operand half a step above
+  the scale. The choice assumes an unbiased SNR estimate at the threshold.
 - The phase-search accuracy check of `make test-cpr_n64` (estimate within
   one fine step, design review DR-11) passes on its fixed noise draws with
   0.02 degree to spare. Over 20 draws of the same cases the unit model
@@ -372,16 +407,19 @@ Targets not met or not measured:
   phasor (model runs, not a make target). The testbench reads the estimate
   back from the 10-bit output, so its bound adds the output rounding angle
   (up to about 0.5 degree on the inner ring).
-- Layout (`make pnr`) covers the lane modules, ib_regs and the modules
-  below 40,000 cells at N = 64. The whole top and the larger modules of
-  ib_fe, ib_cdest, ib_tr (ib_tr_ted), ib_cfo (ib_cfo_est), ib_eq (ib_eq_sing,
-  ib_eq_adapt) and ib_cpr (ib_cpr_pol) are not laid out, the equalizer lane
-  only at 7 taps, and the layout figures predate the last lane port changes
-  and the registers added in ib_ifo_lane and ib_eq_lane. The gate-level test
-  (`make gate`) was not run on this release.
-  The equivalence proofs of ib_regs, ib_cfo_lane and ib_cfo_loop let an
-  unknown value of the RTL from an out-of-range read match any netlist
-  value.
+- Layout (`make pnr`) covers 30 blocks at N = 64. The whole top, the unit
+  logic outside these modules (the commutator, FFT and multiply units
+  around their lanes, the unit shells) and ib_cpr_pol are not laid out, and
+  ib_eq_adapt misses setup at the slow corner by 76 ps on its first layout
+  (its term inputs carry the input delay of a unit port). No attempt at
+  that path was made. ib_eq_grad_lane is kept by synthesis but not in the
+  lane list of the SDC, so it was laid out with the input delay of a unit
+  port. The synthesis of the N = 64 top for `make gate` misses its
+  estimate by 16 ps, from a phase register of the kept ib_cpr_pol to its
+  output, which the N = 448 run of ib_cpr does not show.
+  The equivalence proofs of ib_regs, ib_cfo_lane, ib_cfo_loop, ib_cfo_est,
+  ib_eq_grad_lane and ib_cdest_scan let an unknown value of the RTL match
+  any netlist value.
 Verification gaps:
 
 - The split Verilator lint of the 256 and 448-point builds does not see a
@@ -406,7 +444,7 @@ Verification gaps:
   the sequencer proof at 24 clocks and the generator's stage read proof at
   68 clocks (one estimate from reset).
 - The gate-level chain test does not check the internal CDC output words,
-  and it needs a 15-minute, 9 GB synthesis, so it runs outside continuous
+  and its synthesis needs 11.6 GB, so it runs outside continuous
   integration.
 - The EQY proofs of the equal mutants (M003, M007, M013 and M019) cover
   the outputs whose cone holds a cell of the changed line or a cell that
