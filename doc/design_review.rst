@@ -136,10 +136,10 @@ passes.
        95th percentile of the load error, with the bank in place before
        release. A bank generated or scanned during acquisition is DR-33.
      - ``make test-top_lock_time_n448`` (five cases, lock by word 563,
-       median 483, against 669, SNR at the mark within 0.40 dB),
-       ``make test-top_lock_time_n256`` (eight cases, lock by word 849
+       median 547, against 669, SNR at the mark within 0.42 dB),
+       ``make test-top_lock_time_n256`` (eight cases, lock by word 769
        against 1,170) and ``make test-top_lock_time`` (31 cases at N = 64,
-       lock by word 2,155 against 4,681, SNR at the mark within 0.22 dB).
+       lock by word 2,219 against 4,681, SNR at the mark within 0.26 dB).
        ``make test-cdest_n448`` (223 clocks per bank). The full grid at
        N = 448 (``top_lock_time_n448_full``, long) is a known failure: 30 of
        31 cases lock inside 669 words and one 30/60 launch at about 1.1 GHz
@@ -472,7 +472,7 @@ passes.
        of its final value), ``top_lock_early`` (first lock at word 633
        against the earliest allowed word 453), ``top_lock_nolock`` and
        ``top_lock_nolock_n448`` (no lock in ten times the target), and
-       ``top_lock_time`` at N = 64 (SNR at the mark within 0.22 dB in all 31
+       ``top_lock_time`` at N = 64 (SNR at the mark within 0.26 dB in all 31
        cases).
    * - DR-29
      - high
@@ -773,6 +773,6 @@ passes.
        follows the CFO would remove the cause, but it crosses from the CFO unit
        to the timing unit and is not done.
      - ``top_lock_time`` (with SNR_EST averaged over 12,544 symbols, every
-       case within 0.22 dB at the mark, worst lock 2,155 words), ``tr_loop``
+       case within 0.26 dB at the mark, worst lock 2,219 words), ``tr_loop``
        (seeds 4 and 5, a lock raised halfway), probes by ``make
        test-top_lock_time LOCK_CASES=acq9 LOCK_PROBE=128 LOCK_FLOAT=1``

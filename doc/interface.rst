@@ -597,12 +597,12 @@ The budget is measured end to end by the lock-time tests, which acquire
 from reset with every register at its reset value. At N = 448 the five
 cases of ``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45
 degrees, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock
-by word 563, median 483, with the SNR at word 669 within 0.40 dB of its
+by word 563, median 547, with the SNR at word 669 within 0.42 dB of its
 final value. At N = 256 the eight cases of ``make test-top_lock_time_n256``
-lock by word 849, median 657, against 1,170, with the SNR at word 1,170
-within 0.35 dB of its final value. At N = 64 the 31 cases of ``make
-test-top_lock_time`` lock by word 2,155, median 1,435, against 4,681, with
-the SNR at word 4,681 within 0.22 dB of its final value. The rows marked as
+lock by word 769, median 657, against 1,170, with the SNR at word 1,170
+within 0.27 dB of its final value. At N = 64 the 31 cases of ``make
+test-top_lock_time`` lock by word 2,219, median 1,435, against 4,681, with
+the SNR at word 4,681 within 0.26 dB of its final value. The rows marked as
 a budget are not measured one by one.
 
 4 Register map

@@ -373,12 +373,12 @@ changed to fit a result.
        scan off, and ``make test-top_lock_scan_n448`` (a long test) measures
        the lock time with the scan on. ``top_lock_nolock``,
        ``top_lock_nolock_n448`` and ``top_lock_early`` cover the false
-       locks. At N = 64 all 31 cases lock by word 2,155 (median 1,435)
-       against 4,681, with the SNR at the mark within 0.22 dB of its final
+       locks. At N = 64 all 31 cases lock by word 2,219 (median 1,435)
+       against 4,681, with the SNR at the mark within 0.26 dB of its final
        value since SNR_EST is taken from the sliding sums of the demapper.
-       At N = 256 the eight cases lock by word 849 (median 657) against
-       1,170, within 0.35 dB. At N = 448 the five cases lock by word 563
-       (median 483) against 669, within 0.40 dB. With the scan in
+       At N = 256 the eight cases lock by word 769 (median 657) against
+       1,170, within 0.27 dB. At N = 448 the five cases lock by word 563
+       (median 547) against 669, within 0.42 dB. With the scan in
        acquisition the three launches lock in 755 to 867 words.
        ``top_lock_nolock`` sets no LOCK bit in 46,821 words in either case,
        and ``top_lock_nolock_n448`` none in 6,691 words. In
