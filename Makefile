@@ -446,24 +446,24 @@ coverage: $(COVERAGE_RESULTS)
 # CI_FIRST_DUTS, the other Verilator models, then everything else.
 #
 # make ci writes the CPU and wall time of every job beside its result and
-# lists the longest (build/results/times.txt). In a clean-clone run of 134
-# CPU-minutes every job stayed under 8 CPU-minutes. The longest are:
-#  - the two top-level Verilator models (7.8 CPU-minutes each, on two
+# lists the longest (build/results/times.txt). In a clean-clone run of 144
+# CPU-minutes every job stayed under 10 CPU-minutes. The longest are:
+#  - the two top-level Verilator models (9.6 and 9.3 CPU-minutes, on two
 #    cores). A testbench is the top of its model, and tb_top (every LLR word
 #    against the model) and tb_top_lock (acquisition, loss of lock, slips and
 #    the CFO range edge, which no other Verilator run reaches) are two
 #    testbenches, so they cannot share one model.
-#  - top_snr_single_n448 and top_snr_single in the simulator (7.1 and 3.7
+#  - top_snr_single_n448 and top_snr_single in the simulator (6.7 and 3.5
 #    CPU-minutes, most of it the chain model that gives the demapper-input
 #    SNR of every read).
-#  - top_lock_cfo_step in Verilator (5.2 CPU-minutes with its stimulus),
-#    which reaches a point that no other Verilator run reaches.
 #  - the Verilator models of tr_loop, tr_unit, cdc_reset_chip and
-#    cdc_impulse (2.9 to 4.5 CPU-minutes), each of which reaches lines or
+#    cdc_impulse (3.5 to 5.2 CPU-minutes), each of which reaches lines or
 #    arms that no other Verilator run reaches (dv/coverage/redundant.py).
-#  - top_lock_time at N = 64, 448 and 256 in the simulator (2.5 to 3.5
+#  - top_lock_cfo_step in Verilator (4.3 CPU-minutes with its stimulus),
+#    which reaches a point that no other Verilator run reaches.
+#  - top_lock_time at N = 64, 448 and 256 in the simulator (2.4 to 3.3
 #    CPU-minutes), the lock-time grids of the specification.
-#  - the Verilator lint of the ib_cdc block at N = 448 (2.2 CPU-minutes),
+#  - the Verilator lint of the ib_cdc block at N = 448 (2.8 CPU-minutes),
 #    which elaborates every FFT lane of its build.
 CI_FIRST_BLOCKS ?= ib_cdc ib_cpr_pol ib_eq ib_cpr ib_tr ib_fe ib_cdest
 CI_FIRST_DUTS   ?= ib_rxeq_top ib_cdc ib_cpr ib_eq ib_tr ib_cdest
