@@ -113,7 +113,7 @@ the target says otherwise.
 | Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.2 % of branches, 51 of 51 cover points | `make coverage` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, three of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
-| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 133.6 CPU-minutes (124 user, 10 system), 21.0 minutes wall, 274 checks passed and two known failures; the longest job is the shared top model build at 7.8 CPU-minutes; an earlier trial of the same tree with more Verilator seeds took 146.2 CPU-minutes, and the figure moves by about a tenth from run to run on this machine | `.ci/run` (`make ci`) |
+| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 143.9 CPU-minutes (133.5 user, 10.4 system), 22.4 minutes wall, 274 checks passed and two known failures; the longest job is a top-level Verilator model build at 9.6 CPU-minutes; the last release measured 133.6 and 146.2 CPU-minutes on two runs, so the margin to the budget is within the spread between runs on this machine | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
