@@ -233,13 +233,16 @@ module ib_eq_adapt
   logic       [1:0] gear_now;
   word_mode_t       mode_word_r   [7:10];
 
-  always_comb begin
-    case (cfg_r.mode)
-      2'd1:    rde_now = 1'b0;
-      2'd2:    rde_now = 1'b1;
-      default: rde_now = state_rde;
+  // Mode 1 holds CMA, mode 2 holds RDE, the others follow the switch
+  function automatic logic mode_rde(logic [1:0] mode, logic switched);
+    case (mode)
+      2'd1:    return 1'b0;
+      2'd2:    return 1'b1;
+      default: return switched;
     endcase
-  end
+  endfunction
+
+  assign rde_now = mode_rde(cfg_r.mode, state_rde);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -615,17 +618,11 @@ module ib_eq_adapt
 
   assign mode_sel_nxt = load ? i_cfg.mode : cfg_r.mode;
 
-  always_comb begin
-    case (mode_sel_nxt)
-      2'd1:    rde_sts_nxt = 1'b0;
-      2'd2:    rde_sts_nxt = 1'b1;
-      default: rde_sts_nxt = state_rde_nxt;
-    endcase
-  end
+  assign rde_sts_nxt  = mode_rde(mode_sel_nxt, state_rde_nxt);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_sts_r <= (i_cfg.mode == 2'd2) ? MODE_RDE : MODE_CMA;
+      mode_sts_r <= mode_rde(i_cfg.mode, 1'b0) ? MODE_RDE : MODE_CMA;
     end else begin
       mode_sts_r <= rde_sts_nxt ? MODE_RDE : MODE_CMA;
     end
