@@ -688,19 +688,24 @@ def merge(parts):
 # -----------------------------------------------------------------------------
 # Study
 # -----------------------------------------------------------------------------
+def secant_search(measure, target, starts, steps, tolerance):
+    """Channel SNR, to 0.01 dB, at which measure(snr) reaches target, by secant."""
+    points = [(snr, measure(snr)) for snr in starts]
+    for _ in range(steps):
+        (s0, l0), (s1, l1) = points[-2:]
+        snr = round(s1 + (target - l1) * (s1 - s0) / (l1 - l0), 2)
+        points.append((snr, measure(snr)))
+        if abs(points[-1][1] - target) < tolerance:
+            break
+    return points[-1][0]
+
+
 def operating_snr(pool, seeds):
     """Channel SNR at which the float chain gives the target BER, by secant on log BER."""
     def log_ber(snr):
         return math.log10(merge([{0: m} for m in pool.map(float_point, [(s, snr) for s in seeds])])[0].ber())
 
-    points = [(snr, log_ber(snr)) for snr in (16.0, 17.0)]
-    for _ in range(3):
-        (s0, l0), (s1, l1) = points[-2:]
-        snr = round(s1 + (math.log10(TARGET_BER) - l1) * (s1 - s0) / (l1 - l0), 2)
-        points.append((snr, log_ber(snr)))
-        if abs(points[-1][1] - math.log10(TARGET_BER)) < 0.02:
-            break
-    return points[-1][0]
+    return secant_search(log_ber, math.log10(TARGET_BER), (16.0, 17.0), 3, 0.02)
 
 
 def lock_snr(pool, seeds):
@@ -708,14 +713,7 @@ def lock_snr(pool, seeds):
     def symbol_snr(snr):
         return merge([{0: m} for m in pool.map(lock_point, [(s, snr) for s in seeds])])[0].snr()
 
-    points = [(snr, symbol_snr(snr)) for snr in (LOCK_SNR_DB + 0.5, LOCK_SNR_DB + 1.0)]
-    for _ in range(5):
-        (s0, l0), (s1, l1) = points[-2:]
-        snr = round(s1 + (LOCK_SNR_DB - l1) * (s1 - s0) / (l1 - l0), 2)
-        points.append((snr, symbol_snr(snr)))
-        if abs(points[-1][1] - LOCK_SNR_DB) < 0.03:
-            break
-    return points[-1][0]
+    return secant_search(symbol_snr, LOCK_SNR_DB, (LOCK_SNR_DB + 0.5, LOCK_SNR_DB + 1.0), 5, 0.03)
 
 
 def choose(results, measure):
