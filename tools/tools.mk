@@ -14,6 +14,10 @@ SIM_RUN    = poppy sim --timescale 1ns/1ps --top $(1) --seed $(3) \
              $(2) $(5)
 SIM_VERSION = poppy --version
 
+# Compile only, no run, so that a mutated copy that does not build is told
+# apart from one that fails its test
+SIM_CHECK  = poppy sim --lint-only --timescale 1ns/1ps --top $(1) $(2)
+
 # -----------------------------------------------------------------------------
 # Synthesis lint (elab)
 # -----------------------------------------------------------------------------
