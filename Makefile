@@ -288,7 +288,7 @@ $(TB_DIR)/$(1)/verilator.result: $(if $($(1)_VERILATOR_BUILD),$(TB_DIR)/shared/$
 	 $(CHECK) test $(1) verilator $(abspath $(TB_DIR)/$(1)/verilator) $$@
 
 $(TB_DIR)/$(1)/sim.result: FORCE
-	@$(call test_env,$(1),$(TB_DIR)/$(1)/sim) BUILD='' \
+	@$(call test_env,$(1),$(TB_DIR)/$(1)/sim) BUILD='$(if $(SIM_COMPILE_FIRST),$(call SIM_CHECK,$($(1)_TOP),$(call test_srcs,$(1))))' \
 	 RUN='$(call SIM_RUN,$($(1)_TOP),$(call test_srcs,$(1)),@SEED@,$($(1)_DUT),$(call test_args,$(1),$(TB_DIR)/$(1)/sim))' \
 	 $(CHECK) test $(1) sim $(abspath $(TB_DIR)/$(1)/sim) $$@
 
@@ -340,12 +340,20 @@ MUTANT_ROWS    := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                     '$$1 ~ /^M[0-9]+$$/ && NF >= 9 && index(units, " " $$2 " ") { print $$1 ":" $$NF }' $(MUTANT_TABLE) 2>/dev/null)
 MUTANT_RESULTS := $(foreach r,$(MUTANT_ROWS),$(BUILD)/mutants/$(word 1,$(subst :, ,$(r)))/result.txt)
 
-# A row whose test is eqy is proved on the cone of its changed line only: the
-# outputs of its module, with every register opened into state and next state,
-# that differ from the design or that a cell of the line reaches (see
+# Rows of the enabled units whatever their form, so that the report counts a
+# row that did not run
+MUTANT_EXPECTED := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
+                     '$$1 ~ /^M[0-9]+$$/ && index(units, " " $$2 " ") { n++ } END { print n + 0 }' $(MUTANT_TABLE) 2>/dev/null)
+
+# A row whose test is eqy is proved at every build and parameter set that
+# instantiates the module of its line, on the cone of the line: the outputs of
+# the module, with every register opened into state and next state, that
+# differ from the design or that a cell of the line reaches (see
 # dv/mutants/equiv.py). The other outputs are the same cells on both sides.
-# The cone is a few partitions, so one eqy job each is enough beside the
-# other jobs of make.
+# The cone is one partition, so one eqy job each is enough beside the other
+# jobs of make. A formal proof in bmc mode gives BOUNDED, which counts with
+# the waived rows against the limit of two. The catching test of a row is
+# compiled before it runs, so that a copy that does not build is no kill.
 EQY_JOBS       ?= 1
 EQY_TIMEOUT    ?= 900
 
@@ -370,7 +378,9 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   mkdir -p $(BUILD)/mutants/$(1)/dv && cp -r dv/formal $(BUILD)/mutants/$(1)/dv/formal; \
 	   TIMEOUT=$$(FORMAL_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):proof $(BUILD)/mutants/$(1).proof.log -- \
 	     bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) $(BUILD)/mutants/$(1)/proof; \
-	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
+	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt && grep -q '^mode bmc' $(BUILD)/mutants/$(1)/proof/config.sby; then \
+	     echo "mutant:$(1) BOUNDED equal for $$$$(awk '$$$$1 == "depth" { print $$$$2 }' $(BUILD)/mutants/$(1)/proof/config.sby) clocks by $(patsubst formal-%,%,$(2)), not proved for all time" > $$@; \
+	   elif grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
 	     echo "mutant:$(1) EQUIVALENT proved by $(patsubst formal-%,%,$(2))" > $$@; \
 	   else \
 	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
@@ -385,7 +395,7 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	     echo "mutant:$(1) SURVIVED equivalence not proved, $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \
 	 else \
-	   STOP_AT_FAIL=1 $(MAKE) --no-print-directory TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
+	   STOP_AT_FAIL=1 $(MAKE) --no-print-directory SIM_COMPILE_FIRST=1 TB_DIR=$(BUILD)/mutants/$(1)/tests RTL_F=$(BUILD)/mutants/$(1)/rtl/ib_rxeq.f \
 	     $(BUILD)/mutants/$(1)/tests/$(2)/sim.result; \
 	   $(CHECK) mutant $(1) $(BUILD)/mutants/$(1)/tests/$(2)/sim.result $$@; \
 	 fi
@@ -394,7 +404,7 @@ $(foreach r,$(MUTANT_ROWS),$(eval $(call MUTANT_RULES,$(word 1,$(subst :, ,$(r))
 
 mutants: $(MUTANT_RESULTS)
 	@echo "mutants: units enabled: $(if $(MUTANT_UNITS),$(MUTANT_UNITS),none)"
-	@$(CHECK) report $^
+	@MUTANT_EXPECTED=$(MUTANT_EXPECTED) $(CHECK) report $^
 
 # -----------------------------------------------------------------------------
 # Formal proofs
@@ -478,7 +488,7 @@ CI_ORDER        := $(foreach n,$(LINT_BLOCK_BUILDS),$(foreach b,$(filter $(LINT_
 ci: $(CI_ORDER)
 	@$(if $(TESTS),,echo "no test registered under dv/tests"; exit 1)
 	@$(CHECK) times $(BUILD)
-	@$(CHECK) report $(CI_RESULTS)
+	@MUTANT_EXPECTED=$(MUTANT_EXPECTED) $(CHECK) report $(CI_RESULTS)
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis and timing, outside CI

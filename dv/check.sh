@@ -137,6 +137,8 @@ mutant)
 # -----------------------------------------------------------------------------
 report)
   passed=0 failed=0 known=0 fixed=0
+  declare -A mutant_count=()
+  mutants=0
   for file in "$@"; do
     if [ ! -s "$file" ]; then
       echo "FAIL        ${file}: no result written"
@@ -145,15 +147,19 @@ report)
     fi
     while read -r id status detail; do
       reason=""
+      if [[ $id == mutant:* ]]; then
+        mutants=$((mutants + 1))
+        mutant_count[$status]=$((${mutant_count[$status]:-0} + 1))
+      fi
       if [[ $id == test:* ]] && [ -f "$KNOWN_FAILING" ]; then
         name=$(echo "$id" | cut -d: -f2)
         reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$KNOWN_FAILING")
-      elif [[ $id == mutant:* ]] && [ "$status" = SURVIVED ] && [ -f "$KNOWN_SURVIVORS" ]; then
+      elif [[ $id == mutant:* ]] && [[ $status == SURVIVED || $status == NO-BUILD ]] && [ -f "$KNOWN_SURVIVORS" ]; then
         name=${id#mutant:}
         reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$KNOWN_SURVIVORS")
       fi
       case "$status" in
-        PASS | KILLED | EQUIVALENT | WAIVED)
+        PASS | KILLED | EQUIVALENT | WAIVED | BOUNDED)
           if [ -n "$reason" ]; then
             printf '%-11s %s (listed as known-failing but passes: take it off the list)\n' "PASS" "$id"
             fixed=$((fixed + 1))
@@ -174,6 +180,24 @@ report)
       esac
     done <"$file"
   done
+  # Mutant table: every row of the enabled units ran, and at most two rows are
+  # excused (waived, or equal by a bounded proof only)
+  if [ $mutants -gt 0 ] || [ "${MUTANT_EXPECTED:-0}" -gt 0 ]; then
+    excused=$((${mutant_count[WAIVED]:-0} + ${mutant_count[BOUNDED]:-0}))
+    other=$((mutants - ${mutant_count[KILLED]:-0} - ${mutant_count[EQUIVALENT]:-0} - excused - ${mutant_count[SURVIVED]:-0}))
+    echo "mutants: $mutants of ${MUTANT_EXPECTED:-?} rows run: ${mutant_count[KILLED]:-0} killed," \
+      "${mutant_count[EQUIVALENT]:-0} proved equal, ${mutant_count[BOUNDED]:-0} equal by a bounded proof only," \
+      "${mutant_count[WAIVED]:-0} waived, ${mutant_count[SURVIVED]:-0} survived, ${mutant_count[NO-BUILD]:-0} not built," \
+      "$((other - ${mutant_count[NO-BUILD]:-0})) not decided"
+    if [ -n "${MUTANT_EXPECTED:-}" ] && [ "$mutants" -ne "$MUTANT_EXPECTED" ]; then
+      echo "FAIL        mutants: $mutants results for $MUTANT_EXPECTED rows of the table"
+      failed=$((failed + 1))
+    fi
+    if [ $excused -gt 2 ]; then
+      echo "FAIL        mutants: $excused rows waived or equal by a bounded proof only, at most 2 allowed"
+      failed=$((failed + 1))
+    fi
+  fi
   if [ $known -gt 0 ] || [ $fixed -gt 0 ]; then
     echo "$known known-fail (not counted below), $fixed listed as known-failing but passed"
   fi
