@@ -1,19 +1,18 @@
 [tasks]
-bits
-words
+n64
 n448
 
 [options]
-mode bmc
-~n448: depth 68
-n448: depth 228
+mode prove
+n64: depth 2
+n448: depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 # Butterfly words depend on no valid or reset and take no feedback
-~n448: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_cdest_bfly ib_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_bfly.sv
+n64: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_cdest_bfly ib_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_bfly.sv
 n448: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=448 --top ib_cdest_bfly ib_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_bfly.sv
 proc
 opt_clean
@@ -22,9 +21,8 @@ select -assert-any w:o_words %ci* w:i_words %i
 scc -all_cell_types -expect 0 w:o_words %ci*
 design -reset
 
-bits: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 -DFOLLOW_BITS --top ib_cdest_stage_formal ib_pkg.sv ib_regs_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_store.sv ib_cdest_phasor.sv ib_cdest_bfly.sv ib_cdest_scan_lane.sv ib_cdest_scan.sv ib_cdest.sv ib_cdest_stage_formal.sv
+n64: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_cdest_stage_formal ib_pkg.sv ib_regs_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_store.sv ib_cdest_phasor.sv ib_cdest_bfly.sv ib_cdest_scan_lane.sv ib_cdest_scan.sv ib_cdest.sv ib_cdest_stage_formal.sv
 n448: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=448 -DFOLLOW_BITS --top ib_cdest_stage_formal ib_pkg.sv ib_regs_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_store.sv ib_cdest_phasor.sv ib_cdest_bfly.sv ib_cdest_scan_lane.sv ib_cdest_scan.sv ib_cdest.sv ib_cdest_stage_formal.sv
-words: read_slang --unroll-limit 1000000 -DSYNTHESIS -DIB_N=64 --top ib_cdest_stage_formal ib_pkg.sv ib_regs_pkg.sv ib_cdest_pkg.sv ib_cdest_table_pkg.sv ib_cdest_store.sv ib_cdest_phasor.sv ib_cdest_bfly.sv ib_cdest_scan_lane.sv ib_cdest_scan.sv ib_cdest.sv ib_cdest_stage_formal.sv
 
 # Stage read comparison of the second copy, < and <= swapped
 select -set compare w:u_alt.reading %ci6 t:$lt t:$le %u %i
@@ -33,11 +31,9 @@ chtype -map $lt $__swap @compare
 chtype -map $le $lt @compare
 chtype -map $__swap $le @compare
 
-# Scan outputs free and shared, scan load tied off
-cutpoint w:u_ref.scan_busy w:u_ref.scan_done w:u_ref.scan_clamp w:u_ref.scan_disp w:u_ref.scan_tone
-cutpoint -undef w:u_ref.scan_load
+# Scan outputs free and shared
+cutpoint w:u_ref.scan_busy w:u_ref.scan_done w:u_ref.scan_clamp w:u_ref.scan_load w:u_ref.scan_disp w:u_ref.scan_tone
 cutpoint -undef w:u_alt.scan_busy w:u_alt.scan_done w:u_alt.scan_clamp w:u_alt.scan_load w:u_alt.scan_disp w:u_alt.scan_tone
-connect -set u_ref.scan_load 1'b0
 connect -set u_alt.scan_busy u_ref.scan_busy
 connect -set u_alt.scan_done u_ref.scan_done
 connect -set u_alt.scan_clamp u_ref.scan_clamp
