@@ -402,7 +402,7 @@ mutants: $(MUTANT_RESULTS)
 # NAME or NAME-TASK of each proof in dv/formal. The sequencer's proof is kept
 # apart, as it follows the acquisition section of the interface specification.
 FORMAL_PROOFS  ?= ib_osc-n64 ib_osc-n112 ib_ifo ib_tr_gearbox ib_regs_stats ib_regs_shadow ib_regs_taps \
-                  ib_cdc_bank ib_demap_commit ib_cfo_est_acc ib_cdest_stage-bits ib_regs_acq
+                  ib_cdc_bank ib_demap_commit ib_cfo_est_acc ib_cdest_stage-n64 ib_regs_acq
 FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS := $(foreach p,$(FORMAL_PROOFS),$(BUILD)/results/formal/$(p).txt)
 
