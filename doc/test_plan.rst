@@ -1163,19 +1163,19 @@ reset.
        never read
      - N = 64, whole ``ib_cfo``, PDR
      - interval index reset to 1 (step 12)
-   * - ``ib_cdest_stage-bits``
+   * - ``ib_cdest_stage-n64``
      - ``ib_cdest`` and a copy whose stages read one row more at the end
        (mutant M004), from equal inputs, give the same status and scan
        result in every clock, the same bank write valid in every clock and
        the same bank write fields while it is asserted, keep the same
        control state, and read the same words in every clock where both
        read
-     - N = 64, bounded, 68 clocks from reset (one estimate of 64 clocks and
-       the start of the next), start request held high, scan and phasor
-       outputs free and shared, butterfly words free and shared by the
-       writes of both copies, bit 0 of each real and imaginary part followed
+     - N = 64, k-induction of depth 2, every data bit, reset in the first
+       clock, then reset, start request, configuration and bank free in
+       every clock, scan and phasor outputs free and shared, butterfly words
+       free and shared by the writes of both copies
      - stage held one clock longer, so that the extra result is written in
-       the same stage (step 18)
+       the same stage (step 17)
    * - ``ib_regs_acq``
      - every state change of the sequencer is a transition of the table of
        section 3.4 of the interface specification; SETTLE is left in the
@@ -1190,32 +1190,77 @@ The proof of the sequencer follows section 3.4 of the interface
 specification and stands in a file of its own, as the sequencer is being
 reworked. It is rerun whenever the sequencer changes.
 
-The proof ``ib_cdest_stage-bits`` has no reference from a datasheet, and its
+The proof ``ib_cdest_stage`` has no reference from a datasheet, and its
 property is not a concurrent assertion of the unit. It compares
 ``ib_cdest`` with a copy of itself in which the proof script swaps the
 comparison of the stage read count between ``<`` and ``<=``. On the design
 it therefore compares the design with mutant M004, and on the mutated copy
-that ``make mutants`` builds it compares the mutant with the design.
-The stores have no reset, and they start from independent free values in the
-two copies, so the run from reset also stands for an estimate that follows
-another one or a reset in mid-estimate. The start request is held high so
-that the state of every clock is fixed, which keeps the run within its time.
-The generator runs the same schedule whatever starts it, so a free start
-time would add no case. The butterfly words are cut. The proof script checks
-that the words of ``ib_cdest_bfly`` depend on no valid, no reset and no
-feedback. Words enter only its input register, so its output follows from
-the words read six clocks before and from the stage and factor inputs, and
-the proof shows those equal for every write of both copies. No control
-signal of ``ib_cdest`` reads a data word, and every word moves whole, so
-each bit position moves as every other one does. The proof follows bit 0 of
-each real and imaginary part and holds the other bits at zero. The task
-``ib_cdest_stage-words`` follows every bit. It passed in 4.8 CPU-minutes
-(``make formal FORMAL_PROOFS=ib_cdest_stage-words``), twice the time of
-``ib_cdest_stage-bits``, and is left out of ``make formal``. The task
-``ib_cdest_stage-n448`` runs ``-bits`` at N = 448 over 228 clocks, which
-hold one estimate of 224 clocks with its two seven-point stages. It passed
-in 24.9 CPU-minutes (``make formal FORMAL_PROOFS=ib_cdest_stage-n448``) and
-is left out of ``make formal`` as well.
+that ``make mutants`` builds it compares the mutant with the design. The
+wrapper does not depend on which of the two copies reads the extra row.
+Every register of both copies starts from a free value of its own. Reset is
+asserted in the first clock, and reset, start request, configuration, bank
+and the scan inputs are free in every later clock, so an estimate that
+follows another one and a reset in mid-estimate are both covered.
+
+The extra read rotates the store that was read one step further. Its
+butterfly result is written into that store in the first clock of the next
+stage, or dropped in the first clock of GEN_WRITE, and the next stage writes
+that store in full before it is read again. The stores of the two copies
+therefore differ for part of every stage, and the proof carries invariants
+that are proved together with the outputs. The control of both copies is
+equal and keeps to its schedule, the butterfly and phasor valid pipelines
+hold what the schedule put into them, and the store rows of the following
+table are equal. All other rows may differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - State
+     - Store
+     - Rows equal in both copies
+   * - GEN_FILL
+     - A
+     - the rows filled so far, four for each phasor clock
+   * - GEN_STAGE
+     - read by the stage
+     - every row, up to the count of the last read of the shorter copy
+   * - GEN_STAGE
+     - written by the stage
+     - the rows taken from butterfly writes of both copies, the newest rows
+       of the chain in the first half of the stages and the last rows of
+       each segment in the second half
+   * - GEN_WRITE
+     - A
+     - every row
+
+Three outputs are cut by the script. The scan outputs and the phasor rows
+are free and shared by both copies. This stands for the design because the
+scan and the phasor are the same logic in both copies and take the same
+inputs, which ``p_state`` shows equal. The butterfly words of the first copy
+are free, and the second copy takes the same words in every clock where
+both copies write and free words otherwise. The proof script checks that
+the words of ``ib_cdest_bfly`` depend on no valid, no reset and no feedback.
+That its output follows from the words that entered its input register six
+clocks before and from the stage and factor inputs, which the proof shows
+equal for every write of both copies, is read from the RTL and not checked
+by a tool. At N = 64 the three cuts are the only part of the result argued
+by hand.
+
+The proof names Bitwuzla, because Yices did not finish the induction step
+within seven minutes. It passed in 40 CPU-seconds (``make formal
+FORMAL_PROOFS=ib_cdest_stage-n64``). A copy whose stage is held one clock
+longer fails the induction step at ``p_schedule``, and a bounded run of that
+copy from reset fails at step 17, or at step 18 in ``p_read`` when the
+invariants are left out.
+
+The task ``ib_cdest_stage-n448`` runs the same proof at N = 448, with its
+two seven-point stages. It follows bit 0 of each real and imaginary part and
+holds the other bits at zero. No control signal of ``ib_cdest`` reads a data
+word, and every word moves whole, so each bit position moves as every other
+one does. This too is read from the RTL. The task passed in 4.8 CPU-minutes
+with a peak of 8.5 GB (``make formal FORMAL_PROOFS=ib_cdest_stage-n448``)
+and is left out of ``make formal``.
 
 The data fields of the bank writes are compared only while valid is
 asserted, because the coefficient banks take a write only then. At other
@@ -1251,13 +1296,9 @@ in the following table. A mutant is applied to a copy of the design by
      - Result
    * - M004
      - ``ib_cdest`` reads one row more at the end of every stage
-     - proved equal by ``ib_cdest_stage-bits`` (section 9), run on the mutated
-       copy, for one estimate at N = 64. ``ib_cdest_stage-n448``, run on
-       the design, shows the same for one estimate at N = 448. The extra
-       read rotates the store
-       that was read, and its butterfly result is written into that same
-       store in the first clock of the next stage, or ignored in GEN_WRITE.
-       The next stage writes that store in full before it is read again.
+     - proved equal by ``ib_cdest_stage-n64`` (section 9), run on the
+       mutated copy, for every run from reset at N = 64, with the scan,
+       phasor and butterfly outputs cut as section 9 gives
    * - M030
      - the clip-count tree sizes every level from the level before
      - killed by ``cfo_guard``. With a flag count that is not a power of
