@@ -222,6 +222,24 @@ table.
        ``top_fullscale``, ``top_fullscale_n256`` and ``top_fullscale_n448``
        (the ten saturation counters through the ports), ``regs_stats``
        (counters held at their largest value)
+   * - A generated bank depends only on the settings of its own start
+     - every bank compared in full with the generator model, with the time
+       from start to swap request, the order of the writes, the clamp pulse
+       and the dispersion in use, in these cases: fourteen estimates back to
+       back, a chip reset in each clock of an estimate followed by a full
+       estimate (the writes made before the reset are checked too), a
+       datapath reset in each clock of an estimate and across a whole one,
+       and a second start with other settings in each clock up to the swap
+       request, with the settings changed in every other clock
+     - ``cdest_restart`` (N = 64)
+   * - The scan hands its winner to the generator
+     - the bank of the scan model's winner, with the window at the load,
+       compared in full with the generator model after a plain load, after
+       a host start in the clock of the load and a pending swap, with the
+       host as owner, and with a datapath reset after the load. A datapath
+       reset while the load waits for a pending swap gives no load and no
+       ``scan_done``.
+     - ``cdest_restart`` (N = 64)
 
 2 Corner cases
 ==============
