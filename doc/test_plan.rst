@@ -1176,11 +1176,13 @@ reset.
      - N = 64, EQ_TAPS = 7, k-induction of depth 2
      - tap 0 left out of the take (step 3)
    * - ``ib_cfo_est_acc``
-     - in ``ib_cfo`` the first word to reach the estimator accumulator after
-       reset starts an interval, so the reset value of the accumulator is
-       never read
-     - N = 64, whole ``ib_cfo``, PDR
-     - interval index reset to 1 (step 12)
+     - ``ib_cfo`` and a copy whose estimator accumulator resets to the other
+       value (mutant M049), from equal inputs and the same power-up state,
+       give the same outputs in every clock, with the invariants given after
+       this table
+     - N = 64, whole ``ib_cfo``, k-induction of depth 1, reset in the first
+       clock, then every input free in every clock
+     - interval index reset to 1 (step 1)
    * - ``ib_cdest_stage-n64``
      - ``ib_cdest`` and a copy whose stages read one row more at the end
        (mutant M004), from equal inputs, give the same status and scan
@@ -1285,6 +1287,53 @@ asserted, because the coefficient banks take a write only then. At other
 times they follow store A, which starts with different contents in the two
 copies.
 
+The proof ``ib_cfo_est_acc`` also compares a unit with a copy of itself.
+Its script checks that it has selected exactly the four flip-flops of the
+estimator accumulator of the second copy, each resetting to all zeros or to
+all ones, and swaps the two values. On the design it therefore compares the
+design with mutant M049, and on the mutated copy the mutant with the design.
+Reset is asserted in the first clock, and every input is free in every later
+clock, so a reset in mid-interval is covered. The registers without reset
+power up with the same free value in both copies, because the fault changes
+a reset value only. Every output, ``o_data`` included, is compared in every
+clock.
+
+The invariants of the following table are proved in the same run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assertion
+     - Invariant
+   * - ``p_state``
+     - every register of the two copies except the accumulator is equal
+   * - ``p_acc``
+     - the accumulators are equal once a word has reached them after reset
+   * - ``p_vector``
+     - a word at the vector stage follows a load of the accumulator
+   * - ``p_oldest_first``
+     - before the first load after reset, the oldest word in flight carries
+       the first tag of its interval
+   * - ``p_in_flight``
+     - a word that entered after reset is in flight until it loads the
+       accumulator
+   * - ``p_idle``
+     - until the first word after reset arrives, the pipeline is empty and
+       the interval counter is at zero
+
+The invariants are immediate assertions on the state of their own clock.
+Written as clocked assertions they check the state one clock later, and the
+induction step did not finish within five minutes. The proof passed in 79
+CPU-seconds with a peak of 1.8 GB (``make formal
+FORMAL_PROOFS=ib_cfo_est_acc``). A copy whose interval counter resets to 1
+fails the induction step at ``p_idle``, and a bounded run of that copy from
+reset fails at step 1 in ``p_idle``. That the outputs of such a copy differ
+was shown in a Verilator run of its two copies, outside ``make formal``.
+With zero input words the estimate in ``o_sts`` differed 284 clocks after
+reset, at the end of the first interval, which is far beyond a bounded run
+of this size.
+
 Three properties of the requirements are proved only in part. The
 overlap-save output equals the linear convolution when the commutator places
 the previous word below P, the discard keeps time indices N - P to N - 1
@@ -1327,4 +1376,6 @@ in the following table. A mutant is applied to a copy of the design by
        at 336, so ``cdc_gaps`` cannot catch it.
    * - M049
      - the estimator accumulator resets to all ones
-     - proved equal by ``ib_cfo_est_acc``, run on the mutated copy
+     - proved equal by ``ib_cfo_est_acc`` (section 9), run on the mutated
+       copy, for every run from reset at N = 64, with the registers without
+       reset powering up alike in both copies
