@@ -345,17 +345,13 @@ MUTANT_RESULTS := $(foreach r,$(MUTANT_ROWS),$(BUILD)/mutants/$(word 1,$(subst :
 MUTANT_EXPECTED := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
                      '$$1 ~ /^M[0-9]+$$/ && index(units, " " $$2 " ") { n++ } END { print n + 0 }' $(MUTANT_TABLE) 2>/dev/null)
 
-# A row whose test is eqy is proved at every build and parameter set that
-# instantiates the module of its line, on the cone of the line: the outputs of
-# the module, with every register opened into state and next state, that
-# differ from the design or that a cell of the line reaches (see
-# dv/mutants/equiv.py). The other outputs are the same cells on both sides.
-# The cone is one partition, so one eqy job each is enough beside the other
-# jobs of make. A formal proof in bmc mode gives BOUNDED, which counts with
-# the waived rows against the limit of two. The catching test of a row is
+# A row whose test is miter is proved equal on a miter of its module
+# and the mutated module, with every register opened into state and next
+# state, at every build and parameter set that instantiates the module (see
+# dv/mutants/equiv.py). A formal proof in bmc mode gives BOUNDED, which counts
+# with the waived rows against the limit of two. The catching test of a row is
 # compiled before it runs, so that a copy that does not build is no kill.
-EQY_JOBS       ?= 1
-EQY_TIMEOUT    ?= 900
+MITER_TIMEOUT  ?= 1200
 
 # $(1) mutant id, $(2) catching test
 define MUTANT_RULES
@@ -367,7 +363,7 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   reason=$$$$(awk -F'\t' '$$$$1 == "$(1)" { print $$$$2 }' dv/mutants/waivers.tsv); \
 	   if [ -n "$$$$reason" ]; then echo "mutant:$(1) WAIVED $$$$reason" > $$@; \
 	   else echo "mutant:$(1) ERROR waived without a reason in dv/mutants/waivers.tsv" > $$@; fi; \
-	 elif [ '$(2)' != eqy ] && [ -z '$(filter formal-%,$(2))' ] && ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
+	 elif [ '$(2)' != miter ] && [ -z '$(filter formal-%,$(2))' ] && ! echo ' $(TESTS) ' | grep -q ' $(2) '; then \
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) is not registered" > $$@; \
 	 elif grep -q '^$(2)[[:space:]]' dv/tests/known_failing.txt; then \
 	   mkdir -p $(BUILD)/mutants/$(1); echo "mutant:$(1) ERROR catching test $(2) fails on the design itself" > $$@; \
@@ -385,12 +381,12 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   else \
 	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \
-	 elif [ '$(2)' = eqy ]; then \
-	   TIMEOUT=$(EQY_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):eqy $(BUILD)/mutants/$(1).eqy.log -- \
-	     $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) --jobs $(EQY_JOBS) \
-	     --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/eqy; \
+	 elif [ '$(2)' = miter ]; then \
+	   TIMEOUT=$(MITER_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):miter $(BUILD)/mutants/$(1).miter.log -- \
+	     $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
+	     --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/miter; \
 	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
-	     echo "mutant:$(1) EQUIVALENT proved by eqy on the cone of its line, see $(BUILD)/mutants/$(1)/eqy/cone.txt" > $$@; \
+	     echo "mutant:$(1) EQUIVALENT proved on a miter at every build of its module, see $(BUILD)/mutants/$(1)/miter/cone.txt" > $$@; \
 	   else \
 	     echo "mutant:$(1) SURVIVED equivalence not proved, $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \

@@ -1,15 +1,19 @@
 #!/usr/bin/env python3
 # =============================================================================
-# equiv.py : prove a mutant equal to the design with eqy
+# equiv.py : prove a mutant equal to the design on a miter
 # =============================================================================
-"""The module of the changed line is read from the design and from the mutated
-copy, and each register is opened into an input (its state) and an output (its
-next state), so that the module is one function of its inputs and its state.
-Both are loaded into one miter with shared inputs and identical cells are
-merged. The outputs whose cells are still distinct, and the outputs that a
-cell of the changed line reaches, are the cone of the change. Every other
-output is driven by the same merged cell on both sides, so equal by structure.
-EQY then proves the cone, on both sides cut to those outputs.
+"""The module of the changed line is proved at every build that instantiates
+it, once for each set of parameter values its instances take there (found in
+the elaborated design). Each proof reads the module from the design and from
+the mutated copy, splits nets with several drivers, and opens every register
+into an input (its state) and an output (its next state), so that the module
+is one function of its inputs and its state. Both are loaded into one miter
+with shared inputs, and identical cells are merged, so that the comparison
+of an output driven by one merged cell folds to a constant. ABC then proves
+by SAT sweeping that no input and no state makes any output or next state of
+the two differ. The
+outputs whose cells are still distinct after the merge, and those that a cell
+of the changed line reaches, are listed as the cone of the change.
 """
 
 import argparse
@@ -17,12 +21,15 @@ import csv
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SOURCE = re.compile(r"([^|:]+):(\d+)\.\d+-(\d+)\.\d+")
+BUILDS = (64, 256, 448)
+DESIGN_TOP = "ib_rxeq_top"
 
 
 def design_files(rtl_dir):
@@ -52,24 +59,70 @@ def module_of(path):
     sys.exit(f"equiv: no module in {path}")
 
 
-def read_steps(files, top, defines):
-    flags = " ".join(f"-D{d}" for d in defines)
+# -----------------------------------------------------------------------------
+# Parameter sets of the instances
+# -----------------------------------------------------------------------------
+def parameter_sets(files, module, build, out, env):
+    """Distinct parameter values of the instances of module at one build."""
+    ast = os.path.join(out, f"design_n{build}.json")
+    result = subprocess.run(["slang", "-q", f"-DIB_N={build}", "--top", DESIGN_TOP, "--ast-json", ast] + files,
+                            env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        sys.exit(f"equiv: the design does not elaborate at N = {build}:\n{result.stdout}")
+    with open(ast) as handle:
+        text = handle.read()
+    os.remove(ast)
+
+    decoder = json.JSONDecoder()
+    found = set()
+    head = re.compile(r'\{\s*"name": "' + re.escape(module) + r'",\s*"kind": "InstanceBody"')
+    for match in head.finditer(text):
+        body, _ = decoder.raw_decode(text, match.start())
+        values = tuple((member["name"], member["value"]) for member in body.get("members", [])
+                       if member.get("kind") == "Parameter" and member.get("isPort") and not member.get("isLocal"))
+        found.add(values)
+    return sorted(found)
+
+
+# -----------------------------------------------------------------------------
+# Yosys steps
+# -----------------------------------------------------------------------------
+def read_steps(files, top, build, params):
+    flags = f"-DIB_N={build} " + " ".join(f"-G {name}={value}" for name, value in params)
+    # The passes of prep without its design checks, which take a third of the time
     return [f"read_slang --ignore-assertions --ignore-timing {flags} --top {top} " + " ".join(files),
-            f"prep -top {top}",
+            f"hierarchy -top {top}",
+            "proc",
+            "opt_expr -keepdc",
+            "opt_clean",
+            "opt -noff -keepdc",
+            "wreduce -keepdc",
+            "opt_clean",
+            "memory_collect",
+            "opt -noff -keepdc -fast",
             "flatten",
             "dffunmap",
-            "expose -evert-dff",
+            "splitnets -driver",
+            "expose -evert-dff t:$*dff* %co1",
             "opt_clean"]
 
 
-def pattern(name):
-    return re.sub(r"([][*?\\])", r"\\\1", name)
+def miter_steps(gold, gate, top, build, params):
+    return (read_steps(gold, top, build, params) + [f"rename {top} gold", "design -stash gold"]
+            + read_steps(gate, top, build, params) + [f"rename {top} gate", "design -copy-from gold -as gold gold",
+                                                      "miter -equiv -flatten -make_outputs gold gate miter",
+                                                      "hierarchy -top miter",
+                                                      "opt_merge -share_all",
+                                                      "opt_clean"])
 
 
-def cut_steps(outputs):
-    return ["select -set cone " + " ".join(f"o:{pattern(name)}" for name in sorted(outputs)),
-            "delete -output o:* @cone %d",
-            "opt_clean -purge"]
+def yosys(script, steps, cwd, env):
+    with open(os.path.join(cwd, script), "w") as handle:
+        handle.write("\n".join(steps) + "\n")
+    log = script.replace(".ys", ".log")
+    result = subprocess.run(["yosys", "-q", "-l", log, script], cwd=cwd, env=env,
+                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    return result.returncode == 0
 
 
 # -----------------------------------------------------------------------------
@@ -113,17 +166,64 @@ def cone(miter, source, line):
                     if reader not in seen:
                         seen.add(reader)
                         work.append(reader)
-    return differ, reached, len(on_line)
+    return differ, reached, len(on_line), len(names)
+
+
+# -----------------------------------------------------------------------------
+# One proof at one build and parameter set
+# -----------------------------------------------------------------------------
+def prove(top, gold, gate, source, line, build, params, out, env):
+    """Proof of one build and parameter set, with a line for the summary."""
+    shutil.rmtree(out, ignore_errors=True)
+    os.makedirs(out)
+    label = f"N = {build}" + "".join(f", {name} = {value}" for name, value in params)
+
+    # The miter fails on a register left closed, which would hide a difference.
+    # Its trigger alone goes to ABC, whose SAT sweeping takes the shared logic
+    # apart from the change.
+    steps = miter_steps(gold, gate, top, build, params) + [
+        "write_json cone.json",
+        "select -assert-none t:$mem* t:$*dff* t:$*dlatch* t:$ff",
+        "select -set trigger o:trigger",
+        "delete -output o:* @trigger %d",
+        "opt_expr",
+        "opt_clean -purge",
+        "techmap",
+        "opt -fast",
+        "aigmap",
+        "setundef -undriven -anyseq",
+        "setundef -anyseq",
+        "opt_clean",
+        "write_aiger -zinit miter.aig"]
+    built = yosys("miter.ys", steps, out, env)
+    if not built or not os.path.exists(os.path.join(out, "cone.json")):
+        return False, f"{label}: the miter was not built (miter.log)"
+    result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; strash; iprove"], cwd=out, env=env,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(out, "prove.log"), "w") as handle:
+        handle.write(result.stdout)
+    proved = result.returncode == 0 and re.search(r"^UNSATISFIABLE\b", result.stdout, re.M) is not None
+    os.remove(os.path.join(out, "miter.aig"))
+
+    with open(os.path.join(out, "cone.json")) as handle:
+        miter = json.load(handle)["modules"]["miter"]
+    os.remove(os.path.join(out, "cone.json"))
+    differ, reached, on_line, total = cone(miter, source, line)
+    outputs = differ | reached
+    with open(os.path.join(out, "cone.txt"), "w") as handle:
+        for name in sorted(outputs):
+            handle.write(f"{name}\n")
+    return proved, (f"{label}: {on_line} cells on the line, {len(outputs)} of {total} outputs in the cone "
+                    f"({len(differ)} differ, {len(reached)} reached from the line), "
+                    f"{'proved' if proved else 'not proved'} by ABC (prove.log)")
 
 
 def main():
-    parser = argparse.ArgumentParser(description="mutant equivalence by eqy")
+    parser = argparse.ArgumentParser(description="mutant equivalence on a miter")
     parser.add_argument("--table", required=True)
     parser.add_argument("--id", required=True)
     parser.add_argument("--mutant", required=True, help="mutated copy of rtl/")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--define", action="append", default=["IB_N=64"])
-    parser.add_argument("--jobs", type=int, default=1, help="eqy jobs")
     args = parser.parse_args()
 
     row = find_row(args.table, args.id)
@@ -135,49 +235,20 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     env = dict(os.environ, TMPDIR="/tmp")
 
-    # Both sides in one miter, identical cells merged
-    script = os.path.join(args.out, "cone.ys")
-    with open(script, "w") as handle:
-        steps = (read_steps(gold, top, args.define) + [f"rename {top} gold", "design -stash gold"]
-                 + read_steps(gate, top, args.define) + [f"rename {top} gate", "design -copy-from gold -as gold gold",
-                                                          "miter -equiv -flatten -make_outputs gold gate miter",
-                                                          "hierarchy -top miter",
-                                                          "opt_merge -share_all",
-                                                          "opt_clean",
-                                                          "write_json cone.json"])
-        handle.write("\n".join(steps) + "\n")
-    result = subprocess.run(["yosys", "-q", "-l", "cone.log", "cone.ys"], cwd=args.out, env=env,
-                            stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
-        print(f"equiv: {args.id} {top} not proved, the cone step failed (see cone.log)")
-        sys.exit(1)
-    with open(os.path.join(args.out, "cone.json")) as handle:
-        miter = json.load(handle)["modules"]["miter"]
-    differ, reached, on_line = cone(miter, source, line)
-    outputs = differ | reached
-    total = sum(1 for p in miter["ports"] if p.startswith("gold_"))
+    cases = [(build, params) for build in BUILDS for params in parameter_sets(gold, top, build, args.out, env)]
+    lines = [f"{args.id} {top} line {line}"]
+    proved = bool(cases)
+    if not cases:
+        lines.append("  no build instantiates the module")
+    for index, (build, params) in enumerate(cases):
+        ok, text = prove(top, gold, gate, source, line, build, params,
+                         os.path.join(args.out, f"n{build}_{index}"), env)
+        lines.append(f"  n{build}_{index}: {text}")
+        proved = proved and ok
     with open(os.path.join(args.out, "cone.txt"), "w") as handle:
-        handle.write(f"{args.id} {top} line {line}: {on_line} cells on the line, {len(outputs)} of {total} outputs "
-                     f"in the cone ({len(differ)} differ, {len(reached)} reached from the line)\n")
-        for name in sorted(outputs):
-            handle.write(f"  {name}\n")
-    if not outputs:
-        print(f"equiv: {args.id} {top} not proved, no output in the cone of line {line}")
-        sys.exit(1)
-
-    # The cone alone on both sides
-    config = os.path.join(args.out, f"{args.id}.eqy")
-    with open(config, "w") as handle:
-        handle.write("[gold]\n" + "\n".join(read_steps(gold, top, args.define) + cut_steps(outputs)) + "\n\n")
-        handle.write("[gate]\n" + "\n".join(read_steps(gate, top, args.define) + cut_steps(outputs)) + "\n\n")
-        handle.write("[strategy simple]\nuse sat\ndepth 2\n")
-
-    result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), f"{args.id}.eqy"], cwd=args.out, env=env,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    with open(os.path.join(args.out, "eqy.log"), "w") as handle:
-        handle.write(result.stdout)
-    proved = result.returncode == 0 and "DONE (PASS" in result.stdout
-    print(f"equiv: {args.id} {top} {'equivalent' if proved else 'not proved'} on {len(outputs)} of {total} outputs")
+        handle.write("\n".join(lines) + "\n")
+    print(f"equiv: {args.id} {top} {'equivalent' if proved else 'not proved'} in {len(cases)} builds "
+          f"and parameter sets, see cone.txt")
     sys.exit(0 if proved else 1)
 
 
