@@ -475,20 +475,20 @@ polarization rotation, CFO, phase noise, AWGN and sampling offset), and
 
 The testbench is module-based SystemVerilog with an ADC source that replays
 stimulus with programmable gap patterns, an APB4 master and an LLR monitor.
-Most tests run at N = 64. The CDC path also runs at N = 256, and the FFT at
-N = 448. The full chain is to run at N = 448 for latency and lock time once
-the adaptive loops exist. The test plan lists the cases and the tests that
-cover them.
+Most tests run at N = 64. The CDC path, the loops and the full chain also run
+at N = 256 and 448. The test plan lists the cases and the tests that cover
+them.
 
 Continuous integration runs lint (two linters on every shipped build, each
 waiver with a reason), the self-checking tests with assertions on, an
 elaboration check for latches, combinational loops and undriven or multiply
-driven nets, and a fixed table of 30 one-line RTL mutants, each caught by a
-named test, proved equal to the design, or listed. Unit tests start from a
-random initial state. One chain test starts from unknown values instead, so
-that an unknown reaching the LLR port is seen. Line and branch coverage of at
-least 90 %, cover points and formal proofs at small sizes of ordering,
-ownership and progress are to follow and are not run yet. A release also
+driven nets, line and branch coverage of at least 90 % with the cover points
+of the test plan, formal proofs at small sizes of ordering, ownership and
+progress, and the table of one-line RTL mutants. Every row of that table is
+caught by a named test or proved equal to the design by a tool, at most two
+are waived, and a row that cannot be caught is listed as a known issue. Unit
+tests start from a random initial state. One chain test starts from unknown
+values instead, so that an unknown reaching the LLR port is seen. A release also
 passes layout with no DRC violation and no negative setup or hold slack at
 the slow and fast corners, an equivalence check of each routed netlist
 against its RTL, and a top-level test of the synthesized netlist.

@@ -1350,22 +1350,71 @@ their concurrent assertions in simulation, and is not proved.
 10 Mutants
 ==========
 
-The rows of the mutant table that survived their test are handled as shown
-in the following table. A mutant is applied to a copy of the design by
-``make mutants``.
+The mutant table (``dv/mutants/mutants.tsv``) holds 61 deliberate one-line
+test bugs, each run by ``make mutants`` on a copy of the design against its
+catching test or proof. Continuous integration runs every row and prints the
+count of each result. A row is killed only when its test fails in
+simulation, since the catching test is compiled on the copy before it runs
+and a copy that does not build is reported apart.
+
+The rows that survived the test named when they were drawn are handled as
+shown in the following table. A proof on a miter (``make mutants``, test
+column ``miter``) runs at every build and parameter set that instantiates the
+module of the row, and shows the module and its copy equal from any state.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 45 45
+   :widths: 10 40 50
 
    * - Mutant
      - Fault
      - Result
+   * - M003
+     - ``ib_fe_agc`` starts a bit loop at 1 instead of 0
+     - survived ``fe_unit``. Proved equal on a miter at N = 64, 256 and 448
    * - M004
      - ``ib_cdest`` reads one row more at the end of every stage
-     - proved equal by ``ib_cdest_stage-n64`` (section 9), run on the
-       mutated copy, for every run from reset at N = 64, with the scan,
-       phasor and butterfly outputs cut as section 9 gives
+     - survived ``cdest_n64`` and ``cdest_restart``. Proved equal by
+       ``ib_cdest_stage-n64`` (section 9), run on the mutated copy, for
+       every run from reset at N = 64, with the scan, phasor and butterfly
+       outputs cut as section 9 gives. Until this release the row was
+       checked by a run bounded to one estimate from reset
+   * - M005
+     - the default of the store A input is all ones
+     - survived ``cdest_n64`` and ``cdest_restart``, and was waived until
+       this release. Proved equal on a miter at N = 64, 256 and 448
+   * - M007
+     - the step of a statistics counter is cast two bits narrower
+     - survived ``regs_control``. Proved equal on a miter at N = 64, 256 and
+       448
+   * - M010
+     - the default of a coefficient read word is all ones
+     - survived ``regs_access``, and was waived until this release. Proved
+       equal on a miter at N = 64, 256 and 448, where the two 16-bit fields
+       overwrite the default in full
+   * - M012
+     - the inverse DFT-7 adds where it subtracts
+     - survived ``fft_reset``, killed by ``fft_n448``
+   * - M013
+     - a DFT-7 tail sum is cast one bit wider
+     - survived ``fft_reset``. Proved equal on a miter at N = 448 with the
+       parameters of the forward and the inverse DFT-7, the only build
+       with the module. Until this release the proof ran at the default
+       parameters of the module, which no instance takes
+   * - M019
+     - a demapper difference LLR takes two bits more of its halved sum
+     - survived ``demap_unit``. Proved equal on a miter at N = 64, 256 and
+       448
+   * - M023
+     - the commutator acts on an invalid word instead of a valid one
+     - survived ``cdc_gaps``, killed by ``cdc_swap_gap``
+   * - M025
+     - the multiply lane flags a clip of its imaginary part only when it
+       is over and under at once
+     - survived ``cdc_gaps``, killed by ``cdc_fullscale``
+   * - M026
+     - the default of the clip flags of an IFFT rounding lane is all ones
+     - survived ``cdc_gaps``, killed by ``cdc_host_n64_wd9``
    * - M030
      - the clip-count tree sizes every level from the level before
      - killed by ``cfo_guard``. With a flag count that is not a power of
@@ -1374,8 +1423,55 @@ in the following table. A mutant is applied to a copy of the design by
        of the two trees, outside ``make formal``, passed at the counts of
        ``ib_ifo`` and ``ib_cmul`` at N = 64 (128 and 256 flags) and failed
        at 336, so ``cdc_gaps`` cannot catch it.
+   * - M036
+     - the RDE state of the equalizer mode takes the encoding of CMA
+     - does not build, because the enum then holds one value twice, so no
+       test can run it. Listed as a known issue. Until this release the
+       compile error of the simulator, which compiles and runs in one call,
+       was counted as a kill
    * - M049
      - the estimator accumulator resets to all ones
-     - proved equal by ``ib_cfo_est_acc`` (section 9), run on the mutated
-       copy, for every run from reset at N = 64, with the registers without
-       reset powering up alike in both copies
+     - survived ``cfo_guard``. Proved equal by ``ib_cfo_est_acc``
+       (section 9), run on the mutated copy, for every run from reset at
+       N = 64, with the registers without reset powering up alike in both
+       copies. Until this release that proof showed only that the reset
+       value of the accumulator is never read
+   * - M058
+     - the phase-search step is taken in acquisition words only
+     - survived ``cfo_unit``, killed by ``cfo_fine``
+
+Rows follow their lines when the design changes. The following rows had
+their old and new text changed on the way, and none was removed or
+renumbered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Mutant
+     - Change
+     - Reason
+   * - M008
+     - ``commit_accept`` became ``i_commit`` in ``ib_regs_shadow``
+     - the pending copy moved into the shadow module, whose commit input
+       carries the same signal
+   * - M016, M046
+     - white space and line wrap
+     - formatting of the design
+   * - M020
+     - the fill of the slip status moved from the output gate to the slip
+       register
+     - the output gate was removed, and the register now does its job
+   * - M033
+     - the RDE compare moved from the mode decode of ``ib_eq_adapt`` to
+       ``ib_eq_mode``
+     - the switch moved into ``ib_eq_mode``. Since the status register took
+       a path of its own, the line drives the mode in use only, so M061
+       adds the original fault back on the decode that now serves both
+   * - M035, M050
+     - ``shifted`` became ``shifted_r``, ``sum`` became ``sum[k]``
+     - a register stage in the equalizer lane, and one sum per shift value
+       in ``ib_cfo_fine``
+
+M014 and M036 moved to the modules split off ``ib_eq`` with their text
+unchanged.

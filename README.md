@@ -111,7 +111,8 @@ the target says otherwise.
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
 | Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.2 % of branches, 51 of 51 cover points | `make coverage` |
-| Formal proofs at small sizes | every proof passes | 12 of 12, three of them bounded at a stated depth (known issues) | `make formal` |
+| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 8 proved equal, none waived, 1 does not build (M036, known issues) | `make mutants` |
+| Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
 | Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 143.9 CPU-minutes (133.5 user, 10.4 system), 22.4 minutes wall, 274 checks passed and two known failures; the longest job is a top-level Verilator model build at 9.6 CPU-minutes; the last release measured 133.6 and 146.2 CPU-minutes on two runs, so the margin to the budget is within the spread between runs on this machine | `.ci/run` (`make ci`) |
 
@@ -440,28 +441,41 @@ Verification gaps:
 - The formal proofs cover the index placement of the overlap-save blocks,
   not the FFT, multiply and IFFT arithmetic, host writes to the banks but
   not generator writes, and the commit timing of the register side and the
-  demapper only. The commutator proof at N = 112 is bounded at 4 clocks,
-  the sequencer proof at 24 clocks and the generator's stage read proof at
-  68 clocks (one estimate from reset).
+  demapper only. The commutator proof at N = 112 is bounded at 4 clocks and
+  the sequencer proof at 24 clocks.
 - The gate-level chain test does not check the internal CDC output words,
   and its synthesis needs 11.6 GB, so it runs outside continuous
   integration.
-- The EQY proofs of the equal mutants (M003, M007, M013 and M019) cover
-  the outputs whose cone holds a cell of the changed line or a cell that
-  still differs after identical cells are merged. The other outputs are
-  equal because both sides share the same merged cells, not by a proof of
-  EQY (`dv/mutants/equiv.py`).
+- The equal mutants (M003, M005, M007, M010, M013 and M019) are proved on a
+  miter of the module and its mutated copy, with every register opened into
+  state and next state, by ABC at each build and parameter set that
+  instantiates the module (`dv/mutants/equiv.py`). This proves them equal
+  from any state, reachable or not. The requirements name EQY or mcy for
+  this step. EQY was tried on M005 and dropped. With its partitions per bit
+  the N = 64 proof had 12,324 partitions and had proved 3,968 of them after
+  six minutes, about 25 minutes for the whole, and it was stopped. With the
+  cone in one partition it reported differences at nets that carry several
+  names in the opened module. The miter proof is the kind of equivalence
+  check that mcy runs, done without mcy.
 - Fourteen tests whose Verilator runs hit no line, branch or cover point
   that other runs miss run in the simulator only, and seven run in
   Verilator only the seeds that add coverage (`dv/coverage/redundant.py`
   chose them from the counts of one run). A later change can make one of
   them the only run that reaches a point, which only the coverage limits
   and the cover-point check would show.
-- No mutant survives. M005 and M010 are waived in `dv/mutants/waivers.tsv`.
-  M004 is proved equal by the bounded proof `ib_cdest_stage` (task `bits`
-  in `make formal`, N = 64, one estimate from reset, bit 0 of each data
-  word, with the butterfly arithmetic, scan and phasor data cut). Its tasks
-  `words` (every data bit) and `n448` (N = 448) pass outside `make formal`.
-  That it holds for later estimates and for a reset in mid-estimate is
-  argued, not proved. M049 is proved equal by a formal proof, and M003,
-  M007, M013 and M019 by EQY.
+- Mutant table (`make mutants`, every row in continuous integration): 61
+  rows, 52 killed by their test, 8 proved equal (6 on a miter, M004 and M049
+  by formal proofs), 1 not built and none waived. M036 does not build, since
+  its fault gives the equalizer mode enum one value twice, and is listed in
+  `dv/mutants/known_survivors.txt`. Until this release the simulator, which
+  compiles and runs in one call, turned that compile error into a kill. The
+  catching test is now compiled first. M004 is proved by `ib_cdest_stage-n64`
+  (k-induction at N = 64, every data bit, with reset, start and settings free
+  in every clock). The scan, phasor and butterfly outputs are cut in that
+  proof, and that the cuts stand for the design is argued (test plan,
+  section 9). Its task `n448` follows bit 0 only and passes outside
+  `make formal`. M049 is proved by `ib_cfo_est_acc`, which compares `ib_cfo`
+  with a copy whose estimator accumulator resets to the other value
+  (k-induction at N = 64, every run from reset, with the registers without
+  reset powering up alike in both copies). M061 adds back the fault of M033
+  on the line that now does its job (test plan, section 10).
