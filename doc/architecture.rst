@@ -485,10 +485,12 @@ elaboration check for latches, combinational loops and undriven or multiply
 driven nets, line and branch coverage of at least 90 % with the cover points
 of the test plan, formal proofs at small sizes of ordering, ownership and
 progress, and the table of one-line RTL mutants. Every row of that table is
-caught by a named test or proved equal to the design by a tool, at most two
-are waived, and a row that cannot be caught is listed as a known issue. Unit
-tests start from a random initial state. One chain test starts from unknown
-values instead, so that an unknown reaching the LLR port is seen. A release also
+caught by a named test or proved equal to the design by a tool at the sizes
+the test plan states, at most two are waived, and a row that cannot be run
+or caught is listed as a known issue. Most unit tests start from a random
+initial state. The gate-level chain test, outside continuous integration,
+starts from unknown values instead, so that an unknown reaching the LLR port
+is seen. A release also
 passes layout with no DRC violation and no negative setup or hold slack at
 the slow and fast corners, an equivalence check of each routed netlist
 against its RTL, and a top-level test of the synthesized netlist.

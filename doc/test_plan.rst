@@ -1103,7 +1103,9 @@ SymbiYosys on small builds (``make formal``, one result a proof). Each proof
 is a wrapper under ``dv/formal`` that drives the unit from free inputs, keeps
 a reference written from the datasheet, and checks it with immediate
 assertions. The same properties stand as concurrent assertions at the end of
-the unit, where they run in every simulation. A proof passes only when it
+the unit, where they run in every simulation, except for the two proofs that
+compare a unit with a mutated copy of itself (``ib_cdest_stage`` and
+``ib_cfo_est_acc``), which have no counterpart in simulation. A proof passes only when it
 ends in PASS and its model holds its assertions, so an undecided or
 unfinished proof fails. Each proof was also run on a copy with a planted
 fault as a bounded run from reset, and the fault was caught in the step
@@ -1417,12 +1419,12 @@ module of the row, and shows the module and its copy equal from any state.
      - survived ``cdc_gaps``, killed by ``cdc_host_n64_wd9``
    * - M030
      - the clip-count tree sizes every level from the level before
-     - killed by ``cfo_guard``. With a flag count that is not a power of
-       two (112 at N = 64) the tree reads past its nodes, and the count
-       assertion of ``ib_cdc_satsum`` fails. A SymbiYosys equivalence run
-       of the two trees, outside ``make formal``, passed at the counts of
-       ``ib_ifo`` and ``ib_cmul`` at N = 64 (128 and 256 flags) and failed
-       at 336, so ``cdc_gaps`` cannot catch it.
+     - survived ``cdc_gaps``, killed by ``cfo_guard``. With a flag count
+       that is not a power of two (112 at N = 64) the tree reads past its
+       nodes, and the count assertion of ``ib_cdc_satsum`` fails. A
+       SymbiYosys equivalence run of the two trees, outside ``make formal``,
+       passed at the counts of ``ib_ifo`` and ``ib_cmul`` at N = 64 (128 and
+       256 flags) and failed at 336, so ``cdc_gaps`` cannot catch it.
    * - M036
      - the RDE state of the equalizer mode takes the encoding of CMA
      - does not build, because the enum then holds one value twice, so no
@@ -1467,7 +1469,8 @@ renumbered.
        ``ib_eq_mode``
      - the switch moved into ``ib_eq_mode``. Since the status register took
        a path of its own, the line drives the mode in use only, so M061
-       adds the original fault back on the decode that now serves both
+       adds the original fault back on the decode that now serves both,
+       as a negation of the decoded bit because that line holds no compare
    * - M035, M050
      - ``shifted`` became ``shifted_r``, ``sum`` became ``sum[k]``
      - a register stage in the equalizer lane, and one sum per shift value

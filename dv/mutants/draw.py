@@ -4,7 +4,7 @@
 # =============================================================================
 """Mutant table tool.
 
-  draw.py draw --unit fe --count 3 --kind control --test fe_basic
+  draw.py draw --unit fe --count 3 --kind control --test fe_unit
       draws lines of rtl/fe/*.sv with shuf and appends rows to the table
   draw.py apply --id M001 --out build/mutants/M001
       copies rtl/ to OUT/rtl and applies the row there

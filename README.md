@@ -111,7 +111,7 @@ the target says otherwise.
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
 | Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.2 % of branches, 51 of 51 cover points | `make coverage` |
-| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 8 proved equal, none waived, 1 does not build (M036, known issues) | `make mutants` |
+| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 8 proved equal (M004 and M049 at N = 64 only), none waived, 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
 | Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 143.9 CPU-minutes (133.5 user, 10.4 system), 22.4 minutes wall, 274 checks passed and two known failures; the longest job is a top-level Verilator model build at 9.6 CPU-minutes; the last release measured 133.6 and 146.2 CPU-minutes on two runs, so the margin to the budget is within the spread between runs on this machine | `.ci/run` (`make ci`) |
@@ -451,11 +451,12 @@ Verification gaps:
   state and next state, by ABC at each build and parameter set that
   instantiates the module (`dv/mutants/equiv.py`). This proves them equal
   from any state, reachable or not. The requirements name EQY or mcy for
-  this step. EQY was tried on M005 and dropped. With its partitions per bit
-  the N = 64 proof had 12,324 partitions and had proved 3,968 of them after
-  six minutes, about 25 minutes for the whole, and it was stopped. With the
-  cone in one partition it reported differences at nets that carry several
-  names in the opened module. The miter proof is the kind of equivalence
+  this step. The EQY proof of the previous `dv/mutants/equiv.py` was run on
+  M005 and dropped. With its partitions per bit the N = 64 proof had 12,324
+  partitions and had proved 3,968 of them after six minutes, about 25
+  minutes for the whole, and it was stopped. With the cone in one partition
+  it reported differences at nets that carry several names in the opened
+  module. The miter proof is the kind of equivalence
   check that mcy runs, done without mcy.
 - Fourteen tests whose Verilator runs hit no line, branch or cover point
   that other runs miss run in the simulator only, and seven run in
