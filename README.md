@@ -110,11 +110,11 @@ the target says otherwise.
 | Interpolation error at every mu | 30 dB below signal | 31.4 dB below with 10-bit coefficients and the 8-bit interpolant, worst at mu code 132 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
-| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.2 % of branches, 51 of 51 cover points | `make coverage` |
+| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.1 % of lines, 95.1 % of branches, 51 of 51 cover points | `make coverage` |
 | Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 8 proved equal (M004 and M049 at N = 64 only), none waived, 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
-| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 143.9 CPU-minutes (133.5 user, 10.4 system), 22.4 minutes wall, 274 checks passed and two known failures; the longest job is a top-level Verilator model build at 9.6 CPU-minutes; the last release measured 133.6 and 146.2 CPU-minutes on two runs, so the margin to the budget is within the spread between runs on this machine | `.ci/run` (`make ci`) |
+| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 118.1 CPU-minutes (111.2 user, 6.8 system), 27.3 minutes wall with seven jobs while other work shared the machine, 276 checks passed and three known failures (two tests and mutant M036); the longest job is the miter proof of mutant M005 at 9.3 CPU-minutes; the last release measured 143.9, 133.6 and 146.2 CPU-minutes, and a run of that release on this machine 96.6, so the figure moves by a third between machines | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
