@@ -347,8 +347,8 @@ MUTANT_EXPECTED := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
 
 # A row whose test is miter is proved equal on a miter of its module
 # and the mutated module, with every register opened into state and next
-# state, at every build and parameter set that instantiates the module (see
-# dv/mutants/equiv.py). A formal proof in bmc mode gives BOUNDED, which counts
+# state, at every distinct elaboration of the module over the builds of the
+# tests (see dv/mutants/equiv.py). A formal proof in bmc mode gives BOUNDED, which counts
 # with the waived rows against the limit of two. The catching test of a row is
 # compiled before it runs, so that a copy that does not build is no kill.
 MITER_TIMEOUT  ?= 1200
@@ -386,7 +386,7 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	     $(PYTHON) dv/mutants/equiv.py --table $(MUTANT_TABLE) --id $(1) \
 	     --mutant $(BUILD)/mutants/$(1)/rtl --out $(BUILD)/mutants/$(1)/miter; \
 	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
-	     echo "mutant:$(1) EQUIVALENT proved on a miter at every build of its module, see $(BUILD)/mutants/$(1)/miter/cone.txt" > $$@; \
+	     echo "mutant:$(1) EQUIVALENT proved on a miter at every build of the tests, see $(BUILD)/mutants/$(1)/miter/cone.txt" > $$@; \
 	   else \
 	     echo "mutant:$(1) SURVIVED equivalence not proved, $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
 	   fi; \

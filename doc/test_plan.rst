@@ -1361,8 +1361,9 @@ and a copy that does not build is reported apart.
 
 The rows that survived the test named when they were drawn are handled as
 shown in the following table. A proof on a miter (``make mutants``, test
-column ``miter``) runs at every build and parameter set that instantiates the
-module of the row, and shows the module and its copy equal from any state.
+column ``miter``) runs at every distinct elaboration of the module of the
+row over the builds that the tests run (N, word lengths and taps), and shows
+the module and its copy equal from any state.
 
 .. list-table::
    :header-rows: 1
@@ -1373,7 +1374,8 @@ module of the row, and shows the module and its copy equal from any state.
      - Result
    * - M003
      - ``ib_fe_agc`` starts a bit loop at 1 instead of 0
-     - survived ``fe_unit``. Proved equal on a miter at N = 64, 256 and 448
+     - survived ``fe_unit``. Proved equal on a miter at the ten builds of
+       the tests in which the module differs
    * - M004
      - ``ib_cdest`` reads one row more at the end of every stage
      - survived ``cdest_n64`` and ``cdest_restart``. Proved equal by
@@ -1383,17 +1385,19 @@ module of the row, and shows the module and its copy equal from any state.
        checked by a run bounded to one estimate from reset
    * - M005
      - the default of the store A input is all ones
-     - survived ``cdest_n64`` and ``cdest_restart``, and was waived until
-       this release. Proved equal on a miter at N = 64, 256 and 448
+     - survived ``cdest_n64`` and ``cdest_restart``. Waived. Its miter proof
+       passed at N = 64, 256 and 448 at default widths and taps, and over
+       every build of the tests it needs about 25 CPU-minutes, more than a
+       job of continuous integration may take
    * - M007
      - the step of a statistics counter is cast two bits narrower
-     - survived ``regs_control``. Proved equal on a miter at N = 64, 256 and
-       448
+     - survived ``regs_control``. Proved equal on a miter, where the module
+       is the same in every build of the tests
    * - M010
      - the default of a coefficient read word is all ones
      - survived ``regs_access``, and was waived until this release. Proved
-       equal on a miter at N = 64, 256 and 448, where the two 16-bit fields
-       overwrite the default in full
+       equal on a miter at every build of the tests, where the two 16-bit
+       fields overwrite the default in full
    * - M012
      - the inverse DFT-7 adds where it subtracts
      - survived ``fft_reset``, killed by ``fft_n448``
@@ -1405,8 +1409,8 @@ module of the row, and shows the module and its copy equal from any state.
        parameters of the module, which no instance takes
    * - M019
      - a demapper difference LLR takes two bits more of its halved sum
-     - survived ``demap_unit``. Proved equal on a miter at N = 64, 256 and
-       448
+     - survived ``demap_unit``. Proved equal on a miter, where the module is
+       the same in every build of the tests
    * - M023
      - the commutator acts on an invalid word instead of a valid one
      - survived ``cdc_gaps``, killed by ``cdc_swap_gap``

@@ -2,9 +2,11 @@
 # =============================================================================
 # equiv.py : prove a mutant equal to the design on a miter
 # =============================================================================
-"""The module of the changed line is proved at every build that instantiates
-it, once for each set of parameter values its instances take there (found in
-the elaborated design). Each proof reads the module from the design and from
+"""The design and the mutated copy are elaborated at every build that the
+tests run (the define sets of their test.mk files). Each distinct elaboration
+of the module of the changed line whose mutated copy differs is proved once,
+with the defines of its build and the parameter values of its instances, and
+a change that no build elaborates fails. Each proof reads the module from the design and from
 the mutated copy, splits nets with several drivers, and opens every register
 into an input (its state) and an output (its next state), so that the module
 is one function of its inputs and its state. Both are loaded into one miter
@@ -18,6 +20,7 @@ of the changed line reaches, are listed as the cone of the change.
 
 import argparse
 import csv
+import hashlib
 import json
 import os
 import re
@@ -28,7 +31,6 @@ from collections import defaultdict
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SOURCE = re.compile(r"([^|:]+):(\d+)\.\d+-(\d+)\.\d+")
-BUILDS = (64, 256, 448)
 DESIGN_TOP = "ib_rxeq_top"
 
 
@@ -60,35 +62,56 @@ def module_of(path):
 
 
 # -----------------------------------------------------------------------------
-# Parameter sets of the instances
+# Builds and parameter sets of the instances
 # -----------------------------------------------------------------------------
-def parameter_sets(files, module, build, out, env):
-    """Distinct parameter values of the instances of module at one build."""
-    ast = os.path.join(out, f"design_n{build}.json")
-    result = subprocess.run(["slang", "-q", f"-DIB_N={build}", "--top", DESIGN_TOP, "--ast-json", ast] + files,
+def builds():
+    """Define sets of the tests, each a build that the tests run."""
+    found = set()
+    for name in sorted(os.listdir(os.path.join(ROOT, "dv", "tests"))):
+        path = os.path.join(ROOT, "dv", "tests", name, "test.mk")
+        if not os.path.exists(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r"\s*\w+_DEFINES\s*[:?]?=\s*(.*)", line)
+                if match:
+                    found.add(tuple(sorted(match.group(1).split())))
+    if not found:
+        sys.exit("equiv: no test defines a build")
+    return sorted(found)
+
+
+def instances(files, module, defines, out, env):
+    """Each distinct elaboration of module at one build, keyed by its syntax
+    tree, with its parameter values."""
+    ast = os.path.join(out, "design.json")
+    flags = [f"-D{define}" for define in defines]
+    result = subprocess.run(["slang", "-q"] + flags + ["--top", DESIGN_TOP, "--ast-json", ast] + files,
                             env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if result.returncode != 0:
-        sys.exit(f"equiv: the design does not elaborate at N = {build}:\n{result.stdout}")
+        sys.exit(f"equiv: the design does not elaborate with {' '.join(defines)}:\n{result.stdout}")
     with open(ast) as handle:
         text = handle.read()
     os.remove(ast)
 
     decoder = json.JSONDecoder()
-    found = set()
+    found = {}
     head = re.compile(r'\{\s*"name": "' + re.escape(module) + r'",\s*"kind": "InstanceBody"')
     for match in head.finditer(text):
         body, _ = decoder.raw_decode(text, match.start())
-        values = tuple((member["name"], member["value"]) for member in body.get("members", [])
+        params = tuple((member["name"], member["value"]) for member in body.get("members", [])
                        if member.get("kind") == "Parameter" and member.get("isPort") and not member.get("isLocal"))
-        found.add(values)
-    return sorted(found)
+        # Addresses differ between runs, so they are left out of the key
+        key = re.sub(r"\b\d{9,}\b", "", json.dumps(body, sort_keys=True))
+        found[hashlib.sha256(key.encode()).hexdigest()] = params
+    return found
 
 
 # -----------------------------------------------------------------------------
 # Yosys steps
 # -----------------------------------------------------------------------------
-def read_steps(files, top, build, params):
-    flags = f"-DIB_N={build} " + " ".join(f"-G {name}={value}" for name, value in params)
+def read_steps(files, top, defines, params):
+    flags = " ".join(f"-D{define}" for define in defines) + " " + " ".join(f"-G {name}={value}" for name, value in params)
     # The passes of prep without its design checks, which take a third of the time
     return [f"read_slang --ignore-assertions --ignore-timing {flags} --top {top} " + " ".join(files),
             f"hierarchy -top {top}",
@@ -107,9 +130,9 @@ def read_steps(files, top, build, params):
             "opt_clean"]
 
 
-def miter_steps(gold, gate, top, build, params):
-    return (read_steps(gold, top, build, params) + [f"rename {top} gold", "design -stash gold"]
-            + read_steps(gate, top, build, params) + [f"rename {top} gate", "design -copy-from gold -as gold gold",
+def miter_steps(gold, gate, top, defines, params):
+    return (read_steps(gold, top, defines, params) + [f"rename {top} gold", "design -stash gold"]
+            + read_steps(gate, top, defines, params) + [f"rename {top} gate", "design -copy-from gold -as gold gold",
                                                       "miter -equiv -flatten -make_outputs gold gate miter",
                                                       "hierarchy -top miter",
                                                       "opt_merge -share_all",
@@ -172,16 +195,16 @@ def cone(miter, source, line):
 # -----------------------------------------------------------------------------
 # One proof at one build and parameter set
 # -----------------------------------------------------------------------------
-def prove(top, gold, gate, source, line, build, params, out, env):
+def prove(top, gold, gate, source, line, defines, params, out, env):
     """Proof of one build and parameter set, with a line for the summary."""
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(out)
-    label = f"N = {build}" + "".join(f", {name} = {value}" for name, value in params)
+    label = " ".join(defines) + "".join(f", {name} = {value}" for name, value in params)
 
     # The miter fails on a register left closed, which would hide a difference.
     # Its trigger alone goes to ABC, whose SAT sweeping takes the shared logic
     # apart from the change.
-    steps = miter_steps(gold, gate, top, build, params) + [
+    steps = miter_steps(gold, gate, top, defines, params) + [
         "write_json cone.json",
         "select -assert-none t:$mem* t:$*dff* t:$*dlatch* t:$ff",
         "select -set trigger o:trigger",
@@ -235,20 +258,31 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     env = dict(os.environ, TMPDIR="/tmp")
 
-    cases = [(build, params) for build in BUILDS for params in parameter_sets(gold, top, build, args.out, env)]
+    # One proof for each distinct elaboration of the module over the builds of
+    # the tests whose mutated copy elaborates differently. A change that no
+    # build elaborates would make every proof empty, so it fails.
+    cases = {}
+    for defines in builds():
+        design = instances(gold, top, defines, args.out, env)
+        mutated = instances(gate, top, defines, args.out, env)
+        if len(design) != len(mutated):
+            sys.exit(f"equiv: {args.id} the mutated copy elaborates {top} differently often")
+        for (key, params), (other, _) in zip(sorted(design.items(), key=lambda item: item[1]),
+                                             sorted(mutated.items(), key=lambda item: item[1])):
+            if key != other and (key, other) not in cases:
+                cases[(key, other)] = (defines, params)
     lines = [f"{args.id} {top} line {line}"]
     proved = bool(cases)
     if not cases:
-        lines.append("  no build instantiates the module")
-    for index, (build, params) in enumerate(cases):
-        ok, text = prove(top, gold, gate, source, line, build, params,
-                         os.path.join(args.out, f"n{build}_{index}"), env)
-        lines.append(f"  n{build}_{index}: {text}")
+        lines.append("  no build elaborates the change")
+    for index, (defines, params) in enumerate(cases.values()):
+        ok, text = prove(top, gold, gate, source, line, defines, params, os.path.join(args.out, f"p{index}"), env)
+        lines.append(f"  p{index}: {text}")
         proved = proved and ok
     with open(os.path.join(args.out, "cone.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"equiv: {args.id} {top} {'equivalent' if proved else 'not proved'} in {len(cases)} builds "
-          f"and parameter sets, see cone.txt")
+    print(f"equiv: {args.id} {top} {'equivalent' if proved else 'not proved'} in {len(cases)} distinct "
+          f"elaborations, see cone.txt")
     sys.exit(0 if proved else 1)
 
 

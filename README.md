@@ -111,7 +111,7 @@ the target says otherwise.
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
 | Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.1 % of lines, 95.1 % of branches, 51 of 51 cover points | `make coverage` |
-| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 8 proved equal (M004 and M049 at N = 64 only), none waived, 1 does not build (M036, known issues) | `make mutants` |
+| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
 | Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 118.1 CPU-minutes (111.2 user, 6.8 system), 27.3 minutes wall with seven jobs while other work shared the machine, 276 checks passed and three known failures (two tests and mutant M036); the longest job is the miter proof of mutant M005 at 9.3 CPU-minutes; the last release measured 143.9, 133.6 and 146.2 CPU-minutes, and a run of that release on this machine 96.6, so the figure moves by a third between machines | `.ci/run` (`make ci`) |
@@ -446,11 +446,13 @@ Verification gaps:
 - The gate-level chain test does not check the internal CDC output words,
   and its synthesis needs 11.6 GB, so it runs outside continuous
   integration.
-- The equal mutants (M003, M005, M007, M010, M013 and M019) are proved on a
+- The equal mutants (M003, M007, M010, M013 and M019) are proved on a
   miter of the module and its mutated copy, with every register opened into
-  state and next state, by ABC at each build and parameter set that
-  instantiates the module (`dv/mutants/equiv.py`). This proves them equal
-  from any state, reachable or not. The requirements name EQY or mcy for
+  state and next state, by ABC at each distinct elaboration of the module
+  over the builds that the tests run (N, word lengths and taps), and a row
+  whose change no build elaborates fails (`dv/mutants/equiv.py`). This
+  proves them equal from any state, reachable or not, in the builds that
+  the tests run and in no other. The requirements name EQY or mcy for
   this step. The EQY proof of the previous `dv/mutants/equiv.py` was run on
   M005 and dropped. With its partitions per bit the N = 64 proof had 12,324
   partitions and had proved 3,968 of them after six minutes, about 25
@@ -465,8 +467,12 @@ Verification gaps:
   them the only run that reaches a point, which only the coverage limits
   and the cover-point check would show.
 - Mutant table (`make mutants`, every row in continuous integration): 61
-  rows, 52 killed by their test, 8 proved equal (6 on a miter, M004 and M049
-  by formal proofs), 1 not built and none waived. M036 does not build, since
+  rows, 52 killed by their test, 7 proved equal (5 on a miter, M004 and M049
+  by formal proofs), 1 waived and 1 not built. M005 is waived
+  (`dv/mutants/waivers.tsv`): its miter proof over every build of the tests
+  needs one proof of `ib_cdest` for each of about 14 distinct elaborations,
+  about 25 CPU-minutes, which is more than a job of continuous integration
+  may take. It passed at N = 64, 256 and 448 at default widths and taps. M036 does not build, since
   its fault gives the equalizer mode enum one value twice, and is listed in
   `dv/mutants/known_survivors.txt`. Until this release the simulator, which
   compiles and runs in one call, turned that compile error into a kill. The
