@@ -1385,10 +1385,10 @@ the module and its copy equal from any state.
        checked by a run bounded to one estimate from reset
    * - M005
      - the default of the store A input is all ones
-     - survived ``cdest_n64`` and ``cdest_restart``. Waived. Its miter proof
-       passed at N = 64, 256 and 448 at default widths and taps, and over
-       every build of the tests it needs about 25 CPU-minutes, more than a
-       job of continuous integration may take
+     - survived ``cdest_n64`` and ``cdest_restart``. Waived. Its miter proof,
+       run outside continuous integration, passed at all 12 distinct
+       elaborations over the builds of the tests in 20.6 CPU-minutes, near
+       the limit of one job
    * - M007
      - the step of a statistics counter is cast two bits narrower
      - survived ``regs_control``. Proved equal on a miter, where the module

@@ -469,10 +469,11 @@ Verification gaps:
 - Mutant table (`make mutants`, every row in continuous integration): 61
   rows, 52 killed by their test, 7 proved equal (5 on a miter, M004 and M049
   by formal proofs), 1 waived and 1 not built. M005 is waived
-  (`dv/mutants/waivers.tsv`): its miter proof over every build of the tests
-  needs one proof of `ib_cdest` for each of about 14 distinct elaborations,
-  about 25 CPU-minutes, which is more than a job of continuous integration
-  may take. It passed at N = 64, 256 and 448 at default widths and taps. M036 does not build, since
+  (`dv/mutants/waivers.tsv`): its miter proof needs one proof of `ib_cdest`
+  for each of the 12 distinct elaborations over the builds of the tests. Run
+  outside continuous integration (`dv/mutants/equiv.py --id M005`, the script
+  of `make mutants`) it passed at all 12 in 20.6 CPU-minutes, near the limit
+  of 25 minutes for one job, so the row stays waived. M036 does not build, since
   its fault gives the equalizer mode enum one value twice, and is listed in
   `dv/mutants/known_survivors.txt`. Until this release the simulator, which
   compiles and runs in one call, turned that compile error into a kill. The
