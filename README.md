@@ -114,7 +114,7 @@ the target says otherwise.
 | Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
-| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 118.1 CPU-minutes (111.2 user, 6.8 system), 27.3 minutes wall with seven jobs while other work shared the machine, 276 checks passed and three known failures (two tests and mutant M036); the longest job is the miter proof of mutant M005 at 9.3 CPU-minutes; the last release measured 143.9, 133.6 and 146.2 CPU-minutes, and a run of that release on this machine 96.6, so the figure moves by a third between machines | `.ci/run` (`make ci`) |
+| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 81.5 CPU-minutes (74.7 user, 6.8 system), 13.6 minutes wall with six jobs, 276 checks passed and three known failures (two tests and mutant M036); the longest job is a top-level Verilator model build at 5.4 CPU-minutes. An earlier trial of this release, with other work sharing the machine, took 118.1 CPU-minutes, and the last release measured 96.6 to 146.2 on different runs, so the figure moves by a third or more between runs | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
