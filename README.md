@@ -452,7 +452,16 @@ Verification gaps:
   over the builds that the tests run (N, word lengths and taps), and a row
   whose change no build elaborates fails (`dv/mutants/equiv.py`). This
   proves them equal from any state, reachable or not, in the builds that
-  the tests run and in no other. The requirements name EQY or mcy for
+  the tests run and in no other. A run of the script on 35 killed rows gave
+  "not proved" for all of them, but for 16 the miter was not built at all:
+  read_slang stops at its unroll limit in every module that holds
+  `ib_cdc_satsum` (and in `ib_eq_adapt`), memories are left in
+  `ib_tr_gearbox`, `ib_tr_loop` and `ib_cpr_pol`, and some mutated copies
+  drop a register, so their ports no longer pair. An equal row in those
+  modules cannot be proved by the script today. The fault of M030 shows
+  only through an unknown value read past its tree, which the miter takes
+  as a constant, so the script would call it equal at most sizes; it is
+  killed in simulation by the count assertion of `ib_cdc_satsum`. The requirements name EQY or mcy for
   this step. The EQY proof of the previous `dv/mutants/equiv.py` was run on
   M005 and dropped. With its partitions per bit the N = 64 proof had 12,324
   partitions and had proved 3,968 of them after six minutes, about 25
