@@ -348,9 +348,10 @@ MUTANT_EXPECTED := $(shell awk -F'\t' -v units=" $(MUTANT_UNITS) " \
 # A row whose test is miter is proved equal on a miter of its module
 # and the mutated module, with every register opened into state and next
 # state, at every distinct elaboration of the module over the builds of the
-# tests (see dv/mutants/equiv.py). A formal proof in bmc mode gives BOUNDED, which counts
-# with the waived rows against the limit of two. The catching test of a row is
-# compiled before it runs, so that a copy that does not build is no kill.
+# tests (see dv/mutants/equiv.py). A formal proof in bmc mode gives BOUNDED,
+# which counts with the waived rows against the limit of two. The catching
+# test of a row is compiled before it runs, so that a copy that does not build
+# is no kill.
 MITER_TIMEOUT  ?= 1200
 
 # $(1) mutant id, $(2) catching test
@@ -374,12 +375,12 @@ $(BUILD)/mutants/$(1)/result.txt: FORCE
 	   mkdir -p $(BUILD)/mutants/$(1)/dv && cp -r dv/formal $(BUILD)/mutants/$(1)/dv/formal; \
 	   TIMEOUT=$$(FORMAL_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):proof $(BUILD)/mutants/$(1).proof.log -- \
 	     bash $(BUILD)/mutants/$(1)/dv/formal/run.sh $(patsubst formal-%,%,$(2)) $(BUILD)/mutants/$(1)/proof; \
-	   if grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt && grep -q '^mode bmc' $(BUILD)/mutants/$(1)/proof/config.sby; then \
-	     echo "mutant:$(1) BOUNDED equal for $$$$(awk '$$$$1 == "depth" { print $$$$2 }' $(BUILD)/mutants/$(1)/proof/config.sby) clocks by $(patsubst formal-%,%,$(2)), not proved for all time" > $$@; \
-	   elif grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
-	     echo "mutant:$(1) EQUIVALENT proved by $(patsubst formal-%,%,$(2))" > $$@; \
-	   else \
+	   if ! grep -q ' PASS' $(BUILD)/mutants/$(1)/proof.txt; then \
 	     echo "mutant:$(1) SURVIVED proof $(patsubst formal-%,%,$(2)) $$$$(cut -d' ' -f3- $(BUILD)/mutants/$(1)/proof.txt)" > $$@; \
+	   elif grep -q '^mode bmc' $(BUILD)/mutants/$(1)/proof/config.sby; then \
+	     echo "mutant:$(1) BOUNDED equal for $$$$(awk '$$$$1 == "depth" { print $$$$2 }' $(BUILD)/mutants/$(1)/proof/config.sby) clocks by $(patsubst formal-%,%,$(2)), not proved for all time" > $$@; \
+	   else \
+	     echo "mutant:$(1) EQUIVALENT proved by $(patsubst formal-%,%,$(2))" > $$@; \
 	   fi; \
 	 elif [ '$(2)' = miter ]; then \
 	   TIMEOUT=$(MITER_TIMEOUT) $(CHECK) cmd $(BUILD)/mutants/$(1)/proof.txt mutant:$(1):miter $(BUILD)/mutants/$(1).miter.log -- \

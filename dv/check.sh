@@ -183,12 +183,13 @@ report)
   # Mutant table: every row of the enabled units ran, and at most two rows are
   # excused (waived, or equal by a bounded proof only)
   if [ $mutants -gt 0 ] || [ "${MUTANT_EXPECTED:-0}" -gt 0 ]; then
-    excused=$((${mutant_count[WAIVED]:-0} + ${mutant_count[BOUNDED]:-0}))
-    other=$((mutants - ${mutant_count[KILLED]:-0} - ${mutant_count[EQUIVALENT]:-0} - excused - ${mutant_count[SURVIVED]:-0}))
-    echo "mutants: $mutants of ${MUTANT_EXPECTED:-?} rows run: ${mutant_count[KILLED]:-0} killed," \
-      "${mutant_count[EQUIVALENT]:-0} proved equal, ${mutant_count[BOUNDED]:-0} equal by a bounded proof only," \
-      "${mutant_count[WAIVED]:-0} waived, ${mutant_count[SURVIVED]:-0} survived, ${mutant_count[NO-BUILD]:-0} not built," \
-      "$((other - ${mutant_count[NO-BUILD]:-0})) not decided"
+    killed=${mutant_count[KILLED]:-0} equal=${mutant_count[EQUIVALENT]:-0} bounded=${mutant_count[BOUNDED]:-0}
+    waived=${mutant_count[WAIVED]:-0} survived=${mutant_count[SURVIVED]:-0} unbuilt=${mutant_count[NO-BUILD]:-0}
+    excused=$((waived + bounded))
+    undecided=$((mutants - killed - equal - excused - survived - unbuilt))
+    echo "mutants: $mutants of ${MUTANT_EXPECTED:-?} rows run: $killed killed, $equal proved equal," \
+      "$bounded equal by a bounded proof only, $waived waived, $survived survived, $unbuilt not built," \
+      "$undecided not decided"
     if [ -n "${MUTANT_EXPECTED:-}" ] && [ "$mutants" -ne "$MUTANT_EXPECTED" ]; then
       echo "FAIL        mutants: $mutants results for $MUTANT_EXPECTED rows of the table"
       failed=$((failed + 1))
