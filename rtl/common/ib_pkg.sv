@@ -97,6 +97,7 @@ package ib_pkg;
   localparam int SYM_ERR_MAX = (1 << (W_SYM - 1)) - 3 * SYM_UNIT;
   localparam int W_SYM_ERR_POW = $clog2(2 * SYM_ERR_MAX * SYM_ERR_MAX + 1);
   localparam int W_SYM_SIG_POW = $clog2(18 * SYM_UNIT * SYM_UNIT + 1);
+  localparam int W_SYM_CORR = $clog2(6 * (1 << (W_SYM - 1)) + 1);  // Re(y conj(d)) in grid units
 
   // ---------------------------------------------------------------------------
   // Dispersion range

@@ -417,6 +417,7 @@ package ib_regs_pkg;
   typedef struct packed {
     logic [31:0]           freq;       // NCO, turns per symbol, Q0.32
     logic                  keep;       // phase-search residual inside its range
+    logic                  load_due;   // gain-1 load still to come
     logic                  est_valid;
     logic [NPOL-1:0][31:0] est;        // per polarization, Q0.32
   } cfo_sts_t;

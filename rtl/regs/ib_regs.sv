@@ -480,6 +480,7 @@ module ib_regs
       .i_start    (acq_start),
       .i_cfg_write(lock_cfg_write),
       .i_detect   (acq_detect),
+      .i_hold     (acq_run[2] && i_cfo_sts.load_due),
       .i_valid    (i_snr_sts.valid && window_ok),
       .i_snr      (i_snr_sts.snr_db[p]),
       .i_overflow (i_tr_sts.drop),
@@ -684,7 +685,7 @@ module ib_regs
   assign o_pready = ready;
   assign o_pslverr = error;
   assign o_prdata = (access && !i_pwrite) ? (hit_win_data ? coef_word(i_rd_data) : rdata_r) : '0;
-  assign o_dp_rst_n = dp_rst_n_r && i_rst_n;
+  assign o_dp_rst_n = dp_rst_n_r;
   assign o_epoch = epoch_r;
   assign o_bank = bank;
   assign o_swap_pending = swap_pending;
@@ -723,7 +724,10 @@ module ib_regs
 
   // APB response, also in reset
   a_outputs_in_reset :
-  assert property (disable iff (1'b0) !i_rst_n |-> !o_pready && !o_dp_rst_n && !o_irq);
+  assert property (disable iff (1'b0) !i_rst_n |-> !o_pready && !o_irq);
+
+  a_dp_reset_follows :
+  assert property (disable iff (1'b0) !i_rst_n |=> !o_dp_rst_n);
 
   a_pslverr_access :
   assert property (disable iff (1'b0) o_pslverr |-> i_psel && i_penable && o_pready);

@@ -192,6 +192,8 @@ module ib_regs_acq
   // At a start those words, and the window that holds them, were equalized
   // with the old taps, so the detector drops their windows. The window grid
   // follows the estimator, which counts the same words from the same reset.
+  // A release is a start in the last clock of the datapath reset, so that
+  // clock is not cleared and the release marks the first window stale.
   logic [   W_FLIGHT-1:0] flight_r;
   logic [   W_FLIGHT-1:0] flight_nxt;
   logic [   W_FLIGHT-1:0] stale_left_r;
@@ -206,7 +208,7 @@ module ib_regs_acq
   assign window_last = i_snr_word && grid_r == '1;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_dp_active) begin
+    if (!i_rst_n || (!i_dp_active && !start)) begin
       flight_r       <= '0;
       stale_left_r   <= '0;
       grid_r         <= '0;
@@ -341,7 +343,7 @@ module ib_regs_acq
                    && !(flight_r == '1 && i_eq_word && !i_snr_word));
 
   a_stale_after_start :
-  assert property (start && i_dp_active |=> !o_window_ok);
+  assert property (start |=> !o_window_ok);
 
   // Progress: each acquisition state is left in the clock after its event
   a_settle_waits :

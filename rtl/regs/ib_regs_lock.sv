@@ -11,6 +11,7 @@ module ib_regs_lock
   input  logic             i_start,
   input  logic             i_cfg_write,
   input  logic             i_detect,
+  input  logic             i_hold,
   input  logic             i_valid,
   input  logic      [15:0] i_snr,
   input  logic             i_overflow,
@@ -82,8 +83,13 @@ module ib_regs_lock
   // ---------------------------------------------------------------------------
   // A start in the same clock wins over a gain, but a loss in that clock is
   // still reported, because it may be the loss that caused the start.
-  assign o_gain = run_full && !lock_r && settled && !i_start && !i_clear;
-  assign o_loss = lock_r && !i_clear && (run_full || (i_detect && i_overflow));
+  // While a gain-1 CFO load is still due the estimate will step again, so an
+  // unlocked run is held at zero. A locked polarization keeps counting.
+  logic hold_run;
+
+  assign hold_run = i_hold && !lock_r;
+  assign o_gain   = run_full && !lock_r && settled && !i_start && !i_clear && !hold_run;
+  assign o_loss   = lock_r && !i_clear && (run_full || (i_detect && i_overflow));
 
   // A LOCK_CFG write restarts the run of an unlocked polarization after the
   // window of its own clock, so that no block summed under the old values is
@@ -100,7 +106,7 @@ module ib_regs_lock
       if (o_gain) lock_r <= 1'b1;
       if (o_loss) lock_r <= 1'b0;
 
-      if (i_overflow || cfg_restart || (run_full && (lock_r || settled))) begin
+      if (i_overflow || cfg_restart || hold_run || (run_full && (lock_r || settled))) begin
         run_r <= '0;
       end else if (window && !counts) begin
         run_r <= '0;
@@ -118,7 +124,7 @@ module ib_regs_lock
       block_sum_r      <= '0;
       previous_sum_r   <= '0;
       previous_valid_r <= 1'b0;
-    end else if (i_overflow || cfg_restart || o_gain || lock_r || !settle_on
+    end else if (i_overflow || cfg_restart || hold_run || o_gain || lock_r || !settle_on
                  || (window && !counts)) begin
       block_count_r    <= '0;
       block_sum_r      <= '0;
@@ -174,6 +180,9 @@ module ib_regs_lock
   a_cfg_restart :
   assert property (cfg_restart && !i_clear |=> run_r == '0 && !previous_valid_r
                    && block_count_r == '0);
+
+  a_hold_no_run :
+  assert property (hold_run |=> run_r == '0 && !previous_valid_r && block_count_r == '0);
 
   a_block_count_range :
   assert property (block_count_r != '1);
