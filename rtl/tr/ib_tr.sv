@@ -9,6 +9,7 @@ module ib_tr
 (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_dp_rst_n,
 
   input logic                    i_valid,
   input ce_t   [NPOL-1:0][P-1:0] i_data,
@@ -32,6 +33,14 @@ module ib_tr
   output tr_sts_t                         o_sts
 );
 
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Chip reset or datapath reset from the register side
+  logic rst_n;
+
+  assign rst_n = i_rst_n && i_dp_rst_n;
+
   if (LATENCY > LAT_TR) begin : g_latency_check
     $error("ib_tr latency exceeds its budget");
   end
@@ -54,7 +63,7 @@ module ib_tr
   assign cfg_load = i_valid && (i_side.epoch != epoch_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_r   <= i_cfg;
       epoch_r <= i_epoch;
     end else if (cfg_load) begin
@@ -77,10 +86,10 @@ module ib_tr
 
   // Nothing loads while in reset, so the first clock after power-up moves no
   // stage whatever the state of the valid pipeline
-  assign load = i_rst_n ? {valid_r[NPIPE-2:0], i_valid} : '0;
+  assign load = rst_n ? {valid_r[NPIPE-2:0], i_valid} : '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       valid_r <= '0;
       side_r  <= '0;
       count_r <= '0;
@@ -110,7 +119,7 @@ module ib_tr
 
   // A restart waits for the next word, which reloads the NCO
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       restart_r <= 1'b0;
     end else if (i_acq.restart) begin
       restart_r <= 1'b1;
@@ -136,7 +145,7 @@ module ib_tr
 
   ib_tr_nco u_nco (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (rst_n),
     .i_valid       (i_valid),
     .i_take        (preset),
     .i_restart     (restart_r),
@@ -160,7 +169,7 @@ module ib_tr
   ce_t [NPOL-1:0][2*P-1:0] history_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       for (int p = 0; p < NPOL; p++) begin
         for (int i = 0; i < 2 * P; i++) begin
           history_r[p][i] <= '0;
@@ -221,7 +230,7 @@ module ib_tr
 
   ib_tr_gearbox u_gearbox (
     .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (rst_n),
     .i_valid     (valid_r[ST_GB]),
     .i_count     (count_r[ST_GB]),
     .i_sym       (lane_sym),
@@ -243,10 +252,10 @@ module ib_tr
   logic signed [       S-1:0][W_CLIP:0]             clip_term;
   logic signed [W_SATSUM-1:0]                       clip_total;
 
-  assign out_load = i_rst_n ? {out_valid_r[0], gb_valid} : '0;
+  assign out_load = rst_n ? {out_valid_r[0], gb_valid} : '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       out_valid_r <= '0;
       out_side_r  <= '0;
     end else begin
@@ -299,7 +308,7 @@ module ib_tr
 
   ib_tr_ted u_ted (
     .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (rst_n),
     .i_valid     (i_spec_valid),
     .i_spec      (i_spec),
     .i_bin_lo    (cfg_r.bin_lo),
@@ -310,7 +319,7 @@ module ib_tr
 
   ib_tr_angle u_angle (
     .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n),
     .i_valid(tone_valid),
     .i_re   (tone[TONE_BITS-1:0]),
     .i_im   (tone[2*TONE_BITS-1:TONE_BITS]),
@@ -324,7 +333,7 @@ module ib_tr
   // ---------------------------------------------------------------------------
   ib_tr_loop u_loop (
     .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
+    .i_rst_n      (rst_n),
     .i_angle_valid(angle_valid),
     .i_angle      (angle),
     .i_angle_empty(angle_empty),
@@ -368,13 +377,13 @@ module ib_tr
   logic [LATENCY:0] run_r;
 
   always_ff @(posedge i_clk) begin
-    run_r <= {run_r[LATENCY-1:0], i_rst_n};
+    run_r <= {run_r[LATENCY-1:0], rst_n};
   end
 
   // Settings change only with the first word of a new epoch
   a_cfg_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       cfg_load
   ) |-> $stable(
@@ -387,7 +396,7 @@ module ib_tr
   int words_since_load;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       words_since_load <= LOOP_DELAY;
     end else if (i_valid) begin
       if (preset || restart_r) begin
@@ -399,25 +408,25 @@ module ib_tr
   end
 
   a_load_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     i_valid && !preset && !restart_r && (words_since_load < LOOP_DELAY) |-> u_nco.loop_offset_r == '0);
 
   // Drop pulse carries a count, and none without a pulse
   a_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sts.drop == (o_sts.drop_count != 0)));
+  assert property (@(posedge i_clk) disable iff (!rst_n) (o_sts.drop == (o_sts.drop_count != 0)));
 
   // Clip count of a word is bounded by its components
   a_sat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_sat <= satword_t'(8 * S));
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> o_sat <= satword_t'(8 * S));
 
   // No unknown value leaves with a valid word
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&run_r) && o_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) (&run_r) && o_valid |-> !$isunknown(
       {o_data, o_side, o_sat}
   ));
 
   a_known_sts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&run_r) |-> !$isunknown(o_sts));
+  assert property (@(posedge i_clk) disable iff (!rst_n) (&run_r) |-> !$isunknown(o_sts));
 `endif
 
 endmodule

@@ -107,7 +107,25 @@ module ib_tr_nco
   logic                restart;
   logic                reload;
 
-  assign take    = !i_rst_n || (i_valid && i_take);
+  // The load goes on for the depth of the pending stages after the release,
+  // so the last load holds the settings of the last clock in reset. No word
+  // reaches the unit in those clocks, because it would first pass the whole
+  // dispersion compensator.
+  localparam int PEND_STAGES = 3;
+
+  logic [PEND_STAGES-1:0] settle_r;
+  logic                   settle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '1;
+    end else begin
+      settle_r <= settle_r << 1;
+    end
+  end
+
+  assign settle  = !i_rst_n || settle_r[PEND_STAGES-1];
+  assign take    = settle || (i_valid && i_take);
   assign restart = i_valid && i_restart && !i_take;
   assign reload  = take || restart;
 
@@ -226,7 +244,7 @@ module ib_tr_nco
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (settle) begin
       position_r <= phase_pend3_r;
     end else if (i_valid) begin
       position_r <= position_nxt;
@@ -338,6 +356,10 @@ module ib_tr_nco
   // A load starts from the base period
   a_reload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reload |=> loop_offset_r == '0);
+
+  // No word arrives while the load runs on after the release
+  a_settle_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) settle |-> !i_valid);
 
   // Pending settings settle before they are taken
   a_settled :
