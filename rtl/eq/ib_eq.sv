@@ -8,6 +8,7 @@ module ib_eq
 (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_dp_rst_n,
 
   input logic                            i_valid,
   input cinterp_t [NPOL-1:0][S-1:0][1:0] i_data,
@@ -26,6 +27,14 @@ module ib_eq
   output eq_taps_t                   o_taps,
   output eq_sts_t                    o_sts
 );
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Chip reset or datapath reset from the register side
+  logic rst_n;
+
+  assign rst_n = i_rst_n && i_dp_rst_n;
 
   // ---------------------------------------------------------------------------
   // Parameters
@@ -67,7 +76,7 @@ module ib_eq
   side_t [LATENCY-1:0] side_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       valid_r <= '0;
       side_r  <= '0;
     end else begin
@@ -110,7 +119,7 @@ module ib_eq
       for (int j = 0; j < WINDOW; j++) begin
         window_nxt[p][j] = window[p][j];
       end
-      if (!i_rst_n) begin
+      if (!rst_n) begin
         for (int j = 0; j < WINDOW; j++) begin
           window_nxt[p][j] = '0;
         end
@@ -216,7 +225,7 @@ module ib_eq
       .W_ERR(W_ERR)
     ) u_grad (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_load_select (valid_r[0]),
       .i_load_hold   (valid_r[4:1]),
       .i_load_product(valid_r[5]),
@@ -257,7 +266,7 @@ module ib_eq
     .NSTAGE(NSTAGE)
   ) u_adapt (
     .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (rst_n),
     .i_valid     (i_valid),
     .i_word_epoch(i_side.epoch),
     .i_stage     (valid_r),
@@ -301,7 +310,7 @@ module ib_eq
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       out_sat_r <= '0;
     end else if (valid_r[LATENCY-2]) begin
       out_sat_r <= clip_count;
@@ -321,7 +330,7 @@ module ib_eq
   cinterp_t [ NPOL-1:0][WINDOW-1:0] window_flat;
 
   always_ff @(posedge i_clk) begin
-    run_r <= {run_r[LATENCY-1:0], i_rst_n};
+    run_r <= {run_r[LATENCY-1:0], rst_n};
   end
 
   always_comb begin
@@ -334,19 +343,19 @@ module ib_eq
 
   // Valid pipeline and side travel
   a_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&run_r) |-> (o_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) (&run_r) |-> (o_valid == $past(
       i_valid, LATENCY
   )));
 
   a_side :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_side == $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> (o_side == $past(
       i_side, LATENCY
   )));
 
   // History moves only with a valid word and starts from zero
   a_history_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       i_valid
   ) |-> $stable(
@@ -354,11 +363,11 @@ module ib_eq
   ));
 
   a_history_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !(|window_flat));
+  assert property (@(posedge i_clk) !rst_n |=> !(|window_flat));
 
   // No unknown value leaves with a valid word
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> !$isunknown(
       {o_data, o_side, o_sat}
   ));
 

@@ -506,8 +506,11 @@ module ib_eq_adapt
   logic start_clear;
   logic start_add;
 
+  // The word of UPD_LAT clocks ago is behind every discard of this clock, so
+  // it still counts. Only its tap update yields to the event, and the sums
+  // that the event clears drop it by the priority of their clear.
   assign start       = restart || lock_loss;
-  assign kept        = live_r[UPD_LAT-1] && !discard;
+  assign kept        = live_r[UPD_LAT-1];
   assign kept_power  = live_r[UPD_LAT-2] && !discard;
   assign start_clear = restart || (load && i_cfg.load_taps) || start_fire;
   assign start_add   = kept && run_r[UPD_LAT-1] && pending_r;

@@ -182,8 +182,10 @@ module ib_eq_sep
     limit_r        <= W_LIMIT'(limit_low_r) + (W_LIMIT'(limit_high_r) << W_MEAN);
   end
 
+  // A clear also empties the test stages, because they still hold the
+  // averages from before it and would report them for three more clocks.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       full_r <= '0;
       sep_r  <= 1'b0;
     end else begin
@@ -209,6 +211,10 @@ module ib_eq_sep
 
   a_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sep));
+
+  // The level stays low from a clear until the averages are full again
+  a_clear_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_sep);
 `endif
 
 endmodule
