@@ -9,6 +9,7 @@ module ib_cfo
 (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_dp_rst_n,
 
   input logic                    i_valid,
   input csym_t [NPOL-1:0][S-1:0] i_data,
@@ -34,6 +35,14 @@ module ib_cfo
 );
 
   // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Chip reset or datapath reset from the register side
+  logic rst_n;
+
+  assign rst_n = i_rst_n && i_dp_rst_n;
+
+  // ---------------------------------------------------------------------------
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int LATENCY = 7;
@@ -52,7 +61,7 @@ module ib_cfo
   side_t [LATENCY-1:0] side_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       valid_r <= '0;
       side_r  <= '0;
     end else begin
@@ -80,7 +89,7 @@ module ib_cfo
   assign word_cfg = load ? i_cfg : cfg_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_r   <= i_cfg;
       epoch_r <= i_epoch;
     end else if (load) begin
@@ -103,13 +112,14 @@ module ib_cfo
   logic                    apply_step;
   phase_t                  target;
   logic                    track;
+  logic                    load_due;
   logic                    est_valid;
   phase_t                  est_combined;
   logic   [NPOL-1:0][31:0] est;
 
   ib_cfo_loop u_loop (
     .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
+    .i_rst_n      (rst_n),
     .i_valid      (i_valid),
     .i_freeze     (word_cfg.freeze),
     .i_avg        (word_cfg.avg),
@@ -133,7 +143,8 @@ module ib_cfo
     .o_apply      (apply),
     .o_apply_step (apply_step),
     .o_target     (target),
-    .o_track      (track)
+    .o_track      (track),
+    .o_load_due   (load_due)
   );
 
   // The start follows the CFO run level alone, so the CMA threshold, the
@@ -166,7 +177,7 @@ module ib_cfo
 
   ib_cfo_fine u_fine (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n),
     .i_valid        (i_valid),
     .i_phase        (i_phase),
     .i_shift        (cfg_r.fine),
@@ -194,7 +205,7 @@ module ib_cfo
     .W_ADVANCE(W_ADVANCE)
   ) u_keep (
     .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (rst_n),
     .i_diff_valid(diff_valid),
     .i_diff      (diff),
     .i_advance   (advance),
@@ -240,7 +251,7 @@ module ib_cfo
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       freq_r <= i_cfg.preset ? i_cfg.freq : '0;
     end else if (i_valid) begin
       freq_r <= freq_nxt;
@@ -250,7 +261,7 @@ module ib_cfo
   // The phase advances one clock after the word, from the registered
   // frequency, which keeps the adder out of the multiply by S
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       phase_r <= '0;
     end else if (valid_r[0]) begin
       phase_r <= phase_r + phase_t'(S) * freq_r;
@@ -277,7 +288,7 @@ module ib_cfo
   // ---------------------------------------------------------------------------
   ib_cfo_est u_est (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (rst_n),
     .i_load        (valid_r[0]),
     .i_first       (in_first_r),
     .i_last        (in_last_r),
@@ -289,6 +300,7 @@ module ib_cfo
 
   assign o_sts.freq      = freq_r;
   assign o_sts.keep      = keep;
+  assign o_sts.load_due  = load_due;
   assign o_sts.est_valid = est_valid;
   assign o_sts.est       = est;
 
@@ -355,7 +367,7 @@ module ib_cfo
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       out_sat_r <= '0;
     end else if (valid_r[LATENCY-2]) begin
       out_sat_r <= clip_count;
@@ -374,24 +386,24 @@ module ib_cfo
   logic [LATENCY:0] run_r;
 
   always_ff @(posedge i_clk) begin
-    run_r <= {run_r[LATENCY-1:0], i_rst_n};
+    run_r <= {run_r[LATENCY-1:0], rst_n};
   end
 
   // Valid pipeline and side travel
   a_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&run_r) |-> (o_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) (&run_r) |-> (o_valid == $past(
       i_valid, LATENCY
   )));
 
   a_side :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_side == $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> (o_side == $past(
       i_side, LATENCY
   )));
 
   // The NCO moves only with a valid word, by S times the word frequency
   a_freq_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       i_valid
   ) |-> $stable(
@@ -399,8 +411,8 @@ module ib_cfo
   ));
 
   a_phase_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       valid_r[0]
   ) |-> $stable(
@@ -408,8 +420,8 @@ module ib_cfo
   ));
 
   a_phase_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && $past(
       valid_r[0]
   ) |-> (phase_r == $past(
@@ -420,8 +432,8 @@ module ib_cfo
 
   // A sum of the adder stays inside the limit
   a_freq_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && $past(
       i_valid && !nco_load && (apply || fine_taken)
   ) |-> ($signed(
@@ -432,8 +444,8 @@ module ib_cfo
 
   // The preset reaches the NCO only at a restart word, never with a commit
   a_freq_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       acq_word || apply || fine_taken
   ) |-> $stable(
@@ -441,16 +453,16 @@ module ib_cfo
   ));
 
   a_phase_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> (phase_r == '0));
+  assert property (@(posedge i_clk) !rst_n |=> (phase_r == '0));
 
   // No unknown value leaves with a valid word
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> !$isunknown(
       {o_data, o_side, o_sat}
   ));
 
   a_known_sts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sts));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !$isunknown(o_sts));
 `endif
 
 endmodule

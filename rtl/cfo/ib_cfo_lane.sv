@@ -44,14 +44,20 @@ module ib_cfo_lane
   // ---------------------------------------------------------------------------
   // The phase arrives late from the lane multiple of the frequency, so it is
   // registered as it stands, with the bit below the grid, and the rounding
-  // carry is added in the table stage.
+  // carry is added in the table stage. The phase register loads on every
+  // clock to keep a load select off that path. It holds the phase of the
+  // index load when the phasor stage reads it, because the phasor load
+  // follows the index load by exactly one clock.
   logic  [  W_INDEX:0] grid_r;
   logic  [W_INDEX-1:0] index;
   csym_t [   NPOL-1:0] index_data_r;
 
   always_ff @(posedge i_clk) begin
+    grid_r <= i_phase[W_PHASE-1-:W_INDEX+1];
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_load_index) begin
-      grid_r       <= i_phase[W_PHASE-1-:W_INDEX+1];
       index_data_r <= i_data;
     end
   end

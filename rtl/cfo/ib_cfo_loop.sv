@@ -39,7 +39,8 @@ module ib_cfo_loop
   output logic                     o_apply,
   output logic                     o_apply_step,
   output logic signed [W_FREQ-1:0] o_target,
-  output logic                     o_track
+  output logic                     o_track,
+  output logic                     o_load_due
 );
 
   // ---------------------------------------------------------------------------
@@ -302,6 +303,24 @@ module ib_cfo_loop
   assign o_apply_step = target_step_r;
   assign o_target     = target_r;
   assign o_track      = (mode_r == LOOP_TRACK);
+
+  // ---------------------------------------------------------------------------
+  // Load still due
+  // ---------------------------------------------------------------------------
+  // From the arming of a start until its update word takes or skips the
+  // gain-1 load. A frozen loop and a keep level that would skip the load
+  // leave nothing due.
+  logic load_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_due_r <= 1'b0;
+    end else begin
+      load_due_r <= !i_freeze && !keep_on && (arm_r || mode_r != LOOP_TRACK);
+    end
+  end
+
+  assign o_load_due = load_due_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
