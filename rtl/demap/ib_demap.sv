@@ -8,6 +8,7 @@ module ib_demap
 (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_dp_rst_n,
 
   input logic                    i_valid,
   input csym_t [NPOL-1:0][S-1:0] i_data,
@@ -26,6 +27,14 @@ module ib_demap
   output satword_t                        o_sat,
   output snr_sts_t                        o_snr
 );
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Chip reset or datapath reset from the register side
+  logic rst_n;
+
+  assign rst_n = i_rst_n && i_dp_rst_n;
 
   // ---------------------------------------------------------------------------
   // Parameters
@@ -51,7 +60,7 @@ module ib_demap
   side_t [LATENCY-1:0] side_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       valid_r <= '0;
       side_r  <= '0;
     end else begin
@@ -82,7 +91,7 @@ module ib_demap
   assign word_cfg = load ? i_cfg : cfg_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_r   <= i_cfg;
       epoch_r <= i_epoch;
     end else if (load) begin
@@ -115,7 +124,7 @@ module ib_demap
 
   ib_demap_snr u_snr (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
+    .i_rst_n    (rst_n),
     .i_valid    (i_valid),
     .i_data     (i_data),
     .i_restart  (i_snr_ctl.restart),
@@ -134,7 +143,7 @@ module ib_demap
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       scale_used_r <= {NPOL{W_LLR_SCALE'(1) << LLR_SCALE_FRAC}};
     end else if (i_valid) begin
       scale_used_r <= word_scale;
@@ -218,7 +227,7 @@ module ib_demap
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       history_r <= '0;
     end else if (valid_r[0]) begin
       for (int p = 0; p < NPOL; p++) begin
@@ -250,14 +259,16 @@ module ib_demap
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       out_sat_r <= '0;
     end else if (valid_r[LATENCY-2]) begin
       out_sat_r <= clip_count;
     end
   end
 
-  assign o_valid = valid_r[LATENCY-1];
+  // The stream goes quiet in the first clock of the chip reset, one clock
+  // before the valid flip-flop clears
+  assign o_valid = valid_r[LATENCY-1] && i_rst_n;
   assign o_data  = out_data_r;
   assign o_side  = side_r[LATENCY-1];
   assign o_sat   = out_sat_r;
@@ -269,24 +280,24 @@ module ib_demap
   logic [LATENCY:0] run_r;
 
   always_ff @(posedge i_clk) begin
-    run_r <= {run_r[LATENCY-1:0], i_rst_n};
+    run_r <= {run_r[LATENCY-1:0], rst_n};
   end
 
   // Valid pipeline and side travel
   a_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (&run_r) |-> (o_valid == $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) (&run_r) |-> (o_valid == $past(
       i_valid, LATENCY
   )));
 
   a_side :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_side == $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> (o_side == $past(
       i_side, LATENCY
   )));
 
   // Differential reference moves only with a word and starts from zero
   a_history_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       valid_r[0]
   ) |-> $stable(
@@ -294,12 +305,12 @@ module ib_demap
   ));
 
   a_history_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> (history_r == '0));
+  assert property (@(posedge i_clk) !rst_n |=> (history_r == '0));
 
   // The scale of a word is taken at its first stage, so it changes only between words
   a_scale_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       i_valid
   ) |-> $stable(
@@ -324,21 +335,21 @@ module ib_demap
 
   for (genvar p = 0; p < NPOL; p++) begin : g_operand_check
     a_operand :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |->
+    assert property (@(posedge i_clk) disable iff (!rst_n) i_valid |->
       (operand_error[p] > -HALF_STEP && operand_error[p] <= HALF_STEP)
       || (word_operand[p] == OPERAND_MAX && operand_error[p] < 0));
   end
 
   // No unknown value leaves with a valid word
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> !$isunknown(
       {o_data, o_side, o_sat}
   ));
 
   // Settings change only with the first word of a new epoch, all fields at once
   a_settings_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       load
   ) |-> $stable(
@@ -348,7 +359,7 @@ module ib_demap
   ));
 
   a_settings_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> (cfg_r == $past(
+  assert property (@(posedge i_clk) disable iff (!rst_n) load |=> (cfg_r == $past(
       i_cfg
   )) && (epoch_r == $past(
       i_side.epoch

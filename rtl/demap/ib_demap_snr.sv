@@ -37,6 +37,7 @@ module ib_demap_snr
   localparam int AVG_K = AVG_WINDOWS * K;
   localparam int W_ERR = W_SYM_ERR_POW;
   localparam int W_SIG = W_SYM_SIG_POW;
+  localparam int W_CORR = W_SYM_CORR;
   localparam int W_SUM = W_ERR + 12;  // K of up to 4095 symbols
   localparam int W_WORD = W_SUM - 2;
   localparam int W_AVG = W_ERR + $clog2(AVG_K + 1);
@@ -94,6 +95,11 @@ module ib_demap_snr
   localparam int CORR_SPAN = 1 << (DM_CORR_BITS + DM_CORR_STEP);
   localparam diff_t CORR_BASE = diff_t'(DM_CORR_BASE);
 
+  // The correlation sum is in grid units, so its logarithm gains LOG2_SYM_UNIT
+  // octaves against the decided power
+  localparam diff_t LEVEL_OFFSET = diff_t'(LOG2_SYM_UNIT <<< DM_LOG_W);
+  localparam diff_t LEVEL_REF = diff_t'(DM_LEVEL_REF);
+
   // ---------------------------------------------------------------------------
   // Windows
   // ---------------------------------------------------------------------------
@@ -144,14 +150,17 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   word_t [NPOL-1:0] word_err;
   word_t [NPOL-1:0] word_sig;
+  word_t [NPOL-1:0] word_corr;
 
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
-    logic [S-1:0][W_ERR:0] lane_err;
-    logic [S-1:0][W_SIG:0] lane_sig;
+    logic [S-1:0][ W_ERR:0] lane_err;
+    logic [S-1:0][ W_SIG:0] lane_sig;
+    logic [S-1:0][W_CORR:0] lane_corr;
 
     for (genvar s = 0; s < S; s++) begin : g_lane
-      logic [W_ERR-1:0] err;
-      logic [W_SIG-1:0] sig;
+      logic [ W_ERR-1:0] err;
+      logic [ W_SIG-1:0] sig;
+      logic [W_CORR-1:0] corr;
 
       ib_demap_snr_lane u_lane (
         .i_clk       (i_clk),
@@ -159,11 +168,13 @@ module ib_demap_snr
         .i_load_power(load[1]),
         .i_data      (i_data[p][s]),
         .o_err       (err),
-        .o_sig       (sig)
+        .o_sig       (sig),
+        .o_corr      (corr)
       );
 
-      assign lane_err[s] = {1'b0, err};
-      assign lane_sig[s] = {1'b0, sig};
+      assign lane_err[s]  = {1'b0, err};
+      assign lane_sig[s]  = {1'b0, sig};
+      assign lane_corr[s] = {1'b0, corr};
     end
 
     ib_sum_tree #(
@@ -187,6 +198,17 @@ module ib_demap_snr
       .i_data(lane_sig),
       .o_sum (word_sig[p])
     );
+
+    ib_sum_tree #(
+      .NIN  (S),
+      .W_IN (W_CORR + 1),
+      .W_OUT(W_WORD)
+    ) u_sum_corr (
+      .i_clk (i_clk),
+      .i_load(load[4:2]),
+      .i_data(lane_corr),
+      .o_sum (word_corr[p])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -194,6 +216,7 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   sum_t [NPOL-1:0] acc_err_r;
   sum_t [NPOL-1:0] acc_sig_r;
+  sum_t [NPOL-1:0] acc_corr_r;
 
   function automatic sum_t accumulate(sum_t acc, word_t word, logic restart);
     logic [W_SUM:0] wide;
@@ -203,12 +226,14 @@ module ib_demap_snr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_err_r <= '0;
-      acc_sig_r <= '0;
+      acc_err_r  <= '0;
+      acc_sig_r  <= '0;
+      acc_corr_r <= '0;
     end else if (load[ACC]) begin
       for (int p = 0; p < NPOL; p++) begin
-        acc_err_r[p] <= accumulate(acc_err_r[p], word_err[p], first_tag[ACC]);
-        acc_sig_r[p] <= accumulate(acc_sig_r[p], word_sig[p], first_tag[ACC]);
+        acc_err_r[p]  <= accumulate(acc_err_r[p], word_err[p], first_tag[ACC]);
+        acc_sig_r[p]  <= accumulate(acc_sig_r[p], word_sig[p], first_tag[ACC]);
+        acc_corr_r[p] <= accumulate(acc_corr_r[p], word_corr[p], first_tag[ACC]);
       end
     end
   end
@@ -220,6 +245,7 @@ module ib_demap_snr
   logic              avg_ready_r;
   avg_t   [NPOL-1:0] avg_err;
   avg_t   [NPOL-1:0] avg_sig;
+  avg_t   [NPOL-1:0] avg_corr;
   count_t [NPOL-1:0] avg_count;
 
   assign window_done = load[ACC+1] && last_tag[ACC+1];
@@ -239,8 +265,10 @@ module ib_demap_snr
     .i_load   (window_done && !i_stale),
     .i_err    (acc_err_r),
     .i_sig    (acc_sig_r),
+    .i_corr   (acc_corr_r),
     .o_err    (avg_err),
     .o_sig    (avg_sig),
+    .o_corr   (avg_corr),
     .o_count  (avg_count)
   );
 
@@ -279,13 +307,15 @@ module ib_demap_snr
   logic            convert;
   avg_t [NPOL-1:0] convert_err;
   avg_t [NPOL-1:0] convert_sig;
+  avg_t [NPOL-1:0] convert_corr;
 
   assign convert = window_done || avg_ready_r;
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      convert_err[p] = avg_ready_r ? avg_err[p] : avg_t'(acc_err_r[p]);
-      convert_sig[p] = avg_ready_r ? avg_sig[p] : avg_t'(acc_sig_r[p]);
+      convert_err[p]  = avg_ready_r ? avg_err[p] : avg_t'(acc_err_r[p]);
+      convert_sig[p]  = avg_ready_r ? avg_sig[p] : avg_t'(acc_sig_r[p]);
+      convert_corr[p] = avg_ready_r ? avg_corr[p] : avg_t'(acc_corr_r[p]);
     end
   end
 
@@ -293,8 +323,10 @@ module ib_demap_snr
   logic               length_avg_r;
   avg_t    [NPOL-1:0] length_err_sum_r;
   avg_t    [NPOL-1:0] length_sig_sum_r;
+  avg_t    [NPOL-1:0] length_corr_sum_r;
   length_t [NPOL-1:0] length_err_r;
   length_t [NPOL-1:0] length_sig_r;
+  length_t [NPOL-1:0] length_corr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -309,10 +341,12 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (convert) begin
       for (int p = 0; p < NPOL; p++) begin
-        length_err_sum_r[p] <= convert_err[p];
-        length_sig_sum_r[p] <= convert_sig[p];
-        length_err_r[p]     <= bit_length(convert_err[p]);
-        length_sig_r[p]     <= bit_length(convert_sig[p]);
+        length_err_sum_r[p]  <= convert_err[p];
+        length_sig_sum_r[p]  <= convert_sig[p];
+        length_corr_sum_r[p] <= convert_corr[p];
+        length_err_r[p]      <= bit_length(convert_err[p]);
+        length_sig_r[p]      <= bit_length(convert_sig[p]);
+        length_corr_r[p]     <= bit_length(convert_corr[p]);
       end
     end
   end
@@ -322,24 +356,28 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   avg_t [NPOL-1:0] normalized_err;
   avg_t [NPOL-1:0] normalized_sig;
+  avg_t [NPOL-1:0] normalized_corr;
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      normalized_err[p] = length_err_sum_r[p] << (W_AVG - int'(length_err_r[p]));
-      normalized_sig[p] = length_sig_sum_r[p] << (W_AVG - int'(length_sig_r[p]));
+      normalized_err[p]  = length_err_sum_r[p] << (W_AVG - int'(length_err_r[p]));
+      normalized_sig[p]  = length_sig_sum_r[p] << (W_AVG - int'(length_sig_r[p]));
+      normalized_corr[p] = length_corr_sum_r[p] << (W_AVG - int'(length_corr_r[p]));
     end
   end
 
   // The leading one and the bits below the index are not needed
   logic unused_normalized;
-  assign unused_normalized = ^{normalized_err, normalized_sig};
+  assign unused_normalized = ^{normalized_err, normalized_sig, normalized_corr};
 
   logic               index_valid_r;
   logic               index_avg_r;
   index_t  [NPOL-1:0] index_err_r;
   index_t  [NPOL-1:0] index_sig_r;
+  index_t  [NPOL-1:0] index_corr_r;
   length_t [NPOL-1:0] index_length_err_r;
   length_t [NPOL-1:0] index_length_sig_r;
+  length_t [NPOL-1:0] index_length_corr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,10 +392,12 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (length_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
-        index_err_r[p]        <= normalized_err[p][W_AVG-2-:DM_INDEX_BITS];
-        index_sig_r[p]        <= normalized_sig[p][W_AVG-2-:DM_INDEX_BITS];
-        index_length_err_r[p] <= length_err_r[p];
-        index_length_sig_r[p] <= length_sig_r[p];
+        index_err_r[p]         <= normalized_err[p][W_AVG-2-:DM_INDEX_BITS];
+        index_sig_r[p]         <= normalized_sig[p][W_AVG-2-:DM_INDEX_BITS];
+        index_corr_r[p]        <= normalized_corr[p][W_AVG-2-:DM_INDEX_BITS];
+        index_length_err_r[p]  <= length_err_r[p];
+        index_length_sig_r[p]  <= length_sig_r[p];
+        index_length_corr_r[p] <= length_corr_r[p];
       end
     end
   end
@@ -369,9 +409,11 @@ module ib_demap_snr
   logic                               lookup_avg_r;
   logic    [NPOL-1:0][  DM_LOG_W-1:0] log_err_r;
   logic    [NPOL-1:0][  DM_LOG_W-1:0] log_sig_r;
+  logic    [NPOL-1:0][  DM_LOG_W-1:0] log_corr_r;
   logic    [NPOL-1:0][DM_RECIP_W-1:0] recip_r;
   length_t [NPOL-1:0]                 lookup_length_err_r;
   length_t [NPOL-1:0]                 lookup_length_sig_r;
+  length_t [NPOL-1:0]                 lookup_length_corr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -386,11 +428,13 @@ module ib_demap_snr
   always_ff @(posedge i_clk) begin
     if (index_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
-        log_err_r[p]           <= DM_LOG_W'(DM_LOG[index_err_r[p]]);
-        log_sig_r[p]           <= DM_LOG_W'(DM_LOG[index_sig_r[p]]);
-        recip_r[p]             <= DM_RECIP_W'(DM_RECIP[index_err_r[p]]);
-        lookup_length_err_r[p] <= index_length_err_r[p];
-        lookup_length_sig_r[p] <= index_length_sig_r[p];
+        log_err_r[p]            <= DM_LOG_W'(DM_LOG[index_err_r[p]]);
+        log_sig_r[p]            <= DM_LOG_W'(DM_LOG[index_sig_r[p]]);
+        log_corr_r[p]           <= DM_LOG_W'(DM_LOG[index_corr_r[p]]);
+        recip_r[p]              <= DM_RECIP_W'(DM_RECIP[index_err_r[p]]);
+        lookup_length_err_r[p]  <= index_length_err_r[p];
+        lookup_length_sig_r[p]  <= index_length_sig_r[p];
+        lookup_length_corr_r[p] <= index_length_corr_r[p];
       end
     end
   end
@@ -401,6 +445,8 @@ module ib_demap_snr
   logic                                ratio_valid_r;
   logic                                ratio_avg_r;
   diff_t      [NPOL-1:0]               diff_r;
+  diff_t      [NPOL-1:0]               level;
+  diff_t      [NPOL-1:0]               level_offset_r;
   part_low_t  [NPOL-1:0]               recip_low_r;
   part_high_t [NPOL-1:0]               recip_high_r;
   logic       [NPOL-1:0]               zero_r;
@@ -427,6 +473,15 @@ module ib_demap_snr
     end
   end
 
+  // Power level of the symbols against the grid, (Rsum / Psum)^2, less the
+  // reference level
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      level[p] = ((((diff_t'(lookup_length_corr_r[p]) - diff_t'(lookup_length_sig_r[p])) <<< DM_LOG_W)
+               + diff_t'(log_corr_r[p]) - diff_t'(log_sig_r[p]) + LEVEL_OFFSET) <<< 1) - LEVEL_REF;
+    end
+  end
+
   // The count times RC(i) is taken in two halves of the count, which the next
   // stage adds with its rounding offset. The product exceeds 65535 for every
   // symbol count, so a bit length of SCALE_SHIFT or less saturates the scale
@@ -437,6 +492,7 @@ module ib_demap_snr
       for (int p = 0; p < NPOL; p++) begin
         diff_r[p]        <= ((diff_t'(lookup_length_sig_r[p]) - diff_t'(lookup_length_err_r[p])) <<< DM_LOG_W)
                           + diff_t'(log_sig_r[p]) - diff_t'(log_err_r[p]);
+        level_offset_r[p] <= (level[p] < 0 ? level[p] >>> DM_LEVEL_LOW_SHIFT : level[p]) - CORR_BASE;
         recip_low_r[p] <= part_low_t'(count_high[p][COUNT_SPLIT-1:0]) * part_low_t'(recip_r[p]);
         recip_high_r[p] <= part_high_t'(count_high[p][W_COUNT_HIGH-1:COUNT_SPLIT]) * part_high_t'(recip_r[p]);
         zero_r[p] <= (lookup_length_err_r[p] == '0);
@@ -450,9 +506,9 @@ module ib_demap_snr
   // ---------------------------------------------------------------------------
   // Stage 5: dB product, bias lookup and rounding offsets
   // ---------------------------------------------------------------------------
-  function automatic corr_index_t corr_index(diff_t value);
-    diff_t offset;
-    offset = value - CORR_BASE;
+  // The bias table is indexed by the logarithm difference with the level
+  // term, and the dB value keeps the difference alone.
+  function automatic corr_index_t corr_index(diff_t offset);
     if (offset < 0) begin
       return '0;
     end else if (offset >= diff_t'(CORR_SPAN)) begin
@@ -472,6 +528,13 @@ module ib_demap_snr
   logic     [NPOL-1:0]               round_empty_r;
   logic     [NPOL-1:0]               round_full_r;
   logic     [NPOL-1:0][W_LENGTH-1:0] round_shift_r;
+  diff_t    [NPOL-1:0]               corr_offset;
+
+  always_comb begin
+    for (int p = 0; p < NPOL; p++) begin
+      corr_offset[p] = diff_r[p] + level_offset_r[p];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -487,8 +550,8 @@ module ib_demap_snr
     if (ratio_valid_r) begin
       for (int p = 0; p < NPOL; p++) begin
         db_prod_r[p]     <= db_prod_t'(diff_r[p]) * db_prod_t'(DB_PER_BIT) + (db_prod_t'(1) <<< (DB_SHIFT - 1));
-        corr_r[p] <= DM_CORR_W'(DM_CORR[corr_index(diff_r[p])]);
-        factor_r[p] <= DM_SCALE_W'(DM_CORR_SCALE[corr_index(diff_r[p])]);
+        corr_r[p] <= DM_CORR_W'(DM_CORR[corr_index(corr_offset[p])]);
+        factor_r[p] <= DM_SCALE_W'(DM_CORR_SCALE[corr_index(corr_offset[p])]);
         recip_round_r[p] <= (recip_x_t'(recip_high_r[p]) << (COUNT_SPLIT + COUNT_ZEROS))
                           + (recip_x_t'(recip_low_r[p]) << COUNT_ZEROS)
                           + ((recip_x_t'(1) << scale_shift_r[p]) >> 1);
@@ -629,7 +692,9 @@ module ib_demap_snr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  if (K >= (1 << (W_SUM - W_ERR)) || S >= (1 << (W_WORD - W_ERR - 1))) begin : g_width_check
+  // The correlation of a symbol is narrower than its error power, so the
+  // error widths hold its sums too
+  if (K >= (1 << (W_SUM - W_ERR)) || S >= (1 << (W_WORD - W_ERR - 1)) || W_CORR > W_ERR) begin : g_width_check
     $error("window sums do not fit their widths");
   end
 
@@ -647,6 +712,8 @@ module ib_demap_snr
       acc_err_r
   ) && $stable(
       acc_sig_r
+  ) && $stable(
+      acc_corr_r
   ));
 
   for (genvar p = 0; p < NPOL; p++) begin : g_acc_check
@@ -656,11 +723,13 @@ module ib_demap_snr
         acc_err_r[p]
     )) && (acc_sig_r[p] >= $past(
         acc_sig_r[p]
+    )) && (acc_corr_r[p] >= $past(
+        acc_corr_r[p]
     )));
 
     a_word_positive :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load[ACC] |-> (word_err[p] >= 0) && (word_sig[p] > 0));
+      load[ACC] |-> (word_err[p] >= 0) && (word_sig[p] > 0) && (word_corr[p] >= 0));
 
     // The bias falls with the estimate and is zero above the table
     a_corr_range :
@@ -669,7 +738,7 @@ module ib_demap_snr
 
     a_corr_top :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ratio_valid_r && (diff_r[p] >= CORR_BASE + diff_t'(CORR_SPAN)) |=> corr_r[p] == '0);
+      ratio_valid_r && (corr_offset[p] >= diff_t'(CORR_SPAN)) |=> corr_r[p] == '0);
   end
 
   // The count stays with its sums until their scale product is taken

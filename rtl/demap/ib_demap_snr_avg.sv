@@ -19,10 +19,12 @@ module ib_demap_snr_avg
   input logic                      i_load,
   input logic [NPOL-1:0][W_IN-1:0] i_err,
   input logic [NPOL-1:0][W_IN-1:0] i_sig,
+  input logic [NPOL-1:0][W_IN-1:0] i_corr,
 
   // Sums over the last NWIN windows since the restart, and their symbols
   output logic [NPOL-1:0][  W_OUT-1:0] o_err,
   output logic [NPOL-1:0][  W_OUT-1:0] o_sig,
+  output logic [NPOL-1:0][  W_OUT-1:0] o_corr,
   output logic [NPOL-1:0][W_COUNT-1:0] o_count
 );
 
@@ -45,14 +47,17 @@ module ib_demap_snr_avg
   // because the count gates the oldest one until it has been written.
   window_t [NWIN-1:0][NPOL-1:0] history_err_r;
   window_t [NWIN-1:0][NPOL-1:0] history_sig_r;
+  window_t [NWIN-1:0][NPOL-1:0] history_corr_r;
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      history_err_r[0] <= i_err;
-      history_sig_r[0] <= i_sig;
+      history_err_r[0]  <= i_err;
+      history_sig_r[0]  <= i_sig;
+      history_corr_r[0] <= i_corr;
       for (int w = 1; w < NWIN; w++) begin
-        history_err_r[w] <= history_err_r[w-1];
-        history_sig_r[w] <= history_sig_r[w-1];
+        history_err_r[w]  <= history_err_r[w-1];
+        history_sig_r[w]  <= history_sig_r[w-1];
+        history_corr_r[w] <= history_corr_r[w-1];
       end
     end
   end
@@ -74,10 +79,13 @@ module ib_demap_snr_avg
   logic    [NPOL-1:0] full_r;
   window_t [NPOL-1:0] leave_err;
   window_t [NPOL-1:0] leave_sig;
+  window_t [NPOL-1:0] leave_corr;
   sum_t    [NPOL-1:0] err_r;
   sum_t    [NPOL-1:0] sig_r;
+  sum_t    [NPOL-1:0] corr_r;
   sum_t    [NPOL-1:0] base_err_r;
   sum_t    [NPOL-1:0] base_sig_r;
+  sum_t    [NPOL-1:0] base_corr_r;
   count_t  [NPOL-1:0] count_r;
 
   always_comb begin
@@ -90,16 +98,19 @@ module ib_demap_snr_avg
     if (!i_rst_n) begin
       err_r   <= '0;
       sig_r   <= '0;
+      corr_r  <= '0;
       count_r <= '0;
     end else begin
       for (int p = 0; p < NPOL; p++) begin
         if (i_restart[p]) begin
           err_r[p]   <= '0;
           sig_r[p]   <= '0;
+          corr_r[p]  <= '0;
           count_r[p] <= '0;
         end else if (i_load) begin
-          err_r[p] <= base_err_r[p] + sum_t'(i_err[p]);
-          sig_r[p] <= base_sig_r[p] + sum_t'(i_sig[p]);
+          err_r[p]  <= base_err_r[p] + sum_t'(i_err[p]);
+          sig_r[p]  <= base_sig_r[p] + sum_t'(i_sig[p]);
+          corr_r[p] <= base_corr_r[p] + sum_t'(i_corr[p]);
           if (!full[p]) begin
             count_r[p] <= count_r[p] + COUNT_STEP;
           end
@@ -127,23 +138,27 @@ module ib_demap_snr_avg
 
   always_comb begin
     for (int p = 0; p < NPOL; p++) begin
-      leave_err[p] = full_r[p] ? history_err_r[NWIN-1][p] : '0;
-      leave_sig[p] = full_r[p] ? history_sig_r[NWIN-1][p] : '0;
+      leave_err[p]  = full_r[p] ? history_err_r[NWIN-1][p] : '0;
+      leave_sig[p]  = full_r[p] ? history_sig_r[NWIN-1][p] : '0;
+      leave_corr[p] = full_r[p] ? history_corr_r[NWIN-1][p] : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      base_err_r <= '0;
-      base_sig_r <= '0;
+      base_err_r  <= '0;
+      base_sig_r  <= '0;
+      base_corr_r <= '0;
     end else begin
       for (int p = 0; p < NPOL; p++) begin
         if (i_restart[p]) begin
-          base_err_r[p] <= '0;
-          base_sig_r[p] <= '0;
+          base_err_r[p]  <= '0;
+          base_sig_r[p]  <= '0;
+          base_corr_r[p] <= '0;
         end else if (load_r[1]) begin
-          base_err_r[p] <= err_r[p] - sum_t'(leave_err[p]);
-          base_sig_r[p] <= sig_r[p] - sum_t'(leave_sig[p]);
+          base_err_r[p]  <= err_r[p] - sum_t'(leave_err[p]);
+          base_sig_r[p]  <= sig_r[p] - sum_t'(leave_sig[p]);
+          base_corr_r[p] <= corr_r[p] - sum_t'(leave_corr[p]);
         end
       end
     end
@@ -151,6 +166,7 @@ module ib_demap_snr_avg
 
   assign o_err   = err_r;
   assign o_sig   = sig_r;
+  assign o_corr  = corr_r;
   assign o_count = count_r;
 
   // ---------------------------------------------------------------------------
@@ -179,6 +195,8 @@ module ib_demap_snr_avg
   ) && $stable(
       sig_r
   ) && $stable(
+      corr_r
+  ) && $stable(
       count_r
   ));
 
@@ -189,7 +207,7 @@ module ib_demap_snr_avg
   for (genvar p = 0; p < NPOL; p++) begin : g_sum_check
     // A restart empties the sums, even with a window in the same clock
     a_restart :
-    assert property (i_restart[p] |=> err_r[p] == '0 && sig_r[p] == '0 && count_r[p] == '0);
+    assert property (i_restart[p] |=> err_r[p] == '0 && sig_r[p] == '0 && corr_r[p] == '0 && count_r[p] == '0);
 
     // The count steps by one window up to the full average and stays there
     a_count_step :
@@ -204,7 +222,7 @@ module ib_demap_snr_avg
 
     // Empty sums hold no window
     a_empty :
-    assert property (count_r[p] == '0 |-> err_r[p] == '0 && sig_r[p] == '0);
+    assert property (count_r[p] == '0 |-> err_r[p] == '0 && sig_r[p] == '0 && corr_r[p] == '0);
 
     // A sum never goes below the window that has just entered, so it never wraps
     a_no_wrap :
@@ -212,6 +230,8 @@ module ib_demap_snr_avg
         i_err[p]
     )) && sig_r[p] >= sum_t'($past(
         i_sig[p]
+    )) && corr_r[p] >= sum_t'($past(
+        i_corr[p]
     )));
   end
 `endif

@@ -13,22 +13,21 @@ up.
 The bias table corrects the decision-directed estimate as the chain delivers
 it to the demapper. The phase search ahead of the demapper is itself
 decision-directed and takes part of the noise out of the decided error, so
-the correction is not that of Gaussian noise. It is built from calibration
-points of the chain model: for each channel SNR, the uncorrected estimate
-over a record and the demapper-input SNR against the transmitted points,
-both in dB and averaged over the records of one build. The points of the
-three builds are averaged per channel SNR, and the correction c = estimate
-less demapper-input SNR is interpolated linearly between them and held at
-its end values outside. Entry j holds c, in Q8.8 dB, at the middle of step j
-(log2 ratio CORR_BASE + 64 j + 32 in Q.12).
+the correction is not that of Gaussian noise. The table is indexed by the
+logarithm difference moved by the power level of the symbols against the
+grid, taken from LEVEL_REF and by a quarter below it, because the bias
+depends on that level. It is built from correction points in dB, each an
+index value and the correction at it, which make snr-chains fits halfway
+between the extreme mean corrections of a set of chains. The correction is
+interpolated linearly between the points, held at the first point below
+them and at the last point above, and never taken below zero. Entry j holds
+it, in Q8.8 dB, at the middle of step j (index CORR_BASE + 64 j + 32 in
+Q.12 log2 units).
 
 The scale table holds, for the same steps, the factor 10^(-c / 10) that
 takes the LLR scale from the decided error to the corrected estimate, in
 Q1.15 and from the rounded entry of the bias table, so that the scale and
 the reported estimate agree.
-
-The calibration points were measured with make snr-calibration, which runs
-the chain model at 14 channel SNRs per build.
 """
 
 import math
@@ -45,24 +44,19 @@ CORR_BASE = 10880             # 8.0 dB
 CORR_W = 12
 SCALE_W = 16
 SCALE_ONE = 1 << 15
+LEVEL_REF = -177              # -0.13 dB of power level, in Q.12 log2 units
+LEVEL_LOW_SHIFT = 2
 
-# Calibration points: channel SNR, then for N = 64, 256 and 448 the
-# uncorrected estimate and the demapper-input SNR, in dB
-CALIBRATION = (
-    (10.9, (12.309, 9.423), (12.303, 9.406), (12.275, 9.386)),
-    (11.2, (12.485, 10.188), (12.472, 10.041), (12.440, 9.907)),
-    (11.5, (12.633, 10.565), (12.652, 10.613), (12.617, 10.382)),
-    (11.8, (12.820, 11.234), (12.834, 11.076), (12.782, 10.898)),
-    (12.1, (13.010, 11.675), (13.010, 11.635), (12.942, 11.350)),
-    (12.4, (13.187, 11.994), (13.199, 12.009), (13.144, 11.858)),
-    (12.8, (13.464, 12.587), (13.474, 12.613), (13.387, 12.466)),
-    (13.5, (13.931, 13.400), (13.944, 13.376), (13.833, 13.227)),
-    (14.5, (14.692, 14.423), (14.721, 14.455), (14.565, 14.266)),
-    (16.0, (15.862, 15.773), (15.942, 15.855), (15.702, 15.597)),
-    (18.0, (17.605, 17.593), (17.707, 17.698), (17.287, 17.268)),
-    (20.0, (19.278, 19.278), (19.437, 19.437), (18.789, 18.786)),
-    (22.0, (20.850, 20.850), (21.068, 21.068), (20.175, 20.175)),
-    (24.0, (22.297, 22.296), (22.542, 22.542), (21.348, 21.348)),
+# Correction points: index value and correction, dB
+BIAS_POINTS = (
+    (12.25, 2.978), (12.50, 2.386), (12.75, 1.894), (13.00, 1.462),
+    (13.25, 1.115), (13.50, 0.856), (13.75, 0.655), (14.00, 0.539),
+    (14.25, 0.435), (14.50, 0.337), (14.75, 0.290), (15.00, 0.243),
+    (15.25, 0.195), (15.50, 0.152), (15.75, 0.127), (16.00, 0.099),
+    (16.25, 0.081), (16.50, 0.068), (16.75, 0.054), (17.00, 0.044),
+    (17.25, 0.032), (17.50, 0.021), (17.75, 0.015), (18.00, 0.012),
+    (18.25, 0.009), (18.50, 0.007), (18.75, 0.006), (19.00, 0.005),
+    (19.25, 0.003), (19.50, 0.003), (19.75, 0.002), (20.00, 0.000),
 )
 
 
@@ -82,15 +76,9 @@ def tables():
 
 
 def correction_points():
-    """Estimate and correction of each channel SNR, averaged over the builds."""
-    points = []
-    for _, *builds in CALIBRATION:
-        estimate = sum(b[0] for b in builds) / len(builds)
-        truth = sum(b[1] for b in builds) / len(builds)
-        points.append((estimate, estimate - truth))
-    points.sort()
+    points = sorted(BIAS_POINTS)
     if any(b[0] <= a[0] for a, b in zip(points, points[1:])):
-        raise SystemExit("two calibration points share an estimate")
+        raise SystemExit("two correction points share an estimate")
     return points
 
 
@@ -153,17 +141,13 @@ def render(logs, recips, corrs, scales):
         "",
         "package ib_demap_table_pkg;",
         "",
-        f"  localparam int DM_INDEX_BITS = {INDEX_BITS};",
-        f"  localparam int DM_LOG_W      = {LOG_W};",
-        f"  localparam int DM_RECIP_W    = {RECIP_W};",
-        f"  localparam int DM_CORR_BITS  = {CORR_BITS};",
-        f"  localparam int DM_CORR_STEP  = {CORR_STEP};",
-        f"  localparam int DM_CORR_BASE  = {CORR_BASE};",
-        f"  localparam int DM_CORR_W     = {CORR_W};",
-        f"  localparam int DM_SCALE_W    = {SCALE_W};",
-        "",
-        f"  localparam int DM_LOG[{len(logs)}] = '{{",
     ]
+    constants = (("DM_INDEX_BITS", INDEX_BITS), ("DM_LOG_W", LOG_W), ("DM_RECIP_W", RECIP_W),
+                 ("DM_CORR_BITS", CORR_BITS), ("DM_CORR_STEP", CORR_STEP), ("DM_CORR_BASE", CORR_BASE),
+                 ("DM_CORR_W", CORR_W), ("DM_SCALE_W", SCALE_W), ("DM_LEVEL_REF", LEVEL_REF),
+                 ("DM_LEVEL_LOW_SHIFT", LEVEL_LOW_SHIFT))
+    lines += [f"  localparam int {name:<18s} = {value};" for name, value in constants]
+    lines += ["", f"  localparam int DM_LOG[{len(logs)}] = '{{"]
     lines += rows(logs, 4, 8)
     lines += ["  };", "", f"  localparam int DM_RECIP[{len(recips)}] = '{{"]
     lines += rows(recips, 5, 8)
