@@ -8,7 +8,7 @@ module ib_cdc
 (
   input logic i_clk,
   input logic i_rst_n,
-  input logic i_cfg_rst_n,
+  input logic i_dp_rst_n,
 
   // Front end word
   input logic                   i_valid,
@@ -49,6 +49,15 @@ module ib_cdc
   output satword_t o_sat_ifo
 );
 
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Chip reset or datapath reset from the register side. The coefficient
+  // banks take the chip reset alone.
+  logic rst_n;
+
+  assign rst_n = i_rst_n && i_dp_rst_n;
+
   localparam int X = int'(POL_X);
   localparam int Y = int'(POL_Y);
 
@@ -61,7 +70,7 @@ module ib_cdc
 
   ib_osc u_osc (
     .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n),
     .i_valid(i_valid),
     .i_data (i_data),
     .i_bank (i_bank),
@@ -88,7 +97,7 @@ module ib_cdc
       .INVERSE(0)
     ) u_fft (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(block_valid),
       .i_data (block[pol]),
       .i_side (block_side),
@@ -109,8 +118,8 @@ module ib_cdc
 
   ib_cmul u_cmul (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_cfg_rst_n(i_cfg_rst_n),
+    .i_rst_n    (rst_n),
+    .i_cfg_rst_n(i_rst_n),
     .i_valid    (spec_valid[X]),
     .i_data     (spec),
     .i_side     (spec_side[X]),
@@ -153,7 +162,7 @@ module ib_cdc
       .INVERSE(1)
     ) u_ifft (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(wspec_valid),
       .i_data (wspec_in[pol]),
       .i_side (wspec_side),
@@ -171,7 +180,7 @@ module ib_cdc
 
   ib_ifo u_ifo (
     .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n),
     .i_valid(time_valid[X]),
     .i_data (time_data),
     .i_side (time_side[X]),
@@ -192,7 +201,7 @@ module ib_cdc
   satword_t sat_ifft_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       sat_fft_valid_r  <= 1'b0;
       sat_ifft_valid_r <= 1'b0;
       sat_fft_r        <= '0;
@@ -238,11 +247,11 @@ module ib_cdc
   end
 
   // Both polarizations run in lockstep
-  a_fft_lockstep: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fft_lockstep: assert property (@(posedge i_clk) disable iff (!rst_n)
     (spec_valid[X] == spec_valid[Y])
     && (!spec_valid[X] || spec_side[X] == spec_side[Y]));
 
-  a_ifft_lockstep: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ifft_lockstep: assert property (@(posedge i_clk) disable iff (!rst_n)
     (time_valid[X] == time_valid[Y])
     && (!time_valid[X] || time_side[X] == time_side[Y]));
 
@@ -254,7 +263,7 @@ module ib_cdc
   side_t [2**W_COUNT-1:0] side_log_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       in_count_r  <= '0;
       out_count_r <= '0;
     end else begin
@@ -269,10 +278,10 @@ module ib_cdc
     end
   end
 
-  a_no_extra_word: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_extra_word: assert property (@(posedge i_clk) disable iff (!rst_n)
     o_valid |-> (out_count_r != in_count_r));
 
-  a_side_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_side_order: assert property (@(posedge i_clk) disable iff (!rst_n)
     o_valid |-> (o_side == side_log_r[out_count_r]));
 `endif
   // verilog_format: on

@@ -70,7 +70,7 @@ module ib_cdest_scan
   logic                           more_groups;
   logic                           finish;
 
-  assign start_ok = i_start && i_dp_rst_n && (state_r == SCAN_IDLE);
+  assign start_ok = i_start && run_rst_n && (state_r == SCAN_IDLE);
   assign all_taken = (taken_r == blocks_r);
   assign chunk_end = streaming_r && (int'(chunk_r) == LAST_CHUNK);
   assign take = (state_r == SCAN_RUN) && !all_taken && i_spec_valid && (!streaming_r || chunk_end);

@@ -9,6 +9,7 @@ module ib_cpr
 (
   input logic i_clk,
   input logic i_rst_n,
+  input logic i_dp_rst_n,
 
   input logic                    i_valid,
   input csym_t [NPOL-1:0][S-1:0] i_data,
@@ -25,6 +26,14 @@ module ib_cpr
   output cpr_sts_t                     o_sts,
   output cpr_phase_t                   o_phase
 );
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Chip reset or datapath reset from the register side
+  logic rst_n;
+
+  assign rst_n = i_rst_n && i_dp_rst_n;
 
   // ---------------------------------------------------------------------------
   // Parameters
@@ -48,10 +57,10 @@ module ib_cpr
 
   // Nothing loads while in reset, so the first clock after power-up moves no
   // stage whatever the state of the valid pipeline
-  assign load = i_rst_n ? {valid_r[LATENCY-2:0], i_valid} : '0;
+  assign load = rst_n ? {valid_r[LATENCY-2:0], i_valid} : '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       valid_r <= '0;
       side_r  <= '0;
     end else begin
@@ -87,7 +96,7 @@ module ib_cpr
   assign cfg_load = i_valid && (i_side.epoch != epoch_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_r   <= i_cfg;
       epoch_r <= i_epoch;
     end else if (cfg_load) begin
@@ -173,7 +182,7 @@ module ib_cpr
   for (genvar p = 0; p < NPOL; p++) begin : g_pol
     ib_cpr_pol u_pol (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_load         (load),
       .i_data         (i_data[p]),
       .i_slip_thr     (cfg_raw.slip_thr),
@@ -216,7 +225,7 @@ module ib_cpr
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       out_sat_r  <= '0;
       out_slip_r <= '0;
     end else begin
@@ -259,24 +268,24 @@ module ib_cpr
   side_t [LATENCY-1:0] side_seen_r;
 
   always_ff @(posedge i_clk) begin
-    run_r        <= {run_r[LATENCY-1:0], i_rst_n};
+    run_r        <= {run_r[LATENCY-1:0], rst_n};
     valid_seen_r <= {valid_seen_r[LATENCY-2:0], i_valid};
     side_seen_r  <= {side_seen_r[LATENCY-2:0], i_side};
   end
 
   // Valid pipeline and side travel
   a_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (&run_r) |-> (o_valid == valid_seen_r[LATENCY-1]));
 
   a_side :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (&run_r) && o_valid |-> (o_side == side_seen_r[LATENCY-1]));
 
   // Settings change only with the first word of a new epoch
   a_cfg_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
+  assert property (@(posedge i_clk) disable iff (!rst_n) $past(
+      rst_n
   ) && !$past(
       cfg_load
   ) |-> $stable(
@@ -287,21 +296,21 @@ module ib_cpr
 
   // Slip pulses only come with a word
   a_slip_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_sts.slip == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !o_valid |-> o_sts.slip == '0);
 
   // One phase report per word, ahead of the word itself
   a_phase_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
     (&run_r) |-> (o_phase.valid == valid_seen_r[ST_MUL-1]));
 
   a_phase_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase.valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_phase.valid |-> !$isunknown(
       o_phase.phase
   ));
 
   // No unknown value leaves with a valid word
   a_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> !$isunknown(
       {o_data, o_side, o_sat, o_sts}
   ));
 `endif

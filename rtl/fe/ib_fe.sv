@@ -9,6 +9,7 @@ module ib_fe
 (
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
+  input  logic                                   i_dp_rst_n,
   input  logic                                   i_valid,
   input  logic     [NLANE-1:0][P-1:0][W_ADC-1:0] i_adc,
   input  fe_cfg_t                                i_cfg,
@@ -18,6 +19,14 @@ module ib_fe
   output satword_t                               o_sat,
   output fe_sts_t                                o_sts
 );
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Chip reset or datapath reset from the register side
+  logic rst_n;
+
+  assign rst_n = i_rst_n && i_dp_rst_n;
 
   localparam int STAGES = LAT_FE;
 
@@ -33,7 +42,7 @@ module ib_fe
   assign reload_nxt = i_valid && (i_epoch != epoch_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_0_r    <= i_cfg;
       epoch_r    <= i_epoch;
       reload_0_r <= 1'b0;
@@ -62,7 +71,7 @@ module ib_fe
   logic    [       3:1] reload_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       valid_r <= '0;
     end else begin
       valid_r <= {valid_r[STAGES-2:0], i_valid};
@@ -70,7 +79,7 @@ module ib_fe
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cfg_r    <= {3{i_cfg}};
       reload_r <= '0;
     end else begin
@@ -102,11 +111,11 @@ module ib_fe
     iq_mu_nxt      = valid_r[0] ? cfg_0_r.iq_mu : cfg_r[1].iq_mu;
     agc_preset_nxt = valid_r[2] ? cfg_r[2].agc_preset : cfg_r[3].agc_preset;
     agc_mu_nxt     = valid_r[2] ? cfg_r[2].agc_mu : cfg_r[3].agc_mu;
-    if (!i_rst_n || reload_nxt) begin
+    if (!rst_n || reload_nxt) begin
       dc_preset_nxt = i_cfg.dc_preset;
       dc_mu_nxt     = i_cfg.dc_mu;
     end
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       iq_preset_nxt  = i_cfg.iq_preset;
       iq_mu_nxt      = i_cfg.iq_mu;
       agc_preset_nxt = i_cfg.agc_preset;
@@ -125,7 +134,7 @@ module ib_fe
   for (genvar lane = 0; lane < NLANE; lane++) begin : g_dc
     ib_fe_dc u_dc (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_valid      (valid_r[0]),
       .i_adc        (adc_0_r[lane]),
       .i_skew       (cfg_0_r.skew[lane]),
@@ -148,7 +157,7 @@ module ib_fe
   for (genvar pol = 0; pol < NPOL; pol++) begin : g_iq
     ib_fe_iq u_iq (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_valid      (valid_r[1]),
       .i_valid_2    (valid_r[2]),
       .i_y_i        (y[2*pol]),
@@ -173,7 +182,7 @@ module ib_fe
   for (genvar lane = 0; lane < NLANE; lane++) begin : g_agc
     ib_fe_agc u_agc (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_valid      (valid_r[3]),
       .i_valid_4    (valid_r[4]),
       .i_valid_5    (valid_r[5]),
@@ -219,7 +228,7 @@ module ib_fe
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       clipped_7_r <= '0;
     end else begin
       clipped_7_r <= valid_r[6] ? clipped_nxt : '0;
@@ -241,22 +250,22 @@ module ib_fe
   end
 
   a_valid_pipeline :
-  assert property (@(posedge i_clk) i_rst_n [* STAGES + 1] |-> o_valid == $past(i_valid, STAGES));
+  assert property (@(posedge i_clk) rst_n [* STAGES + 1] |-> o_valid == $past(i_valid, STAGES));
 
   a_valid_cleared :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
+  assert property (@(posedge i_clk) !rst_n |=> !o_valid);
 
   a_data_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_data));
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_valid |-> !$isunknown(o_data));
 
   a_sat_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat <= satword_t'(NLANE * P));
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_sat <= satword_t'(NLANE * P));
 
   a_sat_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_sat == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !o_valid |-> o_sat == '0);
 
   a_epoch_only_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |=> $stable(epoch_r));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !i_valid |=> $stable(epoch_r));
 
 `endif
 

@@ -163,16 +163,17 @@ module ib_rxeq_top
   // Front end
   // ---------------------------------------------------------------------------
   ib_fe u_fe (
-    .i_clk  (i_clk),
-    .i_rst_n(dp_rst_n),
-    .i_valid(i_adc_valid),
-    .i_adc  (adc),
-    .i_cfg  (cfg.fe),
-    .i_epoch(epoch),
-    .o_valid(fe_valid),
-    .o_data (fe_data),
-    .o_sat  (sat[SAT_FE]),
-    .o_sts  (fe_sts)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_dp_rst_n(dp_rst_n),
+    .i_valid   (i_adc_valid),
+    .i_adc     (adc),
+    .i_cfg     (cfg.fe),
+    .i_epoch   (epoch),
+    .o_valid   (fe_valid),
+    .o_data    (fe_data),
+    .o_sat     (sat[SAT_FE]),
+    .o_sts     (fe_sts)
   );
 
   assign sat_valid[SAT_FE] = fe_valid;
@@ -200,8 +201,8 @@ module ib_rxeq_top
 
   ib_cdc u_cdc (
     .i_clk           (i_clk),
-    .i_rst_n         (dp_rst_n),
-    .i_cfg_rst_n     (i_rst_n),
+    .i_rst_n         (i_rst_n),
+    .i_dp_rst_n      (dp_rst_n),
     .i_valid         (fe_valid),
     .i_data          (fe_data),
     .i_bank          (bank),
@@ -237,7 +238,8 @@ module ib_rxeq_top
   // ---------------------------------------------------------------------------
   ib_tr u_tr (
     .i_clk       (i_clk),
-    .i_rst_n     (dp_rst_n),
+    .i_rst_n     (i_rst_n),
+    .i_dp_rst_n  (dp_rst_n),
     .i_valid     (cdc_valid),
     .i_data      (cdc_data),
     .i_side      (cdc_side),
@@ -259,21 +261,22 @@ module ib_rxeq_top
   // Equalizer
   // ---------------------------------------------------------------------------
   ib_eq u_eq (
-    .i_clk  (i_clk),
-    .i_rst_n(dp_rst_n),
-    .i_valid(tr_valid),
-    .i_data (tr_data),
-    .i_side (tr_side),
-    .i_cfg  (cfg.eq),
-    .i_epoch(epoch),
-    .i_taps (taps_load),
-    .i_acq  (acq_ctl),
-    .o_valid(eq_valid),
-    .o_data (eq_data),
-    .o_side (eq_side),
-    .o_sat  (sat[SAT_EQ]),
-    .o_taps (taps_live),
-    .o_sts  (eq_sts)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_dp_rst_n(dp_rst_n),
+    .i_valid   (tr_valid),
+    .i_data    (tr_data),
+    .i_side    (tr_side),
+    .i_cfg     (cfg.eq),
+    .i_epoch   (epoch),
+    .i_taps    (taps_load),
+    .i_acq     (acq_ctl),
+    .o_valid   (eq_valid),
+    .o_data    (eq_data),
+    .o_side    (eq_side),
+    .o_sat     (sat[SAT_EQ]),
+    .o_taps    (taps_live),
+    .o_sts     (eq_sts)
   );
 
   assign sat_valid[SAT_EQ] = eq_valid;
@@ -283,7 +286,8 @@ module ib_rxeq_top
   // ---------------------------------------------------------------------------
   ib_cfo u_cfo (
     .i_clk     (i_clk),
-    .i_rst_n   (dp_rst_n),
+    .i_rst_n   (i_rst_n),
+    .i_dp_rst_n(dp_rst_n),
     .i_valid   (eq_valid),
     .i_data    (eq_data),
     .i_side    (eq_side),
@@ -306,19 +310,20 @@ module ib_rxeq_top
   // Carrier phase
   // ---------------------------------------------------------------------------
   ib_cpr u_cpr (
-    .i_clk  (i_clk),
-    .i_rst_n(dp_rst_n),
-    .i_valid(cfo_valid),
-    .i_data (cfo_data),
-    .i_side (cfo_side),
-    .i_cfg  (cfg.cpr),
-    .i_epoch(epoch),
-    .o_valid(cpr_valid),
-    .o_data (cpr_data),
-    .o_side (cpr_side),
-    .o_sat  (sat[SAT_CPR]),
-    .o_sts  (cpr_sts),
-    .o_phase(cpr_phase)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_dp_rst_n(dp_rst_n),
+    .i_valid   (cfo_valid),
+    .i_data    (cfo_data),
+    .i_side    (cfo_side),
+    .i_cfg     (cfg.cpr),
+    .i_epoch   (epoch),
+    .o_valid   (cpr_valid),
+    .o_data    (cpr_data),
+    .o_side    (cpr_side),
+    .o_sat     (sat[SAT_CPR]),
+    .o_sts     (cpr_sts),
+    .o_phase   (cpr_phase)
   );
 
   assign sat_valid[SAT_CPR] = cpr_valid;
@@ -327,19 +332,20 @@ module ib_rxeq_top
   // Demapper
   // ---------------------------------------------------------------------------
   ib_demap u_demap (
-    .i_clk    (i_clk),
-    .i_rst_n  (dp_rst_n),
-    .i_valid  (cpr_valid),
-    .i_data   (cpr_data),
-    .i_side   (cpr_side),
-    .i_cfg    (cfg.dm),
-    .i_epoch  (epoch),
-    .i_snr_ctl(snr_ctl),
-    .o_valid  (dm_valid),
-    .o_data   (dm_data),
-    .o_side   (dm_side),
-    .o_sat    (sat[SAT_DEMAP]),
-    .o_snr    (snr_sts)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_dp_rst_n(dp_rst_n),
+    .i_valid   (cpr_valid),
+    .i_data    (cpr_data),
+    .i_side    (cpr_side),
+    .i_cfg     (cfg.dm),
+    .i_epoch   (epoch),
+    .i_snr_ctl (snr_ctl),
+    .o_valid   (dm_valid),
+    .o_data    (dm_data),
+    .o_side    (dm_side),
+    .o_sat     (sat[SAT_DEMAP]),
+    .o_snr     (snr_sts)
   );
 
   assign sat_valid[SAT_DEMAP] = dm_valid;
@@ -373,5 +379,8 @@ module ib_rxeq_top
 
   a_no_llr_in_reset :
   assert property (@(posedge i_clk) !dp_rst_n |=> !o_llr_tvalid);
+
+  a_no_llr_in_chip_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_llr_tvalid);
 
 endmodule
