@@ -10,6 +10,7 @@ export PLATFORM              = asap7
 export DESIGN_NICKNAME       = $(DESIGN_NAME)
 export VERILOG_FILES         = $(SYNTH_NETLIST_FILES)
 export SDC_FILE              = $(SYN_DIR)/ib_rxeq.sdc
+export POST_SYNTH_TCL        = $(SYN_DIR)/ib_rxeq_place.tcl
 export POST_CTS_TCL          = $(SYN_DIR)/ib_rxeq_cts.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/ib_rxeq_report.tcl
 

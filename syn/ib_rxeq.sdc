@@ -10,11 +10,16 @@ set clock_port   [get_ports i_clk]
 
 create_clock -name i_clk -period $clock_period $clock_port
 
+# Setup loses 15 ps of cycle-to-cycle jitter of the clock source and 25 ps of
+# skew between the clock trees of blocks that are built apart. Hold loses that
+# skew at the fast corner, where the trees take about 0.6 of their slow-corner
+# delay (15 ps), and no jitter, because one edge launches and captures.
+set_clock_uncertainty -setup 40 [get_clocks i_clk]
+set_clock_uncertainty -hold  15 [get_clocks i_clk]
+
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Resets are synchronous, so they are timed like data at the flip-flop data
-# pins, and no recovery or removal check applies.
 set input_max   [expr {0.30 * $clock_period}]
 set input_min   [expr {0.02 * $clock_period}]
 set output_max  [expr {0.30 * $clock_period}]
@@ -45,12 +50,35 @@ if {[lsearch -exact $kept_lanes $design_name] >= 0} {
   set output_max [expr {$lane_share * $clock_period}]
 }
 
+# The stage loads of the timing lane are gated by the reset of the unit,
+# which arrives at 0.3 of the period and reaches every lane over one gate and
+# a buffer tree. That border is split in half, and the lane keeps the other
+# half for the buffer tree and load select of its registers.
+set load_share 0.5
+set load_lane  ib_tr_lane
+set load_pin   i_load
+
 set input_ports [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 
 set_input_delay  -clock i_clk -max $input_max  $input_ports
 set_input_delay  -clock i_clk -min $input_min  $input_ports
 set_output_delay -clock i_clk -max $output_max [all_outputs]
 set_output_delay -clock i_clk -min $output_min [all_outputs]
+
+if {$design_name eq $load_lane} {
+  set_input_delay -clock i_clk -max [expr {$load_share * $clock_period}] \
+    [get_ports $load_pin*]
+}
+
+# Every input is driven through the port buffer of the block that sends it,
+# taken as the platform's default driver. Every output drives the input of
+# the same buffer at the receiving block and 50 um of signal wire at the
+# 0.173 fF/um of the platform's RC figures: 0.51 + 8.65 fF.
+set driver_cell BUFx2_ASAP7_75t_R
+set port_load   9.2
+
+set_driving_cell -lib_cell $driver_cell -pin Y $input_ports
+set_load $port_load [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Lane borders in a unit
@@ -59,19 +87,23 @@ set_output_delay -clock i_clk -min $output_min [all_outputs]
 # cells and are skipped.
 set lane_inputs  {}
 set lane_outputs {}
+set load_inputs  {}
 foreach lane $kept_lanes {
   foreach cell [get_cells -quiet -hierarchical -filter "ref_name == $lane"] {
     if {[get_property $cell is_hierarchical]} {
       continue
     }
     foreach pin [get_pins -of_objects $cell] {
-      if {[string match */i_clk [get_full_name $pin]]} {
+      regsub {\[[0-9]+\]$} [lindex [split [get_full_name $pin] /] end] {} port
+      if {$port eq "i_clk"} {
         continue
       }
-      if {[get_property $pin direction] eq "input"} {
-        lappend lane_inputs $pin
-      } else {
+      if {[get_property $pin direction] ne "input"} {
         lappend lane_outputs $pin
+      } elseif {$lane eq $load_lane && $port eq $load_pin} {
+        lappend load_inputs $pin
+      } else {
+        lappend lane_inputs $pin
       }
     }
   }
@@ -79,15 +111,19 @@ foreach lane $kept_lanes {
 if {[llength $lane_inputs] > 0} {
   set_max_delay [expr {$lane_share * $clock_period}] -to $lane_inputs
 }
+if {[llength $load_inputs] > 0} {
+  set_max_delay [expr {$load_share * $clock_period}] -to $load_inputs
+}
 if {[llength $lane_outputs] > 0} {
   set_max_delay [expr {$lane_share * $clock_period}] -from $lane_outputs
 }
 
-# Before placement a reset net has no buffer tree and its fanout is in the
-# thousands, so synthesis and placement time data pins only. The layout takes
-# this exception off once the clock tree is built (ib_rxeq_cts.tcl), and a
-# caller may set time_reset to 1 to time the resets from the start.
-set reset_ports [get_ports -quiet i_*rst_n]
-if {[llength $reset_ports] > 0 && (![info exists time_reset] || !$time_reset)} {
-  set_false_path -from $reset_ports
-}
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+# The resets are synchronous and timed as data at the flip-flop data pins,
+# with no recovery or removal check, in synthesis and in the layout alike.
+# The layout alone leaves them untimed from its netlist up to the clock tree
+# (ib_rxeq_place.tcl), because a reset net there has no buffer tree yet and a
+# fanout in the thousands, whose delay would steer placement. It times them
+# again from the clock tree on (ib_rxeq_cts.tcl).
