@@ -9,26 +9,14 @@ set defines [lrange $argv 2 end]
 
 set file_list rtl/ib_rxeq.f
 set sdc       syn/ib_rxeq.sdc
-set lib_dir   $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-
-# Cells the layout flow bars on this platform
-set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 file mkdir $out
 
 # -----------------------------------------------------------------------------
-# Slow corner, regular threshold
+# Libraries
 # -----------------------------------------------------------------------------
-set libs {}
-foreach pattern {AO_RVT_SS_nldm_*.lib* INVBUF_RVT_SS_nldm_*.lib* OA_RVT_SS_nldm_*.lib*
-                 SEQ_RVT_SS_nldm_*.lib* SIMPLE_RVT_SS_nldm_*.lib*} {
-  set hits [glob -nocomplain $lib_dir/asap7sc7p5t_$pattern]
-  if {[llength $hits] != 1} {
-    error "expected one Liberty file for $pattern in $lib_dir, found [llength $hits]"
-  }
-  lappend libs [lindex $hits 0]
-}
-read_liberty -dont_use $dont_use $libs
+source [file join [file dirname [info script]] liberty.tcl]
+read_slow_corner
 
 # -----------------------------------------------------------------------------
 # Design

@@ -20,23 +20,14 @@ foreach word [lrange $argv 2 end] {
 }
 set file_list rtl/ib_rxeq.f
 set sdc      syn/ib_rxeq.sdc
-set lib_dir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 file mkdir $out
 
 # -----------------------------------------------------------------------------
-# Slow corner, regular threshold
+# Libraries
 # -----------------------------------------------------------------------------
-set libs {}
-foreach pattern {AO_RVT_SS_nldm_*.lib* INVBUF_RVT_SS_nldm_*.lib* OA_RVT_SS_nldm_*.lib*
-                 SEQ_RVT_SS_nldm_*.lib* SIMPLE_RVT_SS_nldm_*.lib*} {
-  set hits [glob -nocomplain $lib_dir/asap7sc7p5t_$pattern]
-  if {[llength $hits] != 1} {
-    error "expected one Liberty file for $pattern in $lib_dir, found [llength $hits]"
-  }
-  lappend libs [lindex $hits 0]
-}
-read_liberty $libs
+source [file join [file dirname [info script]] liberty.tcl]
+read_slow_corner
 
 # -----------------------------------------------------------------------------
 # Design

@@ -22,7 +22,8 @@ RESULT_NOTE = re.compile(
     rf"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ({NUMBER}); "
     rf"the clock of ({NUMBER}) ps is (met with|missed by) ({NUMBER}) ps\b")
 LATEST_NOTE = re.compile(
-    r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module (\S+))?[,;] ")
+    r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module (\S+))?"
+    r"(?: over borders \(\d+\) of modules .*?)?[,;] ")
 ESTIMATE_PATH = re.compile(
     rf"Path from (.+?) to (.+?): starts at {NUMBER}, arrives at {NUMBER}, "
     rf"is needed at {NUMBER}, slack ({NUMBER})$")
@@ -183,7 +184,12 @@ def whole(value):
 
 def picoseconds(value):
     rounded = whole(value)
-    return f"{rounded:+,} ps" if rounded else "0 ps"
+    if rounded:
+        return f"{rounded:+,} ps"
+
+    # Below half a picosecond a tenth keeps the sign, so a miss never reads 0 ps
+    tenths = Decimal(str(value)).quantize(Decimal("0.1"), rounding=ROUND_HALF_UP)
+    return f"{tenths:+} ps" if tenths or value < 0 else "0 ps"
 
 
 def estimate_text(run):

@@ -14,6 +14,9 @@ SIM_RUN    = poppy sim --timescale 1ns/1ps --top $(1) --seed $(3) \
              $(2) $(5)
 SIM_VERSION = poppy --version
 
+# Error and fatal messages of the simulator, as an extended regular expression
+SIM_ERROR_LINE := ^(ERROR|FATAL):
+
 # Compile only, no run, so that a mutated copy that does not build is told
 # apart from one that fails its test
 SIM_CHECK  = poppy sim --lint-only --timescale 1ns/1ps --top $(1) $(2)
