@@ -10,7 +10,7 @@ CHECK  := bash dv/check.sh
 
 include tools/tools.mk
 
-.PHONY: all ci lint lint-full test long slips elab coverage mutants synth synth-table pnr gate loop-study cd-accuracy fe-level we-study eq-rotation-study sym-study ber-point snr-calibration snr-spread lock-study clean FORCE
+.PHONY: all ci lint lint-full test long slips elab coverage mutants synth synth-table pnr gate loop-study cd-accuracy fe-level we-study eq-rotation-study sym-study ber-point snr-calibration snr-spread snr-chains lock-study clean FORCE
 all: ci
 
 # -----------------------------------------------------------------------------
@@ -206,7 +206,9 @@ include $(TEST_FRAGMENTS)
 
 # Tests too long for continuous integration, run by make long
 LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_slips_n448 top_lock_time_n256_full top_lock_time_n448_full \
-                   top_lock_scan_n448 top_lock_nolock_n448 top_adapt_sco_n256 top_adapt_sco_n448 top_snr_single_long
+                   top_lock_scan_n448 top_lock_nolock_n448 top_adapt_sco_n256 top_adapt_sco_n448 top_snr_single_long \
+                   top_lock_plateau_t7 top_lock_plateau_t21 top_lock_plateau_wd9 top_lock_plateau_wd14 \
+                   top_snr_clean_n448
 
 # The models are compiled without C++ optimization. A test runs for seconds
 # and its build for minutes, and most of the build is the optimizer on the
@@ -233,6 +235,10 @@ COVER_FILES     = $(if $(filter 1,$(COVERAGE)),$(abspath $(COVER_SRCS)))
 coverage_file   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+coverage_seed@SEED@.dat)
 VERILATOR_TEST := verilator --binary -j $(VERILATOR_JOBS) --assert --x-initial unique --x-assign unique \
                   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_FLAGS) $(VERILATOR_CXX) --Mdir obj -o sim
+
+# Error and fatal messages of a Verilator model, which tell a failed check
+# from any other error of a run (Tests, section 3)
+VERILATOR_ERROR_LINE := %(Error|Fatal)
 
 # Defaults of each fragment
 define TEST_DEFAULTS
@@ -282,13 +288,13 @@ verilator_step = $(if $($(1)_VERILATOR_BUILD),cat $(call shared_dir,$($(1)_VERIL
 
 define TEST_RULES
 $(TB_DIR)/$(1)/verilator.result: $(if $($(1)_VERILATOR_BUILD),$(TB_DIR)/shared/$($(1)_VERILATOR_BUILD)/build.result) FORCE
-	@$(call test_env,$(1),$(TB_DIR)/$(1)/verilator) SEEDS='$($(1)_VERILATOR_SEEDS)' \
+	@$(call test_env,$(1),$(TB_DIR)/$(1)/verilator) SEEDS='$($(1)_VERILATOR_SEEDS)' ERROR_LINE='$(VERILATOR_ERROR_LINE)' \
 	 BUILD='$(call verilator_step,$(1))' \
 	 RUN='obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ $(coverage_file) $(call test_args,$(1),$(TB_DIR)/$(1)/verilator)' \
 	 $(CHECK) test $(1) verilator $(abspath $(TB_DIR)/$(1)/verilator) $$@
 
 $(TB_DIR)/$(1)/sim.result: FORCE
-	@$(call test_env,$(1),$(TB_DIR)/$(1)/sim) BUILD='$(if $(SIM_COMPILE_FIRST),$(call SIM_CHECK,$($(1)_TOP),$(call test_srcs,$(1))))' \
+	@$(call test_env,$(1),$(TB_DIR)/$(1)/sim) ERROR_LINE='$(SIM_ERROR_LINE)' BUILD='$(if $(SIM_COMPILE_FIRST),$(call SIM_CHECK,$($(1)_TOP),$(call test_srcs,$(1))))' \
 	 RUN='$(call SIM_RUN,$($(1)_TOP),$(call test_srcs,$(1)),@SEED@,$($(1)_DUT),$(call test_args,$(1),$(TB_DIR)/$(1)/sim))' \
 	 $(CHECK) test $(1) sim $(abspath $(TB_DIR)/$(1)/sim) $$@
 
@@ -495,12 +501,12 @@ ci: $(CI_ORDER)
 # unit. A boxed lane is built alone first, and the unit is then built with
 # the lane as a box, so that both sides of each lane border are checked
 # against the split of the constraints.
-# The rounding lane of ib_cdc registers its input and is built with the unit,
-# because the estimate gives the unit side of such a border little more than
-# the clock-to-output time (tools/README.rst, section 4).
+# ib_cdc keeps no lane. Its lanes are fed from flip-flops of the unit, and the
+# estimate gives the unit side of such a border little more than the
+# clock-to-output time (tools/README.rst, section 4). Built flat, the unit
+# takes about 17 GB, so it must run with nothing else large beside it.
 comma              := ,
 SYNTH_UNITS        ?= ib_regs ib_fe ib_cdest ib_cdc ib_tr ib_eq ib_cfo ib_cpr ib_demap
-SYNTH_KEEP_ib_cdc  := ib_fft_r4_lane,ib_cmul_lane
 SYNTH_BOX_ib_tr    := ib_tr_lane
 SYNTH_KEEP_ib_eq   := ib_eq_lane,ib_eq_grad_lane
 SYNTH_KEEP_ib_cfo  := ib_cfo_lane
@@ -511,7 +517,7 @@ SYNTH_KEEP_ib_demap := ib_demap_lane
 # sources differed from that commit, in source.txt beside its log.
 SYNTH_SOURCE = mkdir -p $(1) && \
                commit=$$(git rev-parse --short=12 HEAD 2>/dev/null || echo none) && \
-               changes=$$(git status --porcelain -- rtl syn/ib_rxeq.sdc tools/synth.tcl 2>/dev/null || echo unknown) && \
+               changes=$$(git status --porcelain -- rtl syn/ib_rxeq.sdc tools/synth.tcl tools/liberty.tcl 2>/dev/null || echo unknown) && \
                echo "IB_N=$(SYNTH_N), commit $$commit$${changes:+, with local changes to the RTL, constraints or synthesis script}" \
                  > $(1)/source.txt
 
@@ -538,15 +544,14 @@ synth-%:
 # The top and its units are far past what one layout on this flow can take, so
 # each block below is laid out alone at N = 64: the lane modules that
 # synthesis keeps, ib_regs, and the modules of the other units that pass every
-# check of the layout. The largest, ib_cdest_scan at 336,000 cells, takes nine
-# to ten minutes and 5 GB to lay out on two cores, and its equivalence check
-# takes about 10 GB. One layout runs at a time.
+# check of the layout.
 #
-# Two modules are left out. ib_eq_adapt is routed, but misses setup at the slow
-# corner by 76 ps from its term inputs, which get the input delay of 0.3 of the
-# period although flip-flops of the gradient lanes drive them. ib_cpr_pol
-# synthesizes to 935,000 cells, and its equivalence check would need more than
-# 20 GB at the rate of the other blocks, so it is not laid out.
+# Two modules are left out. ib_eq_adapt passes every check laid out on its own
+# (make pnr-ib_eq_adapt, then make eq-ib_eq_adapt), but its equivalence check
+# peaks near 10.6 GB, as that of ib_cdest_scan does, and the two side by side
+# would pass the memory of the machine. ib_cpr_pol synthesizes to 935,000
+# cells, and its equivalence check would need more than 20 GB at the rate of
+# the other blocks, so it is not laid out.
 PNR_N        ?= 64
 PNR_LANES    ?= ib_ifo_lane ib_cmul_lane ib_demap_lane ib_cfo_lane ib_fft_r4_lane ib_cpr_metric \
                 ib_tr_lane ib_eq_lane ib_eq_grad_lane
@@ -566,9 +571,19 @@ PNR_FLOW_DIR  = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 # leaves about 3 GB of them, and every layout starts again from synthesis.
 PNR_STAGE_FILES := 1_*.odb 2_*.odb 3_*.odb 4_*.odb 5_*.odb 6_1_fill.odb 6_1_merged.gds
 
+# The router works on about one core, so blocks are laid out side by side
+# (PNR_JOBS), the largest first, and the equivalence checks follow in a second
+# pass (EQ_JOBS). Memory sets both counts: a layout of the largest block peaks
+# near 5 GB and its equivalence check near 10 GB. A block that fails does not
+# stop the others, and the report below fails on it.
+PNR_JOBS     ?= 1
+EQ_JOBS      ?= 1
+PNR_FIRST    ?= ib_cdest_scan ib_tr_ted ib_eq_grad_lane ib_eq_sing ib_cdest_bfly ib_cfo_est
+PNR_ORDER     = $(filter $(PNR_BLOCKS),$(PNR_FIRST)) $(filter-out $(PNR_FIRST),$(PNR_BLOCKS))
+
 pnr:
-	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block; done
-	@for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory eq-$$block; done
+	@$(MAKE) --no-print-directory -k -O -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_ORDER)) || true
+	@$(MAKE) --no-print-directory -k -O -j$(EQ_JOBS) $(addprefix eq-,$(PNR_ORDER)) || true
 	@$(PYTHON) syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_BLOCKS)) | tee $(PNR_DIR)/figures.md; \
 	 figures=$${PIPESTATUS[0]}; \
 	 $(CHECK) report $(foreach b,$(PNR_BLOCKS),$(PNR_DIR)/$(b)/synth.result $(PNR_DIR)/$(b)/layout.result \
@@ -624,6 +639,7 @@ $(GATE_DIR)/synth.result: FORCE
 $(GATE_DIR)/top_gate/sim.result: $(GATE_DIR)/synth.result FORCE
 	@if grep -q ' PASS' $<; then \
 	   GEN='$(PYTHON) $(ROOT)/dv/tests/top_gate/gen.py $(GATE_DIR)/top_gate/sim' SEEDS='1' TIMEOUT=$(GATE_TIMEOUT) BUILD='' \
+	   ERROR_LINE='$(SIM_ERROR_LINE)' \
 	   RUN='$(call GATE_SIM_RUN,tb_top_gate,$(GATE_SRCS),@SEED@,+builddir=$(GATE_DIR)/top_gate/sim +seed=@SEED@)' \
 	   $(CHECK) test top_gate sim $(GATE_DIR)/top_gate/sim $@; \
 	 else mkdir -p $(dir $@); echo "test:top_gate:sim FAIL no netlist" > $@; fi
@@ -699,6 +715,24 @@ snr-spread: $(SPREAD)
 $(BUILD)/study/snr_spread_n%.json:
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/tests/demap_common/snr_spread.py --n $* $@
+
+# Single reads of SNR_EST over trained and clean chains, builds, linewidths
+# and symbol levels, and the correction points of the bias table fitted over
+# them
+SNR_CHAINS := trained_n64 trained_n64_lw0 trained_n64_lw200 trained_n64_wd9 trained_n64_wd14 \
+              trained_n256 trained_n448 clean_n64 clean_n64_lw0 clean_n64_lw200 clean_n64_wd9 \
+              clean_n64_wd14 clean_n256 clean_n448 clean_n64_levelm10 clean_n64_levelm05 \
+              clean_n64_levelp03 clean_n64_levelp06 clean_n64_signal clean_n64_wd9_signal \
+              clean_n64_wd14_signal clean_n256_signal clean_n448_signal
+CHAIN_STUDY := $(foreach c,$(SNR_CHAINS),$(BUILD)/study/snr_chain_$(c).json)
+
+snr-chains: $(CHAIN_STUDY)
+	$(PYTHON) dv/tests/demap_common/snr_chains.py --fit $(CHAIN_STUDY)
+	$(PYTHON) dv/tests/demap_common/snr_chains.py --table $(CHAIN_STUDY)
+
+$(BUILD)/study/snr_chain_%.json:
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/tests/demap_common/snr_chains.py $* $@
 
 # Window noise after the bias correction, false fails and early locks of the
 # settle check at the reset LOCK_CFG of each build

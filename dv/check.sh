@@ -10,9 +10,10 @@
 #   check.sh times DIR [COUNT]                longest jobs by CPU time under DIR
 #
 # A result file holds one line per run: ID STATUS DETAIL. The test mode reads
-# GEN, BUILD, RUN (with @SEED@), SEEDS and TIMEOUT from the environment. The
-# cmd and test modes write beside RESULT a file NAME.time (RESULT without its
-# extension) with one line: ID CPU WALL USER SYSTEM, in seconds.
+# GEN, BUILD, RUN (with @SEED@), SEEDS, TIMEOUT and ERROR_LINE from the
+# environment. The cmd and test modes write beside RESULT a file NAME.time
+# (RESULT without its extension) with one line: ID CPU WALL USER SYSTEM, in
+# seconds.
 
 set -u
 KNOWN_FAILING=${KNOWN_FAILING:-dv/tests/known_failing.txt}
@@ -24,6 +25,23 @@ run_logged() {
   local log=$1
   shift
   timeout -k 10 "$TIMEOUT" bash -c "$*" </dev/null >"$log" 2>&1
+}
+
+# Failed checks of a run that reached its TEST FAILED line, as ID,ID.. from
+# its CHECK-FAIL lines. Fails when the run names no check, or when any other
+# error line of the simulator (ERROR_LINE, an extended regular expression)
+# stands in its log, such as a failed assertion of the design.
+failed_checks() {
+  [ -n "${ERROR_LINE:-}" ] && grep -q 'TEST FAILED' "$1" || return 1
+  awk -v error="$ERROR_LINE" '
+    match($0, /CHECK-FAIL [^ :]+:/) {
+      id = substr($0, RSTART + 11, RLENGTH - 12)
+      if (!(id in seen)) list = list (list == "" ? "" : ",") id
+      seen[id] = 1
+      next
+    }
+    $0 ~ error && !/TEST FAILED/ { other = 1 }
+    END { if (other || list == "") exit 1; print list }' "$1"
 }
 
 # Paths in messages relative to the current folder
@@ -94,12 +112,14 @@ test)
       rc=$?
       if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
         echo "$id FAIL time-out after ${TIMEOUT} s, see $(rel "$log")" >>"$result.tmp"
+      elif [ $rc -eq 0 ] && grep -q 'TEST PASSED' "$log" && ! grep -q 'CHECK-FAIL ' "$log"; then
+        echo "$id PASS" >>"$result.tmp"
+      elif [ $rc -lt 128 ] && ids=$(failed_checks "$log"); then
+        echo "$id FAIL checks $ids failed, see $(rel "$log")" >>"$result.tmp"
       elif [ $rc -ne 0 ]; then
         echo "$id FAIL exit $rc, see $(rel "$log")" >>"$result.tmp"
-      elif ! grep -q 'TEST PASSED' "$log"; then
-        echo "$id FAIL no TEST PASSED line, see $(rel "$log")" >>"$result.tmp"
       else
-        echo "$id PASS" >>"$result.tmp"
+        echo "$id FAIL no TEST PASSED line, see $(rel "$log")" >>"$result.tmp"
       fi
       # A mutant is killed by its first failing seed, so the rest need not run
       if [ "${STOP_AT_FAIL:-0}" = 1 ] && grep -q ' FAIL' "$result.tmp"; then
@@ -137,6 +157,52 @@ mutant)
 # -----------------------------------------------------------------------------
 report)
   passed=0 failed=0 known=0 fixed=0
+
+  # One test run. A failed run is a known failure only when it reached its
+  # end and every check that failed is listed for its test. Every listed
+  # check that did not fail in a completed run is reported as passing.
+  report_test() {
+    local name listed failed_ids unlisted="" reasons="" passing="" check
+    name=$(echo "$id" | cut -d: -f2)
+    declare -A listed_reason=()
+    if [ -f "$KNOWN_FAILING" ]; then
+      while read -r check text; do
+        listed_reason[$check]=$text
+      done < <(awk -v n="$name" '$1 == n && NF >= 3 { $1 = ""; sub(/^ /, ""); print }' "$KNOWN_FAILING")
+    fi
+    listed=" ${!listed_reason[*]} "
+    failed_ids=""
+    if [ "$status" = FAIL ] && [[ $detail =~ ^checks\ ([^ ]+)\ failed ]]; then
+      failed_ids=" ${BASH_REMATCH[1]//,/ } "
+      for check in $failed_ids; do
+        if [ -n "${listed_reason[$check]+set}" ]; then
+          reasons+="${reasons:+; }$check: ${listed_reason[$check]}"
+        else
+          unlisted+="${unlisted:+ }$check"
+        fi
+      done
+    fi
+    if [ "$status" = PASS ] || [ -n "$failed_ids" ]; then
+      for check in $listed; do
+        [[ $failed_ids == *" $check "* ]] || passing+="${passing:+ }$check"
+      done
+    fi
+    if [ -n "$passing" ]; then
+      printf '%-11s %s check %s (listed as known-failing but passes: take it off the list)\n' "PASS" "$id" "$passing"
+      fixed=$((fixed + 1))
+    fi
+    if [ "$status" = PASS ]; then
+      [ -n "$passing" ] || printf '%-11s %s\n' "PASS" "$id"
+      passed=$((passed + 1))
+    elif [ -n "$failed_ids" ] && [ -z "$unlisted" ]; then
+      printf '%-11s %s %s [known: %s]\n' "KNOWN-FAIL" "$id" "$detail" "$reasons"
+      known=$((known + 1))
+    else
+      printf '%-11s %s%s%s\n' "$status" "$id" "${detail:+ $detail}" "${unlisted:+ [not listed: $unlisted]}"
+      failed=$((failed + 1))
+    fi
+  }
+
   declare -A mutant_count=()
   mutants=0
   for file in "$@"; do
@@ -151,9 +217,9 @@ report)
         mutants=$((mutants + 1))
         mutant_count[$status]=$((${mutant_count[$status]:-0} + 1))
       fi
-      if [[ $id == test:* ]] && [ -f "$KNOWN_FAILING" ]; then
-        name=$(echo "$id" | cut -d: -f2)
-        reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$KNOWN_FAILING")
+      if [[ $id == test:* ]]; then
+        report_test
+        continue
       elif [[ $id == mutant:* ]] && [[ $status == SURVIVED || $status == NO-BUILD ]] && [ -f "$KNOWN_SURVIVORS" ]; then
         name=${id#mutant:}
         reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ /, ""); print; exit }' "$KNOWN_SURVIVORS")
