@@ -344,35 +344,30 @@ def decide(v):
     return np.select([v >= 2, v >= 0, v >= -2], [3.0, 1.0, -1.0], -3.0)
 
 
-# Bias calibration of the demapper (ib_demap, section 4.4): channel SNR, then
-# the uncorrected estimate and the demapper-input SNR at N = 64, 256 and 448
-SNR_CALIBRATION = (
-    (10.9, 12.309, 9.423, 12.303, 9.406, 12.275, 9.386),
-    (11.2, 12.485, 10.188, 12.472, 10.041, 12.440, 9.907),
-    (11.5, 12.633, 10.565, 12.652, 10.613, 12.617, 10.382),
-    (11.8, 12.820, 11.234, 12.834, 11.076, 12.782, 10.898),
-    (12.1, 13.010, 11.675, 13.010, 11.635, 12.942, 11.350),
-    (12.4, 13.187, 11.994, 13.199, 12.009, 13.144, 11.858),
-    (12.8, 13.464, 12.587, 13.474, 12.613, 13.387, 12.466),
-    (13.5, 13.931, 13.400, 13.944, 13.376, 13.833, 13.227),
-    (14.5, 14.692, 14.423, 14.721, 14.455, 14.565, 14.266),
-    (16.0, 15.862, 15.773, 15.942, 15.855, 15.702, 15.597),
-    (18.0, 17.605, 17.593, 17.707, 17.698, 17.287, 17.268),
-    (20.0, 19.278, 19.278, 19.437, 19.437, 18.789, 18.786),
-    (22.0, 20.850, 20.850, 21.068, 21.068, 20.175, 20.175),
-    (24.0, 22.297, 22.296, 22.542, 22.542, 21.348, 21.348),
+# Correction points of the demapper bias (ib_demap, section 4.4): estimate
+# with the level term and correction, dB
+SNR_BIAS_POINTS = (
+    (12.25, 2.978), (12.50, 2.386), (12.75, 1.894), (13.00, 1.462),
+    (13.25, 1.115), (13.50, 0.856), (13.75, 0.655), (14.00, 0.539),
+    (14.25, 0.435), (14.50, 0.337), (14.75, 0.290), (15.00, 0.243),
+    (15.25, 0.195), (15.50, 0.152), (15.75, 0.127), (16.00, 0.099),
+    (16.25, 0.081), (16.50, 0.068), (16.75, 0.054), (17.00, 0.044),
+    (17.25, 0.032), (17.50, 0.021), (17.75, 0.015), (18.00, 0.012),
+    (18.25, 0.009), (18.50, 0.007), (18.75, 0.006), (19.00, 0.005),
+    (19.25, 0.003), (19.50, 0.003), (19.75, 0.002), (20.00, 0.000),
 )
 BIAS_BASE = 10880
 BIAS_STEP = 64
 BIAS_SIZE = 256
+# Level term of the bias index: reference level and shift below it, Q.12 log2
+LEVEL_REF = -177
+LEVEL_LOW_SHIFT = 2
 
 
 def bias_tables():
-    """CR (Q8.8 dB) and CF (Q1.15) per step of the logarithm difference."""
-    est = np.array([np.mean(row[1::2]) for row in SNR_CALIBRATION])
-    corr = est - np.array([np.mean(row[2::2]) for row in SNR_CALIBRATION])
-    order = np.argsort(est)
-    est, corr = est[order], corr[order]
+    """CR (Q8.8 dB) and CF (Q1.15) per step of the index."""
+    est = np.array([x for x, _ in SNR_BIAS_POINTS])
+    corr = np.array([c for _, c in SNR_BIAS_POINTS])
     cr = []
     for j in range(BIAS_SIZE):
         middle = 10 * math.log10(2) * (BIAS_BASE + BIAS_STEP * j + BIAS_STEP // 2) / 4096
@@ -393,7 +388,8 @@ class SnrEstimator:
     """Windows of 16 words at the demapper input, per polarization.
 
     snr holds the estimate of each window, which the lock detector takes: the
-    uncorrected value less the bias of its step of the table. raw holds the
+    uncorrected value less the bias of its step of the table, whose index is
+    the logarithm difference with the level term. raw holds the
     uncorrected value. avg holds SNR_EST at each window end, formed in the
     same way from the sums over the last windows that hold SNR_AVG_SYMBOLS
     symbols (fewer after reset), and scale the SNR scale from those sums
@@ -406,9 +402,10 @@ class SnrEstimator:
     def __init__(self):
         self.esum = np.zeros(NPOL)
         self.psum = np.zeros(NPOL)
+        self.csum = np.zeros(NPOL)
         self.position = 0
         self.window = 0
-        self.history = []          # per window, (esum, psum)
+        self.history = []          # per window, (esum, psum, csum)
         self.kept = []             # per window, entered the sliding sums
         self.since = [0] * NPOL    # first window after the last restart
         self.snr = []              # per window, (NPOL,) dB
@@ -417,11 +414,13 @@ class SnrEstimator:
         self.scale = []            # per window, (NPOL,) Q4.12
 
     @staticmethod
-    def corrected(psum, esum):
+    def corrected(psum, esum, csum):
         """Corrected estimate in dB and the factor of its step, per polarization."""
         with np.errstate(divide="ignore", invalid="ignore"):
             raw = np.where(esum > 0, 10 * np.log10(psum / esum), 127.996)
-            step = np.where(esum > 0, np.floor((4096 * np.log2(psum / esum) - BIAS_BASE) / BIAS_STEP),
+            level = 2 * 4096 * np.log2(csum / psum) - LEVEL_REF
+            level = np.where(level >= 0, level, level / (1 << LEVEL_LOW_SHIFT))
+            step = np.where(esum > 0, np.floor((4096 * np.log2(psum / esum) + level - BIAS_BASE) / BIAS_STEP),
                             BIAS_SIZE - 1)
         step = np.clip(np.nan_to_num(step, nan=0.0), 0, BIAS_SIZE - 1).astype(np.int64)
         snr = np.where(esum > 0, raw - BIAS_CR[step] / 256.0, raw)
@@ -436,23 +435,26 @@ class SnrEstimator:
         d = decide(x.real) + 1j * decide(x.imag)
         self.esum += np.sum(np.abs(x - d) ** 2, axis=-1)
         self.psum += np.sum(np.abs(d) ** 2, axis=-1)
+        self.csum += np.sum(x.real * d.real + x.imag * d.imag, axis=-1)
         self.position += 1
         if self.position < SNR_WINDOW_WORDS:
             return False
         k = SNR_WINDOW_WORDS * x.shape[-1]
         count = snr_avg_windows(x.shape[-1])
-        raw, snr, _ = self.corrected(self.psum, self.esum)
-        self.history.append((self.esum.copy(), self.psum.copy()))
+        raw, snr, _ = self.corrected(self.psum, self.esum, self.csum)
+        self.history.append((self.esum.copy(), self.psum.copy(), self.csum.copy()))
         self.kept.append(not stale)
         esum = np.zeros(NPOL)
         psum = np.zeros(NPOL)
+        csum = np.zeros(NPOL)
         held = np.zeros(NPOL)
         for p in range(NPOL):
             last = [w for w in range(self.since[p], len(self.history)) if self.kept[w]][-count:]
             esum[p] = sum(self.history[w][0][p] for w in last)
             psum[p] = sum(self.history[w][1][p] for w in last)
+            csum[p] = sum(self.history[w][2][p] for w in last)
             held[p] = len(last)
-        _, avg, factor = self.corrected(psum, esum)
+        _, avg, factor = self.corrected(psum, esum, csum)
         with np.errstate(divide="ignore", invalid="ignore"):
             scale = np.where(esum > 0, 2.0 * k * held / esum * SCALE_ONE, SCALE_MAX)
         scale = np.minimum(np.round(scale), SCALE_MAX) * factor
@@ -464,6 +466,7 @@ class SnrEstimator:
         self.scale.append(np.minimum(np.round(scale), SCALE_MAX).astype(np.int64))
         self.esum[:] = 0
         self.psum[:] = 0
+        self.csum[:] = 0
         self.position = 0
         self.window += 1
         return True

@@ -433,16 +433,18 @@ class EqAdapt:
             self.wi = saturate(self.wi - leak_i - di, W_TAP)
 
         # Words and checks discarded by an event of this clock add nothing from
-        # this clock on
+        # this clock on. The word due for its update now entered before the
+        # discarded range, so it keeps every contribution but the tap update
+        # that the event overrides. A restart is also a start, which drops it.
         event = restart or new_epoch or write_start or recovery
         if event:
             for tw, word in self.words.items():
-                if t - UPDATE_AT <= tw <= t - 1:
+                if t - UPDATE_AT + 1 <= tw <= t - 1:
                     word.discarded = True
             for ch in self.checks:
                 if ch[0] + 1 <= t <= ch[0] + self.sing_lat - 1:
                     ch[2] = True
-        kept_update = w_update is not None and not w_update.discarded and not event
+        kept_update = w_update is not None and not w_update.discarded and not restart
 
         # Start estimate at t_k + 11
         if kept_update and w_update.run and self.est_pending and self.est_words < self.w_est:
@@ -463,7 +465,9 @@ class EqAdapt:
         # averages of the last four clocks, and its head is the level shown.
         self.sep_pipe = self.sep_pipe[1:] + [self.sep_level()]
         if start or new_load or write_start or recovery:
+            # The level reads 0 from the next clock, not after the pipe drains
             self.sep_reset()
+            self.sep_pipe = [0] * SEP_STAGES
         elif kept_update:
             q = np.minimum(w_update.p >> SEP_SHIFT, SEP_Q_MAX)
             x = np.array([np.sum(q[0]), np.sum(q[1]), np.sum(q[0] * q[1])], dtype=np.int64)

@@ -4,7 +4,7 @@
 """Integer model of the demapper SNR estimate, its LLR scale and the plain
 LLRs, written from the demapper specification (sections 3 to 5).
 
-The bias and scale tables are rebuilt here from the calibration points that
+The bias and scale tables are rebuilt here from the correction points that
 the specification lists (section 4.4)."""
 
 import math
@@ -24,38 +24,27 @@ W_LLR = 6
 LG = [math.floor(4096 * math.log2(1 + (i + 0.5) / 256) + 0.5) for i in range(256)]
 RC = [math.floor(2.0 ** 24 / (256 + i + 0.5) + 0.5) for i in range(256)]
 
-# Bias table: calibration points of the specification, channel SNR and the
-# (estimate, demapper-input SNR) pairs of N = 64, 256 and 448
+# Bias table: the correction points of the specification, level-adjusted
+# estimate and correction in dB
 CORR_BASE = 10880
 CORR_STEP = 64
 CORR_SIZE = 256
-POINTS = (
-    (10.9, 12.309, 9.423, 12.303, 9.406, 12.275, 9.386),
-    (11.2, 12.485, 10.188, 12.472, 10.041, 12.440, 9.907),
-    (11.5, 12.633, 10.565, 12.652, 10.613, 12.617, 10.382),
-    (11.8, 12.820, 11.234, 12.834, 11.076, 12.782, 10.898),
-    (12.1, 13.010, 11.675, 13.010, 11.635, 12.942, 11.350),
-    (12.4, 13.187, 11.994, 13.199, 12.009, 13.144, 11.858),
-    (12.8, 13.464, 12.587, 13.474, 12.613, 13.387, 12.466),
-    (13.5, 13.931, 13.400, 13.944, 13.376, 13.833, 13.227),
-    (14.5, 14.692, 14.423, 14.721, 14.455, 14.565, 14.266),
-    (16.0, 15.862, 15.773, 15.942, 15.855, 15.702, 15.597),
-    (18.0, 17.605, 17.593, 17.707, 17.698, 17.287, 17.268),
-    (20.0, 19.278, 19.278, 19.437, 19.437, 18.789, 18.786),
-    (22.0, 20.850, 20.850, 21.068, 21.068, 20.175, 20.175),
-    (24.0, 22.297, 22.296, 22.542, 22.542, 21.348, 21.348),
+BIAS_POINTS = (
+    (12.25, 2.978), (12.50, 2.386), (12.75, 1.894), (13.00, 1.462),
+    (13.25, 1.115), (13.50, 0.856), (13.75, 0.655), (14.00, 0.539),
+    (14.25, 0.435), (14.50, 0.337), (14.75, 0.290), (15.00, 0.243),
+    (15.25, 0.195), (15.50, 0.152), (15.75, 0.127), (16.00, 0.099),
+    (16.25, 0.081), (16.50, 0.068), (16.75, 0.054), (17.00, 0.044),
+    (17.25, 0.032), (17.50, 0.021), (17.75, 0.015), (18.00, 0.012),
+    (18.25, 0.009), (18.50, 0.007), (18.75, 0.006), (19.00, 0.005),
+    (19.25, 0.003), (19.50, 0.003), (19.75, 0.002), (20.00, 0.000),
 )
 
 
 def _curve():
-    xs, cs = [], []
-    for row in POINTS:
-        est = np.mean(row[1::2])
-        truth = np.mean(row[2::2])
-        xs.append(est)
-        cs.append(est - truth)
-    order = np.argsort(xs)
-    return np.array(xs)[order], np.array(cs)[order]
+    xs = np.array([x for x, _ in BIAS_POINTS])
+    cs = np.array([c for _, c in BIAS_POINTS])
+    return xs, cs
 
 
 def _corr_entry(j, xs, cs):
@@ -72,18 +61,28 @@ CR = [_corr_entry(j, *_curve()) for j in range(CORR_SIZE)]
 CF = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in CR]
 
 
+# Level term of the table index: the symbol power level against the grid in
+# Q.12 log2, less the reference level, and the shift of a level below it
+LEVEL_REF = -177
+LEVEL_LOW_SHIFT = 2
+
+
 def decisions(v):
     v = np.asarray(v, dtype=np.int64)
     return np.where(v >= 2 * UNIT, 3 * UNIT, np.where(v >= 0, UNIT, np.where(v >= -2 * UNIT, -UNIT, -3 * UNIT)))
 
 
 def powers(y):
-    """y: complex integer array of one polarization -> (error sum, signal sum)."""
+    """y: complex integer array of one polarization -> (error sum, signal sum,
+    correlation sum). The correlation is Re(y conj(d)) in units of the grid
+    unit."""
     dr = decisions(y.real)
     di = decisions(y.imag)
     er = y.real.astype(np.int64) - dr
     ei = y.imag.astype(np.int64) - di
-    return int(np.sum(er * er + ei * ei)), int(np.sum(dr * dr + di * di))
+    cr = np.abs(y.real.astype(np.int64)) * (np.abs(dr) // UNIT)
+    ci = np.abs(y.imag.astype(np.int64)) * (np.abs(di) // UNIT)
+    return int(np.sum(er * er + ei * ei)), int(np.sum(dr * dr + di * di)), int(np.sum(cr + ci))
 
 
 def normalize(x):
@@ -101,21 +100,34 @@ def round_shift(x, n):
     return (x + (1 << (n - 1))) >> n
 
 
-def step(psum, esum):
+def level(psum, csum):
+    """Power level of the symbols against the grid, (C / P)^2 in grid units,
+    less the reference, Q.12 log2."""
+    return 2 * (log2_q12(csum) + 4096 * LOG2_UNIT - log2_q12(psum)) - LEVEL_REF
+
+
+def index_value(psum, esum, csum):
+    """Logarithm difference D with the level term, Q.12 log2."""
+    d = log2_q12(psum) - log2_q12(esum)
+    g = level(psum, csum)
+    return d + (g if g >= 0 else g >> LEVEL_LOW_SHIFT)
+
+
+def step(psum, esum, csum):
     if esum == 0:
         return CORR_SIZE - 1
-    d = log2_q12(psum) - log2_q12(esum)
-    return min(max((d - CORR_BASE) // CORR_STEP, 0), CORR_SIZE - 1)
+    u = index_value(psum, esum, csum)
+    return min(max((u - CORR_BASE) // CORR_STEP, 0), CORR_SIZE - 1)
 
 
-def snr_db(psum, esum):
+def snr_db(psum, esum, csum):
     if esum == 0:
         return 32767
     d = log2_q12(psum) - log2_q12(esum)
-    return max(-32768, min(32767, round_shift(12330 * d, 16) - CR[step(psum, esum)]))
+    return max(-32768, min(32767, round_shift(12330 * d, 16) - CR[step(psum, esum, csum)]))
 
 
-def scale(psum, esum, k):
+def scale(psum, esum, csum, k):
     """Scale from the decided error, times the factor of the estimate's step."""
     if esum == 0:
         g = 65535
@@ -123,7 +135,7 @@ def scale(psum, esum, k):
         b, i = normalize(esum)
         x = k * RC[i]
         g = min(round_shift(x, b - SCALE_POINT) if b > SCALE_POINT else x << (SCALE_POINT - b), 65535)
-    return round_shift(g * CF[step(psum, esum)], 15)
+    return round_shift(g * CF[step(psum, esum, csum)], 15)
 
 
 def s_of(n):
@@ -155,9 +167,9 @@ class SnrModel:
         self.m = avg_windows(s)
         self.staged = staged
         self.words = 0
-        self.sums = [[0, 0], [0, 0]]
+        self.sums = [[0, 0, 0], [0, 0, 0]]
         self.pending = []         # complete windows not yet loaded
-        self.history = [[], []]   # per polarization, window sums (error, signal)
+        self.history = [[], []]   # per polarization, window sums (error, signal, correlation)
         self.results = []         # (window snr_db[2], snr_db[2], scale[2]) per window
         self.scale = [4096, 4096]
 
@@ -168,11 +180,10 @@ class SnrModel:
             self.scale = list(self.results[window - 2][2])
         used = list(self.scale)
         for p in range(2):
-            e, s = powers(y[p])
             if index == 0:
-                self.sums[p] = [0, 0]
-            self.sums[p][0] = min(self.sums[p][0] + e, (1 << W_SUM) - 1)
-            self.sums[p][1] = min(self.sums[p][1] + s, (1 << W_SUM) - 1)
+                self.sums[p] = [0, 0, 0]
+            for k, v in enumerate(powers(y[p])):
+                self.sums[p][k] = min(self.sums[p][k] + v, (1 << W_SUM) - 1)
         if index == WINDOW - 1:
             self.pending.append([tuple(self.sums[p]) for p in range(2)])
             if not self.staged:
@@ -191,7 +202,7 @@ class SnrModel:
                 self.history[p] = []
             elif not stale:
                 self.history[p].append(sums[p])
-        windows = [snr_db(sums[p][1], sums[p][0]) for p in range(2)]
+        windows = [snr_db(sums[p][1], sums[p][0], sums[p][2]) for p in range(2)]
         snrs, scales = [], []
         for p in range(2):
             last = self.history[p][-self.m:]
@@ -199,10 +210,9 @@ class SnrModel:
                 snrs.append(0)
                 scales.append(4096)
                 continue
-            esum = sum(w[0] for w in last)
-            psum = sum(w[1] for w in last)
-            snrs.append(snr_db(psum, esum))
-            scales.append(scale(psum, esum, len(last) * self.k))
+            esum, psum, csum = (sum(w[k] for w in last) for k in range(3))
+            snrs.append(snr_db(psum, esum, csum))
+            scales.append(scale(psum, esum, csum, len(last) * self.k))
         self.results.append((windows, snrs, scales))
 
 

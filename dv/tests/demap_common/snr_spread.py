@@ -35,16 +35,26 @@ SKIP_WINDOWS = 4
 # Records and their length in words per build
 RECORDS = {64: (8, 2400), 256: (8, 800), 448: (8, 560)}
 CHANNEL_MAX_DB = 34.0
+# Demapper-input SNR of the trained chain against the channel SNR, per build
+# (make snr-calibration)
+CHAIN_CHANNEL_DB = (10.9, 11.2, 11.5, 11.8, 12.1, 12.4, 12.8, 13.5, 14.5, 16.0, 18.0, 20.0, 22.0, 24.0)
+CHAIN_INPUT_DB = {
+    64: (9.423, 10.188, 10.565, 11.234, 11.675, 11.994, 12.587, 13.400, 14.423, 15.773, 17.593, 19.278, 20.850,
+         22.296),
+    256: (9.406, 10.041, 10.613, 11.076, 11.635, 12.009, 12.613, 13.376, 14.455, 15.855, 17.698, 19.437, 21.068,
+          22.542),
+    448: (9.386, 9.907, 10.382, 10.898, 11.350, 11.858, 12.466, 13.227, 14.266, 15.597, 17.268, 18.786, 20.175,
+          21.348),
+}
 
 
 def channel_for(n, target):
-    """Channel SNR that gives about the target input SNR, from the calibration points.
+    """Channel SNR that gives about the target input SNR.
 
     Above the last point the chain is taken to add noise of its own, at the
     level that the last point shows."""
-    column = {64: 2, 256: 4, 448: 6}[n]
-    channel = np.array([row[0] for row in snr_model.POINTS])
-    truth = np.array([row[column] for row in snr_model.POINTS])
+    channel = np.array(CHAIN_CHANNEL_DB)
+    truth = np.array(CHAIN_INPUT_DB[n])
     if target <= truth[-1]:
         return float(np.interp(target, truth, channel))
     own = 1 / 10 ** (truth[-1] / 10) - 1 / 10 ** (channel[-1] / 10)
@@ -55,7 +65,7 @@ def channel_for(n, target):
 
 
 def window_sums(cpr, s, first, p):
-    """Integer error and signal sums of each window of 16 words from symbol first."""
+    """Integer error, signal and correlation sums of each window of 16 words from symbol first."""
     z = cpr.re[p, first:] + 1j * cpr.im[p, first:]
     size = snr_model.WINDOW * s
     sums = []
@@ -92,12 +102,11 @@ def main():
                 truths.append(truth[p])
                 kept.append(dict(truth=truth[p], sums=sums))
                 for k in range(len(sums)):
-                    esum, psum = sums[k]
-                    windows.append(snr_model.snr_db(psum, esum) / 256 - truth[p])
+                    esum, psum, csum = sums[k]
+                    windows.append(snr_model.snr_db(psum, esum, csum) / 256 - truth[p])
                 for k in range(average - 1, len(sums)):
-                    esum = sum(e for e, _ in sums[k - average + 1:k + 1])
-                    psum = sum(q for _, q in sums[k - average + 1:k + 1])
-                    reads.append(snr_model.snr_db(psum, esum) / 256 - truth[p])
+                    esum, psum, csum = (sum(w[j] for w in sums[k - average + 1:k + 1]) for j in range(3))
+                    reads.append(snr_model.snr_db(psum, esum, csum) / 256 - truth[p])
         reads = np.array(reads)
         windows = np.array(windows)
         row = dict(target=target, channel=round(channel, 2), input=float(np.mean(truths)),
