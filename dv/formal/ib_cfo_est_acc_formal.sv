@@ -53,7 +53,8 @@ module ib_cfo_est_acc_formal
 
   ib_cfo u_ref (
     .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(i_rst_n),
     .i_valid   (i_valid),
     .i_data    (i_data),
     .i_side    (i_side),
@@ -72,7 +73,8 @@ module ib_cfo_est_acc_formal
 
   ib_cfo u_alt (
     .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(i_rst_n),
     .i_valid   (i_valid),
     .i_data    (i_data),
     .i_side    (i_side),
@@ -119,7 +121,7 @@ module ib_cfo_est_acc_formal
                        u_ref.u_loop.refused_r, u_ref.u_loop.mode_r, u_ref.u_loop.gear_r,
                        u_ref.u_loop.gear_count_r, u_ref.u_loop.gear_shift_r,
                        u_ref.u_loop.target_r, u_ref.u_loop.target_valid_r,
-                       u_ref.u_loop.target_step_r} ==
+                       u_ref.u_loop.target_step_r, u_ref.u_loop.load_due_r} ==
                       {u_alt.u_loop.acq_pending_r, u_alt.u_loop.arm_r, u_alt.u_loop.loss_r,
                        u_alt.u_loop.index_r, u_alt.u_loop.length_log2_r,
                        u_alt.u_loop.has_previous_r, u_alt.u_loop.est_r, u_alt.u_loop.est_new_r,
@@ -127,7 +129,7 @@ module ib_cfo_est_acc_formal
                        u_alt.u_loop.refused_r, u_alt.u_loop.mode_r, u_alt.u_loop.gear_r,
                        u_alt.u_loop.gear_count_r, u_alt.u_loop.gear_shift_r,
                        u_alt.u_loop.target_r, u_alt.u_loop.target_valid_r,
-                       u_alt.u_loop.target_step_r});
+                       u_alt.u_loop.target_step_r, u_alt.u_loop.load_due_r});
 
   assign fine_same = ({u_ref.u_fine.phase_r, u_ref.u_fine.previous_r, u_ref.u_fine.phase_valid_r,
                        u_ref.u_fine.diff_r, u_ref.u_fine.diff_valid_r, u_ref.u_fine.advance_r,

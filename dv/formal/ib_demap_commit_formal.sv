@@ -29,19 +29,20 @@ module ib_demap_commit_formal
   assign side = '{bank: 1'b0, epoch: i_word_epoch};
 
   ib_demap u_dut (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_valid  (i_valid),
-    .i_data   (i_data),
-    .i_side   (side),
-    .i_cfg    (settings_r[epoch_r]),
-    .i_epoch  (epoch_r),
-    .i_snr_ctl('0),
-    .o_valid  (),
-    .o_data   (),
-    .o_side   (),
-    .o_sat    (),
-    .o_snr    ()
+    .i_clk     (i_clk),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(i_rst_n),
+    .i_valid   (i_valid),
+    .i_data    (i_data),
+    .i_side    (side),
+    .i_cfg     (settings_r[epoch_r]),
+    .i_epoch   (epoch_r),
+    .i_snr_ctl ('0),
+    .o_valid   (),
+    .o_data    (),
+    .o_side    (),
+    .o_sat     (),
+    .o_snr     ()
   );
 
   logic started_r = 1'b0;

@@ -89,16 +89,17 @@ logic                       sat_ifo_valid;
 satword_t                   sat_ifo;
 
 ib_fe u_fe (
-  .i_clk  (clk),
-  .i_rst_n(dp_rst_n),
-  .i_valid(adc_valid),
-  .i_adc  (adc),
-  .i_cfg  (fe_cfg),
-  .i_epoch(epoch),
-  .o_valid(fe_valid),
-  .o_data (fe_data),
-  .o_sat  (fe_sat),
-  .o_sts  (fe_sts)
+  .i_clk     (clk),
+  .i_rst_n   (cfg_rst_n),
+  .i_dp_rst_n(dp_rst_n),
+  .i_valid   (adc_valid),
+  .i_adc     (adc),
+  .i_cfg     (fe_cfg),
+  .i_epoch   (epoch),
+  .o_valid   (fe_valid),
+  .o_data    (fe_data),
+  .o_sat     (fe_sat),
+  .o_sts     (fe_sts)
 );
 
 cd_sts_t            gen_sts;
@@ -122,8 +123,8 @@ ib_cdest u_cdest (
 
 ib_cdc u_cdc (
   .i_clk           (clk),
-  .i_rst_n         (dp_rst_n),
-  .i_cfg_rst_n     (cfg_rst_n),
+  .i_rst_n         (cfg_rst_n),
+  .i_dp_rst_n      (dp_rst_n),
   .i_valid         (fe_valid),
   .i_data          (fe_data),
   .i_bank          (bank),

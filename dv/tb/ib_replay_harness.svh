@@ -30,18 +30,33 @@ ib_watchdog #(
 string builddir = ".";
 int    checks = 0;
 int    errors = 0;
-int    sizes          [$];
+int    sizes              [$];
 int    n_cycles = 0;
+int    unnamed_errors = 0;
+int    named_errors       [string];
 
 // A failure outside a counted check
 function automatic void fail(string what);
   errors++;
-  if (errors <= ERROR_PRINTS) $error("%s: %s", TB_NAME, what);
+  unnamed_errors++;
+  if (unnamed_errors <= ERROR_PRINTS) $error("%s: %s", TB_NAME, what);
 endfunction
 
 function automatic void check(bit ok, string what);
   checks++;
   if (!ok) fail(what);
+endfunction
+
+// A check with an id, whose failures print as CHECK-FAIL lines (Tests,
+// section 3). The print limit is kept per id, so that the first failure of
+// every id is in the log.
+function automatic void check_id(bit ok, string id, string what);
+  checks++;
+  if (ok) return;
+  errors++;
+  if (!named_errors.exists(id)) named_errors[id] = 0;
+  named_errors[id]++;
+  if (named_errors[id] <= ERROR_PRINTS) $error("CHECK-FAIL %s: %s", id, what);
 endfunction
 
 // -----------------------------------------------------------------------------

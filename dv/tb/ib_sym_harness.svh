@@ -37,21 +37,22 @@ eq_taps_t                        out_taps;
 eq_sts_t                         out_sts;
 
 ib_eq u_dut (
-    .i_clk  (clk),
-    .i_rst_n(rst_n),
-    .i_valid(valid),
-    .i_data (data),
-    .i_side (side),
-    .i_cfg  (cfg),
-    .i_epoch(epoch),
-    .i_taps (taps),
-    .i_acq  (acq),
-    .o_valid(out_valid),
-    .o_data (out_data),
-    .o_side (out_side),
-    .o_sat  (out_sat),
-    .o_taps (out_taps),
-    .o_sts  (out_sts)
+    .i_clk     (clk),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(rst_n),
+    .i_valid   (valid),
+    .i_data    (data),
+    .i_side    (side),
+    .i_cfg     (cfg),
+    .i_epoch   (epoch),
+    .i_taps    (taps),
+    .i_acq     (acq),
+    .o_valid   (out_valid),
+    .o_data    (out_data),
+    .o_side    (out_side),
+    .o_sat     (out_sat),
+    .o_taps    (out_taps),
+    .o_sts     (out_sts)
 );
 
 `elsif IB_SYM_CFO
@@ -69,7 +70,8 @@ cfo_sts_t                   out_sts;
 
 ib_cfo u_dut (
     .i_clk     (clk),
-    .i_rst_n   (rst_n),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(rst_n),
     .i_valid   (valid),
     .i_data    (data),
     .i_side    (side),
@@ -98,19 +100,20 @@ llr_t     [NPOL-1:0][S-1:0][3:0] out_data;
 snr_sts_t                        out_snr;
 
 ib_demap u_dut (
-    .i_clk  (clk),
-    .i_rst_n(rst_n),
-    .i_valid(valid),
-    .i_data (data),
-    .i_side (side),
-    .i_cfg  (cfg),
-    .i_epoch  (epoch),
-    .i_snr_ctl(snr_ctl),
-    .o_valid  (out_valid),
-    .o_data   (out_data),
-    .o_side   (out_side),
-    .o_sat    (out_sat),
-    .o_snr    (out_snr)
+    .i_clk     (clk),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(rst_n),
+    .i_valid   (valid),
+    .i_data    (data),
+    .i_side    (side),
+    .i_cfg     (cfg),
+    .i_epoch   (epoch),
+    .i_snr_ctl (snr_ctl),
+    .o_valid   (out_valid),
+    .o_data    (out_data),
+    .o_side    (out_side),
+    .o_sat     (out_sat),
+    .o_snr     (out_snr)
 );
 
 `endif

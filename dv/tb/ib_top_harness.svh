@@ -117,6 +117,16 @@ function automatic void check(bit ok, string what);
   end
 endfunction
 
+// A check with an id, whose failures print as CHECK-FAIL lines (Tests,
+// section 3)
+function automatic void check_id(bit ok, string id, string what);
+  checks++;
+  if (!ok) begin
+    errors++;
+    $error("CHECK-FAIL %s: %s", id, what);
+  end
+endfunction
+
 always @(posedge clk) begin
   cycle <= cycle + 1;
   if (llr_valid === 1'b1) last_llr_cycle <= cycle;

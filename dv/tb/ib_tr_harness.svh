@@ -34,7 +34,8 @@ tr_sts_t                         sts;
 
 ib_tr u_dut (
     .i_clk       (clk),
-    .i_rst_n     (rst_n),
+    .i_rst_n     (1'b1),
+    .i_dp_rst_n  (rst_n),
     .i_valid     (valid),
     .i_data      (data),
     .i_side      (side),

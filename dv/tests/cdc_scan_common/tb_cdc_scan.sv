@@ -60,8 +60,8 @@ module tb_cdc_scan;
 
   ib_cdc u_cdc (
     .i_clk           (clk),
-    .i_rst_n         (dp_rst_n),
-    .i_cfg_rst_n     (rst_n),
+    .i_rst_n         (rst_n),
+    .i_dp_rst_n      (dp_rst_n),
     .i_valid         (in_valid),
     .i_data          (in_data),
     .i_bank          (bank),

@@ -42,7 +42,8 @@ module tb_cfo_fine;
 
   ib_cfo u_cfo (
     .i_clk     (clk),
-    .i_rst_n   (rst_n),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(rst_n),
     .i_valid   (valid),
     .i_data    (data),
     .i_side    (side),
@@ -60,19 +61,20 @@ module tb_cfo_fine;
   );
 
   ib_cpr u_cpr (
-    .i_clk  (clk),
-    .i_rst_n(rst_n),
-    .i_valid(cfo_valid),
-    .i_data (cfo_data),
-    .i_side (cfo_side),
-    .i_cfg  (cpr_cfg),
-    .i_epoch(1'b0),
-    .o_valid(cpr_valid),
-    .o_data (cpr_data),
-    .o_side (cpr_side),
-    .o_sat  (cpr_sat),
-    .o_sts  (cpr_sts),
-    .o_phase(cpr_phase)
+    .i_clk     (clk),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(rst_n),
+    .i_valid   (cfo_valid),
+    .i_data    (cfo_data),
+    .i_side    (cfo_side),
+    .i_cfg     (cpr_cfg),
+    .i_epoch   (1'b0),
+    .o_valid   (cpr_valid),
+    .o_data    (cpr_data),
+    .o_side    (cpr_side),
+    .o_sat     (cpr_sat),
+    .o_sts     (cpr_sts),
+    .o_phase   (cpr_phase)
   );
 
   ib_watchdog #(

@@ -38,19 +38,20 @@ module tb_cpr;
   always #1.5625 clk = ~clk;
 
   ib_cpr u_dut (
-    .i_clk  (clk),
-    .i_rst_n(rst_n),
-    .i_valid(in_valid),
-    .i_data (in_data),
-    .i_side (in_side),
-    .i_cfg  (cfg),
-    .i_epoch(epoch),
-    .o_valid(out_valid),
-    .o_data (out_data),
-    .o_side (out_side),
-    .o_sat  (out_sat),
-    .o_sts  (out_sts),
-    .o_phase(out_phase)
+    .i_clk     (clk),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(rst_n),
+    .i_valid   (in_valid),
+    .i_data    (in_data),
+    .i_side    (in_side),
+    .i_cfg     (cfg),
+    .i_epoch   (epoch),
+    .o_valid   (out_valid),
+    .o_data    (out_data),
+    .o_side    (out_side),
+    .o_sat     (out_sat),
+    .o_sts     (out_sts),
+    .o_phase   (out_phase)
   );
 
   // ---------------------------------------------------------------------------

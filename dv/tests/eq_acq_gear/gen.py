@@ -65,7 +65,7 @@ def gear_segment(sc, data, cfg_index, gear, tail_words, label):
     bound = min(ref) - base.CHAIN_MARGIN_DB
     first = at[-tail_words] + em.LATENCY
     last = at[-1] + em.LATENCY
-    sc.checks.append(f"snr {first} {last} {bound:.2f}")
+    sc.checks.append(f"snr {label} {first} {last} {bound:.2f}")
     sc.log[f"{label}.input_power"] = round(float(np.mean(np.abs(data) ** 2)) / base.IN_UNIT ** 2, 3)
     sc.log[f"{label}.float_snr_db"] = [round(float(v), 2) for v in ref]
     sc.log[f"{label}.bound_db"] = round(float(bound), 2)
@@ -121,9 +121,9 @@ def scenario_floor(sc):
     sc.log["floor.floorless_cma_met_word"] = early
     sc.reset(3, cfg=cfg, win=sc.add_window(base.spike_window()))
     at = sc.words(data, 1.0)
-    sc.checks.append(f"mode {at[check_word]} 1")
-    sc.checks.append(f"met {at[0]} {at[-1]} 1")
-    sc.checks.append(f"mode {at[-1]} 2")
+    sc.checks.append(f"mode floor_cma {at[check_word]} 1")
+    sc.checks.append(f"met floor_met {at[0]} {at[-1]} 1")
+    sc.checks.append(f"mode floor_rde {at[-1]} 2")
     sc.idle(16)
 
 

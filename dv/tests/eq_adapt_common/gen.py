@@ -256,7 +256,7 @@ def converge_segment(sc, data, cfg_index, duty, tail_words, label, window=None):
     z, trace = float_reference(data, sc.cfgs[cfg_index], window)
     ref = float_snr(z, len(data) - tail_words - 1, len(data) - 2)
     bound = min(ref) - CHAIN_MARGIN_DB
-    sc.checks.append(f"snr {first} {last} {bound:.2f}")
+    sc.checks.append(f"snr {label} {first} {last} {bound:.2f}")
     sc.log[f"{label}.float_snr_db"] = [round(float(v), 2) for v in ref]
     sc.log[f"{label}.float_singular"] = len(trace["singular"])
     sc.log[f"{label}.bound_db"] = round(float(bound), 2)
@@ -288,12 +288,12 @@ def scenario_exact(sc):
     sc.words(data[600:700], duty=1.0)
     sc.run = 0
     hold = sc.words(data[700:760], duty=0.9)
-    sc.checks.append(f"hold {hold[0] + 1} {hold[-1]}")
+    sc.checks.append(f"hold run_held {hold[0] + 1} {hold[-1]}")
     sc.run = 1
     sc.words(data[760:800], duty=0.9)
     sc.commit(cfg=c3)
     frozen = sc.words(data[800:900], duty=0.9)
-    sc.checks.append(f"hold {frozen[0] + 1} {frozen[-1]}")
+    sc.checks.append(f"hold frozen {frozen[0] + 1} {frozen[-1]}")
     sc.commit(cfg=c4, win=w1)
     # restart in the clock of the new epoch: the window of the new settings
     sc.words(data[900:1000], duty=0.95, first_extra=dict(restart=1))
@@ -326,8 +326,8 @@ def scenario_singular(sc):
     data = eq_input(words, ARGS.seed, theta=45, phi=45)
     at, first, last = converge_segment(sc, data, cfg, 0.95, 300, "singular", window=same)
     # the first check is on word 15
-    sc.checks.append(f"sing {at[0]} {at[40]} 1")
-    sc.checks.append(f"rows {last} 0.1")
+    sc.checks.append(f"sing singular_found {at[0]} {at[40]} 1")
+    sc.checks.append(f"rows rows_apart {last} 0.1")
     sc.idle(16)
 
 
@@ -348,16 +348,16 @@ def scenario_switch(sc):
     by_error = sc.add_cfg(base_cfg(switch_words=0xFFFF, switch_err=0x0118))
     sc.reset(3, cfg=by_count, win=sc.add_window(spike_window()))
     at = sc.words(data[:350], duty=0.9)
-    sc.checks.append(f"mode {at[5]} 1")
-    sc.checks.append(f"mode {at[-1]} 2")
-    sc.checks.append(f"met {at[0]} {at[-1]} 1")
+    sc.checks.append(f"mode by_count_cma {at[5]} 1")
+    sc.checks.append(f"mode by_count_rde {at[-1]} 2")
+    sc.checks.append(f"met by_count_met {at[0]} {at[-1]} 1")
     sc.commit(cfg=by_error)
     sc.words(data[350:351])
     sc.clock(restart=1)
     at = sc.words(data[351:], duty=0.9)
-    sc.checks.append(f"mode {at[5]} 1")
-    sc.checks.append(f"mode {at[-1]} 2")
-    sc.checks.append(f"met {at[0]} {at[-1]} 1")
+    sc.checks.append(f"mode by_error_cma {at[5]} 1")
+    sc.checks.append(f"mode by_error_rde {at[-1]} 2")
+    sc.checks.append(f"met by_error_met {at[0]} {at[-1]} 1")
     sc.idle(16)
 
 
@@ -374,8 +374,8 @@ def scenario_leak(sc):
     sc.reset(3, cfg=cfg, win=sc.add_window(spike_window()))
     at = sc.words(data, duty=0.95)
     sc.idle(16)
-    sc.checks.append(f"energy {at[0]} {at[-1] + 12} 2.001")
-    sc.checks.append(f"energy {at[500]} {at[-1] + 12} 1.0")
+    sc.checks.append(f"energy energy_all {at[0]} {at[-1] + 12} 2.001")
+    sc.checks.append(f"energy energy_settled {at[500]} {at[-1] + 12} 1.0")
 
 
 def scenario_freeze(sc):
@@ -390,19 +390,83 @@ def scenario_freeze(sc):
     # the new epoch discards the words in flight, and the next epoch's first
     # update shows UPDATE_AT clocks after it
     at = sc.words(data[300:500], duty=0.9)
-    sc.checks.append(f"hold {at[0]} {at[-1] + em.UPDATE_AT}")
+    sc.checks.append(f"hold frozen {at[0]} {at[-1] + em.UPDATE_AT}")
     sc.commit(cfg=run)
     sc.words(data[500:600], duty=0.9)
     sc.run = 0
     at = sc.words(data[600:800], duty=0.9)
-    sc.checks.append(f"hold {at[0]} {at[-1]}")
+    sc.checks.append(f"hold run_held {at[0]} {at[-1]}")
     sc.run = 1
     sc.words(data[800:], duty=0.9)
     sc.idle(16)
 
 
+def random_window(rng):
+    """Centre taps of a random start with small taps around them."""
+    w = np.zeros((4, ARGS.taps, 2), dtype=np.int64)
+    c = (ARGS.taps - 1) // 2
+    start = em.STARTS[int(rng.integers(len(em.STARTS)))]
+    for f in range(4):
+        w[f, c, 0] = int(np.real(start[f]))
+        w[f, c, 1] = int(np.imag(start[f]))
+    w += rng.integers(-200, 200, size=w.shape)
+    return w
+
+
+def scenario_epochs(sc):
+    """New epochs every 0 to 40 clocks while words flow with gaps.
+
+    The first part keeps a start estimate pending across epochs without a
+    load, the second runs the taps with loads on about one epoch in sixteen, so
+    the estimate, the separation averages and the counters see the word due
+    for its update in the clock of almost every epoch.
+    """
+    words = 2400
+    data = eq_input(words, ARGS.seed, theta=35, phi=25)
+    rng = np.random.default_rng(ARGS.seed + 50)
+    first = sc.add_cfg(base_cfg(est=1, sing_k=5, switch_words=400))
+    sc.reset(4, cfg=first, win=sc.add_window(spike_window()))
+
+    # The testbench holds 16 settings and 16 windows, so epochs draw from pools
+    def settings(load):
+        return sc.add_cfg(base_cfg(est=1, load_taps=load, mu_cma=int(rng.integers(8, 11)),
+                                   mu_rde=int(rng.integers(10, 13)), sing_k=int(rng.integers(3, 7)),
+                                   switch_words=int(rng.integers(150, 500)), freeze=int(rng.random() < 0.15)))
+
+    free = [settings(0) for _ in range(10)]
+    loads = [settings(1) for _ in range(5)]
+    windows = [sc.add_window(random_window(rng)) for _ in range(10)]
+
+    k = 0
+    restarted = False
+    while k < words:
+        span = int(rng.integers(0, 41))
+        for _ in range(span):
+            if k >= words:
+                break
+            if rng.random() < 0.85:
+                sc.clock(valid=1, data=data[k])
+                k += 1
+            else:
+                sc.clock()
+        if not restarted and k >= 1200:
+            # a restart starts the estimate anew under the active settings
+            sc.commit(cfg=free[0])
+            sc.clock(valid=1, data=data[k], restart=1)
+            k += 1
+            restarted = True
+            continue
+        if k >= 600 and rng.random() < 0.06:
+            sc.commit(cfg=loads[int(rng.integers(len(loads)))], win=windows[int(rng.integers(len(windows)))])
+        else:
+            sc.commit(cfg=free[int(rng.integers(len(free)))])
+    sc.idle(16)
+    sc.checks.append(f"sep 0 {len(sc.clocks) - 2}")
+
+
 SCENARIOS = dict(exact=scenario_exact, rotation=scenario_rotation, singular=scenario_singular,
-                 dgd=scenario_dgd, switch=scenario_switch, leak=scenario_leak, freeze=scenario_freeze)
+                 dgd=scenario_dgd, switch=scenario_switch, leak=scenario_leak, freeze=scenario_freeze,
+                 epochs=scenario_epochs)
 
 
 # -----------------------------------------------------------------------------
@@ -451,7 +515,7 @@ def write(sc, snaps, out):
                 f.write(hexline(out_word(o[0], o[1]), out_bits) + "\n")
                 valid, sat, epoch, bank = 1, o[2], o[3], o[4]
             g.write(f"{valid} {epoch} {bank} {sat} {s['mode']} {s['singular']} {s['cma_met']} "
-                    f"{s['err_pow'][0]} {s['err_pow'][1]} {s['sig_pow'][0]} {s['sig_pow'][1]}\n")
+                    f"{s['err_pow'][0]} {s['err_pow'][1]} {s['sig_pow'][0]} {s['sig_pow'][1]} {s['sep']}\n")
     with open(out / "checks.txt", "w") as f:
         for line in sc.checks:
             f.write(line + "\n")
@@ -476,7 +540,7 @@ def main():
 
     # Model figures for the log, and checks the model itself must pass
     for line in sc.checks:
-        kind, *v = line.split()
+        kind, _, *v = line.split()
         if kind == "snr":
             got = design_snr(snaps, int(v[0]), int(v[1]))
             sc.log[f"model_snr_{v[0]}"] = [round(float(x), 2) for x in got]
@@ -491,7 +555,7 @@ def main():
 
     # A check the model fails cannot tell anything about the design
     for line in sc.checks:
-        kind, *v = line.split()
+        kind, _, *v = line.split()
         if kind == "met" and not any(s["cma_met"] for s in snaps[int(v[0]):int(v[1]) + 1]):
             raise SystemExit(f"the model gives no cma_met pulse for: {line}")
         if kind == "mode" and snaps[int(v[0])]["mode"] != int(v[1]):

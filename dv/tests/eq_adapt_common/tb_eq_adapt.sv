@@ -44,6 +44,7 @@ module tb_eq_adapt;
     bit          cma_met;
     int unsigned err_pow[NPOL];
     int unsigned sig_pow[NPOL];
+    bit          sep;
   } sts_t;
 
   ctrl_t                 step_mem       [MAX_CYCLES];
@@ -75,6 +76,7 @@ module tb_eq_adapt;
   bit                         seen_valid[MAX_CYCLES];
   bit                         seen_sing [MAX_CYCLES];
   bit                         seen_met  [MAX_CYCLES];
+  bit                         seen_sep  [MAX_CYCLES];
   int                         seen_mode [MAX_CYCLES];
   csym_t    [NPOL-1:0][S-1:0] seen_data [MAX_CYCLES];
 
@@ -176,10 +178,11 @@ module tb_eq_adapt;
     seen_data[k]  = out_data;
     seen_sing[k]  = out_sts.singular;
     seen_met[k]   = out_sts.cma_met;
+    seen_sep[k]   = out_sts.sep;
     seen_mode[k]  = int'(out_sts.mode);
 
     ok            = out_taps === m;
-    check(ok, $sformatf("clock %0d: live taps differ from the model", k));
+    check_id(ok, "taps", $sformatf("clock %0d: live taps differ from the model", k));
     if (!ok && !quiet(tap_errors)) begin
       for (int f = 0; f < 4; f++) begin
         for (int t = 0; t < EQ_TAPS; t++) begin
@@ -210,15 +213,15 @@ module tb_eq_adapt;
       ok &= out_data === out_mem[k] && out_sat === satword_t'(e.sat);
       ok &= out_side.epoch === e.epoch && out_side.bank === e.bank;
     end
-    check(ok, $sformatf(
-          "clock %0d: output valid %b (model %0d), data %s, clip count %0d (model %0d)",
-          k,
-          out_valid,
-          e.valid,
-          (out_data === out_mem[k]) ? "equal" : "differs",
-          out_sat,
-          e.sat
-          ));
+    check_id(ok, "output", $sformatf(
+             "clock %0d: output valid %b (model %0d), data %s, clip count %0d (model %0d)",
+             k,
+             out_valid,
+             e.valid,
+             (out_data === out_mem[k]) ? "equal" : "differs",
+             out_sat,
+             e.sat
+             ));
     if (!ok) void'(quiet(out_errors));
 
     // Mode, singularity, CMA met, then error and signal power per polarization
@@ -226,24 +229,24 @@ module tb_eq_adapt;
     ok &= out_sts.singular === e.singular && out_sts.cma_met === e.cma_met;
     ok &= out_sts.err_pow[0] === 16'(e.err_pow[0]) && out_sts.err_pow[1] === 16'(e.err_pow[1]);
     ok &= out_sts.sig_pow[0] === 16'(e.sig_pow[0]) && out_sts.sig_pow[1] === 16'(e.sig_pow[1]);
-    check(ok, $sformatf(
-          "clock %0d: status %0d %b %b %0d %0d %0d %0d, model %0d %0d %0d %0d %0d %0d %0d",
-          k,
-          out_sts.mode,
-          out_sts.singular,
-          out_sts.cma_met,
-          out_sts.err_pow[0],
-          out_sts.err_pow[1],
-          out_sts.sig_pow[0],
-          out_sts.sig_pow[1],
-          e.mode,
-          e.singular,
-          e.cma_met,
-          e.err_pow[0],
-          e.err_pow[1],
-          e.sig_pow[0],
-          e.sig_pow[1]
-          ));
+    check_id(ok, "status", $sformatf(
+             "clock %0d: status %0d %b %b %0d %0d %0d %0d, model %0d %0d %0d %0d %0d %0d %0d",
+             k,
+             out_sts.mode,
+             out_sts.singular,
+             out_sts.cma_met,
+             out_sts.err_pow[0],
+             out_sts.err_pow[1],
+             out_sts.sig_pow[0],
+             out_sts.sig_pow[1],
+             e.mode,
+             e.singular,
+             e.cma_met,
+             e.err_pow[0],
+             e.err_pow[1],
+             e.sig_pow[0],
+             e.sig_pow[1]
+             ));
     if (!ok) void'(quiet(sts_errors));
   endtask
 
@@ -251,6 +254,8 @@ module tb_eq_adapt;
   // ---------------------------------------------------------------------------
   // Scenario checks on the design outputs
   // ---------------------------------------------------------------------------
+  // Each line is KIND NAME, then the values below. NAME is the check id, and
+  // the SNR check of a polarization is NAME.snr_x or NAME.snr_y.
   //   snr FIRST LAST MIN     both polarizations at least MIN dB over the clocks
   //   hold FIRST LAST        every tap unchanged over the clocks
   //   energy FIRST LAST MAX  tap energy at most MAX over the clocks
@@ -258,62 +263,82 @@ module tb_eq_adapt;
   //   rows CLOCK MAX         row cross-correlation squared at most MAX
   //   mode CLOCK VALUE       status mode at the clock
   //   met FIRST LAST COUNT   at least COUNT cma_met pulses
+  //   sep FIRST LAST         separation level equal to the model over the clocks
   task automatic scenario_check(string line);
     string kind;
+    string name;
     int    a;
     int    b;
     real   v;
     int    count;
-    void'($sscanf(line, "%s", kind));
+    if ($sscanf(line, "%s %s", kind, name) != 2) $fatal(1, "tb_eq_adapt: check line %s", line);
     case (kind)
       "snr": begin
-        void'($sscanf(line, "%s %d %d %f", kind, a, b, v));
+        void'($sscanf(line, "%s %s %d %d %f", kind, name, a, b, v));
         for (int p = 0; p < NPOL; p++) begin
           real got = snr_of(p, a, b);
-          $display("tb_eq_adapt: SNR pol %0d over clocks %0d to %0d: %0.2f dB, bound %0.2f dB", p,
-                   a, b, got, v);
-          check(got >= v, $sformatf("pol %0d SNR %0.2f dB below %0.2f dB", p, got, v));
+          $display("tb_eq_adapt: %s SNR pol %0d over clocks %0d to %0d: %0.2f dB, bound %0.2f dB",
+                   name, p, a, b, got, v);
+          check_id(got >= v, {name, p ? ".snr_y" : ".snr_x"}, $sformatf(
+                   "pol %0d SNR %0.2f dB below %0.2f dB", p, got, v));
         end
       end
       "hold": begin
-        void'($sscanf(line, "%s %d %d", kind, a, b));
+        void'($sscanf(line, "%s %s %d %d", kind, name, a, b));
         count = 0;
         for (int k = a; k <= b; k++) if (seen_taps[k] !== seen_taps[a]) count++;
         $display("tb_eq_adapt: taps held over clocks %0d to %0d, %0d clocks differ", a, b, count);
-        check(count == 0, $sformatf("taps changed on %0d clocks of a hold", count));
+        check_id(count == 0, name, $sformatf("taps changed on %0d clocks of a hold", count));
       end
       "energy": begin
         real peak = 0.0;
-        void'($sscanf(line, "%s %d %d %f", kind, a, b, v));
+        void'($sscanf(line, "%s %s %d %d %f", kind, name, a, b, v));
         for (int k = a; k <= b; k++)
         peak = (energy(seen_taps[k]) > peak) ? energy(seen_taps[k]) : peak;
         $display("tb_eq_adapt: peak tap energy %0.3f, bound %0.3f", peak, v);
-        check(peak <= v, $sformatf("tap energy %0.3f above %0.3f", peak, v));
+        check_id(peak <= v, name, $sformatf("tap energy %0.3f above %0.3f", peak, v));
       end
       "sing": begin
-        void'($sscanf(line, "%s %d %d %d", kind, a, b, count));
+        void'($sscanf(line, "%s %s %d %d %d", kind, name, a, b, count));
         v = 0.0;
         for (int k = a; k <= b; k++) v += seen_sing[k];
         $display("tb_eq_adapt: %0d singularity pulses over clocks %0d to %0d", int'(v), a, b);
-        check(int'(v) >= count, $sformatf(
-              "%0d singularity pulses, at least %0d expected", int'(v), count));
+        check_id(int'(v) >= count, name, $sformatf(
+                 "%0d singularity pulses, at least %0d expected", int'(v), count));
       end
       "rows": begin
-        void'($sscanf(line, "%s %d %f", kind, a, v));
+        void'($sscanf(line, "%s %s %d %f", kind, name, a, v));
         $display("tb_eq_adapt: row correlation %0.4f at clock %0d", row_corr(seen_taps[a]), a);
-        check(row_corr(seen_taps[a]) <= v, $sformatf(
-              "rows still correlated: %0.4f", row_corr(seen_taps[a])));
+        check_id(row_corr(seen_taps[a]) <= v, name, $sformatf(
+                 "rows still correlated: %0.4f", row_corr(seen_taps[a])));
       end
       "mode": begin
-        void'($sscanf(line, "%s %d %d", kind, a, b));
-        check(seen_mode[a] == b, $sformatf("mode %0d at clock %0d, %0d expected", seen_mode[a], a, b
-              ));
+        void'($sscanf(line, "%s %s %d %d", kind, name, a, b));
+        check_id(seen_mode[a] == b, name, $sformatf(
+                 "mode %0d at clock %0d, %0d expected", seen_mode[a], a, b));
       end
       "met": begin
-        void'($sscanf(line, "%s %d %d %d", kind, a, b, count));
+        void'($sscanf(line, "%s %s %d %d %d", kind, name, a, b, count));
         v = 0.0;
         for (int k = a; k <= b; k++) v += seen_met[k];
-        check(int'(v) >= count, $sformatf("%0d cma_met pulses, %0d expected", int'(v), count));
+        check_id(int'(v) >= count, name, $sformatf(
+                 "%0d cma_met pulses, %0d expected", int'(v), count));
+      end
+      "sep": begin
+        void'($sscanf(line, "%s %d %d", kind, a, b));
+        count = 0;
+        for (int k = a; k <= b; k++) begin
+          if (seen_sep[k] !== sts_mem[k].sep) begin
+            if (count < 5)
+              $display(
+                  "  clock %0d: separation level %b, model %0d", k, seen_sep[k], sts_mem[k].sep
+              );
+            count++;
+          end
+        end
+        $display("tb_eq_adapt: separation level over clocks %0d to %0d, %0d clocks differ", a, b,
+                 count);
+        check(count == 0, $sformatf("separation level differs on %0d clocks", count));
       end
       default: $fatal(1, "tb_eq_adapt: unknown check %s", kind);
     endcase
@@ -398,7 +423,7 @@ module tb_eq_adapt;
     for (int k = 0; k < n_cycles; k++) begin
       ok = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d",
           v[0],
           v[1],
           v[2],
@@ -409,10 +434,22 @@ module tb_eq_adapt;
           v[7],
           v[8],
           v[9],
-          v[10]
+          v[10],
+          v[11]
       );
-      if (ok != 11) $fatal(1, "exp_sts.txt line %0d", k);
-      sts_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], '{v[7], v[8]}, '{v[9], v[10]}};
+      if (ok != 12) $fatal(1, "exp_sts.txt line %0d", k);
+      sts_mem[k] = '{
+          v[0],
+          v[1],
+          v[2],
+          v[3],
+          v[4],
+          v[5],
+          v[6],
+          '{v[7], v[8]},
+          '{v[9], v[10]},
+          v[11]
+      };
     end
     $fclose(fd);
 

@@ -50,16 +50,17 @@ module tb_fe_unit;
   assign after_switch = in_count >= switch_word;
 
   ib_fe u_dut (
-    .i_clk  (clk),
-    .i_rst_n(rst_n),
-    .i_valid(adc_valid),
-    .i_adc  (adc_word),
-    .i_cfg  (after_switch ? cfg_b : cfg_a),
-    .i_epoch(after_switch),
-    .o_valid(out_valid),
-    .o_data (out_data),
-    .o_sat  (out_sat),
-    .o_sts  (out_sts)
+    .i_clk     (clk),
+    .i_rst_n   (1'b1),
+    .i_dp_rst_n(rst_n),
+    .i_valid   (adc_valid),
+    .i_adc     (adc_word),
+    .i_cfg     (after_switch ? cfg_b : cfg_a),
+    .i_epoch   (after_switch),
+    .o_valid   (out_valid),
+    .o_data    (out_data),
+    .o_sat     (out_sat),
+    .o_sts     (out_sts)
   );
 
   ib_watchdog #(

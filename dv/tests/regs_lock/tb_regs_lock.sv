@@ -35,6 +35,8 @@ module tb_regs_lock;
   int fe_duty = 100;  // percent of clocks with a front-end word
   int eq_duty = 100;  // percent of clocks with an equalizer word
   int sep_toggle = 64;  // one toggle of the separation level in so many clocks
+  bit load_due = 1'b0;  // a gain-1 CFO load still to come
+  bit sing_off = 1'b0;  // no singularity pulses
   bit sep_low = 1'b0;  // outputs held unseparated
   int window = WINDOW_WORDS;  // clocks per SNR window at full duty
   logic [FLIGHT-1:0] word_line = '0;
@@ -87,7 +89,7 @@ module tb_regs_lock;
       snr_grid           <= 0;
       snr_wait           <= 0;
     end
-    eq_sts.singular <= dp_rst_n && ($urandom_range(255) == 0);
+    eq_sts.singular <= dp_rst_n && !sing_off && ($urandom_range(255) == 0);
     if (!dp_rst_n || sep_low) eq_sts.sep <= 1'b0;
     else if ($urandom_range(sep_toggle - 1) == 0) eq_sts.sep <= !eq_sts.sep;
     tr_sts.drop       <= drop_now && dp_rst_n;
@@ -138,6 +140,7 @@ module tb_regs_lock;
     // Frequency estimate and tone on some clocks
     cfo_sts.est_valid <= ($urandom_range(15) == 0);
     cfo_sts.est       <= {$urandom(), $urandom()};
+    cfo_sts.load_due  <= load_due;
     tr_sts.tone_valid <= ($urandom_range(15) == 0);
     tr_sts.tone       <= $urandom();
     // The scale reads live, so it holds while a transfer is selected
@@ -198,6 +201,7 @@ module tb_regs_lock;
   bit                 m_window_stale;
   bit                 m_result_stale;
   int                 m_after_start;
+  int                 m_held;
   int                 m_dropped;
   bit                 m_loss_pulse;
   bit                 m_scan_pulse;
@@ -382,7 +386,12 @@ module tb_regs_lock;
       for (int p = 0; p < NPOL; p++) begin
         gain[p] = 0;
         loss[p] = 0;
-        if (detect && tr_sts.drop) begin
+        if (m_cfo_run && cfo_sts.load_due && !m_lock[p]) begin
+          // A gain-1 load still due holds an unlocked run at zero
+          m_count[p] = 0;
+          clear_blocks(p);
+          if (detect && snr_sts.valid && fresh) m_held++;
+        end else if (detect && tr_sts.drop) begin
           loss[p]    = m_lock[p];
           m_count[p] = 0;
           clear_blocks(p);
@@ -518,7 +527,7 @@ module tb_regs_lock;
       if (m_state == M_GEN && next == M_TRACK) m_gen_to_track++;
 
       // Stale words and windows at a start
-      if (start && m_dp) begin
+      if (start) begin
         foreach (m_flight[k]) m_flight[k] = 1;
         if (sat_valid[SAT_TR]) m_flight[$] = 1;
         m_after_start  = 2;
@@ -825,6 +834,35 @@ module tb_regs_lock;
     wait_state(M_LOCKED, 400, "lock after the stale restart");
   endtask
 
+  // While the CFO bit is set and a gain-1 load is due, an unlocked run is held
+  // at zero. A locked polarization keeps its lock.
+  task automatic load_due_hold();
+    u_apb.write(A_LOCK_CFG, 32'h0001_0A00);  // 10 dB, one window, no settle check
+    set_snr(16'h0200, 16'h0200);
+    sing_off = 1'b1;
+    load_due = 1'b1;
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before the load is due");
+    wait_cfo_run("CFO averaging with a load due");
+    set_snr(16'h0F00, 16'h0F00);
+    windows_pass(6);
+    expect_value("no lock while a gain-1 load is due", m_lock[0] || m_lock[1], 0);
+    read_all("load due");
+    load_due = 1'b0;
+    wait_state(M_LOCKED, 400, "lock after the load");
+    load_due = 1'b1;
+    windows_pass(6);
+    expect_value("lock kept while a load is due", m_lock[0] && m_lock[1], 1);
+    read_all("load due while locked");
+    load_due = 1'b0;
+    sing_off = 1'b0;
+    checks++;
+    if (m_held == 0) begin
+      errors++;
+      $error("no window was held while a load was due");
+    end
+  endtask
+
   task automatic host_restart();
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     read_all("restart");
@@ -1066,7 +1104,8 @@ module tb_regs_lock;
     set_snr(16'h0F00, 16'h0F00);
     u_apb.write(A_CTRL, 32'(1 << CTRL_ENABLE));
     read_all("run clear");
-    windows_pass(2);
+    // The release discards the first window
+    windows_pass(3);
     read_all("run clear locked");
     expect_value("locked with RUN clear", m_lock[0] && m_lock[1], 1);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
@@ -1194,6 +1233,7 @@ module tb_regs_lock;
     auto_reacquire();
     host_restart();
     stale_windows();
+    load_due_hold();
     settle_rule();
     bank_steps();
     gen_to_track();

@@ -18,6 +18,9 @@ import channel  # noqa: E402
 import ib_model  # noqa: E402
 import ib_sym_model as sm  # noqa: E402
 
+sys.path.insert(0, str(ROOT / "dv" / "tests" / "demap_common"))
+import snr_model  # noqa: E402
+
 # Build size and equalizer taps, set from the command line
 N = 64
 EQ_TAPS = 15
@@ -39,6 +42,7 @@ A_CD_WIN_DATA = 0x090
 A_TR_CTRL = 0x0C0
 A_TR_PERIOD = 0x0C8
 A_TR_PHASE = 0x0CC
+A_TR_PERIOD_RD = 0x0D0
 A_EQ_CTRL = 0x100
 A_EQ_TAP_INDEX = 0x118
 A_EQ_TAP_DATA = 0x11C
@@ -48,6 +52,7 @@ A_CPR_CTRL = 0x180
 A_DM_CTRL = 0x1C0
 A_DM_SCALE = 0x1C4
 A_STATS_CTRL = 0x240
+A_SNR_EST = 0x260
 A_DROP_COUNT = 0x258
 A_SAT = 0x280
 
@@ -622,8 +627,118 @@ def scenario_timing(sc):
         sc.line(f"llr {tag}_llr.hex {len(fixed['words'])}")
 
 
+def scenario_commit_enable(sc):
+    """Commit in datapath reset, then ENABLE in the very next transfer.
+
+    The register file ends with the commit, so the write of ENABLE follows it
+    back to back and the release comes two clocks after the commit. The
+    timing preset differs from the reset period and phase, and every LLR
+    word must follow the committed preset.
+    """
+    words = scaled(120)
+    case = chain_case(sc, "ce", words, ppm=-400.0)
+    period = case["cfg"].period
+    phase = case["cfg"].phase
+    sc.log["ce.period"] = hex(period)
+    sc.log["ce.phase"] = hex(phase)
+    if period == sm.TR_DEFAULT_PERIOD or phase == 0:
+        raise SystemExit("the preset equals the reset period or phase, so a lost commit would not show")
+    quality_files(sc, "ce", case)
+    sc.line("rst 8")
+    sc.line("load ce_adc.hex")
+    sc.line("clear")
+    sc.line("prog ce_regs.txt")
+    sc.line(f"w {A_CTRL:03x} {CTRL_ENABLE:08x}")
+    sc.line(f"playbg {words}")
+    # TR_PERIOD_RD shows a commit 5 clocks after it (register description,
+    # section 4.7), so the read waits for that before it samples
+    sc.line("wait 4")
+    sc.line(f"r {A_TR_PERIOD_RD:03x} {period:08x} ffffffff")
+    sc.line("waitdone")
+    sc.line("flush 800")
+    sc.line(f"r {A_TR_PERIOD_RD:03x} {period:08x} ffffffff")
+    sc.line(f"llr ce_llr.hex {len(case['fixed']['words'])}")
+    sc.line("ber ce_bits.txt")
+
+
+# Windows of the SNR estimate at the demapper input, in words
+SNR_WINDOW_WORDS = 16
+
+
+def scenario_snr_release(sc):
+    """SNR_EST after a release, once window 1 has ended and before window 2.
+
+    The release is a start, so window 0 is stale and SNR_EST holds the
+    estimate over window 1 alone, with the integer conversion of the
+    demapper model.
+    """
+    words = 36
+    b = sc.build
+    case = chain_case(sc, "sr", words)
+    fixed = case["fixed"]
+    count = len(fixed["words"])
+    if not 2 * SNR_WINDOW_WORDS <= count < 3 * SNR_WINDOW_WORDS:
+        raise SystemExit(f"{count} LLR words, window 1 must end and window 2 must not")
+    cpr = fixed["cpr"]
+    part = slice(SNR_WINDOW_WORDS * b.s, 2 * SNR_WINDOW_WORDS * b.s)
+    expected = 0
+    both = 0
+    for p in range(2):
+        y = cpr.re[p, part] + 1j * cpr.im[p, part]
+        esum, psum, csum = snr_model.powers(y)
+        expected |= (snr_model.snr_db(psum, esum, csum) & 0xFFFF) << (16 * p)
+        y = cpr.re[p, :part.stop] + 1j * cpr.im[p, :part.stop]
+        esum, psum, csum = snr_model.powers(y)
+        both |= (snr_model.snr_db(psum, esum, csum) & 0xFFFF) << (16 * p)
+    sc.log["sr.llr_words"] = count
+    sc.log["sr.snr_est_window1"] = f"{expected:08x}"
+    sc.log["sr.snr_est_windows01"] = f"{both:08x}"
+    if expected == both:
+        raise SystemExit("windows 0 and 1 give the estimate of window 1 alone, so the case shows nothing")
+    sc.line("rst 8")
+    start_case(sc, "sr", gap=(2, 19, 600000))
+    sc.line(f"play {words}")
+    sc.line("flush 800")
+    sc.line(f"llr sr_llr.hex {count}")
+    sc.line(f"w {A_STATS_CTRL:03x} 00000001")
+    sc.line(f"r {A_SNR_EST:03x} {expected:08x} ffffffff")
+
+
+def scenario_reset_word(sc):
+    """Chip reset from a clock in which an LLR word is due.
+
+    A first run keeps the clock of every LLR word from the start of its
+    play. The second run repeats it from the chip reset and drives i_rst_n
+    low for four clocks from the clock of the middle word, with an ID read
+    held across, and the chain then runs again from a new enable.
+    """
+    words = scaled(80)
+    case = chain_case(sc, "rw", words)
+    quality_files(sc, "rw", case)
+    count = len(case["fixed"]["words"])
+    index = count // 2
+    sc.log["rw.reset_word"] = index
+    for run in range(2):
+        sc.line("rst 8")
+        sc.bank = 0
+        start_case(sc, "rw")
+        sc.line(f"playbg {words}")
+        if run == 0:
+            sc.line("waitdone")
+            sc.line("flush 800")
+            sc.line(f"llr rw_llr.hex {count}")
+            sc.line("keeptimes")
+        else:
+            sc.line(f"rstword {index} 4")
+            sc.line("waitdone")
+    sc.bank = 0
+    start_case(sc, "rw")
+    finish_case(sc, "rw", case, words)
+
+
 SCENARIOS = dict(timing=scenario_timing, chain=scenario_chain, rate=scenario_rate, cfo=scenario_cfo,
-                 fullscale=scenario_fullscale, reset=scenario_reset)
+                 fullscale=scenario_fullscale, reset=scenario_reset, commitenable=scenario_commit_enable,
+                 resetword=scenario_reset_word, snrrelease=scenario_snr_release)
 
 
 def main():

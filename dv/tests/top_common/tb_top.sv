@@ -23,6 +23,11 @@ module tb_top;
     if (rst_n && adc_valid === 1'b1) adc_cycles.push_back(cycle);
   end
 
+  // Monitor clock of the last play start, and the clocks of the LLR words of
+  // a run kept against it
+  longint play_cycle = 0;
+  longint kept_offsets   [$];
+
   // The CDC output has no port, so it is taken at the output of the
   // dispersion compensator inside the top level
   always @(posedge clk) begin
@@ -206,6 +211,75 @@ module tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Chip reset timed on an LLR word
+  // ---------------------------------------------------------------------------
+  // Keeps the clock of every captured word against the start of its play, so
+  // that a second run of the same script can meet word INDEX again
+  task automatic keep_word_times();
+    kept_offsets.delete();
+    foreach (u_mon.word_cycles[i]) kept_offsets.push_back(u_mon.word_cycles[i] - play_cycle);
+    $display("tb_top: %0d LLR word times kept", kept_offsets.size());
+  endtask
+
+  // Drives i_rst_n low for CYCLES clocks from the clock in which word INDEX
+  // of the kept run is valid, with an ID read held across the reset. The
+  // words before it must come at the kept clocks, which shows that the reset
+  // met the word.
+  task automatic reset_on_word(int index, int cycles);
+    longint        due;
+    int            high = 0;
+    logic   [31:0] rdata;
+    bit            slverr;
+    int            held;
+    bit            completed;
+    check(index > 0 && index < kept_offsets.size(), $sformatf(
+          "word %0d has no kept time (%0d kept)", index, kept_offsets.size()));
+    if (index <= 0 || index >= kept_offsets.size()) return;
+
+    // The valid flop of word INDEX is set at the edge before the one at
+    // which the monitor takes the word, and the reset starts at that edge
+    due = play_cycle + kept_offsets[index] - 1;
+    check(u_mon.cycle < due, $sformatf("word %0d was due before the reset command", index));
+    if (u_mon.cycle >= due) return;
+    do @(posedge clk); while (u_mon.cycle != due);
+    rst_n <= 1'b0;
+    fork
+      begin
+        repeat (cycles) begin
+          @(negedge clk);
+          if (llr_valid !== 1'b0) high++;
+          @(posedge clk);
+        end
+        rst_n <= 1'b1;
+        @(negedge clk);
+        completed = psel && penable && pready === 1'b1;
+      end
+      begin
+        @(posedge clk);
+        u_apb.transfer_across_reset(1'b0, A_ID, '0, rdata, slverr, held);
+      end
+    join
+
+    $display("tb_top: i_rst_n low for %0d clocks from LLR word %0d, o_llr_tvalid high in %0d",
+             cycles, index, high);
+    check(high == 0, $sformatf(
+          "o_llr_tvalid high in %0d of the %0d clocks with i_rst_n low", high, cycles));
+    check(u_mon.count == index, $sformatf(
+          "%0d LLR words before the reset, word %0d was due in its first clock", u_mon.count, index
+          ));
+    if (u_mon.count >= index)
+      check(u_mon.word_cycles[index-1] - play_cycle == kept_offsets[index-1], $sformatf(
+            "LLR word %0d came %0d clocks after the play, %0d in the kept run",
+            index - 1,
+            u_mon.word_cycles[index-1] - play_cycle,
+            kept_offsets[index-1]
+            ));
+    check(completed, "ID read held across the reset did not complete in the first clock after it");
+    check(!slverr && rdata == 32'h4942_5251, $sformatf(
+          "ID read held across the reset: 0x%08h error %0d after %0d waits", rdata, slverr, held));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Script
   // ---------------------------------------------------------------------------
   // The generator writes script.txt, one command a line, and the files that the
@@ -231,6 +305,9 @@ module tb_top;
   //   snr FILE MIN             sign-bit LLR SNR against noiseless values
   //   lat FILE MAX             ADC word to LLR word latency, fixed and bounded
   //   cdc FILE MAX             CDC words equal FILE, latency fixed and bounded
+  //   keeptimes                keep the clocks of the captured words from the play
+  //   rstword INDEX CYCLES     chip reset from the clock of kept word INDEX, during
+  //                            a play that repeats the kept one
   initial begin
     int           fd;
     string        command;
@@ -252,10 +329,12 @@ module tb_top;
       case (command)
         "play": begin
           void'($fscanf(fd, "%d\n", a));
+          play_cycle = u_mon.cycle;
           u_adc.play(a);
         end
         "playbg": begin
           void'($fscanf(fd, "%d\n", a));
+          play_cycle = u_mon.cycle;
           fork
             u_adc.play(a);
           join_none
@@ -297,6 +376,13 @@ module tb_top;
         "cdc": begin
           void'($fscanf(fd, "%s %d\n", name, a));
           check_cdc(name, a);
+        end
+        "keeptimes": begin
+          keep_word_times();
+        end
+        "rstword": begin
+          void'($fscanf(fd, "%d %d\n", a, b));
+          reset_on_word(a, b);
         end
         default: begin
           run_common(fd, command, handled);

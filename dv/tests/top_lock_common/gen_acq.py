@@ -583,9 +583,11 @@ def scenario_loss(sc):
               f"{tag}_regs.txt")
     _, snr, _ = case.downstream(np.zeros(case.words))
     windows = np.array(snr.snr)
-    lock_window = cm.windows_to_lock(windows, 12.0, WINDOWS)
+    # The release is a start, so the detector discards the first window
+    lock_window = cm.windows_to_lock(windows[1:], 12.0, WINDOWS)
     if lock_window is None:
         raise SystemExit("the model does not lock ahead of the dropout")
+    lock_window += 1
     lock_at = (lock_window + 1) * WINDOW + lock.SNR_DELAY
     sc.log["model_lock_word"] = lock_at
     sc.log["model_dropout_snr_db"] = [round(float(v), 1) for v in windows[(DROP_FIRST + 200) // WINDOW]]
@@ -812,10 +814,175 @@ def scenario_slipsacq(sc, n=None):
     sc("slipcmp")
 
 
+# -----------------------------------------------------------------------------
+# Separation level after the averages are cleared
+# -----------------------------------------------------------------------------
+# Words of the polarization estimate and of the separation averages per build
+# (Equalizer datasheet, sections 5.12 and 5.13)
+W_EST = {64: 256, 256: 64, 448: 32}
+# ADC word to the same word at the equalizer input at full duty: the
+# compensator with its front end and the 11 clocks of the timing recovery
+EQ_INPUT_DELAY = {64: 48, 256: 54, 448: 56}
+# From the W_EST-th word of the estimate at the equalizer input to the first
+# word that the cleared averages take: its update delay and the 12 clocks of
+# the start choice. From the last word of the averages to CFO_RUN: the update
+# delay, the four stages of the test and the clock of the sequencer.
+EST_TO_START = 11 + 12
+SEP_TO_CFO_RUN = 11 + 4 + 1
+# Words given away for the sampling of the timing recovery
+WORD_SLACK = 8
+A_EQ_SING = 0x114
+EQ_CTRL_EST_FROZEN = 0x0140B901
+EQ_CTRL_LOADED_FROZEN = 0x1 | 0x2 | (9 << 8) | (11 << 12) | (4 << 20)
+EQ_CTRL_SINGULAR_NEXT = (15 << 8) | (15 << 12) | (4 << 20)
+EQ_SING_ZERO = 0x1000 << 16
+CFO_RUN = 0x040
+CROSSTALK = 0.08
+
+
+def scenario_sepstart(sc, n=None):
+    """A start estimate pending after the release: CFO_RUN waits for the
+    estimate and then for W_EST words of separation averages after the
+    write of the chosen start.
+
+    The equalizer sees one word per ADC word at full duty, so CFO_RUN
+    cannot be set before the words of the estimate, the start choice, the
+    W_EST words of the averages and the latencies between them have passed.
+    """
+    if n is not None:
+        top.N = n
+    w_est = W_EST[top.N]
+    earliest = EQ_INPUT_DELAY[top.N] + 2 * (w_est - 1) + EST_TO_START + SEP_TO_CFO_RUN - WORD_SLACK
+    words = earliest + 1200
+    tag = "sepstart"
+    case = ProfileCase(sc.out, tag, words + 8, seed=81, snr=25.0, theta=0.0, phi=0.0, taps="spike")
+    case.regs([(lock.A_CFO_CTRL, lock.cfo_ctrl(preset=True, freeze=True)), (lock.A_CFO_FREQ, 0),
+               (lock.A_DM_CTRL, lock.DM_DIFF), (top.A_EQ_CTRL, EQ_CTRL_EST_FROZEN)], f"{tag}_regs.txt")
+    sc.log[f"{tag}.no_cfo_run_before_word"] = earliest
+    sc.start(tag)
+    sc(f"playbg {words}")
+    sc(f"nolock {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {earliest} {tag}_early")
+    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {words - 16} {tag}_cfo_run {earliest}")
+    sc("waitdone")
+
+
+def crosstalk_taps():
+    taps = np.zeros((4, lock.EQ_TAPS, 2), dtype=np.int64)
+    c = (lock.EQ_TAPS - 1) // 2
+    main = int(round(16384 * math.sqrt(1 - CROSSTALK**2)))
+    side = int(round(16384 * CROSSTALK))
+    taps[0, c, 0], taps[1, c, 0], taps[2, c, 0], taps[3, c, 0] = main, side, -side, main
+    return taps
+
+
+def scenario_sepsingular(sc, n=None):
+    """Frozen taps with crosstalk until CFO_RUN, then settings whose next
+    singularity check fires: CFO_RUN must stay low from the recovery until
+    the cleared averages hold W_EST words again."""
+    if n is not None:
+        top.N = n
+    w_est = W_EST[top.N]
+    words = 4 * w_est + 1600
+    tag = "sepsing"
+    case = ProfileCase(sc.out, tag, words + 8, seed=82, snr=30.0, theta=0.0, phi=0.0, taps="spike")
+    case.cfg.taps = crosstalk_taps()
+    case.regs([(lock.A_CFO_CTRL, lock.cfo_ctrl(preset=True, freeze=True)), (lock.A_CFO_FREQ, 0),
+               (lock.A_DM_CTRL, lock.DM_DIFF), (top.A_EQ_CTRL, EQ_CTRL_LOADED_FROZEN)], f"{tag}_regs.txt")
+    sc.start(tag)
+    sc(f"playbg {words}")
+    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {2 * w_est + 600} {tag}_cfo_run 0")
+    sc(f"w {A_EQ_SING:03x} {hexw(EQ_SING_ZERO)}")
+    sc(f"w {top.A_EQ_CTRL:03x} {hexw(EQ_CTRL_SINGULAR_NEXT)}")
+    sc(f"w {lock.A_IRQ_STATUS:03x} ffffffff")
+    sc(f"w {lock.A_CTRL:03x} {hexw(lock.CTRL_COMMIT | lock.CTRL_ENABLE)}")
+    sc(f"pollrel {lock.A_IRQ_STATUS:03x} {hexw(IRQ_SINGULAR)} {hexw(IRQ_SINGULAR)} 400 {tag}_singular")
+    sc(f"nolockrel {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {w_est - 8} {tag}_recovered")
+    sc("waitdone")
+
+
+# -----------------------------------------------------------------------------
+# Lock on a plateau before the CFO load
+# -----------------------------------------------------------------------------
+PLATEAU_DISP = -66.0
+PLATEAU_CFO = 0.2e9
+# Run length in lock-time targets, so that the estimate at the end is final
+PLATEAU_TARGETS = 2
+CD_DISP = 0x084
+CD_STATUS = 0x088
+CD_SRC = 0x001
+CD_GEN = 0x100
+ACQ_RUN = 0x001
+ACQ_KEEP_BANK = 0x004
+GEN_WAIT_CLOCKS = 2000
+# LLR words after the lock whose bit errors are counted, the shifts from an
+# output symbol to its transmitted symbol that the alignment searches (the
+# chain latency is about 100 words), and the factor over the bit error rate
+# at the final SNR that the count may reach
+BER_WORDS = 256
+BER_SHIFT_WORDS = (-200, 0)
+BER_MARGIN = 4.0
+
+
+def scenario_plateau(sc):
+    """Acquisition from reset on a link whose CFO load comes after the
+    equalizer and phase search have settled: both LOCK bits inside 2^17
+    symbols, the SNR estimate after they are set within 0.5 dB of the final
+    one, and the bit errors after the lock in keeping with the final SNR."""
+    b = ib_model.Build(n=top.N)
+    target = -(-lock.TARGET_SYMBOLS // b.s)
+    words = PLATEAU_TARGETS * target
+    tail = (lock.FINAL_WINDOWS + 2) * WINDOW
+    tag = "plateau"
+    chan = lock.impaired_channel(words, PLATEAU_DISP, 91, 20.0, PLATEAU_CFO, lock.LOCK_LINEWIDTH, 45.0, 45.0,
+                                 0.3, 27.0, 12.0, True)
+    lock.write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
+    with open(sc.out / f"{tag}_bits.txt", "w") as f:
+        f.write(f"{chan['count']}\n")
+        for m in range(chan["count"]):
+            bits = chan["bits"][m]
+            f.write("".join(str(int(v)) for v in bits[0]) + " " + "".join(str(int(v)) for v in bits[1]) + "\n")
+    writes = [(lock.A_CTRL, 0), (CD_DISP, int(PLATEAU_DISP)), (top.A_CD_CTRL, CD_SRC),
+              (top.A_CD_CTRL, CD_SRC | CD_GEN), (lock.A_DM_CTRL, lock.DM_DIFF)]
+    with open(sc.out / f"{tag}_regs.txt", "w") as f:
+        for addr, data in writes:
+            f.write(f"{addr:03x} {data & 0xFFFFFFFF:08x}\n")
+    sc.log[f"{tag}.words"] = words
+    sc("rst 8")
+    sc(f"load {tag}_adc.hex")
+    sc(f"prog {tag}_regs.txt")
+    sc(f"wait {GEN_WAIT_CLOCKS}")
+    sc(f"r {CD_STATUS:03x} 00000000 00000001")
+    sc(f"w {lock.A_ACQ_CTRL:03x} {hexw(ACQ_RUN | ACQ_KEEP_BANK | (lock.ACQ_SETTLE_RESET << 8))}")
+    sc("clear")
+    sc(f"w {lock.A_CTRL:03x} {hexw(lock.CTRL_COMMIT)}")
+    sc(f"w {lock.A_CTRL:03x} {hexw(lock.CTRL_ENABLE)}")
+    sc(f"playbg {words}")
+    sc(f"polllock {lock.A_STATUS:03x} {hexw(LOCK_MASK)} {hexw(LOCK_MASK)} {target} {tag}_lock")
+    sc("llrmark")
+    # SNR_EST averages the last windows, so the estimate after the lock is
+    # read once its sums hold only words that entered after the lock
+    sc(f"waitrel {(cm.snr_avg_windows(b.s) + 1) * WINDOW + lock.SNR_DELAY}")
+    sc(f"snrmark {lock.MARK_WINDOWS}")
+    sc(f"waitw {words - tail}")
+    sc(f"snrcmp {lock.FINAL_WINDOWS} {cm.q88(lock.LOCK_TOLERANCE_DB)} {tag}_snr_mark")
+    sc(f"w {lock.A_STATS_CTRL:03x} 00000001")
+    for addr, name in ((lock.A_CFO_EST, "cfo_est"), (lock.A_SING_COUNT, "sing_count"), (lock.A_SLIP_X, "slip_x"),
+                       (lock.A_SLIP_Y, "slip_y")):
+        sc(f"show {addr:03x} {tag}_{name}")
+    sc("waitdone")
+    sc("flush 400")
+    lo, hi = (w * b.s for w in BER_SHIFT_WORDS)
+    sc(f"berlock {tag}_bits.txt {BER_WORDS} {lo} {hi} {BER_MARGIN}")
+
+
 SCENARIOS = dict(cfostep=scenario_cfostep, cfoedge=scenario_cfoedge, launch45=scenario_launch45,
                  snr=scenario_snr, snrlow=scenario_snrlow, loss=scenario_loss, restart=scenario_restart,
                  slipsacq=scenario_slipsacq, slipsacq448=lambda sc: scenario_slipsacq(sc, 448),
-                 earlylock=scenario_earlylock)
+                 earlylock=scenario_earlylock, sepstart=scenario_sepstart, sepsingular=scenario_sepsingular,
+                 sepstart256=lambda sc: scenario_sepstart(sc, 256), sepstart448=lambda sc: scenario_sepstart(sc, 448),
+                 sepsingular256=lambda sc: scenario_sepsingular(sc, 256),
+                 sepsingular448=lambda sc: scenario_sepsingular(sc, 448),
+                 plateau=scenario_plateau)
 
 
 def main():

@@ -326,11 +326,299 @@ def scenario_cfopreset(sc):
     sc("waitdone")
 
 
+# -----------------------------------------------------------------------------
+# Single SNR_EST reads on a clean link, one channel SNR per segment
+# -----------------------------------------------------------------------------
+# Channel SNRs of the segments, which put the demapper-input SNR of this link
+# between 10 and 11 dB
+CLEAN_SNR_LOW = 12.1
+CLEAN_SNR_HIGH = 12.5
+# Words of each segment ahead of the windows that its read holds, and words
+# at each end of those windows whose symbols still reach the filter memory of
+# the neighbouring segment
+CLEAN_LEAD_WORDS = 112
+CLEAN_EDGE_WORDS = 2
+# Front-end gain preset of the link (0.75 in Q4.12), and the noiseless words
+# over which the centre spike is scaled to put the points on the grid. A
+# pure delay passes the signal at the level of the ADC back-off, which a
+# spike of unit gain leaves at about half of the grid.
+CLEAN_FE_GAIN = 0x0C00
+CLEAN_PROBE_WORDS = 200
+CLEAN_PROBE_SNR = 60.0
+
+
+def noise_level(snr):
+    """Amplitude of signal and noise at the ADC over that of the signal alone.
+
+    The channel adds noise of SPS times the symbol-rate share per sample, and
+    the ADC scales the sum to its back-off.
+    """
+    return math.sqrt(1 + top.SPS * 10 ** (-snr / 10))
+
+
+class CleanCase:
+    """A pure-delay bank, the timing NCO preset on the symbol instants,
+    centre-spike taps on a launch along the axes and no carrier offset, with
+    the phase search running on 100 kHz of linewidth. The channel SNR steps
+    at the start of every segment.
+
+    With signal set, the front-end gain is raised by the level that the noise
+    of the first segment takes at the ADC, so that the signal itself lies on
+    the grid at that SNR."""
+
+    def __init__(self, out, tag, build, taps, words, seed, steps, signal=False):
+        self.out = Path(out)
+        self.tag = tag
+        self.b = build
+        self.taps = taps
+        self.diff = True
+        self.coef = ib_model.delay_bank(build)
+        period, tr_phase, self.offset = top.timing_preset(build, 0.3)
+        fe = ib_model.FeConfig.held(build)
+        fe.agc_init = [CLEAN_FE_GAIN] * len(fe.agc_init)
+        self.cfg = sm.ChainConfig(period=period, phase=tr_phase, diff=True, taps=sm.spike_taps(taps), fe=fe)
+        self.scale_spike(seed)
+        if signal:
+            self.level_spike(seed)
+            gain = int(round(CLEAN_FE_GAIN * noise_level(steps[0][1])))
+            if gain >= 1 << 16:
+                raise SystemExit(f"the front-end gain {gain:#x} does not fit its preset")
+            fe.agc_init = [gain] * len(fe.agc_init)
+        self.chan = acq.profile_channel(words, seed, steps[0][1], 0.0, 100e3, 0.0, 0.0, 0.3, 27.0, True,
+                                        disp=0.0, backoff=top.BACKOFF[build.n], snr_steps=steps)
+        self.fixed = sm.run_fixed(build, self.chan["adc"], self.coef, self.cfg, eq_taps=taps)
+        top.write_adc(self.out / f"{tag}_adc.hex", self.chan["adc"])
+
+    def scale_spike(self, seed):
+        """Centre spike of each polarization that gives the points their grid level."""
+        probe = acq.profile_channel(CLEAN_PROBE_WORDS, seed, CLEAN_PROBE_SNR, 0.0, 0.0, 0.0, 0.0, 0.3, 27.0, True,
+                                    disp=0.0, backoff=top.BACKOFF[self.b.n])
+        fixed = sm.run_fixed(self.b, probe["adc"], self.coef, self.cfg, eq_taps=self.taps)
+        first = 4 * self.b.s
+        power = np.mean(fixed["eq_re"][:, first:] ** 2 + fixed["eq_im"][:, first:] ** 2, axis=1)
+        grid = np.mean(np.abs(probe["points"]) ** 2) * sm.SYM_UNIT**2
+        centre = (self.taps - 1) // 2
+        for p, row in enumerate((0, 3)):
+            spike = int(round(sm.TAP_ONE * np.sqrt(grid / power[p])))
+            if spike >= 1 << (sm.W_TAP - 1):
+                raise SystemExit(f"the spike for the grid level, {spike}, does not fit the tap")
+            self.cfg.taps[row, centre, 0] = spike
+
+    def level_spike(self, seed):
+        """Centre spike that puts the signal itself on the grid.
+
+        The power of the noiseless symbols also holds the pulse that the
+        spike does not filter, so the spike is scaled again by the level of
+        the symbols along the transmitted points, with the best quadrant
+        rotation per block.
+        """
+        probe = acq.profile_channel(CLEAN_PROBE_WORDS, seed, CLEAN_PROBE_SNR, 0.0, 0.0, 0.0, 0.0, 0.3, 27.0, True,
+                                    disp=0.0, backoff=top.BACKOFF[self.b.n])
+        fixed = sm.run_fixed(self.b, probe["adc"], self.coef, self.cfg, eq_taps=self.taps)
+        cpr = fixed["cpr"]
+        z = (cpr.re + 1j * cpr.im) / sm.SYM_UNIT
+        delay = sm.CPR_H + sm.eq_delay(self.taps)
+        k = (np.arange(z.shape[1]) - delay + self.offset) % probe["count"]
+        points = probe["points"][k].T
+        centre = (self.taps - 1) // 2
+        for p, row in enumerate((0, 3)):
+            along = 0.0
+            grid = 0.0
+            for start in range(4 * self.b.s, z.shape[1] - acq.TRUTH_BLOCK + 1, acq.TRUTH_BLOCK):
+                part = slice(start, start + acq.TRUTH_BLOCK)
+                along += max(np.vdot(points[p, part] * 1j**r, z[p, part]).real for r in range(4))
+                grid += float(np.sum(np.abs(points[p, part]) ** 2))
+            spike = int(round(self.cfg.taps[row, centre, 0] * grid / along))
+            if spike >= 1 << (sm.W_TAP - 1):
+                raise SystemExit(f"the spike for the signal level, {spike}, does not fit the tap")
+            self.cfg.taps[row, centre, 0] = spike
+
+    def reference(self, count):
+        """Transmitted points and bits of each output stream symbol."""
+        delay = sm.CPR_H + sm.eq_delay(self.taps)
+        k = (np.arange(count) - delay + self.offset) % self.chan["count"]
+        return self.chan["points"][k].T, self.chan["bits"][k]
+
+    def regs(self, name):
+        top.EQ_TAPS = self.taps
+        writes = top.register_writes(self.b, self.coef, self.cfg, self.diff)
+        assert writes[-1] == (top.A_CTRL, lock.CTRL_COMMIT)
+        writes = writes[:-1] + [(lock.A_CFO_CTRL, lock.cfo_ctrl(preset=True, freeze=True)), (lock.A_CFO_FREQ, 0),
+                                (lock.A_DM_CTRL, lock.DM_DIFF), (lock.A_LOCK_CFG, lock.lock_cfg()),
+                                (top.A_CTRL, lock.CTRL_COMMIT)]
+        with open(self.out / name, "w") as f:
+            for addr, data in writes:
+                f.write(f"{addr:03x} {hexw(data)}\n")
+
+    def source(self, symbol):
+        return int(self.fixed["source"][symbol])
+
+    def demap_arrival(self, w):
+        """ADC words played when demapper word w has entered the demapper."""
+        s = self.b.s
+        return self.source(w * s + s - 1) + DEMAP_INPUT_DELAY[top.N]
+
+
+def scenario_clean(sc, n, segments, seed, wd=11, wt=9, wf=6, taps=15):
+    """One read of SNR_EST at the end of each segment of constant channel SNR.
+
+    Each read is taken from the sliding sums of A windows whose symbols all
+    come from the words of its segment, and is set against the
+    demapper-input SNR of exactly those symbols (section 4.4 of the demapper
+    specification). At least 95 % of the reads, both polarizations counted,
+    must lie within 0.5 dB of it. A read whose demapper-input SNR lies below
+    10 dB in either polarization is outside the range of the requirement
+    and is left out, and at most a quarter of them may be.
+    """
+    top.N = n
+    b = ib_model.Build(n=n, wd=wd, wt=wt, wf=wf)
+    s = b.s
+    span = span_windows()
+    length = CLEAN_LEAD_WORDS + WINDOW_WORDS * (span + 3)
+    tail = (APPLY_WINDOWS + 2) * WINDOW_WORDS + DEMAP_INPUT_DELAY[n] + 40
+    words = segments * length + tail
+    rng = np.random.default_rng(seed)
+    snrs = rng.uniform(CLEAN_SNR_LOW, CLEAN_SNR_HIGH, segments)
+    steps = [(k * length, float(v)) for k, v in enumerate(snrs)]
+    tag = "clean"
+    case = CleanCase(sc.out, tag, b, taps, words + 8, seed, steps)
+    case.regs(f"{tag}_regs.txt")
+    cpr = case.fixed["cpr"]
+    sc.log["build"] = dict(n=n, wd=wd, wt=wt, wf=wf, taps=taps)
+    sc.log["spike"] = [int(case.cfg.taps[0, (taps - 1) // 2, 0]), int(case.cfg.taps[3, (taps - 1) // 2, 0])]
+    sc.log["sat"] = [int(v) for v in case.fixed["sat"]]
+    sc.log["span_windows"] = span
+    sc.log["segment_words"] = length
+    sc.log["words"] = words
+
+    sc(f"group {tag}")
+    sc.start(tag)
+    sc(f"playbg {words}")
+    windows = cpr.re.shape[1] // (WINDOW_WORDS * s)
+    window = 0
+    left_out = []
+    for k, snr in enumerate(snrs):
+        first_word = k * length + CLEAN_EDGE_WORDS
+        last_word = (k + 1) * length - CLEAN_EDGE_WORDS
+
+        # Last window whose symbols all come before the end of the segment
+        while window + 1 < windows and case.source((window + 2) * WINDOW_WORDS * s - 1) < last_word:
+            window += 1
+        if case.source((window + 1) * WINDOW_WORDS * s - 1) >= last_word:
+            raise SystemExit(f"segment {k}: no window ends inside it")
+        first_symbol = (window - span + 1) * WINDOW_WORDS * s
+        last_symbol = (window + 1) * WINDOW_WORDS * s
+        if first_symbol < 0 or case.source(first_symbol) < first_word:
+            raise SystemExit(f"segment {k}: the sums of window {window} reach before the segment")
+        truth = acq.block_truth(case, cpr, first_symbol, last_symbol)
+        name = f"{tag}_read{k}"
+        sc.log[f"{name}.channel_snr_db"] = round(float(snr), 3)
+        sc.log[f"{name}.window"] = window
+        sc.log[f"{name}.demapper_input_snr_db"] = [round(float(v), 3) for v in truth]
+        if not all(SNR_LOW <= v <= SNR_HIGH for v in truth):
+            left_out.append(k)
+            continue
+        lo = [cm.q88(v - SNR_TOLERANCE) for v in truth]
+        hi = [cm.q88(v + SNR_TOLERANCE) for v in truth]
+        deliver = case.demap_arrival((window + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
+        sc(f"waitw {deliver + SNAP_OFFSET}")
+        sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
+    sc.log["reads"] = segments - len(left_out)
+    sc.log["left_out"] = left_out
+    if 4 * len(left_out) > segments:
+        raise SystemExit(f"{len(left_out)} of {segments} reads lie outside {SNR_LOW} to {SNR_HIGH} dB")
+    sc(f"snrfrac {LEAST_PERMIL}")
+    sc("waitdone")
+
+
+# -----------------------------------------------------------------------------
+# Single SNR_EST reads with the signal on the grid
+# -----------------------------------------------------------------------------
+# Channel SNR of each record of the clean link, which puts the demapper-input
+# SNR between 10 and about 11.3 dB, the reads of each record and the reads
+# that must lie inside the range of the requirement
+GRID_SNRS = (12.2, 12.3, 12.4, 12.5, 12.6)
+GRID_READS = 24
+GRID_LEAST_READS = 60
+
+
+def scenario_grid(sc, n, snrs, reads, seed_base):
+    """Single reads of SNR_EST on the clean link with the signal on the grid.
+
+    Each record runs at one channel SNR, with the front-end gain raised by
+    the level that the noise takes at the ADC. The reads are A windows apart
+    after the lead-in, so no two share a symbol, and each is set against the
+    demapper-input SNR of exactly the symbols of its sliding sums (section
+    4.4 of the demapper specification). At least 95 % of the reads of all
+    records, both polarizations counted, must lie within 0.5 dB of it. A read
+    whose demapper-input SNR lies below 10 dB in either polarization is
+    outside the range of the requirement and is left out. At most a quarter
+    of them may be, and at least GRID_LEAST_READS must remain.
+    """
+    top.N = n
+    b = ib_model.Build(n=n)
+    s = b.s
+    taps = 15
+    span = span_windows()
+    first_window = LEAD_WINDOWS + span - 1
+    last_window = first_window + (reads - 1) * span
+    tail = (APPLY_WINDOWS + 2) * WINDOW_WORDS + DEMAP_INPUT_DELAY[n] + 40
+    words = (last_window + 1) * WINDOW_WORDS + tail
+    group = "grid"
+    sc.log["n"] = n
+    sc.log["span_windows"] = span
+    sc.log["words_per_record"] = words
+    sc(f"group {group}")
+    kept = 0
+    left_out = []
+    for index, snr in enumerate(snrs):
+        tag = f"{group}{index}"
+        case = CleanCase(sc.out, tag, b, taps, words + 8, seed_base + index, [(0, snr)], signal=True)
+        case.regs(f"{tag}_regs.txt")
+        cpr = case.fixed["cpr"]
+        sc.log[f"{tag}.channel_snr_db"] = snr
+        sc.log[f"{tag}.fe_gain"] = int(case.cfg.fe.agc_init[0])
+        sc.log[f"{tag}.spike"] = [int(case.cfg.taps[0, (taps - 1) // 2, 0]), int(case.cfg.taps[3, (taps - 1) // 2, 0])]
+        sc.log[f"{tag}.sat"] = [int(v) for v in case.fixed["sat"]]
+
+        sc.start(tag)
+        sc(f"playbg {words}")
+        for k in range(reads):
+            window = first_window + k * span
+            first_symbol = (window - span + 1) * WINDOW_WORDS * s
+            last_symbol = (window + 1) * WINDOW_WORDS * s
+            if last_symbol > cpr.re.shape[1]:
+                raise SystemExit(f"{tag}: the model output ends at symbol {cpr.re.shape[1]}, {last_symbol} needed")
+            truth = acq.block_truth(case, cpr, first_symbol, last_symbol)
+            name = f"{tag}_read{k}"
+            sc.log[f"{name}.demapper_input_snr_db"] = [round(float(v), 3) for v in truth]
+            if not all(SNR_LOW <= v <= SNR_HIGH for v in truth):
+                left_out.append(name)
+                continue
+            kept += 1
+            lo = [cm.q88(v - SNR_TOLERANCE) for v in truth]
+            hi = [cm.q88(v + SNR_TOLERANCE) for v in truth]
+            deliver = case.demap_arrival((window + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
+            sc(f"waitw {deliver + SNAP_OFFSET}")
+            sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
+        sc("waitdone")
+    sc.log["reads"] = kept
+    sc.log["left_out"] = left_out
+    if 4 * len(left_out) > len(snrs) * reads or kept < GRID_LEAST_READS:
+        raise SystemExit(f"{len(left_out)} of {len(snrs) * reads} reads lie outside {SNR_LOW} to {SNR_HIGH} dB, "
+                         f"{kept} kept")
+    sc(f"snrfrac {LEAST_PERMIL}")
+
+
 SCENARIOS = {
     "single": lambda sc: scenario_single(sc, 64, 20, 200),
     "singlelong": lambda sc: scenario_single(sc, 64, 60, 200),
     "single448": lambda sc: scenario_single(sc, 448, 20, 300),
     "cfopreset": scenario_cfopreset,
+    "clean": lambda sc: scenario_clean(sc, 64, 60, 400),
+    "cleanwide": lambda sc: scenario_clean(sc, 64, 40, 410, wd=14, wt=12, wf=8, taps=21),
+    "clean448": lambda sc: scenario_clean(sc, 448, 40, 420),
+    "grid": lambda sc: scenario_grid(sc, 64, GRID_SNRS, GRID_READS, 430),
 }
 
 

@@ -29,6 +29,20 @@ module tb_top_lock;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Check ids
+  // ---------------------------------------------------------------------------
+  // A check is named by the NAME of its script line, or by the stem of the
+  // file it reads, with .x or .y for one polarization
+  function automatic string pol_id(string name, int p);
+    return {name, p ? ".y" : ".x"};
+  endfunction
+
+  function automatic string stem(string file);
+    for (int i = file.len() - 1; i > 0; i--) if (file[i] == ".") return file.substr(0, i - 1);
+    return file;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
   task automatic wait_words(int count);
@@ -49,8 +63,8 @@ module tb_top_lock;
     if (is_signed && value[width-1]) value = value - (longint'(1) << width);
     $display("tb_top_lock: %s = %0d at word %0d, allowed %0d to %0d", name, value, words_played(),
              lo, hi);
-    check(value >= lo && value <= hi, $sformatf("%s = %0d outside %0d to %0d", name, value, lo, hi
-          ));
+    check_id(value >= lo && value <= hi, name, $sformatf(
+             "%s = %0d outside %0d to %0d", name, value, lo, hi));
   endtask
 
   // Read until the masked value matches; limit in words from base
@@ -66,10 +80,10 @@ module tb_top_lock;
     seen = words_played() - base;
     $display("tb_top_lock: %s after %0d words (0x%08h), allowed %0d to %0d", name, seen, data,
              earliest, limit);
-    check((data & mask) == (expected & mask), $sformatf(
-          "%s not reached within %0d words: 0x%08h", name, limit, data));
-    check(seen >= earliest, $sformatf("%s after %0d words, earlier than %0d", name, seen, earliest
-          ));
+    check_id((data & mask) == (expected & mask), name, $sformatf(
+             "%s not reached within %0d words: 0x%08h", name, limit, data));
+    check_id(seen >= earliest, {name, ".early"}, $sformatf(
+             "%s after %0d words, earlier than %0d", name, seen, earliest));
   endtask
 
   // Read until the masked value differs from a given one; limit in words from now
@@ -84,8 +98,8 @@ module tb_top_lock;
     end
     $display("tb_top_lock: %s changed after %0d words (0x%08h), allowed %0d", name,
              words_played() - base, data, limit);
-    check((data & mask) != (initial_value & mask), $sformatf(
-          "%s still 0x%08h after %0d words", name, data, limit));
+    check_id((data & mask) != (initial_value & mask), name, $sformatf(
+             "%s still 0x%08h after %0d words", name, data, limit));
   endtask
 
   // Chip reset with a read started while it is held, which must complete in
@@ -109,14 +123,14 @@ module tb_top_lock;
     join
     $display("tb_top_lock: read 0x%03h across the chip reset = 0x%08h after %0d waits", addr, data,
              held);
-    check(!slverr && ((data & mask) == (expected & mask)), $sformatf(
-          "read 0x%03h across the chip reset: 0x%08h error %0d, expected 0x%08h under 0x%08h",
-          addr,
-          data,
-          slverr,
-          expected,
-          mask
-          ));
+    check_id(!slverr && ((data & mask) == (expected & mask)), "reset_read", $sformatf(
+             "read 0x%03h across the chip reset: 0x%08h error %0d, expected 0x%08h under 0x%08h",
+             addr,
+             data,
+             slverr,
+             expected,
+             mask
+             ));
   endtask
 
   // Mean of SNR_EST over windows, Q8.8 per polarization
@@ -145,13 +159,13 @@ module tb_top_lock;
       int  hi = p ? hi_y : hi_x;
       $display("tb_top_lock: SNR_EST pol %0d mean %0.2f dB over %0d reads, allowed %0.2f to %0.2f",
                p, mean / 256.0, count, lo / 256.0, hi / 256.0);
-      check(mean >= lo && mean <= hi, $sformatf(
-            "SNR_EST pol %0d mean %0.2f dB outside %0.2f to %0.2f",
-            p,
-            mean / 256.0,
-            lo / 256.0,
-            hi / 256.0
-            ));
+      check_id(mean >= lo && mean <= hi, pol_id("snr_mean", p), $sformatf(
+               "SNR_EST pol %0d mean %0.2f dB outside %0.2f to %0.2f",
+               p,
+               mean / 256.0,
+               lo / 256.0,
+               hi / 256.0
+               ));
     end
   endtask
 
@@ -178,8 +192,8 @@ module tb_top_lock;
     end
     seen = words_played();
     $display("tb_top_lock: %s after %0d words (0x%08h), allowed 0 to %0d", name, seen, data, limit);
-    check((data & mask) == (expected & mask), $sformatf(
-          "%s not reached within %0d words: 0x%08h", name, limit, data));
+    check_id((data & mask) == (expected & mask), name, $sformatf(
+             "%s not reached within %0d words: 0x%08h", name, limit, data));
     lock_group.push_back(group_now);
     lock_missed.push_back((data & mask) != (expected & mask));
     lock_words.push_back(((data & mask) == (expected & mask)) ? seen : limit + 1);
@@ -197,9 +211,9 @@ module tb_top_lock;
     end
     $display("tb_top_lock: %s: %0d reads up to word %0d, first set at %0d (-1 never)", name, reads,
              words_played(), seen);
-    check(reads > 0 && words_played() > limit, $sformatf(
-          "%s: play ended at word %0d, before %0d", name, words_played(), limit));
-    check(seen < 0, $sformatf("%s: set at word %0d", name, seen));
+    check_id(reads > 0 && words_played() > limit, {name, ".play"}, $sformatf(
+             "%s: play ended at word %0d, before %0d", name, words_played(), limit));
+    check_id(seen < 0, name, $sformatf("%s: set at word %0d", name, seen));
   endtask
 
   function automatic int median_of(int values[$]);
@@ -262,27 +276,29 @@ module tb_top_lock;
     end
     foreach (seen[k]) summary_of(seen[k]);
     summary_of("");
-    check(lock_words.size() > 0, "no lock time to summarize");
+    check_id(lock_words.size() > 0, "lock_summary", "no lock time to summarize");
   endtask
 
   // SNR_EST now against the value stored by snrmark, within tolerance in Q8.8
   real snr_marked[NPOL];
+  real snr_final [NPOL];
 
-  task automatic snr_compare(int count, int tolerance);
+  task automatic snr_compare(int count, int tolerance, string name);
     real means[NPOL];
     read_snr(count, means);
     for (int p = 0; p < NPOL; p++) begin
       real diff = snr_marked[p] - means[p];
+      snr_final[p] = means[p];
       $display("tb_top_lock: SNR_EST pol %0d %0.2f dB at the mark, %0.2f dB now", p,
                snr_marked[p] / 256.0, means[p] / 256.0);
       short_group.push_back(group_now);
       short_db.push_back((diff < 0.0 ? -diff : diff) / 256.0);
-      check(diff <= tolerance && -diff <= tolerance, $sformatf(
-            "pol %0d: SNR at the mark %0.2f dB, final %0.2f dB",
-            p,
-            snr_marked[p] / 256.0,
-            means[p] / 256.0
-            ));
+      check_id(diff <= tolerance && -diff <= tolerance, pol_id(name, p), $sformatf(
+               "pol %0d: SNR at the mark %0.2f dB, final %0.2f dB",
+               p,
+               snr_marked[p] / 256.0,
+               means[p] / 256.0
+               ));
     end
   endtask
 
@@ -316,8 +332,9 @@ module tb_top_lock;
       end
     end
     $fclose(fd);
-    check(bits > 0, "no bit to check");
-    check(bad <= allowed, $sformatf("%0d bit errors in %0d bits, %0d allowed", bad, bits, allowed));
+    check_id(bits > 0, {stem(name), ".none"}, "no bit to check");
+    check_id(bad <= allowed, stem(name), $sformatf(
+             "%0d bit errors in %0d bits, %0d allowed", bad, bits, allowed));
     $display("tb_top_lock: BER check %0d errors in %0d bits", bad, bits);
   endtask
 
@@ -362,12 +379,12 @@ module tb_top_lock;
       end
     end
     $fclose(fd);
-    check(blocks > 0, "no block to count slips on");
+    check_id(blocks > 0, {stem(name), ".none"}, "no block to count slips on");
     $display("tb_top_lock: %0d slips X, %0d slips Y in %0d blocks of %0d symbols", slips[0],
              slips[1], blocks, block);
     for (int p = 0; p < NPOL; p++)
-      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p], allowed
-            ));
+      check_id(slips[p] <= allowed, pol_id(stem(name), p), $sformatf(
+               "pol %0d: %0d slips, %0d allowed", p, slips[p], allowed));
   endtask
 
   // Quadrant decided from the LLR signs of output symbol m
@@ -410,7 +427,7 @@ module tb_top_lock;
     $fclose(fd);
     usable = sent[0].size() - 2 * max_shift;
     blocks = usable / block;
-    check(blocks > 16, $sformatf("%0d blocks to count slips on", blocks));
+    check_id(blocks > 16, {stem(name), ".none"}, $sformatf("%0d blocks to count slips on", blocks));
     if (blocks <= 16) return;
     for (int p = 0; p < NPOL; p++) begin
       int best_votes = -1;
@@ -445,11 +462,128 @@ module tb_top_lock;
                best_source, best_shift, best_votes, 16 * block);
       $display("tb_top_lock: pol %0d %0d slips in %0d blocks of %0d symbols", p, slips[p], blocks,
                block);
-      check(best_votes > 16 * block / 2, $sformatf(
-            "pol %0d: no alignment agrees with the transmitted symbols", p));
-      check(slips[p] <= allowed, $sformatf("pol %0d: %0d slips, %0d allowed", p, slips[p], allowed
-            ));
+      check_id(best_votes > 16 * block / 2, pol_id({stem(name), ".align"}, p), $sformatf(
+               "pol %0d: no alignment agrees with the transmitted symbols", p));
+      check_id(slips[p] <= allowed, pol_id(stem(name), p), $sformatf(
+               "pol %0d: %0d slips, %0d allowed", p, slips[p], allowed));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bit errors after the lock against the final SNR
+  // ---------------------------------------------------------------------------
+  int llr_marked = 0;
+
+  // erfc by Abramowitz and Stegun 7.1.26, within 1.5e-7
+  function automatic real erfc_of(real x);
+    real t = 1.0 / (1.0 + 0.3275911 * x);
+    real poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+        t * 1.061405429))));
+    return poly * $exp(-x * x);
+  endfunction
+
+  // Bit error rate of Gray 16-QAM at an SNR in dB, doubled for the
+  // differential decoding, which turns one symbol error into two
+  function automatic real ber_16qam(real snr_db);
+    real snr = 10.0 ** (snr_db / 10.0);
+    return 2.0 * 0.375 * erfc_of($sqrt(snr / 10.0));
+  endfunction
+
+  // Transmitted bits of output symbol m, polarization p, from source pol
+  // source shifted by shift symbols; the block repeats every sent.size() symbols
+  function automatic bit [3:0] sent_bits(ref bit [7:0] sent[$], input int m, input int source,
+                                         input int shift);
+    int period = sent.size();
+    int index = ((m + shift) % period + period) % period;
+    return source ? sent[index][7:4] : sent[index][3:0];
+  endfunction
+
+  function automatic int agree(ref bit [7:0] sent[$], input int first, input int count, input int p,
+                               input int source, input int shift);
+    int total = 0;
+    for (int m = first; m < first + count; m++) begin
+      bit [3:0] want = sent_bits(sent, m, source, shift);
+      for (int b = 0; b < 4; b++) begin
+        logic signed [W_LLR-1:0] l = u_mon.llr(m / S, p, m % S, b);
+        if (l != 0 && (l < 0) == want[b]) total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // The source and shift of each output are those that agree best with the
+  // last symbols captured, searched over [LO, HI]. Errors are counted over
+  // WORDS LLR words from the one kept by llrmark, and may be at most MARGIN
+  // times the rate at 0.5 dB below the last snrcmp reading, plus a few.
+  task automatic ber_after_lock(string name, int words, int lo, int hi, real margin);
+    int          fd = open_read(name);
+    int          period;
+    string       xb;
+    string       yb;
+    bit    [7:0] sent                            [$];
+    int          total = u_mon.count * S;
+    int          tail = 1024;
+    int          first = llr_marked * S;
+    int          last = (llr_marked + words) * S;
+    int          bits = 0;
+    int          bad = 0;
+    real         rate;
+    int          allowed;
+    void'($fscanf(fd, "%d\n", period));
+    while ($fscanf(
+        fd, "%s %s\n", xb, yb
+    ) == 2) begin
+      bit [7:0] v;
+      for (int b = 0; b < 4; b++) begin
+        v[b]   = xb[b] == "1";
+        v[4+b] = yb[b] == "1";
+      end
+      sent.push_back(v);
+    end
+    $fclose(fd);
+    check(sent.size() == period, $sformatf("%s: %0d of %0d symbols", name, sent.size(), period));
+    check(last <= total - tail, $sformatf(
+          "BER words end at symbol %0d, past the alignment block at %0d", last, total - tail));
+    if (sent.size() != period || last > total - tail) return;
+    for (int p = 0; p < NPOL; p++) begin
+      int best = -1;
+      int best_source = 0;
+      int best_shift = 0;
+      for (int source = 0; source < NPOL; source++) begin
+        for (int shift = lo; shift <= hi; shift++) begin
+          int votes = agree(sent, total - tail, 32, p, source, shift);
+          if (votes > best) begin
+            best        = votes;
+            best_source = source;
+            best_shift  = shift;
+          end
+        end
+      end
+      best = agree(sent, total - tail, tail, p, best_source, best_shift);
+      $display(
+          "tb_top_lock: pol %0d from sent pol %0d shifted %0d, %0d of %0d bits agree at the end",
+          p, best_source, best_shift, best, 4 * tail);
+      check(best > 4 * tail * 9 / 10, $sformatf("pol %0d: no alignment agrees at the end", p));
+      for (int m = first; m < last; m++) begin
+        bit [3:0] want = sent_bits(sent, m, best_source, best_shift);
+        for (int b = 0; b < 4; b++) begin
+          logic signed [W_LLR-1:0] l = u_mon.llr(m / S, p, m % S, b);
+          bits++;
+          if (l == 0 || (l < 0) != want[b]) bad++;
+        end
+      end
+    end
+    rate = ber_16qam(((snr_final[0] < snr_final[1]) ? snr_final[0] : snr_final[1]) / 256.0 - 0.5);
+    allowed = int'(margin * rate * bits) + 8;
+    $display("tb_top_lock: %0d bit errors in %0d bits from LLR word %0d (BER %0.2e), %0d allowed",
+             bad, bits, llr_marked, real'(bad) / bits, allowed);
+    check(bits > 0, "no bit to check");
+    check(bad <= allowed, $sformatf(
+          "%0d bit errors in %0d bits after the lock, %0d allowed at the final SNR",
+          bad,
+          bits,
+          allowed
+          ));
   endtask
 
   // Every slip counted against the transmitted symbols is also a candidate
@@ -459,8 +593,8 @@ module tb_top_lock;
     u_apb.read(AW'(A_SLIP_Y), data[1]);
     for (int p = 0; p < NPOL; p++) begin
       $display("tb_top_lock: pol %0d SLIP register %0d, counted %0d", p, data[p], slips[p]);
-      check(data[p] >= slips[p], $sformatf(
-            "pol %0d: %0d slips counted, SLIP register %0d", p, slips[p], data[p]));
+      check_id(data[p] >= slips[p], pol_id("slip_register", p), $sformatf(
+               "pol %0d: %0d slips counted, SLIP register %0d", p, slips[p], data[p]));
     end
   endtask
 
@@ -645,9 +779,10 @@ module tb_top_lock;
       diff = (scale > 0.0) ? 10.0 * $log10(scale / expected) : -99.0;
       $display("tb_top_lock: %s pol %0d DM_SCALE_RD %0.0f, %0.0f from SNR_EST %0.2f dB and P %0.3f",
                name, p, scale, expected, single_seen[p] / 256.0, power[p]);
-      check(diff <= tolerance_mdb / 1000.0 && -diff <= tolerance_mdb / 1000.0, $sformatf(
-            "%s pol %0d: DM_SCALE_RD %0.0f is %0.3f dB from %0.0f", name, p, scale, diff, expected
-            ));
+      check_id(
+          diff <= tolerance_mdb / 1000.0 && -diff <= tolerance_mdb / 1000.0, pol_id(name, p),
+          $sformatf(
+          "%s pol %0d: DM_SCALE_RD %0.0f is %0.3f dB from %0.0f", name, p, scale, diff, expected));
     end
   endtask
 
@@ -660,14 +795,14 @@ module tb_top_lock;
         "tb_top_lock: summary %s: %0d of %0d single reads within the bound (%0.1f %%), X %0d, Y %0d, %0.1f %% required",
         group_now, hits, reads, reads ? 100.0 * hits / reads : 0.0, single_hits_x[index],
         single_hits_y[index], least_permil / 10.0);
-    check(reads > 0, $sformatf("%s: no single read", group_now));
-    check(1000 * hits >= least_permil * reads, $sformatf(
-          "%s: %0d of %0d single reads within the bound, %0.1f %% required",
-          group_now,
-          hits,
-          reads,
-          least_permil / 10.0
-          ));
+    check_id(reads > 0, {group_now, "_single.none"}, $sformatf("%s: no single read", group_now));
+    check_id(1000 * hits >= least_permil * reads, {group_now, "_single"}, $sformatf(
+             "%s: %0d of %0d single reads within the bound, %0.1f %% required",
+             group_now,
+             hits,
+             reads,
+             least_permil / 10.0
+             ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -715,13 +850,14 @@ module tb_top_lock;
     $display(
         "tb_top_lock: %s: %0d reads over %0d words, CFO_EST at most %0d from the mark, %0d allowed",
         name, reads, words_played() - base, worst, tolerance);
-    check(reads > 0 && words_played() - base >= count, $sformatf(
-          "%s: play ended %0d words after the start, before %0d", name, words_played() - base, count
-          ));
-    check(bad_status < 0, $sformatf(
-          "%s: STATUS off 0x%08h under 0x%08h from word %0d", name, expected, mask, bad_status));
-    check(bad_nco < 0, $sformatf(
-          "%s: CFO_EST moved %0d from the mark by word %0d", name, worst, bad_nco));
+    check_id(
+        reads > 0 && words_played() - base >= count, {name, ".play"}, $sformatf(
+        "%s: play ended %0d words after the start, before %0d", name, words_played() - base, count
+        ));
+    check_id(bad_status < 0, {name, ".status"}, $sformatf(
+             "%s: STATUS off 0x%08h under 0x%08h from word %0d", name, expected, mask, bad_status));
+    check_id(bad_nco < 0, {name, ".nco"}, $sformatf(
+             "%s: CFO_EST moved %0d from the mark by word %0d", name, worst, bad_nco));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -749,7 +885,7 @@ module tb_top_lock;
   //                                    the same, counted from now
   //   snrmean COUNT LOX HIX LOY HIY    mean SNR_EST over COUNT windows, Q8.8
   //   snrmark COUNT                    keep the mean SNR_EST over COUNT windows
-  //   snrcmp COUNT TOL                 mean SNR_EST within TOL (Q8.8) of the mark
+  //   snrcmp COUNT TOL NAME            mean SNR_EST within TOL (Q8.8) of the mark
   //   ber FILE ALLOWED                 hard decisions against transmitted bits
   //   slips FILE BLOCK ALLOWED         count slips against transmitted quadrants
   //   slipcmp                          SLIP_X and SLIP_Y at least the counted slips
@@ -768,6 +904,10 @@ module tb_top_lock;
   //                                    poll within LIMIT words of the play, lock time kept
   //   locksummary                      worst and median lock time per group and in all
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
+  //   nolockrel ADDR MASK WORDS NAME   the same, up to WORDS words from now
+  //   llrmark                          keep the count of LLR words captured
+  //   berlock FILE WORDS LO HI MARGIN  bit errors over WORDS LLR words from the llrmark,
+  //                                    aligned over shifts LO to HI, against the last snrcmp
   //   probe WORDS                      print the loop states every WORDS words of the play
   //   snrone NAME LOX HIX LOY HIY      SNR_EST snapshot, counted within [LO, HI]
   //   scaleone NAME PX PY TOL          DM_SCALE_RD within TOL milli-dB of the scale of the
@@ -814,6 +954,10 @@ module tb_top_lock;
           void'($fscanf(fd, "%d\n", a));
           wait_words(a);
         end
+        "waitrel": begin
+          void'($fscanf(fd, "%d\n", a));
+          wait_words(words_played() + a);
+        end
         "flush": begin
           void'($fscanf(fd, "%d\n", a));
           flush(a);
@@ -843,8 +987,8 @@ module tb_top_lock;
           read_snr(a, snr_marked);
         end
         "snrcmp": begin
-          void'($fscanf(fd, "%d %d\n", a, b));
-          snr_compare(a, b);
+          void'($fscanf(fd, "%d %d %s\n", a, b, name));
+          snr_compare(a, b, name);
         end
         "ber": begin
           void'($fscanf(fd, "%s %d\n", name, a));
@@ -878,7 +1022,7 @@ module tb_top_lock;
           repeat (2) @(posedge clk);
           @(negedge clk);
           $display("tb_top_lock: o_irq %b at word %0d, expected %0d", irq, words_played(), a);
-          check(irq === a[0], $sformatf("o_irq %b, expected %0d", irq, a));
+          check_id(irq === a[0], "irq", $sformatf("o_irq %b, expected %0d", irq, a));
         end
         "rstacc": begin
           void'($fscanf(fd, "%d %h %h %h\n", a, b, c, d));
@@ -895,6 +1039,19 @@ module tb_top_lock;
         "nolock": begin
           void'($fscanf(fd, "%h %h %d %s\n", a, b, c, name));
           no_lock(12'(a), b, c, name);
+        end
+        "nolockrel": begin
+          void'($fscanf(fd, "%h %h %d %s\n", a, b, c, name));
+          no_lock(12'(a), b, words_played() + c, name);
+        end
+        "llrmark": begin
+          llr_marked = u_mon.count;
+          $display("tb_top_lock: %0d LLR words captured at word %0d", llr_marked, words_played());
+        end
+        "berlock": begin
+          real margin;
+          void'($fscanf(fd, "%s %d %d %d %f\n", name, a, b, c, margin));
+          ber_after_lock(name, a, b, c, margin);
         end
         "locksummary": begin
           lock_summary();
