@@ -1,0 +1,13 @@
+# =============================================================================
+# test.mk : plateau lock with 21 taps
+# =============================================================================
+
+top_lock_plateau_t21_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
+                                  dv/tests/top_lock_common/tb_top_lock.sv
+top_lock_plateau_t21_TOP     := tb_top_lock
+top_lock_plateau_t21_DEFINES := IB_N=64 IB_EQ_TAPS=21
+top_lock_plateau_t21_GEN      = $(PYTHON) dv/tests/top_lock_common/gen_acq.py plateau
+top_lock_plateau_t21_SIMS    := sim
+top_lock_plateau_t21_DUT     := ib_rxeq_top
+top_lock_plateau_t21_TIMEOUT := 3600
+# Run by make long, outside continuous integration.
