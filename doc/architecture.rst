@@ -106,11 +106,14 @@ SKEW_MAX    15     largest skew trim in samples
 
 There is one clock, ``i_clk``, at 320 MHz (3.125 ns), and the APB port runs on
 it. ``i_rst_n`` is synchronous and active low, and its release is already
-synchronous to the clock. The datapath has a second reset, driven by the
-register block, that is asserted while ``i_rst_n`` is low, while
-CTRL.DP_RESET is set or while CTRL.ENABLE is clear. The coefficient banks are
-register-side storage and take only ``i_rst_n``. The interface specification
-lists what each reset clears.
+synchronous to the clock. The register block drives a second reset, the
+datapath reset, straight from a flip-flop. The flip-flop is cleared at the
+first edge with ``i_rst_n`` low and stays low while CTRL.DP_RESET is set or
+CTRL.ENABLE is clear. Every datapath unit takes ``i_rst_n`` and the datapath
+reset as two inputs and is in reset while either is low, so it enters reset
+in the clock in which ``i_rst_n`` falls, and all units leave reset at the
+same edge. The coefficient banks are register-side storage and take only
+``i_rst_n``. The interface specification lists what each reset clears.
 
 Each internal stream carries a valid bit, the data word and a sideband of two
 bits, the coefficient bank tag and the configuration epoch. The commutator
@@ -168,8 +171,8 @@ in flip-flops, because every coefficient is read on every clock. The bank
 used for a block is named by the block's bank tag. Only the inactive bank can
 be written, and it has one owner at a time, which is the generator while
 CD_CTRL.SRC is set and the host otherwise. After a swap request the inactive bank stays locked until
-the first block with the new tag reaches the multiplier, so a bank changes
-only between blocks.
+the clock after the first block with the new tag is at the multiply output,
+so a bank changes only between blocks.
 
 The bank holds the frequency response of a causal filter of at most
 N - P + 1 taps, in natural bin order. The generator forms bin k of the
@@ -402,10 +405,40 @@ by unit, and these two rules make that cover every path of the top. The
 synthesis script lists each unit output that is driven by logic or straight
 from an input, and lists constant outputs apart. In the register file the
 APB read data, ready and error answer the access phase from the bus inputs,
-as APB4 allows, and the datapath reset and the interrupt are gated by the
-chip reset. These outputs end at pins of the top or at resets, which are not
-timed before placement. Every port of the top level has separate minimum
-and maximum delay constraints.
+as APB4 allows, and the interrupt is gated by the chip reset. The demapper
+gates the LLR valid by the chip reset, so that the stream stops in the first
+clock of that reset. These outputs end at pins of the top. The datapath
+reset leaves its flip-flop, and each unit combines it with the chip reset
+inside, so every reset path is a one-cycle path within the synthesis of the
+receiving unit. Every port of the top level has separate minimum and
+maximum delay constraints.
+
+The clock and port budget of the constraint file is given in the following
+table. It applies to synthesis and to the layout alike.
+
+=====================  ========================================================
+Item                   Value
+=====================  ========================================================
+Clock period           3,125 ps (320 MHz)
+Setup uncertainty      40 ps: 15 ps of cycle-to-cycle jitter and 25 ps of skew
+                       between the clock trees of blocks built apart
+Hold uncertainty       15 ps: that skew at the fast corner, with no jitter
+Input delay            0.3 of the period maximum, 0.02 minimum
+Output delay           0.3 of the period maximum, -0.02 minimum
+Lane ports             0.15 of the period at the ports of a lane built alone
+                       or standing as a box, 0.5 at the stage loads of
+                       ib_tr_lane
+Input drive            BUFx2_ASAP7_75t_R at every input
+Output load            9.2 fF at every output (a BUFx2 input and 50 um of
+                       signal wire)
+=====================  ========================================================
+
+The resets are synchronous and timed as data at the data pins of the
+flip-flops, with no recovery or removal check. Synthesis times them from the
+ports like any other input. The layout leaves them untimed from its netlist
+up to the clock tree, because an unbuffered reset net with a fanout in the
+thousands would steer placement, and times and repairs them from the clock
+tree on.
 
 8 Implementation structure
 ===========================
@@ -431,17 +464,18 @@ ib_demap     slicer and LLRs for one symbol (S)            scale and differentia
 ``make synth`` synthesizes and times the full size hierarchically. A lane
 module is built once for all its instances. In ib_tr the lane is built alone
 with the lane budget of the constraints (0.15 of the period at each port) and
-the unit is built with the lane as a box that carries the same budget. In the
-other units the lane is kept, and the estimate of synthesis times each side of
-its border against a share of the period that it sets for that border, because
-their lane inputs come from unit inputs or unit logic. Behind a flip-flop of
-the lane that share is little more than the clock-to-output time, so a lane
-output leaves a register only where its load is one nearby flip-flop. The
-equalizer lane, the multiply lane and the polarization module of the phase
-search therefore hand their saturated result to a register of the parent. A
-border from a flip-flop of the unit straight to a flip-flop of the lane gets
-as little on the unit side, so the rounding lane of ib_ifo, which registers
-its sample on arrival, is built with ib_cdc and not kept. Where an operand of
+the unit is built with the lane as a box that carries the same budget. In
+ib_eq, ib_cfo, ib_cpr and ib_demap the lane is kept, and the estimate of
+synthesis times each side of its border against a share of the period that it
+sets for that border, because their lane inputs come from unit inputs or unit
+logic. Behind a flip-flop of the lane that share is little more than the
+clock-to-output time, so a lane output leaves a register only where its load
+is one nearby flip-flop. The equalizer lane, the multiply lane and the
+polarization module of the phase search therefore hand their saturated result
+to a register of the parent. A border from a flip-flop of the unit gets as
+little on the unit side. Every lane of ib_cdc is fed across such a border,
+and its kept lanes missed there with the clock uncertainty, so ib_cdc keeps
+none of its lanes and is built flat. Where an operand of
 a lane fans out to many lanes (the equalizer window, the phase search window
 and test phasors), the lane keeps its own copy, loaded from the next value of
 the register of the parent on the same clock, so that the border lies in front

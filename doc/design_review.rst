@@ -24,9 +24,9 @@ through the chain.
 
 The findings are listed in the following table. The last column names the
 test (a folder under ``dv/tests``) or the run that covers the finding, or says
-that the finding is still open. A test listed in
+that the finding is still open. A check listed in
 ``dv/tests/known_failing.txt`` fails today and covers nothing until it
-passes.
+passes, and the other checks of its test still count.
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +103,11 @@ passes.
        ``top_lock_restart`` (ACQ_RESTART, DP_RESET, a disable and the chip
        reset during acquisition through the ports, each with a read in the
        first cycle after release and a new lock with no loss counted, with
-       the frequency loop held at its preset).
+       the frequency loop held at its preset), ``top_commit_enable``,
+       ``top_commit_enable_n256`` and ``top_commit_enable_n448`` (a commit
+       in datapath reset with ENABLE in the next transfer, every LLR word
+       from the committed settings), ``top_reset_word`` (the chip reset from
+       the clock of an LLR word, ``o_llr_tvalid`` low while it is held).
    * - DR-05
      - high
      - At N = 448 the DFT-7 adds a gain of 7 per round trip while only one
@@ -135,7 +139,7 @@ passes.
        Interface specification, section 3.5, comes to 633 words at the
        95th percentile of the load error, with the bank in place before
        release. A bank generated or scanned during acquisition is DR-33.
-     - ``make test-top_lock_time_n448`` (five cases, lock by word 563,
+     - ``make test-top_lock_time_n448`` (five cases, lock by word 579,
        median 547, against 669, SNR at the mark within 0.42 dB),
        ``make test-top_lock_time_n256`` (eight cases, lock by word 769
        against 1,170) and ``make test-top_lock_time`` (31 cases at N = 64,
@@ -155,12 +159,13 @@ passes.
        configuration and one constraint file.
      - Open in part. ``make synth`` synthesizes the full size unit by unit
        at N = 448, because the top does not fit the memory of the build
-       machine, and every unit meets the period by the estimate but ib_cdc
-       (-3 ps). ``make pnr`` lays out 30 blocks at N = 64 (the kept lanes
-       and the modules that pass every check, up to 335,570 cells), every
+       machine, and every unit meets the period by the estimate but ib_eq
+       (-0.151 ps). ``make pnr`` lays out 30 blocks at N = 64 (the kept lanes
+       and the modules that pass every check, up to 333,340 cells), every
        one routed with no DRC violation, positive slack and a proved
-       equivalence. The whole top, the unit shells, ib_cpr_pol and
-       ib_eq_adapt (-76 ps at the slow corner) are not laid out.
+       equivalence. The whole top, the unit shells and ib_cpr_pol are not
+       laid out, and ib_eq_adapt is laid out on its own (+47 ps at the slow
+       corner, proved equal).
    * - DR-08
      - medium
      - A dispersion scan that loads a bank per candidate costs a load, about
@@ -282,7 +287,7 @@ passes.
        polarizations agree). Through the chain ``make
        test-top_lock_launch45`` (N = 64, from reset with every loop
        adapting, 45/45 launches at 0 and +/-1.98 GHz) finds no wrong load
-       and locks in 1,129 to 2,057 words. The 45/45 launches of
+       and locks in 1,339 to 1,979 words. The 45/45 launches of
        ``top_lock_time_n256`` and ``top_lock_time_n448`` lock inside the
        target.
    * - DR-17
@@ -316,7 +321,7 @@ passes.
        loops start as soon as each can, the lock blocks are sized per
        build, and the budget adds up to 579 words at one sigma of the load
        error and 633 words at 95 %.
-     - ``make test-top_lock_time_n448`` (lock by word 545 against 669).
+     - ``make test-top_lock_time_n448`` (lock by word 579 against 669).
        The rows marked as a budget are not measured one by one.
    * - DR-19
      - high
@@ -468,9 +473,9 @@ passes.
        13 dB, early lock below 1e-5).
      - ``make lock-study`` (noise and rates), ``regs_lock`` (reset
        values), ``top_lock_time_n256`` and ``top_lock_time_n448`` (lock
-       inside the target with the SNR at the mark within 0.34 and 0.35 dB
-       of its final value), ``top_lock_early`` (first lock at word 633
-       against the earliest allowed word 453), ``top_lock_nolock`` and
+       inside the target with the SNR at the mark within 0.31 and 0.42 dB
+       of its final value), ``top_lock_early`` (first lock at word 635
+       against the earliest allowed word 455), ``top_lock_nolock`` and
        ``top_lock_nolock_n448`` (no lock in ten times the target), and
        ``top_lock_time`` at N = 64 (SNR at the mark within 0.26 dB in all 31
        cases).
@@ -536,7 +541,7 @@ passes.
        launch against the clock-exact model), the 45/45 launches of
        ``top_lock_time_n256`` (+/-1.98 GHz and 0 GHz) and
        ``top_lock_time_n448`` (+/-1.98 GHz), which lock inside the target,
-       and ``top_lock_launch45`` at N = 64 (lock in 1,129 to 2,057 words
+       and ``top_lock_launch45`` at N = 64 (lock in 1,339 to 1,979 words
        against 4,681), and the ten 45/45 cases of ``top_lock_time``.
    * - DR-33
      - high
@@ -592,9 +597,19 @@ passes.
      - medium
      - ``eq_sts.sep`` does not see a pair of outputs that is partly
        singular or singular at a lag, and it is stale for three clocks after
-       a recovery, so the CFO bit can rise on mixed outputs.
-     - None yet. The mechanism is the equalizer's.
-     - open
+       a recovery or the write of the chosen start, so the CFO bit can rise
+       on mixed or unmeasured outputs.
+     - The test stages of the separation level are cleared with its
+       averages, so the level reads 0 from the clock after the clear until
+       W_EST words have been added again (ib_eq: 2x2 butterfly equalizer,
+       section 5.13). A pair that is partly singular or singular at a lag is
+       still not seen, and that mechanism is the equalizer's.
+     - ``top_lock_sep_start`` and ``top_lock_sep_singular``, each also at
+       N = 256 and 448 (ACQ_STATUS.CFO_RUN clear after the write of the
+       chosen start and after a recovery until the cleared averages can
+       hold W_EST words), ``eq_adapt_epochs`` (the separation level against
+       the clock-exact model in every clock, across new epochs and tap
+       loads). Partly singular pairs and pairs singular at a lag are open.
    * - DR-38
      - medium
      - SNR_EST is the estimate of a single window, but the requirement asks
@@ -698,7 +713,9 @@ passes.
        A restart at each new lock would close that but make the first reads
        after every lock noisier, and is not done.
      - ``demap_snr`` (a start in mid-stream, a loss after a dropout),
-       ``regs_lock`` (restart and stale bits every clock); partly open
+       ``regs_lock`` (restart and stale bits every clock),
+       ``top_snr_release`` (SNR_EST after the release over window 1 alone,
+       against the demapper model); partly open
    * - DR-44
      - medium
      - The extra register of the filter sum in ib_eq moves the tap update
@@ -723,7 +740,8 @@ passes.
        converging at the end of its 1,500 words in both the float chain and
        the unit (``make eq-rotation-study``), and a step scaled by 15/16 or
        doubled made it worse.
-     - open, ``eq_adapt_rotation`` fails (known failure)
+     - open, the Y-output bound of the 60/-30 launch of
+       ``eq_adapt_rotation`` fails (known failure)
    * - DR-45
      - low
      - The extra clock in ib_ifo moves the spectrum of block m to

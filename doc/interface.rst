@@ -278,10 +278,10 @@ window while it is 0.
 
 A swap is requested by writing 1 to CD_CTRL.SWAP, or by the generator at the
 end of a generation. It toggles STATUS.BANK and sets STATUS.SWAP_PENDING. The
-commutator stamps the new tag on the next block it launches. When the first
-block with the new tag reaches the coefficient multiply, SWAP_PENDING clears
-and IRQ_STATUS.SWAP_DONE is set. Every block uses one bank for all its bins,
-the banks change only between blocks, and every block launched after the
+commutator stamps the new tag on the next block it launches. SWAP_PENDING
+clears and IRQ_STATUS.SWAP_DONE is set in the clock after the first block
+with the new tag is at the multiply output. Every block uses one bank for all
+its bins, the banks change only between blocks, and every block launched after the
 request uses the new bank. At the ADC port these are the words that enter
 at most the front-end latency (ib_fe: ADC front end, section 6) before the
 cycle in which STATUS.BANK changes, and every word after them. While the swap is
@@ -337,14 +337,16 @@ a reset of the datapath stops it with no done status set.
 -------------------------
 
 With ACQ_CTRL.RUN set, the acquisition sequencer brings the loops up as soon
-as each has what it needs. It starts in the clock after the datapath leaves
-reset, in the clock after a write of 1 to CTRL.ACQ_RESTART, and, with
-CTRL.AUTO_REACQ set, in the clock after a loss of lock. Every start sends the
-loops a restart, which returns them to their presets as a release from reset
-does, and clears lock in both polarizations without counting a loss. The
-sequencer then passes the states listed in the following table, one state
-per clock at most and at least one clock in each state that it passes.
-ACQ_STATUS.STATE shows the state.
+as each has what it needs. It starts when the datapath leaves reset, on a
+write of 1 to CTRL.ACQ_RESTART and, with CTRL.AUTO_REACQ set, on a loss of
+lock. A start belongs to the clock of the write, the release or the loss that
+causes it. It shows in ACQ_STATUS, clears lock and sends the loops a restart
+pulse in the next clock, so a lock in the clock of that write is not taken and
+a loss in the clock after it is not counted. The restart returns the loops to
+their presets as a release from reset does, and lock is cleared in both
+polarizations without counting a loss. The sequencer then passes the states
+listed in the following table, one state per clock at most and at least one
+clock in each state that it passes. ACQ_STATUS.STATE shows the state.
 
 =========  ===========================================  =========================================
 State      Left when                                    Next state
@@ -367,9 +369,11 @@ reset. In SCAN the sequencer starts a scan in the first clock in which no
 scan runs and none was started in the clock before. In GEN it starts the
 generator for CD_DISP in the first clock in which neither the generator nor
 the scan runs, no swap is pending or requested, and no write to CD_CTRL is
-accepted. The front-end loops run from release in every state, as FE_CTRL
-sets them. Settings that are frozen or preset by register are respected in
-every state.
+accepted. The sequencer starts the scan or the generator in a clock in which
+ACQ_STATUS.STATE reads SCAN or GEN, as a host write in that clock would. A
+swap counts as pending through the clock in which it completes. The
+front-end loops run from release in every state, as FE_CTRL sets them.
+Settings that are frozen or preset by register are respected in every state.
 
 The register side drives three run bits, one per loop group, and a restart
 pulse. A loop whose run bit is clear holds its preset. The run bits in each
@@ -395,8 +399,9 @@ butterfly equalizer) while the equalizer bit is set. Both bits then stay set
 until the next start, and LOCKED keeps them, except that a singularity
 reinitialization of the equalizer clears the CFO bit, which is set again in
 the clock after ``eq_sts.sep`` is next seen. ACQ_STATUS.TR_RUN, EQ_RUN and
-CFO_RUN show the three bits. The restart pulse is sent in the clock after
-each start, in every state.
+CFO_RUN show the three bits. ib_cfo sees ``i_acq.cfo_run`` in the same clock
+as ACQ_STATUS.CFO_RUN shows it, so the averaging starts with the first valid
+word at the ib_cfo input in a clock in which CFO_RUN reads 1.
 
 With ACQ_CTRL.RUN clear the sequencer stays in IDLE, and the three bits
 follow the same rule as in TRACK, counted from the release or from the last
@@ -407,10 +412,10 @@ equalizer and CFO bits until the tone and the separation are seen again,
 and, as in the other states, clears lock in both polarizations without
 counting a loss. A write of 1 to CTRL.ACQ_RESTART with RUN clear therefore
 clears STATUS.LOCK_X and STATUS.LOCK_Y, and lock is detected again from the
-next window. Clearing RUN during acquisition moves the sequencer to IDLE in
-the next clock, where the timing bit is set and the other two wait as after
-a start. Clearing RUN in TRACK or LOCKED keeps the equalizer and CFO bits as
-they are. Setting RUN while the datapath runs takes effect at the next
+next window. Clearing RUN moves the sequencer to IDLE in the next clock from
+any state. In TRACK and LOCKED the equalizer and CFO bits are kept, and in
+the other states the timing bit is set and the other two wait as after a
+start. Setting RUN while the datapath runs takes effect at the next
 start.
 
 The CFO estimator needs separated polarizations, because with a 45-degree
@@ -488,17 +493,16 @@ reset threshold, and at 20 dB, as listed in the following table.
 N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock
        (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB
 =====  ==========  =======  ==============  =============  ============  ==============  ==========
-64     128         16       192 (0.750 dB)  0.32 / 0.24    4.04 dB       none / none     none
-256    80          10       115 (0.449 dB)  0.15 / 0.09    1.49 dB       none / none     none
-448    64          8        90 (0.352 dB)   0.11 / 0.14    1.01 dB       none / 2e-4     none
+64     128         16       192 (0.750 dB)  0.33 / 0.23    4.04 dB       5e-6 / none     none
+256    80          10       115 (0.449 dB)  0.15 / 0.12    1.49 dB       none / none     none
+448    64          8        90 (0.352 dB)   0.14 / 0.08    1.01 dB       2e-4 / none     none
 =====  ==========  =======  ==============  =============  ============  ==============  ==========
 
 The window noise is the standard deviation in dB of the corrected window
 estimate of one window through the chain model, and the rates are per check,
 with none meaning no case in 400,000 checks. Both were measured by ``make
-lock-study``. The window noise at N = 448 and 20 dB includes a slow wander
-of the estimate over the record, which the simulation treats as white, so
-its false-fail rate is the least certain figure of the table. The window
+lock-study``. The simulation treats the window noise as white, so the
+false-fail rates are the least certain figures of the table. The window
 stays at 16 words at every build, because the blocks and not the window set
 the noise of the check, and a shorter window would only shorten the
 alignment to the window grid. RISE keeps the early-lock rate below 1e-3 for
@@ -510,7 +514,7 @@ is 0.5 dB below the final value. Both come from a simulation of this
 detector on Gaussian window estimates with the measured noise and, for the
 early lock, an exponential approach with tau. A polarization whose estimate
 has a mean 1 dB or more below THRESHOLD needs WINDOWS windows above in a
-row, and with the window noise at 11 dB (0.62, 0.26 and 0.23 dB) the chance
+row, and with the window noise at 11 dB (0.60, 0.24 and 0.21 dB) the chance
 of such a run within ten times the lock-time target is below 1e-17 at every
 build (``make lock-study``).
 
@@ -528,6 +532,17 @@ run of windows of both polarizations, and both lose lock if they were
 locked. Detection runs in TRACK and LOCKED, and in IDLE while the datapath
 runs. In the other states and while the datapath is in reset the runs are
 held at zero and lock stays clear.
+
+A gain-1 load of the CFO NCO steps the estimate again, so a lock before it
+would not be a lock to the final SNR. While the CFO bit is set and the CFO
+unit reports a load still to come (``cfo_sts.load_due``, ib_cfo: carrier
+frequency offset removal, section 4.5), the run of every unlocked
+polarization is held at zero and its blocks are discarded. Its next run
+starts with the first window delivered after ``load_due`` falls, which
+follows the update word that takes or skips the load. No load is
+due while CFO_CTRL.FREEZE is set or while the keep level of the phase
+search skips the load, and nothing is held while the CFO bit is clear. A
+locked polarization keeps its lock and its run of windows below.
 
 A lock sets STATUS.LOCK_X or STATUS.LOCK_Y and the matching IRQ_STATUS.LOCK
 bit. A loss clears the STATUS bit, sets the matching IRQ_STATUS.LOCK_LOSS
@@ -597,11 +612,11 @@ The budget is measured end to end by the lock-time tests, which acquire
 from reset with every register at its reset value. At N = 448 the five
 cases of ``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45
 degrees, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock
-by word 563, median 547, with the SNR at word 669 within 0.42 dB of its
+by word 579, median 547, with the SNR at word 669 within 0.42 dB of its
 final value. At N = 256 the eight cases of ``make test-top_lock_time_n256``
-lock by word 769, median 657, against 1,170, with the SNR at word 1,170
-within 0.27 dB of its final value. At N = 64 the 31 cases of ``make
-test-top_lock_time`` lock by word 2,219, median 1,435, against 4,681, with
+lock by word 769, median 689, against 1,170, with the SNR at word 1,170
+within 0.31 dB of its final value. At N = 64 the 31 cases of ``make
+test-top_lock_time`` lock by word 2,219, median 1,563, against 4,681, with
 the SNR at word 4,681 within 0.26 dB of its final value. The rows marked as
 a budget are not measured one by one.
 
@@ -708,6 +723,9 @@ as long as either holds.
      - copied from the pending copy on every clock
      - copied from the pending copy on every clock
 
+DROP_COUNT and IRQ_STATUS.GB_OVERFLOW may count symbols of a word that
+reaches the gearbox in the first clock of a datapath reset.
+
 On release every unit starts from the pending settings and the bank named by
 STATUS.BANK, as a commit does, and the first block sees zeros ahead of its
 first sample, so no stale word is output.
@@ -726,6 +744,10 @@ every port works normally. An APB access in that cycle completes, and an ADC
 word in the cycle after the write that releases the datapath is the first
 word processed. After ``i_rst_n`` the datapath stays in reset until
 CTRL.ENABLE is written, because ENABLE resets to 0.
+
+In the first cycle of a datapath reset ``o_llr_tvalid`` can still carry the
+word registered at the edge of the write that resets the datapath, and that
+word's saturation count is counted.
 
 6 Errors
 ========
@@ -772,7 +794,9 @@ listed in the following table. A request refused with an error has no effect.
    * - Write to a shadowed register while a commit travels
      - accepted into the staging copy, applied by the next commit
    * - CTRL.COMMIT in the same write that sets DP_RESET or clears ENABLE
-     - accepted and applied at once, with COMMIT_DONE set
+     - accepted and applied at once, with COMMIT_DONE set, unless a commit
+       travels, when the write is refused with an error and the datapath
+       reset is not set
    * - CTRL.COMMIT in the same write that releases the datapath
      - accepted, and the commit travels with the first blocks
    * - Host swap while the generator writes the inactive bank
@@ -796,7 +820,7 @@ listed in the following table. A request refused with an error has no effect.
        the ADC port)
      - the first block with the new tag is the first block after the gap.
        SWAP_PENDING stays set and the banks stay locked through the gap,
-       until that block reaches the multiply.
+       until the clock after that block is at the multiply output.
    * - DP_RESET or a disable while a commit travels
      - the commit completes, and the settings are loaded on release
    * - DP_RESET or a disable while a swap is pending
@@ -815,9 +839,14 @@ listed in the following table. A request refused with an error has no effect.
      - one start, on release
    * - CTRL.ACQ_RESTART in the clock of a loss of lock with AUTO_REACQ
      - one start, and the loss is counted and its interrupt set
+   * - Loss of lock in the clock after a start, such as the clock after a
+       write of CTRL.ACQ_RESTART
+     - the start has cleared lock, so no loss is counted and
+       IRQ_STATUS.LOCK_LOSS is not set
    * - Loss of lock in the clock of the write that resets the datapath
      - lock is cleared and no loss is counted
-   * - Lock of a polarization in the clock of a start
+   * - Lock of a polarization in the clock of a start (the clock of the
+       write, the release or the loss that causes it)
      - the start wins, lock stays clear and IRQ_STATUS.LOCK is not set
    * - Gearbox overflow in the clock of an SNR estimate
      - the overflow wins, and the window does not count

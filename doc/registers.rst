@@ -168,9 +168,10 @@ EPOCH        1       SEEN          RO      0      epoch at the end of the chain,
 
 The interrupt sources are listed below. Each bit of IRQ_STATUS is W1C and is
 set by its event, and the bit at the same position of IRQ_ENABLE (RW, reset
-0) lets it drive ``o_irq``. ``o_irq`` is registered and follows a change of
-either register in the next cycle. A bit that is set by its event in the
-cycle of its clear stays set.
+0) lets it drive ``o_irq``. ``o_irq`` is high in exactly the cycles in which
+an enabled bit of IRQ_STATUS reads 1, and low while ``i_rst_n`` is low. A bit
+that is set by its event in the cycle of its clear stays set. The clock in
+which an event sets its bit is given in section 4.11.
 
 =====  ============  ==============================================================
 Bit    Field         Set by
@@ -230,9 +231,12 @@ FE_AGC_PRE_Y   15:0    YI          RW    0x0900      gain preset of YI
 FE_AGC_PRE_Y   31:16   YQ          RW    0x0900      gain preset of YQ
 =============  ======  ==========  ====  ==========  =========================================
 
-The loop states FE_DC_X, FE_DC_Y, FE_IQ, FE_AGC_X and FE_AGC_Y are RO, reset
-0, and hold two 16-bit values each: lane XI (or YI, or polarization X) in bits
-15:0 and lane XQ (or YQ, or polarization Y) in bits 31:16.
+The loop states FE_DC_X, FE_DC_Y, FE_IQ, FE_AGC_X and FE_AGC_Y are RO and
+hold two 16-bit values each: lane XI (or YI, or polarization X) in bits 15:0
+and lane XQ (or YQ, or polarization Y) in bits 31:16. While the datapath is
+in reset they show the pending presets one clock late (ib_fe: ADC front end,
+section 2.2), so after the chip reset FE_DC_X, FE_DC_Y and FE_IQ read 0 and
+FE_AGC_X and FE_AGC_Y read 0x09000900.
 
 4.6 Dispersion compensation
 ---------------------------
@@ -271,7 +275,9 @@ CD_SCAN_DISP   15:0    DISP        RO    0           winning candidate after the
 -------------------
 
 The timing registers are shadowed apart from the two read-only ones. The
-period reset is 8/7 samples per symbol. TR_TONE holds the tone of the last
+period reset is 8/7 samples per symbol. While the datapath is in reset
+TR_PERIOD_RD shows the pending period, clamped, 5 clocks after a commit
+(ib_tr: timing recovery, section 2.1). TR_TONE holds the tone of the last
 block that the detector completed and reads 0 until the first one after the
 datapath leaves reset.
 
@@ -286,7 +292,7 @@ TR_BINS        9:0     LO          RW    see text     first bin of the detector 
 TR_BINS        25:16   HI          RW    see text     last bin of the detector window
 TR_PERIOD      31:0    PERIOD      RW    0x12492492   samples per symbol, Q4.28
 TR_PHASE       31:0    PHASE       RW    0            fractional sample, Q0.32
-TR_PERIOD_RD   31:0    PERIOD      RO    0            NCO period, Q4.28
+TR_PERIOD_RD   31:0    PERIOD      RO    0x12492492   NCO period, Q4.28
 TR_TONE        31:0    TONE        RO    0            timing detector tone
 =============  ======  ==========  ====  ===========  ========================================
 
@@ -508,7 +514,17 @@ SAT_k          31:0    COUNT       RO    0      saturated components of stage k
 SAT_k is at 0x280 + 4k. The stages k = 0 to 9 are front end, FFT, coefficient
 multiply, inverse FFT, inverse FFT output, timing, equalizer, CFO, phase
 search and demapper. A saturation counter adds the count of each valid word
-of its stage.
+of its stage. A count is added when its word leaves the stage, so a word that
+a datapath reset discards inside the stage adds nothing. SLIP_X and SLIP_Y
+add 1 for each output word of the phase search that holds at least one slip
+candidate of that polarization.
+
+An event counter and its IRQ_STATUS bit take the event at the edge that ends
+the clock in which the unit reports it (the slip, drop and singularity pulses
+with their word at the unit output, a lock change), so they read the new
+value from the next clock. Saturation counts and IRQ_STATUS.SAT follow one
+clock later. A datapath reset drops the events of words still inside a
+unit.
 
 SNR_EST holds the last estimate over the sliding sums of the demapper
 (ib_demap: 16-QAM decisions and soft bits, sections 4.2 to 4.5), and reads 0
@@ -565,8 +581,9 @@ the write that holds the commit), the units copy the pending copy on every
 clock, so the commit is applied at once. The epoch does not toggle,
 COMMIT_BUSY is not set and COMMIT_DONE is set. A write that sets ENABLE and
 COMMIT together, from reset, therefore makes the commit travel. Holding the
-datapath in reset or disabling it completes a commit in flight and sets
-COMMIT_DONE.
+datapath in reset or disabling it completes a commit in flight and a pending
+swap. COMMIT_BUSY and SWAP_PENDING read 0, and COMMIT_DONE and SWAP_DONE read
+1, from the cycle after the write that resets the datapath.
 
 4.13 Windows
 ------------
@@ -592,6 +609,7 @@ The tap window writes a staging table of taps that a commit with
 EQ_CTRL.LOAD_TAPS set loads into the equalizer. EQ_TAP_INDEX selects the tap
 and filter, and a write of EQ_TAP_DATA writes the entry and advances the
 index to the next tap, and after tap EQ_TAPS - 1 to tap 0 of the next filter.
+After tap EQ_TAPS - 1 of filter 3 the index returns to tap 0 of filter 0.
 Reads do not advance it. Writes are refused while a commit with LOAD_TAPS
 travels, so the table cannot change while the equalizer loads it.
 
@@ -632,4 +650,6 @@ CD_CTRL with SCAN_GO                            the datapath is in reset, the sc
 
 The generator runs while STATUS.GEN_BUSY is set and in the clock after a
 start. The scan runs while STATUS.SCAN_BUSY is set and in the clock after a
-start.
+start. A swap is pending through the clock in which it completes, so
+CD_CTRL.SWAP and window writes in that clock are refused, as CTRL.COMMIT is
+in the clock in which a commit completes.

@@ -145,6 +145,47 @@ from the shared model of ``tb_top_lock`` in 13 to 18 minutes, with the
 same reads as in the simulator. ``top_snr_single_long`` runs the N = 64
 grid with 60 reads a point, and takes about 17 minutes.
 
+``top_snr_clean`` (N = 64), ``top_snr_clean_wide`` (N = 64 with WD 14,
+WT 12, WF 8 and 21 taps) and ``top_snr_clean_n448`` take single reads of
+SNR_EST on a clean link instead: a pure-delay bank, the timing NCO preset on
+the symbol instants, frozen centre-spike taps on a launch along the axes, no
+carrier offset, and the phase search running on 100 kHz of linewidth. The
+front-end gain preset is 0.75, and the spike of each polarization is scaled
+on a noiseless record so that the points sit on the grid. The channel SNR of
+each segment of 112 + 16 (A + 3) words is drawn from 12.1 to 12.5 dB, which
+puts the demapper-input SNR between 10 and 11.3 dB, and SNR_EST is read once
+per segment, from sums of A windows that hold only symbols of that segment.
+Each read is set against the demapper-input SNR of exactly those symbols,
+taken as in ``top_snr_single``, and at least 95 % of the reads, both
+polarizations counted, must lie within 0.5 dB of it. A read whose
+demapper-input SNR lies below 10 dB in either polarization is outside the
+range of the requirement and is left out, and at most a quarter may be. The
+tests know the rule and not the bias table. ``make test-top_snr_clean`` left
+out 2 of 60 reads and had 116 of 116 within the bound (mean error
+-0.04 dB, at most 0.48 dB off) and ``make test-top_snr_clean_wide`` 79 of 80
+(mean +0.01 dB, at most 0.52 dB off). ``make test-top_snr_clean_n448``,
+with 3 of 40 reads left out, had 74 of 74 (mean -0.02 dB, at most 0.37 dB
+off) with the bias table indexed by D alone.
+They take about 1.5, 2 and 3.5 minutes in the simulator, and
+``top_snr_clean_n448`` is a long test.
+
+``top_snr_grid`` (N = 64) runs the same clean link with the signal itself on
+the grid. The spike of each polarization is scaled on the noiseless record as
+in ``top_snr_clean`` and then again by the level of the symbols along the
+transmitted points, with the best quadrant rotation per block of 64 symbols,
+because the power of the noiseless symbols also holds the pulse that the
+spike does not filter. The front-end gain preset is raised from 0.75 by
+sqrt(1 + (8/7) 10^(-SNR/10)), the level that the noise of the record takes at
+the ADC. Five records at channel SNRs of 12.2 to 12.6 dB in steps of 0.1 dB
+put the demapper-input SNR between 10 and 11.3 dB. Each record takes 24 reads
+of SNR_EST, A windows apart after six windows of lead-in as in
+``top_snr_single``, and each read is set against the demapper-input SNR of
+exactly the symbols of its sums. Reads below 10 dB are left out as in
+``top_snr_clean``, at least 60 must remain, and at least 95 % of the reads
+of all records, both polarizations counted, must lie within 0.5 dB. The test
+takes about 2 minutes in the simulator. In ``make test-top_snr_grid``
+218 of 218 reads lay within the bound.
+
 ``top_cfo_preset_commit`` acquires from reset at 20 dB and 1 GHz with every
 loop register at its reset value but CFO_CTRL.PRESET set and CFO_FREQ at
 0.7 GHz, and checks that the NCO holds CFO_FREQ after the release. Once
@@ -160,19 +201,50 @@ under a minute. In ``make test-top_cfo_preset_commit`` the receiver locked
 at word 1,545, CFO_EST stayed within 8.7 and 20.7 MHz of its value before
 each commit, and the receiver locked again 1,384 words after the restart.
 
+``top_commit_enable`` (N = 64), ``top_commit_enable_n256`` and
+``top_commit_enable_n448`` program the chain in datapath reset with the loops
+preset as ``top_chain`` does, at a timing period of -400 ppm and a phase that
+both differ from their reset values. The register list ends with the commit,
+and ENABLE is written in the next APB transfer, so the datapath leaves reset
+two clocks after the commit. TR_PERIOD_RD must read the committed period
+once the 5 clocks that the register description allows after a commit have
+passed, and again after the play, and every LLR word must equal the
+bit-exact model of the committed settings with no bit error. Each takes
+under a minute in the simulator.
+
+``top_snr_release`` enables the preset chain of ``top_chain`` and plays 36
+ADC words with random gaps, which give 36 LLR words, so that window 1 of the
+SNR estimate has ended and window 2 has not. SNR_EST, read after
+STATS_CTRL.SNAP, must equal the integer estimate of the demapper model over
+window 1 alone, because the release discards window 0. The LLR words are
+compared with the model as well, which ties the symbols of the estimate to
+those of the design. The case is built so that the estimates over window 1
+alone and over windows 0 and 1 differ. It takes 9 seconds in the simulator.
+
+``top_reset_word`` runs the preset chain of ``top_reset`` twice from the
+chip reset with the same stimulus. The first run keeps the clock of every LLR
+word from the start of the play. The second drives ``i_rst_n`` low for four
+clocks from the clock in which the middle word of the first run is valid,
+with an ID read started in the reset. The words before it must come at the
+clocks of the first run, ``o_llr_tvalid`` and ``o_irq`` must be low in every
+clock with ``i_rst_n`` low, the read must complete in the first clock after
+the reset, and after a new enable the LLR words must again equal the model.
+It takes 15 seconds in the simulator.
+
 ``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_slips_n448``,
 ``top_lock_time_n256_full``, ``top_lock_time_n448_full``,
 ``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``,
-``top_adapt_sco_n448`` and ``top_snr_single_long`` run for longer than
-continuous integration allows. They are listed in LONG_TESTS of the
+``top_adapt_sco_n448``, ``top_snr_single_long`` and ``top_snr_clean_n448``
+run for longer than continuous integration allows. They are listed in LONG_TESTS of the
 Makefile, so ``make test`` leaves them out, and they run with ``make
 long``. ``top_lock_slips``, ``top_lock_slips_acq`` and
 ``top_lock_slips_n448`` also run with ``make slips``. The simulation of ``top_adapt_sco_n448`` holds about 3 GB.
 
-A test listed in ``dv/tests/known_failing.txt`` fails today and covers
-nothing until it passes. The tables name it as failing, with its reason. A
-case marked as not built yet is not covered, and it stays open until its test
-exists.
+A check listed in ``dv/tests/known_failing.txt`` fails today and covers
+nothing until it passes. The other checks of its test still count, and a
+failure of any of them fails the run. The tables name a listed check as
+failing, with its reason. A case marked as not built yet is not covered,
+and it stays open until its test exists.
 
 1 Invariants
 ============
@@ -264,6 +336,13 @@ table.
      - ``cdc_swap_gap`` (new bank from the first word after a gap of seven
        clocks, of one clock and of none), ``regs_control`` (SWAP_PENDING and
        the bank lock held while no block flows)
+   * - Symbols on the grid near 10 dB of demapper-input SNR
+     - at least 95 % of single SNR_EST reads from 10 to 11.3 dB within
+       0.5 dB of the demapper-input SNR of their own symbols, with the
+       front-end gain raised by the level of the noise at the ADC
+     - ``make test-top_snr_grid`` (five records at channel SNRs of 12.2 to
+       12.6 dB, 109 reads per polarization): 218 of 218 reads within the
+       bound.
    * - Full-scale codes on all four lanes
      - codes -32 and 31 on every lane, outputs and saturation counts against
        the model
@@ -291,14 +370,15 @@ table.
        and 18.86 and 18.94 dB against 18.28 dB at 1 GHz).
        ``make test-top_lock_launch45`` (theta and phi of 45 degrees at
        +1.98, -1.98 and 0 GHz from reset, and a launch on the axes at
-       +1.98 GHz as a reference) locks in 3,017 to 3,481 words against
+       +1.98 GHz as a reference) locks in 1,339 to 1,979 words against
        4,682, with one reinitialization in each 45-degree case and a right
        first CFO load (section 5, DR-16). On the equalizer alone,
        ``make test-eq_adapt_rotation`` (a grid of rotations that includes a
        45-degree launch with 45 degrees between the polarizations, 16.79 to
-       18.98 dB against bounds of 17.40 to 18.24 dB, a known failure because
-       the Y output of the 60/-30 launch, still converging at the end of its
-       1,500 words, misses its bound) and
+       18.98 dB against bounds of 17.40 to 18.24 dB and the unit equal to
+       its clock-exact model in every clock, where the Y output of the
+       60/-30 launch, still converging at the end of its 1,500 words,
+       misses its bound as a known failure, check ``rot60_-30.snr_y``) and
        ``make test-eq_adapt_singular`` (singular start, one recovery, then
        18.76 and 18.86 dB against 18.17 dB), and ``cfo_launch45`` and
        ``cfo_guard`` for the CFO load. The lock-time tests run the
@@ -329,6 +409,51 @@ table.
        tracked NCO within their bounds, at most one slip per polarization
      - ``top_lock_cfo_edge`` (+2.0 and -2.0 GHz, taps and timing preset, no
        slip in 168,000 symbols per polarization)
+   * - New epochs every 0 to 40 clocks while words flow with gaps
+     - every clock of the equalizer (taps, output words, status and the
+       separation level) against the clock-exact model, with a start
+       estimate pending across epochs without a tap load, a restart, and tap
+       loads on about one epoch in sixteen
+     - ``make test-eq_adapt_epochs`` (2,400 words in 2,824 clocks, 15 taps,
+       no tap, output or status word and no clock of the separation level
+       that differs from the model)
+   * - Separation level after its averages are cleared
+     - ACQ_STATUS.CFO_RUN clear in every read until the cleared averages can
+       hold W_EST words. After the release with a start estimate pending that
+       is the delay of the equalizer input, 2 (W_EST - 1) words, the update
+       delay twice, the start choice, the four stages of the test and the
+       clock of the sequencer, less 8 words, and CFO_RUN must be set before
+       the end of the run. After a singularity recovery it is W_EST - 8 words
+       from the read of IRQ_STATUS.SINGULAR.
+     - ``make test-top_lock_sep_start`` (aligned link at 25 dB, EQ_CTRL.EST
+       and FREEZE set, loops preset), ``make test-top_lock_sep_singular``
+       (taps frozen with 8 % crosstalk until CFO_RUN is set, then FREEZE
+       clear, MU_CMA and MU_RDE 15 and EQ_SING.THR 0), and the same at
+       N = 256 and 448 (``top_lock_sep_start_n256``,
+       ``top_lock_sep_start_n448``, ``top_lock_sep_singular_n256`` and
+       ``top_lock_sep_singular_n448``).
+       At N = 64, 256 and 448, CFO_RUN is first read set at word 601, 223
+       and 161 after the write of the chosen start, against first allowed
+       words of 589, 211 and 149, and it stays clear in all 125, 29 and 13
+       reads of the span after the recovery.
+   * - SNR plateau at N = 64 ahead of the gain-1 CFO load
+     - from reset with a generated bank and the sequencer running, both
+       LOCK bits set inside 2^17 symbols, the mean SNR_EST over two windows,
+       read once its sliding sums hold only words that entered after the
+       lock, within 0.5 dB of the mean over eight
+       windows at the end of two lock-time targets, and the bit errors over
+       the 256 LLR words after the lock at most four times the rate of
+       16-QAM with differential decoding at 0.5 dB below that final
+       estimate, plus eight. The LLR words are aligned with the transmitted
+       bits over the last 1,024 symbols.
+     - ``make test-top_lock_plateau`` (20 dB, -66 ps/nm, 45/45 launch,
+       0.2 GHz, 100 kHz linewidth, 15 taps, WD 11), and
+       ``top_lock_plateau_t7``, ``top_lock_plateau_t21``,
+       ``top_lock_plateau_wd9`` and ``top_lock_plateau_wd14`` in
+       ``make long``. At 15 taps both LOCK bits are set at word 1,515 with
+       the estimate after the lock at 18.82 and 18.86 dB against a final
+       18.92 and 18.91 dB, and 12 bit errors in 57,344 bits against 41
+       allowed.
 
 3 Targets
 =========
@@ -391,20 +516,23 @@ changed to fit a result.
        scan off, and ``make test-top_lock_scan_n448`` (a long test) measures
        the lock time with the scan on. ``top_lock_nolock``,
        ``top_lock_nolock_n448`` and ``top_lock_early`` cover the false
-       locks. At N = 64 all 31 cases lock by word 2,219 (median 1,435)
+       locks. At N = 64 all 31 cases lock by word 2,219 (median 1,563)
        against 4,681, with the SNR at the mark within 0.26 dB of its final
        value since SNR_EST is taken from the sliding sums of the demapper.
-       At N = 256 the eight cases lock by word 769 (median 657) against
-       1,170, within 0.27 dB. At N = 448 the five cases lock by word 563
+       At N = 256 the eight cases lock by word 769 (median 689) against
+       1,170, within 0.31 dB. At N = 448 the five cases lock by word 579
        (median 547) against 669, within 0.42 dB. With the scan in
        acquisition the three launches lock in 755 to 867 words.
        ``top_lock_nolock`` sets no LOCK bit in 46,821 words in either case,
        and ``top_lock_nolock_n448`` none in 6,691 words. In
        ``top_lock_early`` the first lock comes at word 635, after the
-       earliest allowed word 471. The full grid at
-       N = 448 locks 30 of 31 cases inside 669 words and one 30/60 launch
-       at word 671 (a known failure). The full grid at N = 256 locks all 31
-       cases by word 897 (median 673) against 1,170, within 0.33 dB.
+       earliest allowed word 455. The full grid at N = 448 locks 30 of 31
+       cases inside 669 words and one 30/60 launch at word 671, so the
+       checks ``acq16_lock``, ``acq16_snr_mark.x`` and ``acq16_snr_mark.y``
+       of that case are known failures. The full grid at N = 256 locks all
+       31 cases by word 897 (median 673) against 1,170, within 0.33 dB. The
+       two full grids and the scan run were measured before lock waited for
+       a due gain-1 CFO load.
    * - At least 95 % of single SNR_EST reads within 0.5 dB of the
        demapper-input SNR from 10 to 24 dB, with the LLR scale taken from
        the same estimate
@@ -417,7 +545,11 @@ changed to fit a result.
        The long ``make test-top_snr_single_long`` (N = 64, 10.18 to
        23.72 dB) had 120 of 120 reads within the bound at every point, at
        most 0.43 dB off at 10.2 dB. The reads are not taken during an
-       acquisition from reset.
+       acquisition from reset. On a clean link with frozen centre-spike taps
+       from 10 to 11.3 dB, ``make test-top_snr_clean`` had 116 of 116 reads
+       within the bound, ``make test-top_snr_clean_wide`` (WD 14, WT 12,
+       WF 8, 21 taps) 79 of 80 and the long
+       ``make test-top_snr_clean_n448`` 74 of 74.
    * - At most one cycle slip in 2^20 symbols at the SNR of BER 1e-3 in the
        floating-point chain
      - N = 448
@@ -611,8 +743,8 @@ table.
        two polarizations agree, and the combined estimate loaded after
        eight refusals). Through the chain, ``make test-top_lock_launch45``
        (N = 64, from reset with every loop adapting) gives first gain-1
-       loads of +1.79, -2.20 and +0.05 GHz for the 45-degree launches at
-       +1.98, -1.98 and 0 GHz, and +1.92 GHz for the launch on the axes at
+       loads of +2.25, -1.86 and 0.00 GHz for the 45-degree launches at
+       +1.98, -1.98 and 0 GHz, and +2.00 GHz for the launch on the axes at
        +1.98 GHz, and locks with one reinitialization in each 45-degree
        case (section 2).
    * - DR-17
@@ -649,8 +781,10 @@ covered on the register side only, and so is a lock in progress
        ``cdest_n64``, ``cdest_n256`` and ``cdest_n448`` (generation stopped,
        dispersion in use cleared), ``fe_unit``, ``fft_reset``,
        ``top_reset``, ``top_reset_n256`` and ``top_reset_n448`` (outputs
-       quiet and PREADY low while held), ``top_adapt_reset`` (taps back to
-       the centre spike, then converged again), ``top_lock_restart`` (in
+       quiet and PREADY low while held), ``top_reset_word`` (held from the
+       clock of an LLR word, ``o_llr_tvalid`` low in each of its four clocks),
+       ``top_adapt_reset`` (taps back to the centre spike, then converged
+       again), ``top_lock_restart`` (in
        TRACK: an ACQ_STATUS read held across the release reads 0, CTRL and
        IRQ_STATUS zero, relock from release in 230 words). A chip reset
        during a scan is not built yet.
@@ -681,7 +815,9 @@ covered on the register side only, and so is a lock in progress
        ``top_adapt_reset`` (a STATUS read after the DP_RESET and ENABLE
        releases, an ID read held across the chip reset, in mid-adaptation),
        ``top_lock_restart`` (an ACQ_STATUS read in the first cycle after
-       each of the three releases, in mid-acquisition), ``fe_unit``,
+       each of the three releases, in mid-acquisition), ``top_reset_word``
+       (an ID read held across the release of ``i_rst_n`` completes in the
+       first cycle after it), ``fe_unit``,
        ``cdc_reset_dp`` and ``cdc_reset_chip`` (a word in the first cycle
        after release), ``top_reset``, ``top_reset_n256`` and
        ``top_reset_n448`` (ADC words running into the release of DP_RESET
@@ -706,7 +842,10 @@ covered on the register side only, and so is a lock in progress
        reset, after release and after traffic
      - ``top_timing`` (two presets seen through the LLRs), ``tr_unit``,
        ``tr_loop`` (freeze, hold, restart and preset with the loop closed),
-       ``top_adapt_reset`` (TR_PERIOD_RD back to its preset)
+       ``top_adapt_reset`` (TR_PERIOD_RD back to its preset),
+       ``top_commit_enable``, ``top_commit_enable_n256`` and
+       ``top_commit_enable_n448`` (ENABLE in the transfer after the commit,
+       TR_PERIOD_RD and every LLR word against the model)
    * - Loops returned to their presets by an acquisition start
      - each loop restarts as on release, and lock is cleared without a loss
      - ``cfo_loop`` (singularity and sequencer restarts, PRESET by reset and
@@ -1082,10 +1221,13 @@ counts as reached only through the check of the test named for it.
        is held to the channel SNR of 20 dB, and the generator checks that
        the same record without the restarts misses it. ``make snr-spread``
        counts single reads against the demapper-input SNR on the chain
-       model at N = 64 and 448. ``top_snr_single`` and
+       model at N = 64 and 448, and ``make snr-chains`` over trained, clean
+       and on-grid links at every build corner and at moved symbol levels. ``top_snr_single`` and
        ``top_snr_single_n448`` take single reads of the estimate over the
        sliding sums through the chain at seven points from 10 to 24 dB,
-       each with the scale of the same sums in both polarizations
+       each with the scale of the same sums in both polarizations.
+       ``top_snr_release`` reads the estimate over window 1 alone after a
+       release.
    * - Reset
      - each source, with each of commit, swap, generation and scan in
        progress

@@ -36,8 +36,8 @@ The ports are listed below. Types come from the build and register packages.
 Port                Dir  Type                          Meaning
 ==================  ===  ============================  ==============================================
 i_clk               in   logic                         clock
-i_rst_n             in   logic                         datapath reset, synchronous, active low
-i_cfg_rst_n         in   logic                         chip reset, clears the coefficient banks
+i_rst_n             in   logic                         chip reset, synchronous, active low, clears the coefficient banks
+i_dp_rst_n          in   logic                         datapath reset from the register side, synchronous, active low
 i_valid             in   logic                         front-end word valid
 i_data              in   cd_t [NPOL-1:0][P-1:0]        front-end word, sample 0 earliest
 i_bank              in   logic                         bank tag for new blocks
@@ -67,6 +67,9 @@ o_sat_ifft          out  satword_t                     inverse FFT clipped compo
 o_sat_ifo_valid     out  logic                         output count valid
 o_sat_ifo           out  satword_t                     output rounding clipped components
 ==================  ===  ============================  ==============================================
+
+The datapath of the unit is in reset while ``i_rst_n`` or ``i_dp_rst_n`` is
+low, and the coefficient banks take ``i_rst_n`` alone.
 
 The coefficient ports, their timing and their conditions are those of the
 coefficient multiply specification. ``i_bank`` drives both the commutator and

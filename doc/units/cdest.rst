@@ -280,6 +280,26 @@ leaves -21.9 dB (64), -22.4 dB (256) and -24.4 dB (448) of its energy outside
 the allowed taps at the limits, measured by the same target, so the kept
 outputs would hold circular wrap. It is not used.
 
+The accuracy of the dispersion scan (section 5) is measured by
+``make test-cdc_scan_n64``, ``make test-cdc_scan_n256`` and
+``make test-cdc_scan_n448`` on the five links of section 5.8, whose pulse is
+root-raised-cosine with roll-off 0.1. On those links every winner lies
+within one step, as listed in the following table.
+
+=====  ======  ======  ======================  =====================
+N      Step    Blocks  Nearest grid point      Largest error
+=====  ======  ======  ======================  =====================
+64     100     32      4 of 5 links            100 ps/nm
+256    500     16      5 of 5 links            150 ps/nm
+448    883     8       5 of 5 links            264 ps/nm
+=====  ======  ======  ======================  =====================
+
+At N = 64 one step is not met on every link, because the window holds only
+eight products per block and the scores of neighbouring candidates are
+close. With the same pulse a link of 407 ps/nm gave the winner 200 ps/nm, the
+third-nearest point, and with a raised-cosine pulse of roll-off 0.1 the
+winner lay up to four steps from the link. These runs are not a make target.
+
 5. Dispersion scan
 ==================
 
@@ -435,19 +455,9 @@ scanned straight after the chip reset with no bank generated, again with
 another dispersion generated into the active bank, and a third time with the
 generator taking the winner. The winner must be within one step of the link
 and the same in all three scans, with an identical tone. The results are
-listed in the following table.
+given in section 4.
 
-=====  ======  ======  ======================  =====================
-N      Step    Blocks  Nearest grid point      Largest error
-=====  ======  ======  ======================  =====================
-64     100     32      4 of 5 links            100 ps/nm
-256    500     16      5 of 5 links            150 ps/nm
-448    883     8       5 of 5 links            264 ps/nm
-=====  ======  ======  ======================  =====================
-
-At N = 64 the window holds only eight products per block, so the scores of
-neighbouring candidates are close and the winner can be the second nearest
-point. The ramp turns by 7B/64 = 0.0041 turns per ps/nm across the window
+The ramp turns by 7B/64 = 0.0041 turns per ps/nm across the window
 at every N, so the correlation of a uniform window has its first null at
 243 ps/nm of error. A step near that can miss a link that lies half way
 between two candidates, and 100 to 150 ps/nm is advised.

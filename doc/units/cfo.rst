@@ -50,7 +50,8 @@ package.
 Port         Dir  Type                          Meaning
 ===========  ===  ============================  ================================================
 i_clk        in   logic                         clock
-i_rst_n      in   logic                         datapath reset, synchronous, active low
+i_rst_n      in   logic                         chip reset, synchronous, active low
+i_dp_rst_n   in   logic                         datapath reset from the register side, synchronous, active low
 i_valid      in   logic                         input word valid
 i_data       in   csym_t [NPOL-1:0][S-1:0]      symbols, index 0 earliest
 i_side       in   side_t                        sideband of the word
@@ -67,6 +68,8 @@ o_sat        out  satword_t                     real components clipped in this 
 o_sts        out  cfo_sts_t                     NCO frequency and estimates
 ===========  ===  ============================  ================================================
 
+The unit is in reset while ``i_rst_n`` or ``i_dp_rst_n`` is low.
+
 The status fields are listed below.
 
 ==============  ======  ==========================================================
@@ -75,6 +78,7 @@ Field           Width   Meaning
 freq            32      NCO frequency, turns per symbol, signed Q0.32
 keep            1       level, the last block of phase-search reports was in range
                         (section 4.6)
+load_due        1       level, a gain-1 load is still to come (section 4.5)
 est_valid       1       pulse, est was written in this clock
 est[p]          32      estimate of polarization p, turns per symbol, signed Q0.32
 ==============  ======  ==========================================================
@@ -118,7 +122,7 @@ word are those of the active copy after the word has loaded it (section 6).
 ==================================================  ==========================================
 Event                                               Frequency
 ==================================================  ==========================================
-Every clock while ``i_rst_n`` is low                ``i_cfg.freq`` if ``i_cfg.preset`` is 1,
+Every clock in reset                                ``i_cfg.freq`` if ``i_cfg.preset`` is 1,
                                                     else zero
 First valid word after an ``i_acq.restart`` pulse   kept after a loss of lock (section 4.1),
                                                     else CFO_FREQ if PRESET is 1, else zero
@@ -556,9 +560,10 @@ The load is taken when \|g\| <= G(A). Otherwise the update word sets no
 target, the mode stays load, the NCO keeps its frequency and the refusal is
 counted. The next update word tries again with the next estimate. After
 GUARD_WAIT = 8 refusals the next update word loads E(k) whatever the gap, so
-a signal on one polarization only, whose other estimate never agrees, still
-loads, 8L words later. Every restart and every start of section 4.1 clears
-the count. An update word held by FREEZE or by
+the guard bounds the wait for a load at 8L words. A signal on one
+polarization only is not acquired, because E then also sums the fourth powers
+of the noise that the gain loop brings to signal level on the empty
+polarization. Every restart and every start of section 4.1 clears the count. An update word held by FREEZE or by
 ``i_acq.cfo_run`` neither loads nor counts.
 
 Estimates of separated polarizations fall outside the limit with a
@@ -568,13 +573,20 @@ words of the lock-time budget and the full wait 256 words. A gap that stays insi
 by chance while an output is mixed still loads, and the singularity
 reinitialization that follows loads again. Through the chain at N = 64 with
 a 45-degree launch, 45 degrees between the polarizations and AVG 8, the
-first loads were 1.79 GHz at +1.98 GHz and -2.20 GHz at -1.98 GHz, within
+first loads were 2.25 GHz at +1.98 GHz and -1.86 GHz at -1.98 GHz, within
 4 standard deviations of E (``make test-top_lock_launch45``).
 
 The gap and its comparison with G are registered in the two clocks after
 the estimates are written, beside the difference E - F, so they are ready
 at the update word. G is a constant table of 16 entries, indexed by the AVG
 of the running interval.
+
+``o_sts.load_due`` tells the lock detector that the NCO may still step by a
+gain-1 load. It is 1 while the start is armed or the mode is hold or load
+(section 4.1), and 0 while FREEZE is set in the settings of the word or the
+keep level is set with FINE not 0, because no load is then taken. It is
+registered one clock after the state that it follows, so it falls in the
+second clock after the update word that takes or skips the load.
 
 4.6 Keep decision
 -----------------
@@ -724,7 +736,7 @@ freq       32     preset frequency, turns per symbol, signed Q0.32
 =========  =====  ==============================================================
 
 The unit keeps an active copy of its settings and an active epoch. While
-``i_rst_n`` is low it copies the pending settings and takes ``i_epoch`` on
+in reset it copies the pending settings and takes ``i_epoch`` on
 every clock. A valid word whose epoch differs from the active epoch loads the
 pending settings and takes its epoch.
 

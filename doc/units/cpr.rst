@@ -33,23 +33,26 @@ symbol) with shared window, segment and unwrap logic per polarization.
 The ports are listed below. ``csym_t`` words hold W_SYM bits per real part,
 real part in the low half, two's complement.
 
-=========  ===  ==========================  ===================================================
-Port       Dir  Type                        Meaning
-=========  ===  ==========================  ===================================================
-i_clk      in   logic                       clock
-i_rst_n    in   logic                       datapath reset, synchronous, active low
-i_valid    in   logic                       input word valid
-i_data     in   csym_t [NPOL-1:0][S-1:0]    symbols after frequency offset removal, 0 earliest
-i_side     in   side_t                      sideband of the word
-i_cfg      in   cpr_cfg_t                   pending settings
-i_epoch    in   logic                       pending epoch bit
-o_valid    out  logic                       output word valid
-o_data     out  csym_t [NPOL-1:0][S-1:0]    derotated symbols, 0 earliest
-o_side     out  side_t                      sideband of the word
-o_sat      out  satword_t                   real components clipped in this word
-o_sts      out  cpr_sts_t                   slip candidate pulse per polarization
-o_phase    out  cpr_phase_t                 segment-end phases to the frequency loop (3.4)
-=========  ===  ==========================  ===================================================
+==========  ===  ==========================  ===================================================
+Port        Dir  Type                        Meaning
+==========  ===  ==========================  ===================================================
+i_clk       in   logic                       clock
+i_rst_n     in   logic                       chip reset, synchronous, active low
+i_dp_rst_n  in   logic                       datapath reset from the register side, synchronous, active low
+i_valid     in   logic                       input word valid
+i_data      in   csym_t [NPOL-1:0][S-1:0]    symbols after frequency offset removal, 0 earliest
+i_side      in   side_t                      sideband of the word
+i_cfg       in   cpr_cfg_t                   pending settings
+i_epoch     in   logic                       pending epoch bit
+o_valid     out  logic                       output word valid
+o_data      out  csym_t [NPOL-1:0][S-1:0]    derotated symbols, 0 earliest
+o_side      out  side_t                      sideband of the word
+o_sat       out  satword_t                   real components clipped in this word
+o_sts       out  cpr_sts_t                   slip candidate pulse per polarization
+o_phase     out  cpr_phase_t                 segment-end phases to the frequency loop (3.4)
+==========  ===  ==========================  ===================================================
+
+The unit is in reset while ``i_rst_n`` or ``i_dp_rst_n`` is low.
 
 ``cpr_phase_t`` is defined in the phase-search package. It holds a valid bit
 and, for each polarization and segment, an unwrapped phase of W_PHASE_CPR
@@ -258,7 +261,7 @@ phase      16     fixed phase in turns, Q0.16, used in bypass
 =========  =====  ==============================================================
 
 The unit keeps an active copy of the settings and its own epoch bit. While
-``i_rst_n`` is low it copies ``i_cfg`` and ``i_epoch`` every clock. Out of
+in reset it copies ``i_cfg`` and ``i_epoch`` every clock. Out of
 reset it copies ``i_cfg`` when a valid word arrives whose ``i_side.epoch``
 differs from its active epoch, and takes that epoch. The settings copied with
 word w apply to output word w and later, until the next load.
@@ -278,7 +281,7 @@ The datapath reset empties the pipeline, so words inside the unit are lost.
 It sets both histories back to zero symbols and the unwrap state to a
 previous raw estimate of 0 and a quadrant count of 0, and the first valid
 word after release is word 0 of section 2.1. No stage loads while
-``i_rst_n`` is low.
+in reset.
 
 6 Timing
 ========

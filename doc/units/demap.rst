@@ -38,23 +38,28 @@ polarization and symbol position.
 The ports are listed below. ``dm_cfg_t`` and ``snr_ctl_t`` are defined in
 the register package.
 
-=========  ===  =================================  ================================================
-Port       Dir  Type                               Meaning
-=========  ===  =================================  ================================================
-i_clk      in   logic                              clock
-i_rst_n    in   logic                              datapath reset, synchronous, active low
-i_valid    in   logic                              input word valid
-i_data     in   csym_t [NPOL-1:0][S-1:0]           symbols, index 0 earliest
-i_side     in   side_t                             sideband of the word
-i_cfg      in   dm_cfg_t                           pending settings
-i_epoch    in   logic                              pending epoch, taken while in reset
-i_snr_ctl  in   snr_ctl_t                          restarts of the sliding sums (section 4.2)
-o_valid    out  logic                              output word valid
-o_data     out  llr_t [NPOL-1:0][S-1:0][3:0]       LLR b of symbol s of polarization p
-o_side     out  side_t                             sideband of the word
-o_sat      out  satword_t                          LLRs clipped in this word
-o_snr      out  snr_sts_t                          SNR estimate and LLR scale
-=========  ===  =================================  ================================================
+==========  ===  =================================  ================================================
+Port        Dir  Type                               Meaning
+==========  ===  =================================  ================================================
+i_clk       in   logic                              clock
+i_rst_n     in   logic                              chip reset, synchronous, active low
+i_dp_rst_n  in   logic                              datapath reset from the register side, synchronous, active low
+i_valid     in   logic                              input word valid
+i_data      in   csym_t [NPOL-1:0][S-1:0]           symbols, index 0 earliest
+i_side      in   side_t                             sideband of the word
+i_cfg       in   dm_cfg_t                           pending settings
+i_epoch     in   logic                              pending epoch, taken while in reset
+i_snr_ctl   in   snr_ctl_t                          restarts of the sliding sums (section 4.2)
+o_valid     out  logic                              output word valid
+o_data      out  llr_t [NPOL-1:0][S-1:0][3:0]       LLR b of symbol s of polarization p
+o_side      out  side_t                             sideband of the word
+o_sat       out  satword_t                          LLRs clipped in this word
+o_snr       out  snr_sts_t                          SNR estimate and LLR scale
+==========  ===  =================================  ================================================
+
+The unit is in reset while ``i_rst_n`` or ``i_dp_rst_n`` is low. ``o_valid``
+is low in every clock in which ``i_rst_n`` is low, the first included, in
+which the pipeline still holds its words.
 
 The fields of ``o_snr`` are listed below. They are zero after reset, apart
 from the scale.
@@ -168,7 +173,10 @@ The error power of the symbol is er^2 + ei^2 with e = v - d per component,
 and its signal power is dr^2 + di^2, both in units of 1/4096 (1/SYM_UNIT^2)
 of a squared grid unit. The error power of one symbol is at most
 2 (2^(W_SYM-1) - 3 SYM_UNIT)^2 = 204800 (18 bits) and the signal power at
-most 18 SYM_UNIT^2 = 73728 (17 bits).
+most 18 SYM_UNIT^2 = 73728 (17 bits). The correlation of the symbol with its
+decision, Re(v conj(d)) / SYM_UNIT, is abs(vr) mr + abs(vi) mi, where m is
+1 at an inner level and 3 at an outer one. It is at most 3 2^W_SYM = 3072
+(12 bits).
 
 4.2 Windows and sliding sums
 ----------------------------
@@ -176,9 +184,9 @@ most 18 SYM_UNIT^2 = 73728 (17 bits).
 A window is 16 valid words, K = 16 S symbols per polarization (448, 1792 and
 3136 at N = 64, 256 and 448). The first valid word after reset starts window
 0, and the windows follow each other without a gap. For each window and
-polarization the sums Esum of the error power and Psum of the signal power
-are exact, held in 30-bit unsigned accumulators that saturate at 2^30 - 1
-(they cannot reach it). The accumulator has 12 bits above the error power of
+polarization the sums Esum of the error power, Psum of the signal power and
+Rsum of the correlation are exact, held in 30-bit unsigned accumulators that
+saturate at 2^30 - 1 (they cannot reach it). The accumulator has 12 bits above the error power of
 one symbol, enough for K up to 4095.
 
 The sliding sums add the window sums of the last A windows, with
@@ -195,16 +203,18 @@ register, and the one that leaves with the next window is subtracted from a
 copy of the total two clocks after each window end. The sums are exact and
 never wrap.
 
-A window enters the sliding sums 6 clocks after its last word entered the
-unit. The sums of each polarization restart empty at a datapath reset and in
-every clock in which ``i_snr_ctl.restart[p]`` is set. A restart in the clock
-of an entry wins, and that window is dropped. A window that meets
-``i_snr_ctl.stale`` at its entry is left out of the sliding sums, although
-it still gives its window estimate. The sliding sums of polarization p
-therefore hold the last A windows that entered since its last restart, or
-all of them while there are fewer, and their symbol count C is K times the
-number of those windows. Sums that hold no window give ``o_snr.avg_db`` = 0
-and the scale 4096 (1.0), the values after reset.
+A window enters the sliding sums at the end of clock 7, in the numbering of
+section 4.3 (clock 1 being the clock in which its last word entered the unit).
+The sums of each polarization restart empty at a datapath reset and in every
+clock in which ``i_snr_ctl.restart[p]`` is set. A restart pulse in the clock
+of an entry (clock 7, sent by a start or a loss of lock in clock 6) wins, and
+that window is dropped. A window that meets ``i_snr_ctl.stale`` at its entry
+is left out of the sliding sums, although it still gives its window estimate.
+The sliding sums of polarization p therefore hold the last A windows that
+entered since its last restart, or all of them while there are fewer, and
+their symbol count C is K times the number of those windows. Sums that hold no
+window give ``o_snr.avg_db`` = 0 and the scale 4096 (1.0), the values after
+reset.
 
 The fields of ``i_snr_ctl`` are listed below. Both leave flip-flops on the
 register side.
@@ -253,18 +263,23 @@ Two tables of 256 entries are indexed by i:
    LG(i) = floor(4096 log2(1 + (i + 0.5) / 256) + 0.5)
    RC(i) = floor(2^24 / (256 + i + 0.5) + 0.5)
 
-The logarithm of x in Q.12 is lg(x) = 4096 (b - 1) + LG(i). The estimate in
-dB, signed Q8.8, is
+The logarithm of x in Q.12 is lg(x) = 4096 (b - 1) + LG(i), with
+lg(0) = LG(0) - 4096. The estimate in dB, signed Q8.8, is
 
 .. code-block:: text
 
    D      = lg(Psum) - lg(Esum)
-   j      = min(max(floor((D - 10880) / 64), 0), 255)
+   L      = 2 (lg(Rsum) - lg(Psum) + 4096 log2(SYM_UNIT)) + 177
+   U      = D + L                     for L >= 0
+   U      = D + floor(L / 4)          for L < 0
+   j      = min(max(floor((U - 10880) / 64), 0), 255)
    snr_db = saturate(round_shift(12330 D, 16) - CR(j), 16)
 
 where 12330 is 10 log10(2) in Q.12 and CR is the bias table of section 4.4.
-Psum and Esum are the window sums for ``o_snr.snr_db`` and the sliding sums
-for ``o_snr.avg_db``. Sums with Esum = 0 give 32767. Both polarizations are
+L is the power level of the symbols against the grid, (Rsum / Psum)^2 in
+grid units, taken from -0.13 dB (-177 in Q.12), and it moves only the index
+of the bias table. Psum, Esum and Rsum are the window sums for
+``o_snr.snr_db`` and the sliding sums for ``o_snr.avg_db``. Sums with Esum = 0 give 32767. Both polarizations are
 written together. ``o_snr.valid`` pulses for one clock 13 clocks after the
 last word of the window entered (clock 1 being the clock in which it
 entered), and ``o_snr.avg_valid`` pulses in the clock after, 14 clocks after
@@ -285,103 +300,165 @@ of the unit is itself decision-directed and rotates each window of symbols
 towards the decision points, so part of the noise never reaches the decided
 error, and a cycle slip inside a block adds error that the decisions cannot
 see. The second effect is the larger below 13 dB, and it does not follow
-from the Gaussian model, so the correction is calibrated on the chain.
+from the Gaussian model, so the correction is fitted on the chain model.
 
-The calibration points are given in the following table. For each channel
-SNR the chain model (front end to demapper, taps trained, 100 kHz
-linewidth, N = 64 with three records of 700 words, N = 256 with two of 400
-and N = 448 with two of 300) gives the uncorrected value over the record
-(Estimate) and the reference (Input SNR), each the mean over the records
-and both polarizations. They were measured by ``make snr-calibration``.
+The bias also depends on the level of the symbols against the grid. The ADC
+scales signal and noise together to its back-off, so a chain whose gain is
+set on the noiseless signal (trained or frozen taps, a frozen front-end gain)
+delivers its symbols below the grid at low SNR, by about 0.37 dB at a channel
+SNR of 11 dB, while a chain that holds the signal itself on the grid does
+not. With a table indexed by D alone, a read near an input SNR of 10.5 dB
+falls by about 1.1 dB for each dB that the level lies above that of the
+trained and clean chains of the next table, and rises by 0.5 to 0.8 dB for
+each dB below it. Psum and Esum do not show the level, so the table is
+indexed by U, in which the level term L of section 4.3 moves D by one step
+per step of level above -0.13 dB and by a quarter step below it. The level
+term leaves the estimate itself unchanged, and it has no effect above about
+20 dB, where the correction is zero.
 
-=======  =================  =================  =================
-Channel  N = 64             N = 256            N = 448
-         Estimate / Input   Estimate / Input   Estimate / Input
-=======  =================  =================  =================
-10.9     12.309 / 9.423     12.303 / 9.406     12.275 / 9.386
-11.2     12.485 / 10.188    12.472 / 10.041    12.440 / 9.907
-11.5     12.633 / 10.565    12.652 / 10.613    12.617 / 10.382
-11.8     12.820 / 11.234    12.834 / 11.076    12.782 / 10.898
-12.1     13.010 / 11.675    13.010 / 11.635    12.942 / 11.350
-12.4     13.187 / 11.994    13.199 / 12.009    13.144 / 11.858
-12.8     13.464 / 12.587    13.474 / 12.613    13.387 / 12.466
-13.5     13.931 / 13.400    13.944 / 13.376    13.833 / 13.227
-14.5     14.692 / 14.423    14.721 / 14.455    14.565 / 14.266
-16.0     15.862 / 15.773    15.942 / 15.855    15.702 / 15.597
-18.0     17.605 / 17.593    17.707 / 17.698    17.287 / 17.268
-20.0     19.278 / 19.278    19.437 / 19.437    18.789 / 18.786
-22.0     20.850 / 20.850    21.068 / 21.068    20.175 / 20.175
-24.0     22.297 / 22.296    22.542 / 22.542    21.348 / 21.348
-=======  =================  =================  =================
+The chains are listed in the following table. Each runs the bit-exact chain
+model from the ADC codes to the demapper input, with the frequency NCO at
+the channel's zero offset and the phase search running, at 11 or 12 channel
+SNRs from 10.8 to 26 dB with nine records per SNR (1,200 words at
+N = 64, 420 at N = 256 and 300 at N = 448). Unless listed otherwise a chain
+runs at N = 64 with WD 11, WT 9, WF 6 and 15 taps, and at 100 kHz of
+linewidth.
 
-The three builds are averaged per row, which gives one estimate x and one
-correction c = x less the input SNR per row. The correction between the
-rows is linear in x, and it is held at the value of the first row below it
-and at that of the last row above it (zero). The bias table holds the
-correction at the middle of each step of D:
+=========  ====================================================  ==========================================
+Chain      Link                                                  Builds and linewidths
+=========  ====================================================  ==========================================
+trained    400 ps/nm, 35/25 degree launch, taps trained by       linewidth 0, 100 and 200 kHz; WD 9, WT 6,
+           least squares on a noiseless record, reset            WF 4 with 7 taps; WD 14, WT 12, WF 8 with
+           front-end gain                                        21 taps; N = 256 and 448
+clean      no dispersion and no rotation, zero-dispersion        as trained
+           bank, centre-spike taps, front-end gain that puts
+           the noiseless symbols on the grid
+signal     clean, with the gain raised by the level that the     WD 9 and WD 14 as above; N = 256 and 448
+           noise takes at the ADC, so that the signal lies on
+           the grid at every SNR
+level      clean at N = 64, with the front-end gain offset by    -1.0, -0.5, +0.3 and +0.6 dB
+           a fixed level
+=========  ====================================================  ==========================================
+
+For each chain and channel SNR the single reads described below give a mean
+index U and a mean correction, the value of D in dB less the
+demapper-input SNR of the read's own symbols. Each chain's correction is
+linear between its points. At each correction point of the following table
+the correction lies halfway between the highest and the lowest correction
+of the trained, clean and signal chains whose points reach it, at least six,
+and the spread is the difference of the two. The level chains stay out of
+the fit and check the level term. From the first point at which the
+correction falls below half an LSB (0.002 dB) it is zero. The points were
+fitted by ``make snr-chains``.
+
+===========  ==========  ======  ===========  ==========  ======
+Index        Correction  Spread  Index        Correction  Spread
+(dB)         (dB)        (dB)    (dB)         (dB)        (dB)
+===========  ==========  ======  ===========  ==========  ======
+12.25        2.978       0.109   16.25        0.081       0.022
+12.50        2.386       0.094   16.50        0.068       0.019
+12.75        1.894       0.133   16.75        0.054       0.018
+13.00        1.462       0.129   17.00        0.044       0.012
+13.25        1.115       0.097   17.25        0.032       0.009
+13.50        0.856       0.073   17.50        0.021       0.010
+13.75        0.655       0.075   17.75        0.015       0.010
+14.00        0.539       0.073   18.00        0.012       0.005
+14.25        0.435       0.053   18.25        0.009       0.003
+14.50        0.337       0.042   18.50        0.007       0.005
+14.75        0.290       0.043   18.75        0.006       0.004
+15.00        0.243       0.044   19.00        0.005       0.004
+15.25        0.195       0.046   19.25        0.003       0.004
+15.50        0.152       0.052   19.50        0.003       0.002
+15.75        0.127       0.027   19.75        0.002       0.001
+16.00        0.099       0.029   20.00        0           0.001
+===========  ==========  ======  ===========  ==========  ======
+
+The correction c(u) at an index u is linear between the points. Below the
+first point it keeps the value of the first point, and above the last point
+that of the last point (zero). The bias table holds the correction at the
+middle of each step of U:
 
 .. code-block:: text
 
    m(j)  = 10 log10(2) (10880 + 64 j + 32) / 4096      dB
    CR(j) = floor(256 max(c(m(j)), 0) + 0.5)            Q8.8 dB, j = 0 .. 255
 
-The table spans uncorrected values from 8.0 to 20.0 dB in steps of 0.047 dB.
-CR(0) is 740 (2.89 dB) and holds up to an uncorrected 12.3 dB, and the
-entries reach 0 at 19.1 dB. A value below 8.0 dB takes CR(0) and a value
+The table spans index values from 8.0 to 20.0 dB in steps of 0.047 dB.
+CR(0) is 762 (2.98 dB) and holds up to an index of 12.25 dB, and the
+entries reach 0 at 19.76 dB. A value below 8.0 dB takes CR(0) and a value
 above the table takes CR(255) = 0. The table and the scale table of section
-5.1 are written by ``ib_demap_table_gen.py``, which holds the calibration
-points.
+5.1 are written by ``ib_demap_table_gen.py``, which holds the correction
+points and the level reference.
 
-The three builds differ by up to 0.3 dB at one estimate below 12 dB and by
-0.1 dB above, which is the systematic error of one shared table. The random
-part has a standard deviation of about 4.3 / sqrt(C) dB before the
-correction, for C symbols, and the correction multiplies it by its slope,
-1 + dc/dx in magnitude, about 3.7 at an input SNR of 10 dB, 1.8 at 13 dB and
-1.0 above 17 dB. One window of 448 symbols at N = 64 therefore spreads by
-about 0.6 dB at 10 dB, and SNR_EST is taken from the sliding sums of 12,544
-symbols, which every build shares. The noise of the window estimates after
-the correction, which the lock detector sees, is listed in the interface
-specification, section 3.4.
+The spread of the points is the systematic error of one table, up to
++/-0.07 dB at an input SNR from 10 to 12 dB, +/-0.04 dB near 13 dB and below
++/-0.03 dB above 14.5 dB. The random part has a standard deviation of about
+4.3 / sqrt(C) dB before the correction, for C symbols, and the correction
+multiplies it by its slope, about 3.4 at an input SNR of 10 dB, 1.8 at 13 dB
+and 1.0 above 17 dB. One window of 448 symbols at N = 64 therefore spreads by
+about 0.7 dB at 10 dB, and SNR_EST is taken from the sliding sums of 12,544
+symbols, which every build shares. A larger part of the spread of single
+reads comes from the cycle slips of the first paragraph, which fall in some
+reads and not in others, and a read whose sums hold one lies above its
+reference. The noise of the
+window estimates after the correction, which the lock detector sees, is
+listed in the interface specification, section 3.4.
 
-Every single read of SNR_EST must lie within 0.5 dB of the demapper-input SNR
-from 10 to 24 dB through the chain in at least 95 % of reads, once the
-sliding sums cover A windows of words at that SNR. The bias left after the
-correction counts against the same 0.5 dB.
+SNR_EST is specified through the chain from 10 to 24 dB of demapper-input SNR,
+once the sliding sums cover A windows of words at that SNR. The reference of a
+read is the demapper-input SNR of the symbols that its sliding sums hold, and
+at least 95 % of the reads at each SNR of the range lie within 0.5 dB. The
+bias left after the correction counts against the same 0.5 dB.
 
-The single reads through the chain model are given in the following table.
-For each demapper-input SNR, eight records (2,400 words at N = 64, 560 at
-N = 448) run from the ADC codes to the demapper input through the bit-exact
-chain with trained taps and 100 kHz linewidth. Every window end at which the
-sliding sums hold A windows, none of them among the first four of the
-record, gives one read of the integer estimate, which is set against the
-demapper-input SNR of its record. The table lists the share of reads within
-0.5 dB, their mean error and their standard deviation in dB, and for
-comparison the share of single windows within 0.5 dB. Reads at consecutive
-window ends share words, so the 1,904 reads of a row at N = 64 hold 80
-independent ones, and the 448 reads at N = 448 hold 112. The figures were
-measured by ``make snr-spread``.
+The single reads of the chains are given in the following table. Every
+window end at which the sliding sums hold A windows, none of them among the
+first four of the record, gives one read of the integer estimate, which is
+set against the demapper-input SNR of the read's symbols. For each chain the
+table lists the SNR point from 10 to 24 dB with the lowest share of reads
+within 0.5 dB, and the range of the mean error over the points. Reads at
+consecutive window ends share words, so the 792 reads of a point at N = 64
+hold about 45 independent ones. The figures were measured by ``make
+snr-chains``, over the same records as the fit.
 
-======  ==============================  ==============================  ============
-Target  N = 64                          N = 448                         One window
-(dB)    Input / within / mean / SD      Input / within / mean / SD      N = 64 / 448
-======  ==============================  ==============================  ============
-10      9.93 / 100.0 % / -0.03 / 0.17   9.94 / 99.8 % / +0.11 / 0.15    50 / 88 %
-11      10.86 / 100.0 % / +0.00 / 0.13  11.00 / 100.0 % / +0.08 / 0.13  56 / 95 %
-12      12.02 / 100.0 % / -0.03 / 0.10  12.01 / 100.0 % / -0.01 / 0.09  72 / 99 %
-14      13.99 / 100.0 % / -0.04 / 0.06  14.00 / 100.0 % / -0.03 / 0.05  91 / 100 %
-17      17.00 / 100.0 % / -0.02 / 0.04  17.00 / 100.0 % / -0.01 / 0.05  96 / 100 %
-20      20.01 / 100.0 % / +0.00 / 0.04  20.01 / 100.0 % / +0.00 / 0.06  96 / 100 %
-24      23.86 / 100.0 % / +0.00 / 0.04  23.85 / 100.0 % / +0.00 / 0.13  96 / 92 %
-======  ==============================  ==============================  ============
+=========================  ===========  =======  ==========  ================
+Chain                      Worst point  Within   Mean error  Mean error, all
+                           (dB)                  (dB)        points (dB)
+=========================  ===========  =======  ==========  ================
+trained                    10.29        99.1 %   0.00        -0.07 to 0.00
+trained, 0 kHz             11.08        98.2 %   -0.09       -0.09 to 0.00
+trained, 200 kHz           10.31        99.2 %   -0.01       -0.07 to 0.00
+trained, WD 9              10.41        99.7 %   -0.06       -0.07 to 0.00
+trained, WD 14             10.39        97.1 %   -0.01       -0.06 to 0.00
+trained, N = 256           10.41        100.0 %  -0.06       -0.06 to 0.00
+trained, N = 448           10.35        97.7 %   -0.01       -0.06 to 0.00
+clean                      11.62        97.0 %   +0.01       -0.08 to +0.01
+clean, 0 kHz               10.48        99.1 %   +0.01       -0.11 to +0.01
+clean, 200 kHz             13.01        98.9 %   0.00        -0.04 to +0.02
+clean, WD 9                10.98        97.0 %   -0.01       -0.05 to 0.00
+clean, WD 14               11.63        98.1 %   0.00        -0.05 to 0.00
+clean, N = 256             11.04        96.5 %   -0.01       -0.04 to 0.00
+clean, N = 448             11.75        98.6 %   -0.07       -0.07 to 0.00
+signal                     11.41        96.0 %   +0.06       -0.02 to +0.06
+signal, WD 9               12.06        97.9 %   +0.01       -0.01 to +0.04
+signal, WD 14              10.91        99.6 %   -0.01       -0.01 to +0.05
+signal, N = 256            10.80        97.2 %   +0.03       -0.01 to +0.05
+signal, N = 448            10.21        98.6 %   +0.07       -0.03 to +0.07
+clean, level -1.0 dB       10.12        95.1 %   +0.05       -0.20 to +0.05
+clean, level -0.5 dB       10.25        95.1 %   +0.13       -0.08 to +0.13
+clean, level +0.3 dB       10.29        99.7 %   -0.03       -0.03 to +0.06
+clean, level +0.6 dB       12.18        98.2 %   +0.04       -0.02 to +0.04
+=========================  ===========  =======  ==========  ================
 
-One read of the 448 at N = 448 and 10 dB lay just outside 0.5 dB, and every
-read at N = 64 lay within 0.48 dB. At N = 448 an input SNR of 24 dB needs a
-channel SNR of 32 dB, because the chain adds noise of its own, and the
-estimate wanders slowly over a record there, which widens both spreads.
-N = 256 was not run.
+The last four rows are the level chains. Every chain meets 95 % at every
+point from 10 to 24 dB, the lowest point of the fitted chains being 96.0 %
+and that of the level chains 95.1 %. The margin is small, and the shares
+rest on nine records per point, so a point can move by a few per cent
+between record sets. The trained chains reach 23.2 to 23.8 dB of input SNR,
+and the clean and signal chains stop near 19 dB, because centre-spike taps
+do not filter the pulse shape.
 
 With Gaussian noise at the input of the unit the corrected estimate reads
-low below 14 dB (about 1.3 dB at 10 dB), because the table corrects the
+low below 14 dB (about 1.1 dB at 10 dB), because the table corrects the
 chain's bias and not the Gaussian one. The unit test therefore holds the
 estimate to the channel SNR from 14 dB up and compares every estimate with
 the model at every step.
@@ -528,7 +605,7 @@ decoding, which always works on the input polarizations.
 ==========
 
 The unit keeps an active copy of its settings and an active epoch. While
-``i_rst_n`` is low it copies the pending settings and takes ``i_epoch`` on
+in reset it copies the pending settings and takes ``i_epoch`` on
 every clock. A valid word whose epoch differs from the active epoch loads the
 pending settings and takes its epoch. The settings that a word loads apply to
 every symbol of that word, the scale, DIFF and POL_SWAP alike.
@@ -537,8 +614,8 @@ every symbol of that word, the scale, DIFF and POL_SWAP alike.
 ========
 
 The latency is 5 clocks at every N, which is the budget LAT_DEMAP.
-``o_valid`` is ``i_valid`` delayed by 5 clocks, and ``o_side`` is the
-sideband of the same word. The pipeline stages are listed below.
+``o_valid`` is ``i_valid`` delayed by 5 clocks, and low while ``i_rst_n`` is
+low (section 1.1). ``o_side`` is the sideband of the same word. The pipeline stages are listed below.
 
 =====  ==================================================================
 Clock  Stage
@@ -570,7 +647,7 @@ sliding sums pass the conversion one clock behind the window sums.
 Clock      Stage
 =========  ==================================================================
 1          decisions and errors
-2          error and signal power per symbol
+2          error power, signal power and correlation per symbol
 3 to 5     adder trees over the S symbols of a word
 6          window accumulation with saturation
 7          sliding sums updated, conversion stage 1 of the window sums
@@ -581,17 +658,17 @@ Clock      Stage
 
 The conversion stages are listed below, counted from the bit length.
 
-=====  ==========================================================================================
+=====  =====================================================================================================
 Stage  Work
-=====  ==========================================================================================
+=====  =====================================================================================================
 1      bit length of each sum
 2      table index
 3      table lookup
-4      logarithm difference D, products of RC(i) with the two halves of C
-5      product 12330 D, lookups CR(j) and CF(j), sum of the two products and the rounding offset
+4      logarithm difference D, level term, products of RC(i) with the two halves of C
+5      product 12330 D, index U, lookups CR(j) and CF(j), sum of the two products and the rounding offset
 6      shift, bias subtraction, saturation
 7      scale times CF(j), ``o_snr`` written
-=====  ==========================================================================================
+=====  =====================================================================================================
 
 A window end adds one term to the sliding sums, and the subtraction takes a
 clock of its own. C is a multiple of K, so the product C RC(i) leaves out

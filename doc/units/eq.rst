@@ -37,25 +37,28 @@ The ports are listed below. Complex words hold the real part in the low half.
 ``eq_cfg_t``, ``eq_taps_t``, ``eq_sts_t`` and ``acq_ctl_t`` are defined in the
 register package.
 
-=========  ===  ===============================  ==================================================
-Port       Dir  Type                             Meaning
-=========  ===  ===============================  ==================================================
-i_clk      in   logic                            clock
-i_rst_n    in   logic                            datapath reset, synchronous, active low
-i_valid    in   logic                            input word valid
-i_data     in   cinterp_t [NPOL-1:0][S-1:0][1:0] samples, [p][s][0] on time, [p][s][1] T/2 later
-i_side     in   side_t                           sideband of the word
-i_cfg      in   eq_cfg_t                         pending settings
-i_epoch    in   logic                            pending epoch, taken while in reset
-i_taps     in   eq_taps_t                        tap window
-i_acq      in   acq_ctl_t                        acquisition control (restart, eq_run, lock_loss)
-o_valid    out  logic                            output word valid
-o_data     out  csym_t [NPOL-1:0][S-1:0]         symbols, index 0 earliest
-o_side     out  side_t                           sideband of the word
-o_sat      out  satword_t                        real components clipped in this word
-o_taps     out  eq_taps_t                        live taps, zero beyond EQ_TAPS
-o_sts      out  eq_sts_t                         status
-=========  ===  ===============================  ==================================================
+==========  ===  ===============================  ==================================================
+Port        Dir  Type                             Meaning
+==========  ===  ===============================  ==================================================
+i_clk       in   logic                            clock
+i_rst_n     in   logic                            chip reset, synchronous, active low
+i_dp_rst_n  in   logic                            datapath reset from the register side, synchronous, active low
+i_valid     in   logic                            input word valid
+i_data      in   cinterp_t [NPOL-1:0][S-1:0][1:0] samples, [p][s][0] on time, [p][s][1] T/2 later
+i_side      in   side_t                           sideband of the word
+i_cfg       in   eq_cfg_t                         pending settings
+i_epoch     in   logic                            pending epoch, taken while in reset
+i_taps      in   eq_taps_t                        tap window
+i_acq       in   acq_ctl_t                        acquisition control (restart, eq_run, lock_loss)
+o_valid     out  logic                            output word valid
+o_data      out  csym_t [NPOL-1:0][S-1:0]         symbols, index 0 earliest
+o_side      out  side_t                           sideband of the word
+o_sat       out  satword_t                        real components clipped in this word
+o_taps      out  eq_taps_t                        live taps, zero beyond EQ_TAPS
+o_sts       out  eq_sts_t                         status
+==========  ===  ===============================  ==================================================
+
+The unit is in reset while ``i_rst_n`` or ``i_dp_rst_n`` is low.
 
 2 Formats
 =========
@@ -211,7 +214,7 @@ most one row applies in a clock. ``i_cfg`` is the pending copy.
 ===================================================  ===============================================
 Event at clock t                                     Taps written at clock t
 ===================================================  ===============================================
-``i_rst_n`` low                                      the window if ``i_cfg.load_taps`` is 1, else the
+reset                                                the window if ``i_cfg.load_taps`` is 1, else the
                                                      centre spike. Settings copied, epoch set to
                                                      ``i_epoch``
 ``i_acq.restart`` high                               the window if the load flag L is 1, else the
@@ -694,8 +697,9 @@ another lag, and the mode switch of section 5.9 does not use it. The three
 averages and
 the word count are set to zero at a start (section 5.9) and whenever the taps are rewritten (a tap load with a new epoch, the
 write of the chosen start and a singularity recovery), and a contribution
-due in that clock is lost. The level then stays 0 until W_EST words have been
-added again.
+due in that clock is lost. The clear also empties the four test stages, so
+the level is 0 from the clock after it and stays 0 until W_EST words have
+been added again.
 
 6 Timing
 ========

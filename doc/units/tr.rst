@@ -45,7 +45,8 @@ register package.
 Port            Dir  Type                              Meaning
 ==============  ===  ================================  ================================================
 i_clk           in   logic                             clock
-i_rst_n         in   logic                             datapath reset, synchronous, active low
+i_rst_n         in   logic                             chip reset, synchronous, active low
+i_dp_rst_n      in   logic                             datapath reset from the register side, synchronous, active low
 i_valid         in   logic                             input word valid
 i_data          in   ce_t [NPOL-1:0][P-1:0]            CDC output word, sample 0 earliest
 i_side          in   side_t                            sideband of the word
@@ -60,6 +61,8 @@ o_side          out  side_t                            sideband of the word
 o_sat           out  satword_t                         real components clipped in this word
 o_sts           out  tr_sts_t                          drop pulse and count, NCO period, tone and its valid
 ==============  ===  ================================  ================================================
+
+The unit is in reset while ``i_rst_n`` or ``i_dp_rst_n`` is low.
 
 1.2 Constants
 -------------
@@ -106,7 +109,9 @@ N      S    LANES  BACKLOG  PERIOD_MIN    PERIOD_MAX    GAIN     Latency
 The unit keeps an active copy of its settings and an NCO period T (Q4.28) and
 position u (units of 2^-32 sample). While the datapath is in reset the active
 copy and the epoch are taken from ``i_cfg`` and ``i_epoch`` on every clock,
-and the NCO is loaded. Out of reset the active copy is taken from ``i_cfg``
+and the NCO is loaded. The NCO load goes on for 3 clocks after the release,
+so T and u hold the settings of the last clock in reset, the same settings
+as the active copy. Out of reset the active copy is taken from ``i_cfg``
 when a valid word arrives whose ``i_side.epoch`` differs from the active
 epoch, and that word is processed with it. If its PRESET bit is set the NCO
 is loaded as well. Otherwise T and u are kept. A load sets
@@ -121,11 +126,11 @@ section 2.2 round to the nearest code. ``o_sts.period`` shows T. In reset T
 follows a change of ``i_cfg.period`` after 4 clocks, so a period committed
 while the datapath is in reset can be read back 5 clocks after the commit.
 
-``i_cfg`` must be stable for the 3 clocks before a word of a new epoch
-arrives and before the reset is released, because the per-lane multiples of
-the period are formed from it in a 3-stage pipeline. The register side meets
-this, since a commit reaches the unit through the whole dispersion
-compensator.
+The per-lane multiples of the period are formed from ``i_cfg`` in a 3-stage
+pipeline. ``i_cfg`` must therefore be stable for the 3 clocks before a word of
+a new epoch arrives, and no word may arrive in the 3 clocks after the release.
+The register side meets both, since a commit and the first word after a
+release reach the unit through the whole dispersion compensator.
 
 2.2 Symbol positions
 --------------------
