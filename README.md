@@ -41,7 +41,8 @@ the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
   front-end preset, the equalizer on the first timing tone, the CFO
   averaging once the equalizer outputs are separated. Lock needs the SNR
   estimate above its threshold and no longer rising, over blocks sized per
-  build, and a start drops SNR windows of words equalized before it.
+  build, and no gain-1 CFO load still to come, and a start drops SNR
+  windows of words equalized before it.
 - Front end: per-lane skew of 0 to 15 samples, DC removal, IQ
   orthogonalization and AGC, preset from block statistics with gear
   shifting. The reset gain preset and AGC target leave the forward FFT
@@ -92,75 +93,82 @@ the target says otherwise.
 | Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.80 / 18.94 dB against a bound of 18.21 dB, converged in 1,088 words against 1,624; at 1 GHz 18.85 / 18.92 dB against 18.28 dB, converged in 1,408 words against 1,544 (1,088 with the 10-bit interpolant) | `make test-top_adapt_converge` |
 | Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 16.79 to 18.98 dB against bounds of 17.40 to 18.24 dB: the Y output of the 60/-30 launch misses (known issues) | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled by word 128 and 512, mean period within 1.1 ppm over the settled span, no drop | `make test-tr_loop` |
-| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,219 words, median 1,435, SNR at the mark within 0.26 dB: met | `make test-top_lock_time` |
-| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 769 words, median 657, SNR at the mark within 0.27 dB: met | `make test-top_lock_time_n256` |
-| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 563 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
-| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 547, median 499; one 30/60 launch at about 1.1 GHz locks at word 671 with the SNR at the mark 0.72 dB from final: not met (known issues); measured before the narrowed widths of this release | `make test-top_lock_time_n448_full` (long) |
-| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 897 words, median 673, SNR at the mark within 0.33 dB: met, measured before the narrowed widths of this release | `make test-top_lock_time_n256_full` (long) |
-| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches, before the narrowed widths of this release | `make test-top_lock_scan_n448` (long) |
-| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64) and 6,691 (448), before the narrowed widths of this release | `make test-top_lock_nolock`, `-n448` (long) |
+| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,219 words, median 1,563, SNR at the mark within 0.26 dB: met | `make test-top_lock_time` |
+| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 769 words, median 689, SNR at the mark within 0.31 dB: met | `make test-top_lock_time_n256` |
+| Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 579 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
+| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 547, median 499; one 30/60 launch at about 1.1 GHz locks at word 671 with the SNR at the mark 0.72 dB from final: not met (known issues); measured before the narrowed widths of this release and before lock waited for the gain-1 CFO load | `make test-top_lock_time_n448_full` (long) |
+| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 897 words, median 673, SNR at the mark within 0.33 dB: met, measured before the narrowed widths of this release and before lock waited for the gain-1 CFO load | `make test-top_lock_time_n256_full` (long) |
+| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches, before the narrowed widths of this release and before lock waited for the gain-1 CFO load | `make test-top_lock_scan_n448` (long) |
+| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64), and in 6,691 words at N = 448 before the narrowed widths of this release | `make test-top_lock_nolock`, `-n448` (long) |
 | Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531), before the narrowed widths of this release; at N = 64 0 in 2^20 symbols per polarization, measured two releases back | `make slips` |
 | CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 88 MHz (N = 64) and 147 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
 | CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64, 1.03 MHz at 256 and 1.17 MHz at 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
 | CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 15.5 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
-| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,227 to 2,059 words (N = 64) | `make test-top_lock_launch45` |
-| SNR estimate, single reads of SNR_EST against the demapper-input SNR | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.7 dB (N = 64) and from 10.2 to 24.0 dB (N = 448), 40 of 40 reads per point; the LLR scale within 0.007 dB of the scale of the same estimate, measured before the scale operand took 3 fraction bits | `make test-top_snr_single`, `-n448` |
-| Dispersion scan | within one step | every link within one step at N = 64, 256 and 448 | `make test-cdc_scan_n64`, `-n256`, `-n448` |
+| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,339 to 1,979 words (N = 64) | `make test-top_lock_launch45` |
+| SNR estimate, single reads of SNR_EST against the demapper-input SNR, trained chain | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.6 dB (N = 64) and from 10.1 to 23.8 dB (N = 448), 40 of 40 reads per point, the widest 0.46 dB at 10.2 dB; every DM_SCALE_RD within 30 mdB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
+| SNR estimate over chains, builds, linewidths and symbol levels, bit-exact chain model | 95 % within 0.5 dB from 10 to 24 dB | 23 chains (trained and clean links at every build corner, N = 64, 256 and 448, 0 to 200 kHz, symbols on the grid, and four levels off it), nine records per point, bias table indexed with the level term: worst point 96.0 % over the 19 fitted chains (symbols on the grid, 11.4 dB) and 95.1 % over the level chains, mean error per point from -0.11 to +0.07 dB (fitted chains) and -0.20 to +0.13 dB (all): met, with a margin of one to two points that rests on nine records per point | `make snr-chains` |
+| Dispersion scan | within one step | on the five links of each test, with a root-raised-cosine pulse of roll-off 0.1, every winner within one step: largest error 100 ps/nm at N = 64 (step 100), 150 at 256 (step 500) and 264 at 448 (step 883). Not met at N = 64 on other links: with the same pulse a 407 ps/nm link won at 200 ps/nm, the third-nearest point, and with a raised-cosine pulse of roll-off 0.1 a winner lay up to four steps away (runs outside the make targets) | `make test-cdc_scan_n64`, `-n256`, `-n448` |
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
 | Interpolation error at every mu | 30 dB below signal | 31.4 dB below with 10-bit coefficients and the 8-bit interpolant, worst at mu code 132 | `make test-tr_unit` |
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
-| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.1 % of lines, 95.1 % of branches, 51 of 51 cover points | `make coverage` |
+| Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.1 % of branches, 51 of 51 cover points | `make coverage` |
 | Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
-| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 81.5 CPU-minutes (74.7 user, 6.8 system), 13.6 minutes wall with six jobs, 276 checks passed and three known failures (two tests and mutant M036); the longest job is a top-level Verilator model build at 5.4 CPU-minutes. An earlier trial of this release, with other work sharing the machine, took 118.1 CPU-minutes, and the last release measured 96.6 to 146.2 on different runs, so the figure moves by a third or more between runs | `.ci/run` (`make ci`) |
+| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 92.3 CPU-minutes (81.2 user, 11.1 system), 14.0 minutes wall with seven jobs, 293 checks passed and two known failures (the rot60_-30.snr_y check of eq_adapt_rotation and mutant M036, which does not build); the longest jobs are the two top-level Verilator model builds at 4.1 CPU-minutes each. Earlier runs of this work on a loaded machine took 118.6 CPU-minutes, so the figure moves by a quarter or more between runs | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
-machine: ib_cpr alone takes 13.7 GB, and the units hold about 50 million
-cells. Every unit output leaves a flip-flop and the top holds only wires
-(architecture, section 7), so each path between units is timed in the
-receiving unit against its input delay of 0.3 of the period. That holds
-only if the clock-to-output time and the wire between the two units fit in
-937 ps. No run estimates those wires, and each unit is estimated on its own
-die and clock tree. ib_tr is built in two steps: its lane alone with the
-lane budget of the constraints (0.15 of the period at each port), then the
-unit with the lane as a box whose pins carry the same budget, so both sides
-of each lane border are checked against one split of the period. The other
-units keep their lane modules and build them once, and there synthesis
-splits each lane border by its own estimate. The estimate slack of the
-table is the lower of the unit's summary slack and its worst listed path,
-which includes the paths across lane borders that the summary leaves out
-(tools/README.rst, section 4). The estimate includes the sizing and
-buffering that synthesis expects of the layout. The netlist timing is
-before sizing, with high-fanout nets unbuffered. `make synth` ends by
-printing the table from the logs and fails on a unit that misses the clock,
-as ib_cdc does. The figures are given in the following table. The rows of
-ib_cfo and ib_demap come from runs on the RTL of this release, the other
-rows from runs on an earlier commit of it whose RTL of those units is the
-same (only a demapper constant and a demapper type of the shared package
-changed after it). The output column is the unit output check of the
-synthesis script. In ib_regs the APB answer, the datapath reset and the
-interrupt come from inputs through logic (architecture, section 7).
+machine: ib_cdc alone takes 17.2 GB and ib_cpr 14.0 GB, and the units hold
+about 50 million cells. The constraints take 40 ps of setup and 15 ps of
+hold uncertainty off the clock, drive every input through a BUFx2 cell, load
+every output with 9.2 fF and time the resets like data (architecture,
+section 7). Every unit output leaves a flip-flop and the top holds only
+wires, so each path between units is timed in the receiving unit against
+its input delay of 0.3 of the period. That holds only if the clock-to-output
+time and the wire between the two units fit in 937 ps. No run estimates
+those wires, and each unit is estimated on its own die and clock tree. ib_tr
+is built in two steps: its lane alone with the lane budget of the
+constraints (0.15 of the period at each port, and half the period at the
+stage loads), then the unit with the lane as a box whose pins carry the same
+budget, so both sides of each lane border are checked against one split of
+the period. ib_eq, ib_cfo, ib_cpr and ib_demap keep their lane modules and
+build them once, and there synthesis splits each lane border by its own
+estimate. ib_cdc is built flat, with every lane inside the unit, because its
+kept lanes missed on their borders (tools/README.rst, section 4). The
+estimate slack of the table is the lower of the unit's summary slack and its
+worst listed path, which includes the paths across lane borders that the
+summary leaves out. The estimate includes the sizing and buffering that
+synthesis expects of the layout. The netlist timing is before sizing, with
+high-fanout nets unbuffered. `make synth` ends by printing the table from
+the logs and fails on a unit that misses the clock, as ib_eq does by
+0.151 ps (known issues). The figures are given in the following table, with
+the wall time and peak memory of each run. Every row comes from a run on the
+RTL of this release, the row of ib_demap after the SNR bias table was
+refitted. The output column is the unit output check of the synthesis
+script. In ib_regs the APB answer and the interrupt come from inputs through
+logic, and in ib_demap the LLR valid (o_valid, driving o_llr_tvalid of the
+top) is gated by the chip reset input (architecture, section 7).
 
-| Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist | Outputs from logic |
-|---|---|---|---|---|---|
-| ib_regs | 26,781 | 3,454 | +5 ps | -83 ps | o_prdata (32 bits), o_pready, o_pslverr, o_dp_rst_n and o_irq, from inputs |
-| ib_fe | 1,022,705 | 133,657 | +40 ps | -582 ps | none |
-| ib_cdest | 779,179 | 100,693 | +14 ps | -668 ps | none |
-| ib_cdc | 6,647,035 | 898,173 | -3 ps (bank register to coefficient output, inside ib_cmul_lane) | no negative slack | none |
-| ib_tr (unit with 198 ib_tr_lane boxes, and the lane alone) | 1,526,821 + 198 x 32,531 | 198,203 + 198 x 4,338 | +26 ps unit, +76 ps lane | -1,306 ps unit, -297 ps lane | none (lane outputs: o_clip, 4 bits) |
-| ib_eq | 14,514,632 | 1,909,088 | +5 ps | -1,121 ps | none |
-| ib_cfo | 1,131,773 | 142,175 | +2 ps | -632 ps | none |
-| ib_cpr | 17,060,961 | 2,180,483 | +1 ps | -1,310 ps | none |
-| ib_demap | 858,816 | 102,207 | +6 ps | -315 ps | none |
+| Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist | Outputs from logic | Run |
+|---|---|---|---|---|---|---|
+| ib_regs | 26,569 | 3,802 | 0 ps | -12 ps | o_prdata (32 bits), o_pready, o_pslverr and o_irq, from inputs | 0.1 min, 0.2 GB |
+| ib_fe | 1,069,949 | 149,003 | +10 ps | -407 ps | none | 1.7 min, 3.7 GB |
+| ib_cdest | 782,596 | 111,712 | +69 ps | -121 ps | none | 1.6 min, 2.9 GB |
+| ib_cdc | 5,471,479 | 800,105 | +207 ps | no negative slack | none | 5.2 min, 17.2 GB |
+| ib_tr (unit with 198 ib_tr_lane boxes, and the lane alone) | 1,532,052 + 198 x 33,449 | 217,401 + 198 x 4,765 | +2 ps unit, +606 ps lane | -445 ps unit, no negative slack lane | none (lane outputs: o_clip, 4 bits) | 5.8 min, 6.1 GB |
+| ib_eq | 15,258,786 | 2,131,967 | -0.2 ps (g_lane[35].u_lane/o_data[29] to g_grad[5].u_grad/i_symbols[249]) | -409 ps | none | 3.0 min, 9.9 GB |
+| ib_cfo | 1,147,072 | 158,168 | +5 ps | -122 ps | none | 1.4 min, 2.5 GB |
+| ib_cpr | 17,772,054 | 2,442,707 | +4 ps | -420 ps | none | 3.3 min, 14.0 GB |
+| ib_demap | 955,610 | 125,675 | +1 ps | no negative slack | o_valid, from an input | not recorded |
 
 Earlier narrowed word lengths, the sliding sums of the SNR estimate and two
 width changes of this release were synthesized at N = 64 only, module by
-module (`make synth-MODULE
-SYNTH_N=64`), against the same RTL before the change. The figures are given
-in the following table.
+module (`make synth-MODULE SYNTH_N=64`), against the same RTL before the
+change and with the constraints as they were before the clock uncertainty,
+port drive and load were added. The figures are given in the following
+table.
 
 | Module at N = 64 | Before: cells, area (um2), estimate | After: cells, area (um2), estimate |
 |---|---|---|
@@ -171,11 +179,13 @@ in the following table.
 | ib_demap_snr (sliding sums over 12,544 symbols) | 26,165, 3,325, +38 ps | 35,531, 4,925, +173 ps |
 | ib_cfo_lane (8-bit derotation phasor, 13 before) | 3,559, 420, +62 ps | 2,402, 285, +224 ps |
 | ib_demap_lane (3-bit scale fraction, 2 before, measured ahead of the lane border change that moved it to +274 ps) | 1,509, 178, +466 ps | 1,556, 184, +201 ps |
+| ib_demap_snr (correlation sum and level term of the bias index) | 41,149, 5,676, +698 ps | 60,497, 8,461, +379 ps |
 
 Modules synthesized alone at N = 448 (`make synth-MODULE SYNTH_N=448`) are
 given in the following table. The rows of ib_cfo_loop and ib_tr_loop are
-from runs on the RTL of this release, the others from earlier runs (the
-ib_eq_lane row before its 10-bit operand and its added register).
+from runs earlier in this release, the others from earlier runs (the
+ib_eq_lane row before its 10-bit operand and its added register). Every row
+predates the clock uncertainty, port drive and load of the constraints.
 
 | Module | Cells | Area (um2) | Slack, estimate | Worst slack, netlist |
 |---|---|---|---|---|
@@ -187,71 +197,81 @@ ib_eq_lane row before its 10-bit operand and its added register).
 | ib_cfo_keep | not recorded | not recorded | +1,021 ps | not recorded |
 | ib_regs_acq | not recorded | not recorded | +780 ps | not recorded |
 
-The top synthesizes to 7.6 million cells at N = 64 (`make gate`), more than
-one layout run can take, so `make pnr` lays out blocks one at a time at
-N = 64 from one configuration (`syn/config.mk`) and one SDC
-(`syn/ib_rxeq.sdc`). The blocks are the lane modules that synthesis keeps
-and the modules of the units that pass every check of the layout, the
-largest being ib_cdest_scan (335,570 cells). The equalizer lane is laid out
-at its full 15 taps. Each block goes through synthesis, the OpenROAD flow
-scripts on ASAP7 at the slow (WC) and fast (BC) corners at 320 MHz with
-separate minimum and maximum delays on every port, and an equivalence check
-of the routed netlist against its RTL. A kept lane has the lane budget of
-0.15 of the period at its ports, every other block 0.3. The resets are a
-false path until the clock tree is built and are timed from then on. The
-figures of `make pnr` (read by `syn/pnr_report.py`) are given in the
-following table. Every block is routed with no DRC violation and its routed
-netlist is proved equal to its RTL. ib_eq_adapt is routed and proved equal
-but misses setup at the slow corner by 76 ps, from its term inputs (driven
-by flip-flops of the gradient lanes, but given the 0.3 input delay of a unit
-port) into its group sums, so it is left out of the blocks of `make pnr`.
-ib_cpr_pol (935,014 cells) is not laid out, because the equivalence check
-of a block that size would pass the memory of the machine. The rows of
-ib_cfo_fine and ib_demap_lane were taken on the RTL of this release, the
-others on an earlier commit of it whose RTL of those blocks is the same.
+The top synthesizes to 7.9 million cells at N = 64 (`make gate`), more than
+one layout run can take, so `make pnr` lays out blocks at N = 64 from one
+configuration (`syn/config.mk`) and one SDC (`syn/ib_rxeq.sdc`). The blocks
+are the lane modules that synthesis keeps and the modules of the units that
+pass every check of the layout, the largest being ib_cdest_scan (333,340
+cells). The equalizer lane is laid out at its full 15 taps. Each block goes
+through synthesis, the OpenROAD flow scripts on ASAP7 at the slow (WC) and
+fast (BC) corners at 320 MHz with the clock uncertainty, port delays, input
+drive and output load of the constraints (architecture, section 7), and an
+equivalence check of the routed netlist against its RTL. A kept lane has the
+lane budget of 0.15 of the period at its ports, every other block 0.3. The
+resets are a false path until the clock tree is built and are timed from
+then on. The blocks are laid out side by side, the largest first, and the
+equivalence checks follow. With two layouts and two checks at a time
+(`make pnr PNR_JOBS=2 EQ_JOBS=2`) the 30 blocks took 49 minutes of wall
+time, 41 of them for the layouts. The largest process was the equivalence
+check of ib_cdest_scan at 10.1 GB, and no layout took more than about
+4.4 GB. The figures of `make pnr` (read by `syn/pnr_report.py`) are given
+in the following table. Every block is routed with no DRC violation and no
+unrouted net, meets setup and hold at both corners, and its routed netlist
+is proved equal to its RTL. Every row was taken on the RTL of this release,
+the row of ib_demap_snr after its correlation sum was added. The last row
+is ib_eq_adapt, laid out on its own with four cores (`make pnr-ib_eq_adapt
+PNR_CORES=4`, 8.1 minutes) and checked after it (`make eq-ib_eq_adapt`,
+2.6 minutes and 10.6 GB). It meets every check, with its worst setup path
+at the slow corner from its term inputs (driven by flip-flops of the
+gradient lanes, but given the 0.3 input delay of a unit port) into its group
+sums. It is left out of the blocks of `make pnr`, because its equivalence
+check beside that of ib_cdest_scan would pass the memory of the machine.
+ib_cpr_pol (935,014 cells) is not laid out, because the equivalence check of
+a block that size would pass the memory of the machine.
 
 | Block | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted nets | Targets |
 |---|---|---|---|---|---|---|---|---|---|
-| ib_ifo_lane | 268 | 29 | +2437 | +54 | +2554 | +8 | 0 | 0 of 241 | met |
-| ib_cmul_lane | 939 | 105 | +1453 | +49 | +2084 | +15 | 0 | 0 of 989 | met |
-| ib_demap_lane | 2,029 | 237 | +1129 | +19 | +1908 | +29 | 0 | 0 of 2,142 | met |
-| ib_cfo_lane | 2,917 | 349 | +1807 | +9 | +2474 | +28 | 0 | 0 of 3,010 | met |
-| ib_fft_r4_lane | 5,191 | 657 | +1082 | +50 | +1906 | +35 | 0 | 0 of 5,896 | met |
-| ib_cpr_metric | 22,475 | 2,770 | +1596 | +41 | +2390 | +36 | 0 | 0 of 24,618 | met |
-| ib_tr_lane | 37,313 | 5,050 | +1301 | +39 | +2153 | +24 | 0 | 0 of 44,231 | met |
-| ib_eq_lane | 69,961 | 8,699 | +1310 | +40 | +2088 | +32 | 0 | 0 of 81,371 | met |
-| ib_eq_grad_lane | 169,550 | 21,660 | +597 | +75 | +1471 | +35 | 0 | 0 of 192,733 | met |
-| ib_cpr_argmin | 1,247 | 124 | +874 | +57 | +1554 | +38 | 0 | 0 of 1,394 | met |
-| ib_cfo_fine | 1,193 | 141 | +229 | +11 | +1236 | +33 | 0 | 0 of 1,197 | met |
-| ib_cfo_loop | 1,305 | 149 | +533 | +5 | +1128 | +29 | 0 | 0 of 1,373 | met |
-| ib_tr_angle | 2,947 | 358 | +238 | +42 | +1194 | +37 | 0 | 0 of 3,095 | met |
-| ib_tr_loop | 3,288 | 425 | +1168 | +28 | +1708 | +32 | 0 | 0 of 3,241 | met |
-| ib_cpr_unwrap | 7,258 | 949 | +1693 | +32 | +1978 | +29 | 0 | 0 of 7,274 | met |
-| ib_osc | 22,544 | 2,705 | +1827 | +39 | +2021 | +26 | 0 | 0 of 23,030 | met |
-| ib_regs | 49,852 | 5,539 | +426 | +43 | +855 | +30 | 0 | 0 of 50,920 | met |
-| ib_tr_nco | 34,917 | 4,654 | +252 | +43 | +788 | +25 | 0 | 0 of 37,924 | met |
-| ib_tr_gearbox | 33,539 | 3,948 | +1290 | +37 | +1764 | +31 | 0 | 0 of 34,216 | met |
-| ib_demap_snr | 50,125 | 6,339 | +1149 | +45 | +1810 | +21 | 0 | 0 of 53,913 | met |
-| ib_fe_dc | 4,651 | 543 | +434 | +17 | +1342 | +32 | 0 | 0 of 4,996 | met |
-| ib_fe_iq | 42,273 | 5,135 | +308 | +44 | +1285 | +35 | 0 | 0 of 47,443 | met |
-| ib_fe_agc | 29,827 | 3,756 | +181 | +57 | +1229 | +34 | 0 | 0 of 33,955 | met |
-| ib_cdest_store | 17,428 | 1,969 | +1770 | +37 | +1998 | +24 | 0 | 0 of 17,781 | met |
-| ib_cdest_phasor | 54,751 | 5,684 | +553 | +65 | +1422 | +34 | 0 | 0 of 55,346 | met |
-| ib_cdest_bfly | 150,662 | 18,500 | +81 | +46 | +1206 | +19 | 0 | 0 of 170,995 | met |
-| ib_cdest_scan | 335,570 | 44,837 | +767 | +42 | +1162 | +12 | 0 | 0 of 385,326 | met |
-| ib_cfo_est | 100,153 | 13,112 | +552 | +71 | +1420 | +33 | 0 | 0 of 117,243 | met |
-| ib_eq_sing | 157,694 | 20,469 | +267 | +71 | +1278 | +34 | 0 | 0 of 183,564 | met |
-| ib_tr_ted | 185,855 | 24,130 | +1029 | +53 | +1692 | +31 | 0 | 0 of 223,516 | met |
-| ib_eq_adapt | 477,205 | 54,662 | -76 | +53 | +1170 | +20 | 0 | 0 of 538,234 | MISSED |
+| ib_ifo_lane | 268 | 29 | +2382 | +45 | +2506 | +7 | 0 | 0 of 241 | met |
+| ib_cmul_lane | 945 | 105 | +1371 | +54 | +2027 | +10 | 0 | 0 of 995 | met |
+| ib_demap_lane | 2,041 | 237 | +1061 | +9 | +1856 | +21 | 0 | 0 of 2,155 | met |
+| ib_cfo_lane | 2,993 | 350 | +1282 | +21 | +2217 | +25 | 0 | 0 of 3,088 | met |
+| ib_fft_r4_lane | 5,227 | 661 | +1077 | +27 | +1878 | +20 | 0 | 0 of 5,926 | met |
+| ib_cpr_metric | 22,537 | 2,767 | +1546 | +46 | +2345 | +27 | 0 | 0 of 24,715 | met |
+| ib_tr_lane | 38,110 | 5,101 | +1076 | +45 | +1336 | +21 | 0 | 0 of 45,028 | met |
+| ib_eq_lane | 70,665 | 8,782 | +1296 | +36 | +2049 | +20 | 0 | 0 of 82,152 | met |
+| ib_eq_grad_lane | 173,166 | 21,836 | +616 | +69 | +1441 | +15 | 0 | 0 of 196,349 | met |
+| ib_cpr_argmin | 1,241 | 123 | +785 | +50 | +1500 | +28 | 0 | 0 of 1,388 | met |
+| ib_cfo_fine | 1,194 | 141 | +203 | +5 | +1198 | +21 | 0 | 0 of 1,202 | met |
+| ib_cfo_loop | 1,351 | 153 | +505 | +12 | +1090 | +21 | 0 | 0 of 1,422 | met |
+| ib_tr_angle | 2,948 | 359 | +206 | +27 | +1120 | +20 | 0 | 0 of 3,092 | met |
+| ib_tr_loop | 3,288 | 426 | +1060 | +23 | +1634 | +16 | 0 | 0 of 3,250 | met |
+| ib_cpr_unwrap | 7,308 | 949 | +1672 | +28 | +1919 | +17 | 0 | 0 of 7,323 | met |
+| ib_osc | 22,997 | 2,728 | +1804 | +36 | +1972 | +18 | 0 | 0 of 23,482 | met |
+| ib_regs | 50,013 | 5,708 | +399 | +48 | +825 | +19 | 0 | 0 of 51,087 | met |
+| ib_tr_nco | 33,383 | 4,570 | +200 | +40 | +743 | +11 | 0 | 0 of 36,392 | met |
+| ib_tr_gearbox | 33,290 | 3,940 | +1225 | +35 | +1714 | +17 | 0 | 0 of 33,994 | met |
+| ib_demap_snr | 76,563 | 9,685 | +1153 | +49 | +1699 | +11 | 0 | 0 of 81,931 | met |
+| ib_fe_dc | 4,668 | 544 | +371 | +7 | +1283 | +19 | 0 | 0 of 5,013 | met |
+| ib_fe_iq | 42,159 | 5,139 | +182 | +36 | +1216 | +20 | 0 | 0 of 47,271 | met |
+| ib_fe_agc | 29,729 | 3,752 | +189 | +49 | +1218 | +22 | 0 | 0 of 33,836 | met |
+| ib_cdest_store | 17,602 | 1,980 | +1699 | +27 | +1935 | +20 | 0 | 0 of 17,954 | met |
+| ib_cdest_phasor | 54,772 | 5,689 | +471 | +54 | +1369 | +17 | 0 | 0 of 55,476 | met |
+| ib_cdest_bfly | 153,111 | 18,714 | +72 | +28 | +1169 | +1 | 0 | 0 of 173,654 | met |
+| ib_cdest_scan | 333,340 | 44,738 | +678 | +31 | +1086 | +9 | 0 | 0 of 382,850 | met |
+| ib_cfo_est | 101,397 | 13,195 | +458 | +57 | +1355 | +18 | 0 | 0 of 118,351 | met |
+| ib_eq_sing | 157,298 | 20,485 | +246 | +57 | +1257 | +16 | 0 | 0 of 183,145 | met |
+| ib_tr_ted | 191,285 | 24,566 | +976 | +60 | +1635 | +18 | 0 | 0 of 229,444 | met |
+| ib_eq_adapt | 444,856 | 51,727 | +47 | +33 | +1198 | +11 | 0 | 0 of 505,129 | met |
 
 On the RTL of this release the synthesized netlist of the N = 64 top
-(7,563,693 cells, lane modules kept, 3.4 minutes and 11.6 GB for synthesis)
-passed the chain test in the simulator from unknown register values, with
-every LLR word equal to the model in all five gap patterns, 0 bit errors, a
-sign-bit LLR SNR of 20.91 dB against its floor of 20.40 dB from the float
-chain, a fixed latency of 96 clocks, and o_pready, o_pslverr, o_prdata,
-o_llr_tvalid and o_irq known in every clock after reset (`make gate`,
-outside continuous integration).
+(7,914,006 cells, lane modules kept) passed the chain test in the simulator
+from unknown register values, with every LLR word equal to the model in all
+five gap patterns, 0 bit errors, a sign-bit LLR SNR of 20.91 dB against its
+floor of 20.40 dB from the float chain, a fixed latency of 96 clocks, and
+o_pready, o_pslverr, o_prdata, o_llr_tvalid and o_irq known in every clock
+after reset (`make gate`, outside continuous integration). Synthesis took
+2.8 minutes and the simulation 1.0 minute of wall time, and the largest
+process peaked at 11.2 GB in an earlier run of the same target.
 
 ## Use
 
@@ -276,7 +296,8 @@ outside continuous integration).
 | `make sym-study` | symbol path penalty against each width behind the CDC output |
 | `make loop-study` | float chain convergence over rotations, DGD and clock offset |
 | `make ber-point` | channel SNR of BER 1e-3 in the float chain |
-| `make snr-calibration` | fit of the SNR bias table on the chain model |
+| `make snr-calibration` | uncorrected SNR estimate and demapper-input SNR of the trained chain per build |
+| `make snr-chains` | single SNR_EST reads over chains, builds and symbol levels, and the fit of the SNR bias table |
 | `make lock-study` | block noise, early-lock and false-fail rates of the lock detector |
 
 Tests are registered as described in `dv/tests/README.rst`. The tools, the
@@ -289,11 +310,13 @@ Targets not met or not measured:
 
 - Lock inside 2^17 symbols is met on the grids that continuous
   integration runs at N = 64, 256 and 448. The full grid at N = 448
-  (`top_lock_time_n448_full`, long, listed in `dv/tests/known_failing.txt`)
-  misses it in one of 31 cases: a 30/60 launch at about 1.1 GHz locks at
+  (`top_lock_time_n448_full`, long) misses it in one of 31 cases, and its
+  checks `acq16_lock`, `acq16_snr_mark.x` and `acq16_snr_mark.y` are listed
+  in `dv/tests/known_failing.txt`: a 30/60 launch at about 1.1 GHz locks at
   word 671 against 669, with the SNR at the mark 0.72 dB from its final
   value. The full grid at N = 256 (`top_lock_time_n256_full`, long) locks
-  all 31 cases by word 897, median 673, within 0.33 dB.
+  all 31 cases by word 897, median 673, within 0.33 dB. Both full grids
+  were run before lock waited for the gain-1 CFO load.
 - The N = 64 miss of the earlier release came from the timing loop, whose
   NCO jittered at +/-1.98 GHz because the band edges move 1.85 bins against
   the five-bin detector window, and from the noise of a read of two 16-word
@@ -318,14 +341,22 @@ Targets not met or not measured:
   and the LLR scale low for up to that span after the next lock (design
   review, DR-43). The single-read test runs with the loops preset and no
   CFO, one seed per point.
-- The SNR bias table is fitted to the chain model. Through the RTL chain it
-  was checked at N = 64 only, and with Gaussian noise at the demapper it
-  reads low below 14 dB.
+- The SNR estimate meets 95 % within 0.5 dB over the chains of `make
+  snr-chains` by one to two points only (96.0 % at the worst point of the
+  fitted chains, 95.1 % at a symbol level 0.5 or 1 dB below the grid). The
+  shares rest on nine records per point, and on the first three records
+  alone the worst point is about 91 %. Most of the spread of a read comes
+  from cycle slips inside the 64-symbol blocks of the reference, which the
+  decisions cannot see. Chains with the equalizer adapting are not in the
+  set, and their symbol level at low SNR was not measured. With Gaussian
+  noise at the demapper the estimate reads low below 14 dB. The window
+  noise and lock-detector rates of the interface specification, section
+  3.4, were measured with the bias table indexed by D alone, and
+  `make lock-study` still indexes it so.
 - A singularity recovery writes the Y row as the time-reversed conjugate
   orthogonal of the X row, which doubles on Y a residual dispersion or
   delay that the X row compensates, and the separation level misses partly
-  mixed or lag-shifted singular pairs and is stale for three clocks after a
-  recovery (design review, DR-36 and DR-37).
+  mixed or lag-shifted singular pairs (design review, DR-36 and DR-37).
 - The equalizer start picks the nearest of nine Stokes directions, which
   leaves up to about 18 degrees of mix for the CMA to remove.
 - The CMA-to-RDE switch comes from the error power, which at the reset
@@ -341,49 +372,49 @@ Targets not met or not measured:
   restarts a second time after a loss (register description, design review
   DR-41 and DR-42). No test writes the restart during the commit.
 - The equalizer update delay is 11 words since the register added for the
-  slow corner. `eq_adapt_rotation` (listed in `dv/tests/known_failing.txt`)
-  misses its bound on the Y output of the 60/-30 launch (16.79 dB against
-  17.40 dB with the 8-bit interpolant, 17.02 dB against 17.35 dB with 10
-  bits and 16.97 dB against 17.36 dB with 9 bits, seed 1), which both the
-  unit and the float chain are still converging on at the end of its 1,500
-  words (`make eq-rotation-study`); a step scaled by 15/16 or doubled made
-  it worse. The margin of that launch scatters over seeds by more than the
-  difference between the interpolant widths, so this one seed does not
-  measure the cost of the narrower interpolant. The stability margin of the reset
-  steps at the new front-end level is not restated (DR-44). With the same
-  change the generator of `top_cfo_loop_pull` (listed as well) refuses its
-  -1 GHz case, because its own model decodes one bit wrong after settling
-  (an LLR of -2 at 24 dB with phase noise), which the zero-error check of
-  the case does not allow. The design was not run on that case.
+  slow corner. `eq_adapt_rotation` misses its bound on the Y output of the
+  60/-30 launch (16.79 dB against 17.40 dB with the 8-bit interpolant,
+  17.02 dB against 17.35 dB with 10 bits and 16.97 dB against 17.36 dB with
+  9 bits, seed 1), which both the unit and the float chain are still
+  converging on at the end of its 1,500 words (`make eq-rotation-study`);
+  a step scaled by 15/16 or doubled made it worse. That check
+  (`rot60_-30.snr_y`) is listed in `dv/tests/known_failing.txt`, and the
+  other checks of the test count. The margin of that launch scatters over
+  seeds by more than the difference between the interpolant widths, so this
+  one seed does not measure the cost of the narrower interpolant. The
+  stability margin of the reset steps at the new front-end level is not
+  restated (DR-44).
 - The keep decision of the CFO loop was studied on the phase-search model
   with white noise only, not through the chain and not with laser phase
   noise.
 - Timing at the slow corner by the synthesis estimate at N = 448 (`make
-  synth`): ib_cdc misses 3.125 ns by 3 ps, from the bank register of
-  ib_cmul_lane to its coefficient output. This is listed as a miss after
-  five attempts: the added register of the inverse FFT output and the
-  rounding lane built inside the unit in the earlier release, and in this
-  one the banks held in the unit (-53 ps on a new lane border), the
-  multiply lane built with the unit (-43 ps on the inverse FFT lane
-  borders) and a read-back copy of the banks (-44 ps). The forward FFT
-  lane borders sit near -3 ps in the same runs, so a fix of the multiply
-  alone would not close the unit. Every other unit meets, with thin
-  margins in ib_cpr (+1 ps), ib_cfo (+2 ps), ib_regs (+5 ps), ib_eq (+5 ps)
-  and ib_demap (+6 ps, a border between two demapper lanes). The whole top
-  has not been synthesized at N = 448 in one run.
+  synth`): ib_eq misses 3.125 ns by 0.151 ps, on the border between two
+  kept lanes, from the output of a filter lane (o_data of ib_eq_lane) to
+  the symbol input of a gradient lane (i_symbols of ib_eq_grad_lane),
+  where the estimate leaves 42.8 ps between the two lane pins and the path
+  takes 42.9 ps. This is listed as a miss after two attempts: the symbol
+  register of the gradient lane loading on every clock left the miss
+  unchanged (-0.733 ps before the last RTL changes of this release) and
+  was taken back, and the gradient lanes built inside the unit ran out of
+  memory at 13 GB and were stopped. Every other unit meets, with thin
+  margins in ib_regs (0 ps, the APB answer from i_paddr to o_pslverr),
+  ib_tr (+2 ps), ib_demap (+3 ps), ib_cpr (+4 ps) and ib_cfo (+5 ps). The
+  whole top has not been synthesized at N = 448 in one run.
 - The registers at the kept lane ports hold the true value. Only ib_tr
   times its lane borders against the lane budget of the constraints (lane
-  alone, then the unit with the lane as a box), and the box pins carry no
-  load, so the load of a lane input is timed on neither side. The lane
-  outputs of ib_tr pass a gearbox select in the unit before a flip-flop,
-  which the estimate meets but the netlist misses (-159 ps at N = 64, and
-  -297 ps inside the lane alone at N = 448). In
-  ib_cdc, ib_cfo and ib_demap a box does not fit, because lane inputs come
-  from unit inputs or unit logic and the clip outputs pass unit logic
-  before a flip-flop, so those units and ib_eq and ib_cpr keep their lanes
-  and the estimate splits each border by itself. With kept lanes the
-  summary slack leaves the border paths out (ib_tr at N = 64 before the
-  change: +5 ps in the summary, -9 ps on a border path).
+  alone, then the unit with the lane as a box). A box pin carries no load
+  in the unit run, and the lane alone is driven by the input cell of the
+  constraints, so the load of a lane input is timed on the lane side only.
+  The netlist timing of the ib_tr unit at N = 448 is worst at -445 ps, from
+  the datapath reset input to the stage loads of the lanes, a net that the
+  netlist leaves unbuffered and the estimate meets. In ib_cfo and ib_demap a
+  box does not fit, because lane inputs come from unit inputs or unit logic
+  and the clip outputs pass unit logic before a flip-flop, so those units
+  and ib_eq and ib_cpr keep their lanes and the estimate splits each border
+  by itself. With kept lanes the summary slack leaves the border paths out
+  (ib_tr at N = 64 before the change: +5 ps in the summary, -9 ps on a
+  border path). ib_cdc keeps no lane, because its kept lanes missed on their
+  borders with the clock uncertainty, and is built flat in about 17 GB.
 - Word lengths (architecture, section 11, `make sym-study`): every width
   from the ADC to the LLR is built at the study's choice or at a floor that
   the study gives, except two. The clipped distance of the phase search is
@@ -410,25 +441,27 @@ Targets not met or not measured:
   (up to about 0.5 degree on the inner ring).
 - Layout (`make pnr`) covers 30 blocks at N = 64. The whole top, the unit
   logic outside these modules (the commutator, FFT and multiply units
-  around their lanes, the unit shells) and ib_cpr_pol are not laid out, and
-  ib_eq_adapt misses setup at the slow corner by 76 ps on its first layout
-  (its term inputs carry the input delay of a unit port). No attempt at
-  that path was made. ib_eq_grad_lane is kept by synthesis but not in the
-  lane list of the SDC, so it was laid out with the input delay of a unit
-  port. The synthesis of the N = 64 top for `make gate` misses its
-  estimate by 16 ps, from a phase register of the kept ib_cpr_pol to its
-  output, which the N = 448 run of ib_cpr does not show.
-  The equivalence proofs of ib_regs, ib_cfo_lane, ib_cfo_loop, ib_cfo_est,
-  ib_eq_grad_lane and ib_cdest_scan let an unknown value of the RTL match
-  any netlist value.
+  around their lanes, the unit shells) and ib_cpr_pol are not laid out,
+  and ib_eq_adapt is laid out only on its own, outside `make pnr`. Its
+  term inputs carry the input delay of a unit port, where flip-flops of
+  the gradient lanes drive them. ib_eq_grad_lane is kept by synthesis but
+  not in the lane list of the SDC, so it was laid out with the input delay
+  of a unit port. The synthesis of the N = 64 top for `make gate` misses
+  its estimate by 35 ps, on the border from a data register of ib_cmul
+  (data_r) to the data input of a kept ib_cmul_lane, which the N = 448 run
+  of ib_cdc, built with its lanes inside, does not show (an earlier run of
+  the same target on this release gave 71 ps on a border of ib_cpr_pol). The equivalence proofs of
+  ib_regs, ib_cfo_lane, ib_cfo_loop, ib_cfo_est, ib_eq_grad_lane,
+  ib_eq_adapt and ib_cdest_scan let an unknown value of the RTL match any
+  netlist value.
+
 Verification gaps:
 
 - The split Verilator lint of the 256 and 448-point builds does not see a
   combinational loop that crosses two linted modules. The single lint at
   N = 64 and `make elab` cover such loops.
-- The scan runs in acquisition with a fixed bin window. At N = 64 a winner
-  can be the second-nearest grid point, and the reset CD_SCAN_CFG covers
-  1,600 ps/nm only.
+- The scan runs in acquisition with a fixed bin window, and the reset
+  CD_SCAN_CFG covers 1,600 ps/nm only.
 - The float chain's frequency loop has no phase-search term.
 - Coverage at N = 256 and 448 comes from unit tests only, because the top
   tests at those sizes run in the simulator, which counts no coverage. The
@@ -444,7 +477,7 @@ Verification gaps:
   demapper only. The commutator proof at N = 112 is bounded at 4 clocks and
   the sequencer proof at 24 clocks.
 - The gate-level chain test does not check the internal CDC output words,
-  and its synthesis needs 11.6 GB, so it runs outside continuous
+  and its synthesis needs about 11 GB, so it runs outside continuous
   integration.
 - The equal mutants (M003, M007, M010, M013 and M019) are proved on a
   miter of the module and its mutated copy, with every register opened into
