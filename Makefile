@@ -702,7 +702,8 @@ CALIBRATION  := $(foreach n,$(STUDY_BUILDS),$(BUILD)/study/snr_calibration_n$(n)
 
 snr-calibration: $(CALIBRATION)
 
-$(BUILD)/study/snr_calibration_n%.json:
+$(BUILD)/study/snr_calibration_n%.json: dv/tests/demap_common/snr_calibration.py \
+                                   dv/tests/demap_common/snr_model.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/tests/demap_common/snr_calibration.py --n $* $@
 

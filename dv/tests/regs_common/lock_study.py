@@ -6,10 +6,15 @@
 
 Usage: lock_study.py CALIBRATION_JSON...
 
-The calibration records of snr_calibration.py give the uncorrected value of
-every window through the chain. Each is corrected with the bias curve of the
-demapper specification (section 4.4), and the standard deviation of the
-corrected windows is interpolated at demapper-input SNRs of 13 and 20 dB.
+The calibration records of snr_calibration.py give the integer error,
+signal and correlation sums of every window through the chain. Each window
+is converted by snr_model.py as the demapper converts it, with the bias table
+indexed by the logarithm difference and the level term (demapper
+specification, section 4.4), and the standard deviation of the corrected
+windows is interpolated at demapper-input SNRs of 13 and 20 dB. Before that,
+the bias table of the model must equal the one that the table generator
+writes for the RTL, and every converted window must equal, bit for bit, the
+window estimate of the integer model run over the record word by word.
 The settle check of the interface specification (section 3.4) is then run
 on Gaussian window estimates with that noise, on a settled estimate (false
 fail) and on an estimate whose last block is 0.5 dB short of its final value
@@ -25,7 +30,10 @@ from pathlib import Path
 
 import numpy as np
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "demap_common"))
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "tests" / "demap_common"))
+sys.path.insert(0, str(ROOT / "rtl" / "demap"))
+import ib_demap_table_gen as table_gen  # noqa: E402
 import snr_model  # noqa: E402
 
 TAU_WORDS = 58.0
@@ -40,18 +48,35 @@ BELOW_AT_DB = 11.0
 TARGET_WORDS = {64: 4681, 256: 1170, 448: 669}
 
 
-def correction(estimate):
-    xs, cs = snr_model._curve()
-    return np.maximum(np.interp(estimate, xs, cs), 0.0)
+def corrected_q88(row):
+    """Bias-corrected window estimates of a record, Q8.8 dB."""
+    return [snr_model.snr_db(psum, esum, csum) for esum, psum, csum in row["sums"]]
+
+
+def check_design(path, rows):
+    """Windows and table that differ from the design stop the study."""
+    if list(snr_model.CR) != table_gen.bias_table():
+        raise SystemExit("the bias table of snr_model.py differs from the generated one")
+    windows = 0
+    for row in rows:
+        mine = corrected_q88(row)
+        if len(mine) != len(row["design"]) or not mine:
+            raise SystemExit(f"{path}: record {row['record']} of {row['channel']} dB does not give one estimate "
+                             f"per window")
+        for k, (a, b) in enumerate(zip(mine, row["design"])):
+            if a != b:
+                raise SystemExit(f"{path}: channel {row['channel']} dB, record {row['record']}, "
+                                 f"polarization {row['pol']}, window {k}: {a} against {b} of the model")
+        windows += len(mine)
+    return windows
 
 
 def window_noise(rows, points=POINTS_DB):
     truth = []
     sd = []
     for row in rows:
-        w = np.array(row["windows"])
         truth.append(row["truth"])
-        sd.append(np.std(w - correction(w)))
+        sd.append(np.std(np.array(corrected_q88(row)) / 256))
     order = np.argsort(truth)
     return [float(np.interp(p, np.array(truth)[order], np.array(sd)[order])) for p in points]
 
@@ -71,13 +96,14 @@ def main():
     for path in sys.argv[1:]:
         n = int(Path(path).stem.split("_n")[-1])
         rows = json.loads(Path(path).read_text())
+        checked = check_design(path, rows)
         windows, rise = RESET[n]
         half = windows // 2
         block = half * WINDOW_WORDS
         noise = window_noise(rows)
         rise_short = SHORT_DB * (np.exp(block / TAU_WORDS) - 1)
-        line = [f"N = {n}: block {block} words, RISE {rise / 256:.3f} dB, rise at {SHORT_DB} dB short "
-                f"{rise_short:.2f} dB"]
+        line = [f"N = {n}: {checked} windows equal to the model, block {block} words, RISE {rise / 256:.3f} dB, "
+                f"rise at {SHORT_DB} dB short {rise_short:.2f} dB"]
         for point, sigma in zip(POINTS_DB, noise):
             difference = sigma * np.sqrt(2.0 / half)
             false_fail = 1 - pass_rate(rng, sigma, half, rise / 256, 0.0)
