@@ -493,9 +493,9 @@ reset threshold, and at 20 dB, as listed in the following table.
 N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock
        (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB
 =====  ==========  =======  ==============  =============  ============  ==============  ==========
-64     128         16       192 (0.750 dB)  0.33 / 0.23    4.04 dB       5e-6 / none     none
+64     128         16       192 (0.750 dB)  0.34 / 0.23    4.04 dB       8e-6 / none     none
 256    80          10       115 (0.449 dB)  0.15 / 0.12    1.49 dB       none / none     none
-448    64          8        90 (0.352 dB)   0.14 / 0.08    1.01 dB       2e-4 / none     none
+448    64          8        90 (0.352 dB)   0.14 / 0.08    1.01 dB       3e-4 / none     none
 =====  ==========  =======  ==============  =============  ============  ==============  ==========
 
 The window noise is the standard deviation in dB of the corrected window
@@ -514,9 +514,9 @@ is 0.5 dB below the final value. Both come from a simulation of this
 detector on Gaussian window estimates with the measured noise and, for the
 early lock, an exponential approach with tau. A polarization whose estimate
 has a mean 1 dB or more below THRESHOLD needs WINDOWS windows above in a
-row, and with the window noise at 11 dB (0.60, 0.24 and 0.21 dB) the chance
-of such a run within ten times the lock-time target is below 1e-17 at every
-build (``make lock-study``).
+row, and with the window noise at 11 dB (0.64, 0.25 and 0.21 dB) the chance
+of such a run within ten times the lock-time target is below 1e-16 at
+N = 64 and below 1e-43 at N = 256 and 448 (``make lock-study``).
 
 LOCK_CFG takes effect in the clock after its write. A window delivered in
 the clock of the write is still judged under the old values. The write then
