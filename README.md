@@ -296,7 +296,7 @@ process peaked at 11.2 GB in an earlier run of the same target.
 | `make sym-study` | symbol path penalty against each width behind the CDC output |
 | `make loop-study` | float chain convergence over rotations, DGD and clock offset |
 | `make ber-point` | channel SNR of BER 1e-3 in the float chain |
-| `make snr-calibration` | uncorrected SNR estimate and demapper-input SNR of the trained chain per build |
+| `make snr-calibration` | window sums, uncorrected and corrected SNR estimate, and demapper-input SNR of the trained chain per build |
 | `make snr-chains` | single SNR_EST reads over chains, builds and symbol levels, and the fit of the SNR bias table |
 | `make lock-study` | block noise, early-lock and false-fail rates of the lock detector |
 
@@ -349,10 +349,12 @@ Targets not met or not measured:
   from cycle slips inside the 64-symbol blocks of the reference, which the
   decisions cannot see. Chains with the equalizer adapting are not in the
   set, and their symbol level at low SNR was not measured. With Gaussian
-  noise at the demapper the estimate reads low below 14 dB. The window
-  noise and lock-detector rates of the interface specification, section
-  3.4, were measured with the bias table indexed by D alone, and
-  `make lock-study` still indexes it so.
+  noise at the demapper the estimate reads low below 14 dB. With the bias
+  table indexed by D and the level term, the window noise at 11 dB is
+  0.64 dB at N = 64, so the chance of a lock 1 dB below THRESHOLD within
+  ten lock-time targets is 9e-17 there, and the false-fail rate at 13 dB
+  and N = 448 is 2.9e-4, just under the bound of 3e-4 of the design
+  review, DR-28 (`make lock-study`).
 - A singularity recovery writes the Y row as the time-reversed conjugate
   orthogonal of the X row, which doubles on Y a residual dispersion or
   delay that the X row compensates, and the separation level misses partly
