@@ -28,11 +28,12 @@ run_logged() {
 }
 
 # Failed checks of a run that reached its TEST FAILED line, as ID,ID.. from
-# its CHECK-FAIL lines. Fails when the run names no check, or when any other
+# its CHECK-FAIL lines. Fails when the run names no check, when it also
+# printed TEST PASSED, when a CHECK-FAIL line has no id, or when any other
 # error line of the simulator (ERROR_LINE, an extended regular expression)
 # stands in its log, such as a failed assertion of the design.
 failed_checks() {
-  [ -n "${ERROR_LINE:-}" ] && grep -q 'TEST FAILED' "$1" || return 1
+  [ -n "${ERROR_LINE:-}" ] && grep -q 'TEST FAILED' "$1" && ! grep -q 'TEST PASSED' "$1" || return 1
   awk -v error="$ERROR_LINE" '
     match($0, /CHECK-FAIL [^ :]+:/) {
       id = substr($0, RSTART + 11, RLENGTH - 12)
@@ -40,6 +41,7 @@ failed_checks() {
       seen[id] = 1
       next
     }
+    /CHECK-FAIL/ { other = 1 }
     $0 ~ error && !/TEST FAILED/ { other = 1 }
     END { if (other || list == "") exit 1; print list }' "$1"
 }
@@ -112,12 +114,15 @@ test)
       rc=$?
       if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
         echo "$id FAIL time-out after ${TIMEOUT} s, see $(rel "$log")" >>"$result.tmp"
-      elif [ $rc -eq 0 ] && grep -q 'TEST PASSED' "$log" && ! grep -q 'CHECK-FAIL ' "$log"; then
+      elif [ $rc -eq 0 ] && grep -q 'TEST PASSED' "$log" && ! grep -q 'CHECK-FAIL' "$log" &&
+        ! grep -q 'TEST FAILED' "$log" && { [ -z "${ERROR_LINE:-}" ] || ! grep -Eq "$ERROR_LINE" "$log"; }; then
         echo "$id PASS" >>"$result.tmp"
       elif [ $rc -lt 128 ] && ids=$(failed_checks "$log"); then
         echo "$id FAIL checks $ids failed, see $(rel "$log")" >>"$result.tmp"
       elif [ $rc -ne 0 ]; then
         echo "$id FAIL exit $rc, see $(rel "$log")" >>"$result.tmp"
+      elif grep -q 'TEST PASSED' "$log"; then
+        echo "$id FAIL TEST PASSED beside a failed check or an error line, see $(rel "$log")" >>"$result.tmp"
       else
         echo "$id FAIL no TEST PASSED line, see $(rel "$log")" >>"$result.tmp"
       fi
