@@ -13,6 +13,7 @@ module tb_eq_adapt;
   localparam int MAX_CYCLES = 9000;
   localparam bit FEED_WORDS = 1'b0;
   localparam int MAX_CHK = 32;
+  localparam int MAX_FIELDS = 16;
   localparam real TAP_ONE = real'(1 << (W_TAP - 2));
   localparam real SYM_ONE = real'(SYM_UNIT);
 
@@ -347,58 +348,30 @@ module tb_eq_adapt;
   // ---------------------------------------------------------------------------
   // Replay
   // ---------------------------------------------------------------------------
+  // Next COUNT integers of a replay file into V
+  function automatic void read_row(int fd, string file, int line, int count, ref int v[MAX_FIELDS]);
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%d", v[i]) != 1) $fatal(1, "%s line %0d", file, line);
+    end
+  endfunction
+
   task automatic read_script();
     int fd;
-    int v  [16];
-    int ok;
+    int v  [MAX_FIELDS];
     read_sizes("sizes.txt", {MAX_CYCLES, MAX_TABLE, MAX_TABLE, MAX_CHK});
     n_cfg   = sizes[1];
     n_check = sizes[3];
 
     fd      = open_read("ctrl.txt");
     for (int k = 0; k < n_cycles; k++) begin
-      ok = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d",
-          v[0],
-          v[1],
-          v[2],
-          v[3],
-          v[4],
-          v[5],
-          v[6],
-          v[7],
-          v[8],
-          v[9]
-      );
-      if (ok != 10) $fatal(1, "ctrl.txt line %0d", k);
+      read_row(fd, "ctrl.txt", k, 10, v);
       step_mem[k] = '{v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8], v[9]};
     end
     $fclose(fd);
 
     fd = open_read("cfg.txt");
     for (int k = 0; k < n_cfg; k++) begin
-      ok = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-          v[0],
-          v[1],
-          v[2],
-          v[3],
-          v[4],
-          v[5],
-          v[6],
-          v[7],
-          v[8],
-          v[9],
-          v[10],
-          v[11],
-          v[12],
-          v[13],
-          v[14],
-          v[15]
-      );
-      if (ok != 16) $fatal(1, "cfg.txt line %0d", k);
+      read_row(fd, "cfg.txt", k, 16, v);
       cfg_mem[k]              = '0;
       cfg_mem[k].freeze       = v[0];
       cfg_mem[k].load_taps    = v[1];
@@ -421,23 +394,7 @@ module tb_eq_adapt;
 
     fd = open_read("exp_sts.txt");
     for (int k = 0; k < n_cycles; k++) begin
-      ok = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d",
-          v[0],
-          v[1],
-          v[2],
-          v[3],
-          v[4],
-          v[5],
-          v[6],
-          v[7],
-          v[8],
-          v[9],
-          v[10],
-          v[11]
-      );
-      if (ok != 12) $fatal(1, "exp_sts.txt line %0d", k);
+      read_row(fd, "exp_sts.txt", k, 12, v);
       sts_mem[k] = '{
           v[0],
           v[1],
