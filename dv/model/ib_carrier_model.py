@@ -11,10 +11,15 @@ the design by tolerances.
 """
 
 import math
+import sys
+from pathlib import Path
 
 import numpy as np
 
 import ib_sym_model as sm
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "demap_common"))
+import snr_model  # noqa: E402
 
 NPOL = 2
 BAUD = 60e9
@@ -344,39 +349,15 @@ def decide(v):
     return np.select([v >= 2, v >= 0, v >= -2], [3.0, 1.0, -1.0], -3.0)
 
 
-# Correction points of the demapper bias (ib_demap, section 4.4): estimate
-# with the level term and correction, dB
-SNR_BIAS_POINTS = (
-    (12.25, 2.978), (12.50, 2.386), (12.75, 1.894), (13.00, 1.462),
-    (13.25, 1.115), (13.50, 0.856), (13.75, 0.655), (14.00, 0.539),
-    (14.25, 0.435), (14.50, 0.337), (14.75, 0.290), (15.00, 0.243),
-    (15.25, 0.195), (15.50, 0.152), (15.75, 0.127), (16.00, 0.099),
-    (16.25, 0.081), (16.50, 0.068), (16.75, 0.054), (17.00, 0.044),
-    (17.25, 0.032), (17.50, 0.021), (17.75, 0.015), (18.00, 0.012),
-    (18.25, 0.009), (18.50, 0.007), (18.75, 0.006), (19.00, 0.005),
-    (19.25, 0.003), (19.50, 0.003), (19.75, 0.002), (20.00, 0.000),
-)
-BIAS_BASE = 10880
-BIAS_STEP = 64
-BIAS_SIZE = 256
-# Level term of the bias index: reference level and shift below it, Q.12 log2
-LEVEL_REF = -177
-LEVEL_LOW_SHIFT = 2
-
-
-def bias_tables():
-    """CR (Q8.8 dB) and CF (Q1.15) per step of the index."""
-    est = np.array([x for x, _ in SNR_BIAS_POINTS])
-    corr = np.array([c for _, c in SNR_BIAS_POINTS])
-    cr = []
-    for j in range(BIAS_SIZE):
-        middle = 10 * math.log10(2) * (BIAS_BASE + BIAS_STEP * j + BIAS_STEP // 2) / 4096
-        cr.append(math.floor(256 * max(float(np.interp(middle, est, corr)), 0.0) + 0.5))
-    cf = [math.floor(32768 * 10 ** (-c / 2560) + 0.5) for c in cr]
-    return np.array(cr), np.array(cf)
-
-
-BIAS_CR, BIAS_CF = bias_tables()
+# Bias table of the demapper (ib_demap, section 4.4): index, level term and
+# the CR and CF entries, from the integer demapper model
+BIAS_BASE = snr_model.CORR_BASE
+BIAS_STEP = snr_model.CORR_STEP
+BIAS_SIZE = snr_model.CORR_SIZE
+LEVEL_REF = snr_model.LEVEL_REF
+LEVEL_LOW_SHIFT = snr_model.LEVEL_LOW_SHIFT
+BIAS_CR = np.array(snr_model.CR)
+BIAS_CF = np.array(snr_model.CF)
 
 
 def snr_avg_windows(s):
