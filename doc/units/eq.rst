@@ -37,26 +37,26 @@ The ports are listed below. Complex words hold the real part in the low half.
 ``eq_cfg_t``, ``eq_taps_t``, ``eq_sts_t`` and ``acq_ctl_t`` are defined in the
 register package.
 
-==========  ===  ===============================  ==================================================
-Port        Dir  Type                             Meaning
-==========  ===  ===============================  ==================================================
-i_clk       in   logic                            clock
-i_rst_n     in   logic                            chip reset, synchronous, active low
-i_dp_rst_n  in   logic                            datapath reset from the register side, synchronous, active low
-i_valid     in   logic                            input word valid
-i_data      in   cinterp_t [NPOL-1:0][S-1:0][1:0] samples, [p][s][0] on time, [p][s][1] T/2 later
-i_side      in   side_t                           sideband of the word
-i_cfg       in   eq_cfg_t                         pending settings
-i_epoch     in   logic                            pending epoch, taken while in reset
-i_taps      in   eq_taps_t                        tap window
-i_acq       in   acq_ctl_t                        acquisition control (restart, eq_run, lock_loss)
-o_valid     out  logic                            output word valid
-o_data      out  csym_t [NPOL-1:0][S-1:0]         symbols, index 0 earliest
-o_side      out  side_t                           sideband of the word
-o_sat       out  satword_t                        real components clipped in this word
-o_taps      out  eq_taps_t                        live taps, zero beyond EQ_TAPS
-o_sts       out  eq_sts_t                         status
-==========  ===  ===============================  ==================================================
+==========  ===  ================================  ==================================================
+Port        Dir  Type                              Meaning
+==========  ===  ================================  ==================================================
+i_clk       in   logic                             clock
+i_rst_n     in   logic                             chip reset, synchronous, active low
+i_dp_rst_n  in   logic                             datapath reset from the register side, synchronous, active low
+i_valid     in   logic                             input word valid
+i_data      in   cinterp_t [NPOL-1:0][S-1:0][1:0]  samples, [p][s][0] on time, [p][s][1] T/2 later
+i_side      in   side_t                            sideband of the word
+i_cfg       in   eq_cfg_t                          pending settings
+i_epoch     in   logic                             pending epoch, taken while in reset
+i_taps      in   eq_taps_t                         tap window
+i_acq       in   acq_ctl_t                         acquisition control (restart, eq_run, lock_loss)
+o_valid     out  logic                             output word valid
+o_data      out  csym_t [NPOL-1:0][S-1:0]          symbols, index 0 earliest
+o_side      out  side_t                            sideband of the word
+o_sat       out  satword_t                         real components clipped in this word
+o_taps      out  eq_taps_t                         live taps, zero beyond EQ_TAPS
+o_sts       out  eq_sts_t                          status
+==========  ===  ================================  ==================================================
 
 The unit is in reset while ``i_rst_n`` or ``i_dp_rst_n`` is low.
 
@@ -684,7 +684,7 @@ Ym = floor(A_Y / W_EST) and Zm = floor(A_Z / W_EST), the separation test is
    D   = G_LMS Zm - P
    sep = (W_EST words added) and |D| 2^15 < SEP P
 
-with SEP the unsigned value of EQ_SING.SEP (Q1.15). The test is |D| / P
+with SEP the unsigned value of EQ_SING.SEP (Q1.15). The test is \|D\| / P
 below SEP without a divide, and every value in it is exact. The reset value
 0x1000 (0.125) is met by a mix of less than about 19 degrees. The test is
 pipelined in four stages, so the level held at clock c + 4 is the result for

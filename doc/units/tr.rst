@@ -532,7 +532,7 @@ within S per clock (section 4.2).
 
 At the default gains the loop tracks sinusoidal timing jitter of 0.25 symbol
 peak at a frequency of 1/1024 of the word rate (about 300 kHz at N = 448 and
-95.7 % duty) with a residual of |1 / (1 + L)| = 0.037 of the amplitude, that
+95.7 % duty) with a residual of \|1 / (1 + L)\| = 0.037 of the amplitude, that
 is 0.0093 symbol peak. The residual is 0.13 of the amplitude at 1/512 and
 0.41 at 1/256 of the word rate. With the tracking shifts of a locked
 receiver the residual is 0.077 of the amplitude at 1/1024, 0.30 at 1/512
