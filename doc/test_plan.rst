@@ -94,6 +94,22 @@ holds it to four times the target. ``top_lock_launch45`` and
 ``top_lock_slips_acq`` also acquire from reset with every loop adapting, and
 ``top_lock_slips_n448`` does so at N = 448.
 
+``top_acq_grid`` (``make test-top_acq_grid``) acquires from reset with the
+sequencer running over twelve launches, every theta of 0, 22.5, 45 and 67.5
+degrees with every phi of 0, 45 and 90 degrees, and offsets of 0, +1 and -1 GHz
+taken in turn. The channel has 400 ps/nm, 20 dB and 100 kHz of linewidth, and
+the host loads the matching bank and sets differential decoding. Unlike the
+lock-time tests it does not run at the reset values. The timing NCO is preset
+to the nominal period, EQ_CTRL holds MU_CMA 10, MU_RDE 12, SING_K 6 and EST
+clear, CFO_CTRL holds GEAR and FINE clear, LOCK_CFG is 12 dB over 8 windows
+with RISE at 0, and ACQ_CTRL.SETTLE is 16. Each case must set both LOCK bits
+inside 2^17 symbols (4,682 words), still show them 248 words later with
+LOSS_COUNT at 0, and read CFO_EST within 260 MHz of the channel's offset.
+SNR_EST, SING_COUNT, SLIP_X and SLIP_Y are printed and not checked. In
+``make test-top_acq_grid`` the cases locked at words 363 to 1,931, SING_COUNT
+read 1 in the three cases with theta at 45 degrees and 0 in the others, and
+SLIP_X and SLIP_Y read from 0 to 44 slips per case.
+
 For coverage (section 8), ``top_lock_loss`` and ``top_lock_cfo_step`` also
 run one seed in Verilator from a second model, because no other Verilator run
 reaches a singularity, a loss of lock or a slip in both polarizations.
@@ -351,6 +367,19 @@ table.
        ``top_fullscale_n256`` and ``top_fullscale_n448`` (LLR words,
        saturation counters, IRQ_STATUS.SAT and no unknown value at the
        ports)
+   * - Lane skew of 0 and of SKEW_MAX (15) samples
+     - front-end, spectrum and output words and the saturation counts of
+       the front end and the four compensator stages against the bit-exact
+       model, a fixed latency within 96 clocks, and the output of unclipped
+       blocks within 3 LSB of ``oaconvolve`` of the front-end stream with
+       the taps of the bank
+     - ``make test-cdc_skew`` (N = 64, front-end gain of one half, a
+       pure-delay bank, a channel of 200 ps/nm at 22 dB, lane skews
+       (XI/XQ/YI/YQ) of 0/15/15/0, 15/0/0/15, 15/15/15/15 and 7/0/3/15, each
+       set in a datapath reset and followed by 24 words with gaps of 0 to 2
+       clocks), with a latency of 37 clocks and 6,144 output samples
+       within the bound. The generator also checks the front end of the
+       model against the skewed streams formed directly.
    * - 45-degree launch that invites the singular solution
      - reinitialization counted, both polarizations recovered, lock within
        the target
@@ -1155,7 +1184,29 @@ counts as reached only through the check of the test named for it.
      - CMA, RDE, switch by count, switch by error, singularity
        reinitialization, leakage, freeze, step gear
      - ``eq_adapt_exact``, ``eq_adapt_switch`` (both switches),
-       ``eq_adapt_singular`` (reinitialization), and through the ports
+       ``eq_adapt_singular`` (reinitialization), ``make test-eq_adapt_leak``
+       (band-limited noise alone with MODE forced to CMA, LEAK 6 and
+       MU_CMA 8, peak tap energy 2.000 over the run against the 2.0 of the
+       centre-spike start plus 0.001, and 0.683 from word 500 on against a
+       fixed bound of 1.0), ``make test-eq_adapt_freeze`` (a 40/30 launch at
+       20 dB with gaps, taps unchanged over the 200 words of a FREEZE epoch
+       up to the update delay after its last word, and over 200 words with
+       ``i_acq.eq_run`` low), ``make test-eq_adapt_dgd`` (1.5 symbols of DGD
+       at a 30/10 launch and 20 dB with the switch by a count of 256 words,
+       17.81 and 18.39 dB over the last 300 words against 17.30 dB, the
+       weaker output of the floating-point equalizer on the same samples
+       less 0.6 dB), ``make test-eq_acq_gear`` (two runs from reset at full
+       duty, a 45/45 launch at an input power of about 3.8 squared level
+       units for gear 1 and a 30/20 launch at about 1.8 for gear 2, each
+       held to the floating-point equalizer with MU_CMA and MU_RDE lowered
+       by the gear, less 0.6 dB, with 18.91 and 19.02 dB against 17.31 dB
+       and 18.89 and 18.93 dB against 11.68 dB, and 600 words with gaps and
+       a restart after the first run), ``make test-eq_acq_floor`` (the
+       switch by error alone with ERR at 1.0 and WORDS at 0xFFFF, MU_CMA 10
+       and MU_RDE 12, on a 45/0 launch scaled by 0.58 and the first channel
+       seed on which the model without the signal power floor switches
+       before word 90, mode CMA at word 90, a ``cma_met`` pulse, and mode
+       RDE at the last word), and through the ports
        ``top_adapt_switch`` (EQ_STATUS.MODE in CMA before the switch and in
        RDE after it, by a count of 256 words, by an error power of 1.5, and
        no switch with WORDS at 0xFFFF and ERR at 0), ``top_adapt_singular``
@@ -1168,7 +1219,10 @@ counts as reached only through the check of the test named for it.
        18.84 dB hold, taps moving again after a second commit),
        ``top_adapt_exact_gear`` (front-end gain 0.6875, so the step runs one
        gear up, snapshot after 400 words equal to the clock-exact model tap
-       for tap)
+       for tap). In ``eq_adapt_leak``, ``eq_adapt_freeze``,
+       ``eq_adapt_dgd``, ``eq_acq_gear`` and ``eq_acq_floor`` the taps, the
+       output words with their clip counts, and the mode, pulses and powers
+       of the status equal the clock-exact model in every clock.
    * - CFO
      - gain-1 load after the CMA threshold, load after reinitialization,
        tracking at both range edges, step and ramp, phase-search term
