@@ -73,9 +73,9 @@ def gear_segment(sc, data, cfg_index, gear, tail_words, label):
 
 
 def scenario_gear(sc):
-    """45-degree launch at the reset gain target (gear 1) and one at half of
-    it (gear 2), each from reset, with a gapped run and a restart in the
-    second half of the first."""
+    """45-degree launch at an input level that takes gear 1 and one at a
+    lower level that takes gear 2, each from reset, with a gapped run and a
+    restart in the second half of the first."""
     words = 1500
     cfg = sc.add_cfg(base.base_cfg())
     data = scaled_input(words, base.ARGS.seed, 0.62, theta=45.0, phi=45.0)
