@@ -504,6 +504,17 @@ Verification gaps:
   it reported differences at nets that carry several names in the opened
   module. The miter proof is the kind of equivalence
   check that mcy runs, done without mcy.
+- Some tests check less than their neighbours. `top_acq_grid` runs its
+  own loop settings (RISE 0, SETTLE 16), bounds CFO_EST at +/-260 MHz and
+  prints the slip counts without a bound. `eq_acq_gear` bounds the gear-2
+  SNR at 11.68 dB from a float reference that reaches only 12.3 dB, so the
+  clock-exact comparison carries that run, and it never reads the gear.
+  The settled bound of `eq_adapt_leak` is a fixed 1.0. Only
+  `eq_adapt_epochs` compares the separation level with the model.
+  `top_lock_plateau` prints CFO_EST, SING_COUNT and the slip counts
+  without a bound. `top_snr_clean` and `top_snr_clean_wide` also pass on
+  the bias table before its refit, and of the single-read tests only
+  `top_snr_grid` fails on that table.
 - Fourteen tests whose Verilator runs hit no line, branch or cover point
   that other runs miss run in the simulator only, and seven run in
   Verilator only the seeds that add coverage (`dv/coverage/redundant.py`
