@@ -113,7 +113,7 @@ the target says otherwise.
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
 | Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.1 % of branches, 51 of 51 cover points | `make coverage` |
-| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 61 rows: 52 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
+| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 68 rows: 59 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
 | Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 92.3 CPU-minutes (81.2 user, 11.1 system), 14.0 minutes wall with seven jobs, 293 checks passed and two known failures (the rot60_-30.snr_y check of eq_adapt_rotation and mutant M036, which does not build); the longest jobs are the two top-level Verilator model builds at 4.1 CPU-minutes each. Earlier runs of this work on a loaded machine took 118.6 CPU-minutes, so the figure moves by a quarter or more between runs | `.ci/run` (`make ci`) |
@@ -521,8 +521,8 @@ Verification gaps:
   chose them from the counts of one run). A later change can make one of
   them the only run that reaches a point, which only the coverage limits
   and the cover-point check would show.
-- Mutant table (`make mutants`, every row in continuous integration): 61
-  rows, 52 killed by their test, 7 proved equal (5 on a miter, M004 and M049
+- Mutant table (`make mutants`, every row in continuous integration): 68
+  rows, 59 killed by their test, 7 proved equal (5 on a miter, M004 and M049
   by formal proofs), 1 waived and 1 not built. M005 is waived
   (`dv/mutants/waivers.tsv`): its miter proof needs one proof of `ib_cdest`
   for each of the 12 distinct elaborations over the builds of the tests. Run
