@@ -146,8 +146,8 @@ passes, and the other checks of its test still count.
        lock by word 2,219 against 4,681, SNR at the mark within 0.26 dB).
        ``make test-cdest_n448`` (223 clocks per bank). The full grid at
        N = 448 (``top_lock_time_n448_full``, long) is a known failure: 30 of
-       31 cases lock inside 669 words and one 30/60 launch at about 1.1 GHz
-       locks at word 671.
+       31 cases lock inside 669 words and one 30/60 launch at +1 GHz has no
+       lock by word 669.
    * - DR-07
      - high
      - Layout of the N = 64 build unit by unit still puts 2 to 3 million

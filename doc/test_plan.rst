@@ -250,8 +250,10 @@ It takes 15 seconds in the simulator.
 ``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_slips_n448``,
 ``top_lock_time_n256_full``, ``top_lock_time_n448_full``,
 ``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``,
-``top_adapt_sco_n448``, ``top_snr_single_long`` and ``top_snr_clean_n448``
-run for longer than continuous integration allows. They are listed in LONG_TESTS of the
+``top_adapt_sco_n448``, ``top_snr_single_long``, ``top_snr_clean_n448``,
+``top_lock_plateau_t7``, ``top_lock_plateau_t21``, ``top_lock_plateau_wd9``
+and ``top_lock_plateau_wd14`` run for longer than continuous integration
+allows. They are listed in LONG_TESTS of the
 Makefile, so ``make test`` leaves them out, and they run with ``make
 long``. ``top_lock_slips``, ``top_lock_slips_acq`` and
 ``top_lock_slips_n448`` also run with ``make slips``. The simulation of ``top_adapt_sco_n448`` holds about 3 GB.
@@ -482,7 +484,9 @@ table.
        ``make long``. At 15 taps both LOCK bits are set at word 1,515 with
        the estimate after the lock at 18.82 and 18.86 dB against a final
        18.92 and 18.91 dB, and 12 bit errors in 57,344 bits against 41
-       allowed.
+       allowed. At 7 taps, WD 9 and WD 14 the lock comes at word 1,515 and
+       at 21 taps at word 2,011, with the estimate after the lock within
+       0.24 dB of its final value in all four.
 
 3 Targets
 =========
@@ -556,12 +560,11 @@ changed to fit a result.
        and ``top_lock_nolock_n448`` none in 6,691 words. In
        ``top_lock_early`` the first lock comes at word 635, after the
        earliest allowed word 455. The full grid at N = 448 locks 30 of 31
-       cases inside 669 words and one 30/60 launch at word 671, so the
-       checks ``acq16_lock``, ``acq16_snr_mark.x`` and ``acq16_snr_mark.y``
-       of that case are known failures. The full grid at N = 256 locks all
-       31 cases by word 897 (median 673) against 1,170, within 0.33 dB. The
-       two full grids and the scan run were measured before lock waited for
-       a due gain-1 CFO load.
+       cases by word 627 (median 515) and shows no lock for one 30/60
+       launch at +1 GHz by word 669, so the checks ``acq16_lock``,
+       ``acq16_snr_mark.x`` and ``acq16_snr_mark.y`` of that case are known
+       failures. The full grid at N = 256 locks all 31 cases by word 865
+       (median 689) against 1,170, within 0.20 dB.
    * - At least 95 % of single SNR_EST reads within 0.5 dB of the
        demapper-input SNR from 10 to 24 dB, with the LLR scale taken from
        the same estimate

@@ -96,16 +96,18 @@ the target says otherwise.
 | Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,219 words, median 1,563, SNR at the mark within 0.26 dB: met | `make test-top_lock_time` |
 | Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 769 words, median 689, SNR at the mark within 0.31 dB: met | `make test-top_lock_time_n256` |
 | Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 579 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
-| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 547, median 499; one 30/60 launch at about 1.1 GHz locks at word 671 with the SNR at the mark 0.72 dB from final: not met (known issues); measured before the narrowed widths of this release and before lock waited for the gain-1 CFO load | `make test-top_lock_time_n448_full` (long) |
-| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 897 words, median 673, SNR at the mark within 0.33 dB: met, measured before the narrowed widths of this release and before lock waited for the gain-1 CFO load | `make test-top_lock_time_n256_full` (long) |
-| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches, before the narrowed widths of this release and before lock waited for the gain-1 CFO load | `make test-top_lock_scan_n448` (long) |
-| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64), and in 6,691 words at N = 448 before the narrowed widths of this release | `make test-top_lock_nolock`, `-n448` (long) |
-| Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531), before the narrowed widths of this release; at N = 64 0 in 2^20 symbols per polarization, measured two releases back | `make slips` |
+| Lock on a link whose estimate plateaus before the CFO load (N = 64, 20 dB, -66 ps/nm, 45/45 launch, 0.2 GHz, 100 kHz) | SNR at the mark within 0.5 dB of final | lock at word 1,515 at 7 and 15 taps, WD 9 and WD 14, and at word 2,011 at 21 taps, the estimate after the lock within 0.24 dB of its final value | `make test-top_lock_plateau`; `_t7`, `_t21`, `_wd9`, `_wd14` (long) |
+| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 627, median 515, SNR at the mark within 0.34 dB; one 30/60 launch at +1 GHz (case acq16) has no lock by word 669, with the SNR at the mark 0.66 / 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
+| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 865 words, median 689, SNR at the mark within 0.20 dB: met | `make test-top_lock_time_n256_full` (long) |
+| Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
+| No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64), and in 6,691 words at N = 448 | `make test-top_lock_nolock`, `-n448` (long) |
+| Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 1,049,984 symbols per polarization with the loops preset, 0 in 1,052,608 with the frequency loop closed, and 0 in 1,051,392 after acquiring from reset (lock at word 1,579) | `make slips` |
 | CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 88 MHz (N = 64) and 147 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
 | CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64, 1.03 MHz at 256 and 1.17 MHz at 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
 | CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 15.5 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
 | First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,339 to 1,979 words (N = 64) | `make test-top_lock_launch45` |
 | SNR estimate, single reads of SNR_EST against the demapper-input SNR, trained chain | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.6 dB (N = 64) and from 10.1 to 23.8 dB (N = 448), 40 of 40 reads per point, the widest 0.46 dB at 10.2 dB; every DM_SCALE_RD within 30 mdB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
+| SNR estimate, single reads on clean links (pure-delay bank, preset loops, phase search on, 100 kHz) near 10 to 12 dB | 95 % within 0.5 dB from 10 to 24 dB | 116 of 116 reads within 0.5 dB, mean error -0.04 dB (N = 64); 218 of 218 with the signal on the symbol grid, mean +0.00 dB; 74 of 74 at N = 448, mean -0.02 dB, widest 0.38 dB; the wider build corner (WD 14, WT 12, WF 8, 21 taps) passes with a mean error of +0.01 dB | `make test-top_snr_clean`, `-grid`, `-clean_n448` (long), `-clean_wide` |
 | SNR estimate over chains, builds, linewidths and symbol levels, bit-exact chain model | 95 % within 0.5 dB from 10 to 24 dB | 23 chains (trained and clean links at every build corner, N = 64, 256 and 448, 0 to 200 kHz, symbols on the grid, and four levels off it), nine records per point, bias table indexed with the level term: worst point 96.0 % over the 19 fitted chains (symbols on the grid, 11.4 dB) and 95.1 % over the level chains, mean error per point from -0.11 to +0.07 dB (fitted chains) and -0.20 to +0.13 dB (all): met, with a margin of one to two points that rests on nine records per point | `make snr-chains` |
 | Dispersion scan | within one step | on the five links of each test, with a root-raised-cosine pulse of roll-off 0.1, every winner within one step: largest error 100 ps/nm at N = 64 (step 100), 150 at 256 (step 500) and 264 at 448 (step 883). Not met at N = 64 on other links: with the same pulse a 407 ps/nm link won at 200 ps/nm, the third-nearest point, and with a raised-cosine pulse of roll-off 0.1 a winner lay up to four steps away (runs outside the make targets) | `make test-cdc_scan_n64`, `-n256`, `-n448` |
 | Bank generation | lock budget | 63 / 157 / 223 clocks at N = 64 / 256 / 448 | `make test-cdest_n64`, `-n256`, `-n448` |
@@ -312,11 +314,11 @@ Targets not met or not measured:
   integration runs at N = 64, 256 and 448. The full grid at N = 448
   (`top_lock_time_n448_full`, long) misses it in one of 31 cases, and its
   checks `acq16_lock`, `acq16_snr_mark.x` and `acq16_snr_mark.y` are listed
-  in `dv/tests/known_failing.txt`: a 30/60 launch at about 1.1 GHz locks at
-  word 671 against 669, with the SNR at the mark 0.72 dB from its final
-  value. The full grid at N = 256 (`top_lock_time_n256_full`, long) locks
-  all 31 cases by word 897, median 673, within 0.33 dB. Both full grids
-  were run before lock waited for the gain-1 CFO load.
+  in `dv/tests/known_failing.txt`: a 30/60 launch at +1 GHz shows no lock
+  by word 669, with the SNR at the mark 0.66 and 0.72 dB from its final
+  value. Run alone with a later poll limit, outside the make target, it
+  locked at word 755. The full grid at N = 256 (`top_lock_time_n256_full`,
+  long) locks all 31 cases by word 865, median 689, within 0.20 dB.
 - The N = 64 miss of the earlier release came from the timing loop, whose
   NCO jittered at +/-1.98 GHz because the band edges move 1.85 bins against
   the five-bin detector window, and from the noise of a read of two 16-word
