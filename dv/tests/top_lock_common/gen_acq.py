@@ -831,6 +831,13 @@ EST_TO_START = 11 + 12
 SEP_TO_CFO_RUN = 11 + 4 + 1
 # Words given away for the sampling of the timing recovery
 WORD_SLACK = 8
+# Words ahead of a commit that the front end still holds and that take the
+# new epoch: its latency and the word before a block (Interface
+# specification, section 3.1, and ib_fe datasheet, section 6)
+FE_EPOCH_WORDS = 8 + 1
+# From the check of word k to the recovery that rewrites the Y row, which the
+# singularity interrupt follows (Equalizer datasheet, section 5.7)
+SING_LAT = 9 + lock.EQ_TAPS
 A_EQ_SING = 0x114
 EQ_CTRL_EST_FROZEN = 0x0140B901
 EQ_CTRL_LOADED_FROZEN = 0x1 | 0x2 | (9 << 8) | (11 << 12) | (4 << 20)
@@ -861,8 +868,10 @@ def scenario_sepstart(sc, n=None):
     sc.log[f"{tag}.no_cfo_run_before_word"] = earliest
     sc.start(tag)
     sc(f"playbg {words}")
+    # The nolock holds the earliest bound, and the poll after it starts past
+    # that word, so the poll takes none
     sc(f"nolock {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {earliest} {tag}_early")
-    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {words - 16} {tag}_cfo_run {earliest}")
+    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {words - 16} {tag}_cfo_run 0")
     sc("waitdone")
 
 
@@ -878,24 +887,38 @@ def crosstalk_taps():
 def scenario_sepsingular(sc, n=None):
     """Frozen taps with crosstalk until CFO_RUN, then settings whose next
     singularity check fires: CFO_RUN must stay low from the recovery until
-    the cleared averages hold W_EST words again."""
+    the cleared averages hold W_EST words again.
+
+    CFO_RUN cannot be set before the averages hold W_EST words from the
+    release, and the singularity interrupt not before a word of the new
+    epoch has reached the equalizer and its check has led to a recovery.
+    Words that the front end holds at the commit take the new epoch, so that
+    bound counts from the front-end output.
+    """
     if n is not None:
         top.N = n
     w_est = W_EST[top.N]
     words = 4 * w_est + 1600
+    run_earliest = EQ_INPUT_DELAY[top.N] + w_est - 1 + SEP_TO_CFO_RUN - WORD_SLACK
+    singular_earliest = EQ_INPUT_DELAY[top.N] - FE_EPOCH_WORDS + SING_LAT - WORD_SLACK
     tag = "sepsing"
     case = ProfileCase(sc.out, tag, words + 8, seed=82, snr=30.0, theta=0.0, phi=0.0, taps="spike")
     case.cfg.taps = crosstalk_taps()
     case.regs([(lock.A_CFO_CTRL, lock.cfo_ctrl(preset=True, freeze=True)), (lock.A_CFO_FREQ, 0),
                (lock.A_DM_CTRL, lock.DM_DIFF), (top.A_EQ_CTRL, EQ_CTRL_LOADED_FROZEN)], f"{tag}_regs.txt")
+    sc.log[f"{tag}.no_cfo_run_before_word"] = run_earliest
+    sc.log[f"{tag}.no_singular_before_commit_word"] = singular_earliest
     sc.start(tag)
     sc(f"playbg {words}")
-    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {2 * w_est + 600} {tag}_cfo_run 0")
+    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {2 * w_est + 600} {tag}_cfo_run "
+       f"{run_earliest}")
     sc(f"w {A_EQ_SING:03x} {hexw(EQ_SING_ZERO)}")
     sc(f"w {top.A_EQ_CTRL:03x} {hexw(EQ_CTRL_SINGULAR_NEXT)}")
     sc(f"w {lock.A_IRQ_STATUS:03x} ffffffff")
+    sc("mark")
     sc(f"w {lock.A_CTRL:03x} {hexw(lock.CTRL_COMMIT | lock.CTRL_ENABLE)}")
-    sc(f"pollrel {lock.A_IRQ_STATUS:03x} {hexw(IRQ_SINGULAR)} {hexw(IRQ_SINGULAR)} 400 {tag}_singular")
+    sc(f"pollm {lock.A_IRQ_STATUS:03x} {hexw(IRQ_SINGULAR)} {hexw(IRQ_SINGULAR)} 400 {tag}_singular "
+       f"{singular_earliest}")
     sc(f"nolockrel {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {w_est - 8} {tag}_recovered")
     sc("waitdone")
 

@@ -67,11 +67,14 @@ module tb_top_lock;
              "%s = %0d outside %0d to %0d", name, value, lo, hi));
   endtask
 
-  // Read until the masked value matches; limit in words from base
+  // Read until the masked value matches; limit in words from base. The
+  // earliest bound is checked only when the first read comes before it,
+  // because a poll that starts at or past it cannot fail the bound.
   task automatic poll(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, int base,
                       int limit, int earliest, string name);
     logic [31:0] data;
     int          seen;
+    int          first = words_played() - base;
     forever begin
       u_apb.read(AW'(addr), data);
       if ((data & mask) == (expected & mask)) break;
@@ -82,8 +85,11 @@ module tb_top_lock;
              earliest, limit);
     check_id((data & mask) == (expected & mask), name, $sformatf(
              "%s not reached within %0d words: 0x%08h", name, limit, data));
-    check_id(seen >= earliest, {name, ".early"}, $sformatf(
-             "%s after %0d words, earlier than %0d", name, seen, earliest));
+    if (earliest > first)
+      check_id(seen >= earliest, {name, ".early"}, $sformatf(
+               "%s after %0d words, earlier than %0d", name, seen, earliest));
+    else
+      $display("tb_top_lock: %s polled from word %0d, no earliest bound to check", name, first);
   endtask
 
   // Read until the masked value differs from a given one; limit in words from now
