@@ -940,24 +940,62 @@ GEN_WAIT_CLOCKS = 2000
 # LLR words after the lock whose bit errors are counted, the shifts from an
 # output symbol to its transmitted symbol that the alignment searches (the
 # chain latency is about 100 words), and the factor over the bit error rate
-# at the final SNR that the count may reach
+# at the demapper-input SNR of the model that the count may reach
 BER_WORDS = 256
 BER_SHIFT_WORDS = (-200, 0)
 BER_MARGIN = 4.0
+PLATEAU_SEED = 91
+PLATEAU_SNR = 20.0
+PLATEAU_LAUNCH = (45.0, 45.0)
+PLATEAU_PHASE = 0.3
+PLATEAU_CARRIER_DEG = 27.0
+PLATEAU_BACKOFF = 12.0
+
+
+class PlateauModel(lock.Case):
+    """Bit-exact chain on the ADC words of the plateau link with every loop
+    preset: taps trained on the noiseless link with the offset present, the
+    timing preset and the NCO at the channel offset."""
+
+    def __init__(self, b, chan):
+        self.b = b
+        self.diff = True
+        self.cfo = PLATEAU_CFO
+        self.snr = PLATEAU_SNR
+        self.coef = ib_model.cd_bank(b, PLATEAU_DISP)
+        period, tr_phase, self.offset = top.timing_preset(b, PLATEAU_PHASE)
+        self.cfg = sm.ChainConfig(period=period, phase=tr_phase, diff=True)
+        clean = top.make_channel(lock.TRAIN_WORDS, PLATEAU_DISP, PLATEAU_SEED, None, PLATEAU_CFO, 0.0,
+                                 *PLATEAU_LAUNCH, PLATEAU_PHASE, 0.0, 0.0, PLATEAU_BACKOFF, True)
+        ramp = np.exp(2j * np.pi * cm.turns(PLATEAU_CFO) * np.arange(clean["count"]))
+        clean["points"] = clean["points"] * ramp[:, None]
+        self.cfg.taps = top.train_taps(b, self.coef, self.cfg, clean, self.offset)
+        self.chan = chan
+        self.fixed = sm.run_fixed(b, chan["adc"], self.coef, self.cfg)
+        self.words = self.fixed["eq_re"].shape[1] // b.s
+
+    def truth(self):
+        """Demapper-input SNR per polarization past the first four windows."""
+        cpr, _, _ = self.downstream(np.full(self.words, cm.turns(PLATEAU_CFO)))
+        return block_truth(self, cpr, 4 * WINDOW * self.b.s, cpr.re.shape[1])
 
 
 def scenario_plateau(sc):
     """Acquisition from reset on a link whose CFO load comes after the
     equalizer and phase search have settled: both LOCK bits inside 2^17
     symbols, the SNR estimate after they are set within 0.5 dB of the final
-    one, and the bit errors after the lock in keeping with the final SNR."""
+    one, and the bit errors after the lock in keeping with the demapper-input
+    SNR of the model on the same link."""
     b = ib_model.Build(n=top.N)
     target = -(-lock.TARGET_SYMBOLS // b.s)
     words = PLATEAU_TARGETS * target
     tail = (lock.FINAL_WINDOWS + 2) * WINDOW
     tag = "plateau"
-    chan = lock.impaired_channel(words, PLATEAU_DISP, 91, 20.0, PLATEAU_CFO, lock.LOCK_LINEWIDTH, 45.0, 45.0,
-                                 0.3, 27.0, 12.0, True)
+    chan = lock.impaired_channel(words, PLATEAU_DISP, PLATEAU_SEED, PLATEAU_SNR, PLATEAU_CFO, lock.LOCK_LINEWIDTH,
+                                 *PLATEAU_LAUNCH, PLATEAU_PHASE, PLATEAU_CARRIER_DEG, PLATEAU_BACKOFF, True)
+    truth = PlateauModel(b, chan).truth()
+    sc.log[f"{tag}.channel_snr_db"] = PLATEAU_SNR
+    sc.log[f"{tag}.demapper_input_snr_db"] = [round(float(v), 2) for v in truth]
     lock.write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
     with open(sc.out / f"{tag}_bits.txt", "w") as f:
         f.write(f"{chan['count']}\n")
@@ -995,7 +1033,7 @@ def scenario_plateau(sc):
     sc("waitdone")
     sc("flush 400")
     lo, hi = (w * b.s for w in BER_SHIFT_WORDS)
-    sc(f"berlock {tag}_bits.txt {BER_WORDS} {lo} {hi} {BER_MARGIN}")
+    sc(f"berlock {tag}_bits.txt {BER_WORDS} {lo} {hi} {BER_MARGIN} {min(truth):.2f}")
 
 
 SCENARIOS = dict(cfostep=scenario_cfostep, cfoedge=scenario_cfoedge, launch45=scenario_launch45,

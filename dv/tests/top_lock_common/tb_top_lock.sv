@@ -287,14 +287,12 @@ module tb_top_lock;
 
   // SNR_EST now against the value stored by snrmark, within tolerance in Q8.8
   real snr_marked[NPOL];
-  real snr_final [NPOL];
 
   task automatic snr_compare(int count, int tolerance, string name);
     real means[NPOL];
     read_snr(count, means);
     for (int p = 0; p < NPOL; p++) begin
       real diff = snr_marked[p] - means[p];
-      snr_final[p] = means[p];
       $display("tb_top_lock: SNR_EST pol %0d %0.2f dB at the mark, %0.2f dB now", p,
                snr_marked[p] / 256.0, means[p] / 256.0);
       short_group.push_back(group_now);
@@ -476,7 +474,7 @@ module tb_top_lock;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Bit errors after the lock against the final SNR
+  // Bit errors after the lock against the SNR of the model
   // ---------------------------------------------------------------------------
   int llr_marked = 0;
 
@@ -520,8 +518,10 @@ module tb_top_lock;
   // The source and shift of each output are those that agree best with the
   // last symbols captured, searched over [LO, HI]. Errors are counted over
   // WORDS LLR words from the one kept by llrmark, and may be at most MARGIN
-  // times the rate at 0.5 dB below the last snrcmp reading, plus a few.
-  task automatic ber_after_lock(string name, int words, int lo, int hi, real margin);
+  // times the rate at 0.5 dB below SNR_DB, plus a few. SNR_DB is the
+  // demapper-input SNR that the generator takes from the model, and the
+  // 0.5 dB is the shortfall that a lock may leave.
+  task automatic ber_after_lock(string name, int words, int lo, int hi, real margin, real snr_db);
     int          fd = open_read(name);
     int          period;
     string       xb;
@@ -547,9 +547,10 @@ module tb_top_lock;
       sent.push_back(v);
     end
     $fclose(fd);
-    check(sent.size() == period, $sformatf("%s: %0d of %0d symbols", name, sent.size(), period));
-    check(last <= total - tail, $sformatf(
-          "BER words end at symbol %0d, past the alignment block at %0d", last, total - tail));
+    check_id(sent.size() == period, {stem(name), ".period"}, $sformatf(
+             "%s: %0d of %0d symbols", name, sent.size(), period));
+    check_id(last <= total - tail, {stem(name), ".span"}, $sformatf(
+             "BER words end at symbol %0d, past the alignment block at %0d", last, total - tail));
     if (sent.size() != period || last > total - tail) return;
     for (int p = 0; p < NPOL; p++) begin
       int best = -1;
@@ -569,7 +570,8 @@ module tb_top_lock;
       $display(
           "tb_top_lock: pol %0d from sent pol %0d shifted %0d, %0d of %0d bits agree at the end",
           p, best_source, best_shift, best, 4 * tail);
-      check(best > 4 * tail * 9 / 10, $sformatf("pol %0d: no alignment agrees at the end", p));
+      check_id(best > 4 * tail * 9 / 10, pol_id({stem(name), ".align"}, p), $sformatf(
+               "pol %0d: no alignment agrees at the end", p));
       for (int m = first; m < last; m++) begin
         bit [3:0] want = sent_bits(sent, m, best_source, best_shift);
         for (int b = 0; b < 4; b++) begin
@@ -579,17 +581,19 @@ module tb_top_lock;
         end
       end
     end
-    rate = ber_16qam(((snr_final[0] < snr_final[1]) ? snr_final[0] : snr_final[1]) / 256.0 - 0.5);
+    rate = ber_16qam(snr_db - 0.5);
     allowed = int'(margin * rate * bits) + 8;
-    $display("tb_top_lock: %0d bit errors in %0d bits from LLR word %0d (BER %0.2e), %0d allowed",
-             bad, bits, llr_marked, real'(bad) / bits, allowed);
-    check(bits > 0, "no bit to check");
-    check(bad <= allowed, $sformatf(
-          "%0d bit errors in %0d bits after the lock, %0d allowed at the final SNR",
-          bad,
-          bits,
-          allowed
-          ));
+    $display(
+        "tb_top_lock: %0d bit errors in %0d bits from LLR word %0d (BER %0.2e), %0d allowed at %0.2f dB",
+        bad, bits, llr_marked, real'(bad) / bits, allowed, snr_db);
+    check_id(bits > 0, {stem(name), ".none"}, "no bit to check");
+    check_id(bad <= allowed, stem(name), $sformatf(
+             "%0d bit errors in %0d bits after the lock, %0d allowed at %0.2f dB",
+             bad,
+             bits,
+             allowed,
+             snr_db
+             ));
   endtask
 
   // Every slip counted against the transmitted symbols is also a candidate
@@ -912,8 +916,9 @@ module tb_top_lock;
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
   //   nolockrel ADDR MASK WORDS NAME   the same, up to WORDS words from now
   //   llrmark                          keep the count of LLR words captured
-  //   berlock FILE WORDS LO HI MARGIN  bit errors over WORDS LLR words from the llrmark,
-  //                                    aligned over shifts LO to HI, against the last snrcmp
+  //   berlock FILE WORDS LO HI MARGIN SNR
+  //                                    bit errors over WORDS LLR words from the llrmark,
+  //                                    aligned over shifts LO to HI, against SNR dB
   //   probe WORDS                      print the loop states every WORDS words of the play
   //   snrone NAME LOX HIX LOY HIY      SNR_EST snapshot, counted within [LO, HI]
   //   scaleone NAME PX PY TOL          DM_SCALE_RD within TOL milli-dB of the scale of the
@@ -1056,8 +1061,10 @@ module tb_top_lock;
         end
         "berlock": begin
           real margin;
-          void'($fscanf(fd, "%s %d %d %d %f\n", name, a, b, c, margin));
-          ber_after_lock(name, a, b, c, margin);
+          real snr_db;
+          if ($fscanf(fd, "%s %d %d %d %f %f\n", name, a, b, c, margin, snr_db) != 6)
+            $fatal(1, "tb_top_lock: berlock takes FILE WORDS LO HI MARGIN SNR");
+          ber_after_lock(name, a, b, c, margin, snr_db);
         end
         "locksummary": begin
           lock_summary();
