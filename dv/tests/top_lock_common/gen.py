@@ -221,6 +221,14 @@ class Case:
                     return self.cfo_word_at(enter + EQ_SEP_CLOCKS)
         return self.words
 
+    def played_words(self, adc_words):
+        """LLR words of the model whose symbols all come from the first
+        adc_words ADC words, which a play of that many words must output.
+        The rest of the model record is its tail beyond the play."""
+        s = self.b.s
+        last = self.fixed["source"][s - 1::s][:self.words]
+        return int(np.count_nonzero(last < adc_words))
+
     def run_loop(self, avg, gain, preset=False, freq=0.0, restart=None, cma=(), freeze=False):
         """Frequency loop over every word.
 
@@ -444,9 +452,12 @@ def pull_case(sc, tag, cfo, seed, linewidth=100e3):
     cpr, snr, llr = case.downstream(freqs)
     settle = (cma + 3 * length) * case.b.s
     errors = case.bits_file(llr, settle, f"{tag}_bits.txt")
+    played = case.played_words(words)
     residual = abs(freqs[-1] - truth)
     sc.log[f"{tag}.model_residual_hz"] = round(cm.hz(residual))
     sc.log[f"{tag}.model_bit_errors"] = errors
+    sc.log[f"{tag}.model_llr_words"] = llr.shape[1] // case.b.s
+    sc.log[f"{tag}.played_llr_words"] = played
     if errors or residual > CPR_RANGE:
         raise SystemExit(f"{tag}: the model itself does not settle ({errors} bit errors, residual"
                          f" {cm.hz(residual) / 1e6:.1f} MHz), so the case is no check")
@@ -476,7 +487,7 @@ def pull_case(sc, tag, cfo, seed, linewidth=100e3):
                   f"{tag}_track_model")
     sc("waitdone")
     sc("flush 800")
-    sc(f"ber {tag}_bits.txt 0")
+    sc(f"ber {tag}_bits.txt 0 {played}")
     return case
 
 

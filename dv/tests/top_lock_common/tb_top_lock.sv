@@ -306,20 +306,24 @@ module tb_top_lock;
     end
   endtask
 
-  // Lines "symbol xbits ybits", bit = 1 where the LLR must be negative
-  task automatic check_ber(string name, int allowed);
+  // Lines "symbol xbits ybits", bit = 1 where the LLR must be negative. The
+  // comparison must reach LLR word LEAST - 1, the last that the model gives
+  // for the words played.
+  task automatic check_ber(string name, int allowed, int least);
     int    fd = open_read(name);
     int    m;
     string xb;
     string yb;
     int    bits = 0;
     int    bad = 0;
+    int    reached = 0;
     while ($fscanf(
         fd, "%d %s %s\n", m, xb, yb
     ) == 3) begin
       int w = m / S;
       int s = m % S;
       if (w >= u_mon.count) break;
+      reached = w + 1;
       for (int p = 0; p < NPOL; p++) begin
         for (int b = 0; b < 4; b++) begin
           logic signed [W_LLR-1:0] l = u_mon.llr(w, p, s, b);
@@ -339,7 +343,10 @@ module tb_top_lock;
     check_id(bits > 0, {stem(name), ".none"}, "no bit to check");
     check_id(bad <= allowed, stem(name), $sformatf(
              "%0d bit errors in %0d bits, %0d allowed", bad, bits, allowed));
-    $display("tb_top_lock: BER check %0d errors in %0d bits", bad, bits);
+    $display("tb_top_lock: BER check %0d errors in %0d bits, over %0d of %0d LLR words, %0d required",
+             bad, bits, reached, u_mon.count, least);
+    check_id(reached >= least, {stem(name), ".count"}, $sformatf(
+             "bits compared over %0d LLR words, the model gives %0d for the play", reached, least));
   endtask
 
   // Lines "symbol qx qy" of transmitted quadrants. The rotation of each block
@@ -896,7 +903,8 @@ module tb_top_lock;
   //   snrmean COUNT LOX HIX LOY HIY    mean SNR_EST over COUNT windows, Q8.8
   //   snrmark COUNT                    keep the mean SNR_EST over COUNT windows
   //   snrcmp COUNT TOL NAME            mean SNR_EST within TOL (Q8.8) of the mark
-  //   ber FILE ALLOWED                 hard decisions against transmitted bits
+  //   ber FILE ALLOWED WORDS           hard decisions against transmitted bits, compared
+  //                                    up to LLR word WORDS - 1 at least
   //   slips FILE BLOCK ALLOWED         count slips against transmitted quadrants
   //   slipcmp                          SLIP_X and SLIP_Y at least the counted slips
   //   show ADDR NAME                   print a register, no check
@@ -1002,8 +1010,9 @@ module tb_top_lock;
           snr_compare(a, b, name);
         end
         "ber": begin
-          void'($fscanf(fd, "%s %d\n", name, a));
-          check_ber(name, a);
+          if ($fscanf(fd, "%s %d %d\n", name, a, b) != 3)
+            $fatal(1, "tb_top_lock: ber takes FILE ALLOWED WORDS");
+          check_ber(name, a, b);
         end
         "slips": begin
           void'($fscanf(fd, "%s %d %d\n", name, a, b));
