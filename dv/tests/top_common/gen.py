@@ -711,6 +711,12 @@ def scenario_reset_word(sc):
     play. The second run repeats it from the chip reset and drives i_rst_n
     low for four clocks from the clock of the middle word, with an ID read
     held across, and the chain then runs again from a new enable.
+
+    From the release to the new enable the datapath stays in reset, because
+    ENABLE resets to 0, and no LLR word may leave (Interface specification,
+    sections 5.2 and 5.3). The word that a write resetting the datapath can
+    let through in its first cycle does not arise, because the reset comes
+    from i_rst_n. The span is checked up to the play after the enable.
     """
     words = scaled(80)
     case = chain_case(sc, "rw", words)
@@ -733,6 +739,7 @@ def scenario_reset_word(sc):
             sc.line("waitdone")
     sc.bank = 0
     start_case(sc, "rw")
+    sc.line("quiet rw_release")
     finish_case(sc, "rw", case, words)
 
 

@@ -251,6 +251,8 @@ module tb_top;
           @(posedge clk);
         end
         rst_n <= 1'b1;
+        span_words = 0;
+        span_open  = 1'b1;
         @(negedge clk);
         completed = psel && penable && pready === 1'b1;
       end
@@ -277,6 +279,31 @@ module tb_top;
     check(completed, "ID read held across the reset did not complete in the first clock after it");
     check(!slverr && rdata == 32'h4942_5251, $sformatf(
           "ID read held across the reset: 0x%08h error %0d after %0d waits", rdata, slverr, held));
+  endtask
+
+  // LLR words from the release of the rstword reset up to the quiet command
+  bit span_open = 1'b0;
+  int span_words = 0;
+
+  always @(posedge clk) begin
+    if (span_open && rst_n && llr_valid !== 1'b0) begin
+      span_words++;
+      $display("tb_top: o_llr_tvalid %b at cycle %0d after the release", llr_valid, cycle);
+    end
+  end
+
+  // The datapath stays in reset from the release until ENABLE is written,
+  // and no write resets it there, so no word may leave in the span, not even
+  // the one that a write resetting the datapath lets through in its first
+  // cycle. The span runs on to this command, which the script places after
+  // the new enable and before the next play.
+  task automatic quiet_span(string name);
+    check_id(span_open, {name, ".open"}, "no rstword release to count from");
+    span_open = 1'b0;
+    $display("tb_top: %0d LLR words from the release of the chip reset to the new play", span_words);
+    check_id(span_words == 0, name, $sformatf(
+             "%0d LLR words left between the release of the chip reset and the new play",
+             span_words));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -308,6 +335,7 @@ module tb_top;
   //   keeptimes                keep the clocks of the captured words from the play
   //   rstword INDEX CYCLES     chip reset from the clock of kept word INDEX, during
   //                            a play that repeats the kept one
+  //   quiet NAME               no LLR word since the release of the last rstword
   initial begin
     int           fd;
     string        command;
@@ -383,6 +411,10 @@ module tb_top;
         "rstword": begin
           void'($fscanf(fd, "%d %d\n", a, b));
           reset_on_word(a, b);
+        end
+        "quiet": begin
+          void'($fscanf(fd, "%s\n", name));
+          quiet_span(name);
         end
         default: begin
           run_common(fd, command, handled);
