@@ -461,7 +461,7 @@ def scenario_epochs(sc):
         else:
             sc.commit(cfg=free[int(rng.integers(len(free)))])
     sc.idle(16)
-    sc.checks.append(f"sep 0 {len(sc.clocks) - 2}")
+    sc.checks.append(f"sep sep_level 0 {len(sc.clocks) - 2}")
 
 
 SCENARIOS = dict(exact=scenario_exact, rotation=scenario_rotation, singular=scenario_singular,

@@ -325,7 +325,7 @@ module tb_eq_adapt;
                  "%0d cma_met pulses, %0d expected", int'(v), count));
       end
       "sep": begin
-        void'($sscanf(line, "%s %d %d", kind, a, b));
+        void'($sscanf(line, "%s %s %d %d", kind, name, a, b));
         count = 0;
         for (int k = a; k <= b; k++) begin
           if (seen_sep[k] !== sts_mem[k].sep) begin
@@ -338,7 +338,7 @@ module tb_eq_adapt;
         end
         $display("tb_eq_adapt: separation level over clocks %0d to %0d, %0d clocks differ", a, b,
                  count);
-        check(count == 0, $sformatf("separation level differs on %0d clocks", count));
+        check_id(count == 0, name, $sformatf("separation level differs on %0d clocks", count));
       end
       default: $fatal(1, "tb_eq_adapt: unknown check %s", kind);
     endcase
