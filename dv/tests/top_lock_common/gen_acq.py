@@ -831,6 +831,13 @@ EST_TO_START = 11 + 12
 SEP_TO_CFO_RUN = 11 + 4 + 1
 # Words given away for the sampling of the timing recovery
 WORD_SLACK = 8
+# Words ahead of a commit that the front end still holds and that take the
+# new epoch: its latency and the word before a block (Interface
+# specification, section 3.1, and ib_fe datasheet, section 6)
+FE_EPOCH_WORDS = 8 + 1
+# From the check of word k to the recovery that rewrites the Y row, which the
+# singularity interrupt follows (Equalizer datasheet, section 5.7)
+SING_LAT = 9 + lock.EQ_TAPS
 A_EQ_SING = 0x114
 EQ_CTRL_EST_FROZEN = 0x0140B901
 EQ_CTRL_LOADED_FROZEN = 0x1 | 0x2 | (9 << 8) | (11 << 12) | (4 << 20)
@@ -861,8 +868,10 @@ def scenario_sepstart(sc, n=None):
     sc.log[f"{tag}.no_cfo_run_before_word"] = earliest
     sc.start(tag)
     sc(f"playbg {words}")
+    # The nolock holds the earliest bound, and the poll after it starts past
+    # that word, so the poll takes none
     sc(f"nolock {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {earliest} {tag}_early")
-    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {words - 16} {tag}_cfo_run {earliest}")
+    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {words - 16} {tag}_cfo_run 0")
     sc("waitdone")
 
 
@@ -878,24 +887,38 @@ def crosstalk_taps():
 def scenario_sepsingular(sc, n=None):
     """Frozen taps with crosstalk until CFO_RUN, then settings whose next
     singularity check fires: CFO_RUN must stay low from the recovery until
-    the cleared averages hold W_EST words again."""
+    the cleared averages hold W_EST words again.
+
+    CFO_RUN cannot be set before the averages hold W_EST words from the
+    release, and the singularity interrupt not before a word of the new
+    epoch has reached the equalizer and its check has led to a recovery.
+    Words that the front end holds at the commit take the new epoch, so that
+    bound counts from the front-end output.
+    """
     if n is not None:
         top.N = n
     w_est = W_EST[top.N]
     words = 4 * w_est + 1600
+    run_earliest = EQ_INPUT_DELAY[top.N] + w_est - 1 + SEP_TO_CFO_RUN - WORD_SLACK
+    singular_earliest = EQ_INPUT_DELAY[top.N] - FE_EPOCH_WORDS + SING_LAT - WORD_SLACK
     tag = "sepsing"
     case = ProfileCase(sc.out, tag, words + 8, seed=82, snr=30.0, theta=0.0, phi=0.0, taps="spike")
     case.cfg.taps = crosstalk_taps()
     case.regs([(lock.A_CFO_CTRL, lock.cfo_ctrl(preset=True, freeze=True)), (lock.A_CFO_FREQ, 0),
                (lock.A_DM_CTRL, lock.DM_DIFF), (top.A_EQ_CTRL, EQ_CTRL_LOADED_FROZEN)], f"{tag}_regs.txt")
+    sc.log[f"{tag}.no_cfo_run_before_word"] = run_earliest
+    sc.log[f"{tag}.no_singular_before_commit_word"] = singular_earliest
     sc.start(tag)
     sc(f"playbg {words}")
-    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {2 * w_est + 600} {tag}_cfo_run 0")
+    sc(f"poll {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {hexw(CFO_RUN)} {2 * w_est + 600} {tag}_cfo_run "
+       f"{run_earliest}")
     sc(f"w {A_EQ_SING:03x} {hexw(EQ_SING_ZERO)}")
     sc(f"w {top.A_EQ_CTRL:03x} {hexw(EQ_CTRL_SINGULAR_NEXT)}")
     sc(f"w {lock.A_IRQ_STATUS:03x} ffffffff")
+    sc("mark")
     sc(f"w {lock.A_CTRL:03x} {hexw(lock.CTRL_COMMIT | lock.CTRL_ENABLE)}")
-    sc(f"pollrel {lock.A_IRQ_STATUS:03x} {hexw(IRQ_SINGULAR)} {hexw(IRQ_SINGULAR)} 400 {tag}_singular")
+    sc(f"pollm {lock.A_IRQ_STATUS:03x} {hexw(IRQ_SINGULAR)} {hexw(IRQ_SINGULAR)} 400 {tag}_singular "
+       f"{singular_earliest}")
     sc(f"nolockrel {lock.A_ACQ_STATUS:03x} {hexw(CFO_RUN)} {w_est - 8} {tag}_recovered")
     sc("waitdone")
 
@@ -917,24 +940,62 @@ GEN_WAIT_CLOCKS = 2000
 # LLR words after the lock whose bit errors are counted, the shifts from an
 # output symbol to its transmitted symbol that the alignment searches (the
 # chain latency is about 100 words), and the factor over the bit error rate
-# at the final SNR that the count may reach
+# at the demapper-input SNR of the model that the count may reach
 BER_WORDS = 256
 BER_SHIFT_WORDS = (-200, 0)
 BER_MARGIN = 4.0
+PLATEAU_SEED = 91
+PLATEAU_SNR = 20.0
+PLATEAU_LAUNCH = (45.0, 45.0)
+PLATEAU_PHASE = 0.3
+PLATEAU_CARRIER_DEG = 27.0
+PLATEAU_BACKOFF = 12.0
+
+
+class PlateauModel(lock.Case):
+    """Bit-exact chain on the ADC words of the plateau link with every loop
+    preset: taps trained on the noiseless link with the offset present, the
+    timing preset and the NCO at the channel offset."""
+
+    def __init__(self, b, chan):
+        self.b = b
+        self.diff = True
+        self.cfo = PLATEAU_CFO
+        self.snr = PLATEAU_SNR
+        self.coef = ib_model.cd_bank(b, PLATEAU_DISP)
+        period, tr_phase, self.offset = top.timing_preset(b, PLATEAU_PHASE)
+        self.cfg = sm.ChainConfig(period=period, phase=tr_phase, diff=True)
+        clean = top.make_channel(lock.TRAIN_WORDS, PLATEAU_DISP, PLATEAU_SEED, None, PLATEAU_CFO, 0.0,
+                                 *PLATEAU_LAUNCH, PLATEAU_PHASE, 0.0, 0.0, PLATEAU_BACKOFF, True)
+        ramp = np.exp(2j * np.pi * cm.turns(PLATEAU_CFO) * np.arange(clean["count"]))
+        clean["points"] = clean["points"] * ramp[:, None]
+        self.cfg.taps = top.train_taps(b, self.coef, self.cfg, clean, self.offset)
+        self.chan = chan
+        self.fixed = sm.run_fixed(b, chan["adc"], self.coef, self.cfg)
+        self.words = self.fixed["eq_re"].shape[1] // b.s
+
+    def truth(self):
+        """Demapper-input SNR per polarization past the first four windows."""
+        cpr, _, _ = self.downstream(np.full(self.words, cm.turns(PLATEAU_CFO)))
+        return block_truth(self, cpr, 4 * WINDOW * self.b.s, cpr.re.shape[1])
 
 
 def scenario_plateau(sc):
     """Acquisition from reset on a link whose CFO load comes after the
     equalizer and phase search have settled: both LOCK bits inside 2^17
     symbols, the SNR estimate after they are set within 0.5 dB of the final
-    one, and the bit errors after the lock in keeping with the final SNR."""
+    one, and the bit errors after the lock in keeping with the demapper-input
+    SNR of the model on the same link."""
     b = ib_model.Build(n=top.N)
     target = -(-lock.TARGET_SYMBOLS // b.s)
     words = PLATEAU_TARGETS * target
     tail = (lock.FINAL_WINDOWS + 2) * WINDOW
     tag = "plateau"
-    chan = lock.impaired_channel(words, PLATEAU_DISP, 91, 20.0, PLATEAU_CFO, lock.LOCK_LINEWIDTH, 45.0, 45.0,
-                                 0.3, 27.0, 12.0, True)
+    chan = lock.impaired_channel(words, PLATEAU_DISP, PLATEAU_SEED, PLATEAU_SNR, PLATEAU_CFO, lock.LOCK_LINEWIDTH,
+                                 *PLATEAU_LAUNCH, PLATEAU_PHASE, PLATEAU_CARRIER_DEG, PLATEAU_BACKOFF, True)
+    truth = PlateauModel(b, chan).truth()
+    sc.log[f"{tag}.channel_snr_db"] = PLATEAU_SNR
+    sc.log[f"{tag}.demapper_input_snr_db"] = [round(float(v), 2) for v in truth]
     lock.write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
     with open(sc.out / f"{tag}_bits.txt", "w") as f:
         f.write(f"{chan['count']}\n")
@@ -972,7 +1033,7 @@ def scenario_plateau(sc):
     sc("waitdone")
     sc("flush 400")
     lo, hi = (w * b.s for w in BER_SHIFT_WORDS)
-    sc(f"berlock {tag}_bits.txt {BER_WORDS} {lo} {hi} {BER_MARGIN}")
+    sc(f"berlock {tag}_bits.txt {BER_WORDS} {lo} {hi} {BER_MARGIN} {min(truth):.2f}")
 
 
 SCENARIOS = dict(cfostep=scenario_cfostep, cfoedge=scenario_cfoedge, launch45=scenario_launch45,

@@ -67,11 +67,14 @@ module tb_top_lock;
              "%s = %0d outside %0d to %0d", name, value, lo, hi));
   endtask
 
-  // Read until the masked value matches; limit in words from base
+  // Read until the masked value matches; limit in words from base. The
+  // earliest bound is checked only when the first read comes before it,
+  // because a poll that starts at or past it cannot fail the bound.
   task automatic poll(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, int base,
                       int limit, int earliest, string name);
     logic [31:0] data;
     int          seen;
+    int          first = words_played() - base;
     forever begin
       u_apb.read(AW'(addr), data);
       if ((data & mask) == (expected & mask)) break;
@@ -82,8 +85,11 @@ module tb_top_lock;
              earliest, limit);
     check_id((data & mask) == (expected & mask), name, $sformatf(
              "%s not reached within %0d words: 0x%08h", name, limit, data));
-    check_id(seen >= earliest, {name, ".early"}, $sformatf(
-             "%s after %0d words, earlier than %0d", name, seen, earliest));
+    if (earliest > first)
+      check_id(seen >= earliest, {name, ".early"}, $sformatf(
+               "%s after %0d words, earlier than %0d", name, seen, earliest));
+    else
+      $display("tb_top_lock: %s polled from word %0d, no earliest bound to check", name, first);
   endtask
 
   // Read until the masked value differs from a given one; limit in words from now
@@ -281,14 +287,12 @@ module tb_top_lock;
 
   // SNR_EST now against the value stored by snrmark, within tolerance in Q8.8
   real snr_marked[NPOL];
-  real snr_final [NPOL];
 
   task automatic snr_compare(int count, int tolerance, string name);
     real means[NPOL];
     read_snr(count, means);
     for (int p = 0; p < NPOL; p++) begin
       real diff = snr_marked[p] - means[p];
-      snr_final[p] = means[p];
       $display("tb_top_lock: SNR_EST pol %0d %0.2f dB at the mark, %0.2f dB now", p,
                snr_marked[p] / 256.0, means[p] / 256.0);
       short_group.push_back(group_now);
@@ -302,20 +306,24 @@ module tb_top_lock;
     end
   endtask
 
-  // Lines "symbol xbits ybits", bit = 1 where the LLR must be negative
-  task automatic check_ber(string name, int allowed);
+  // Lines "symbol xbits ybits", bit = 1 where the LLR must be negative. The
+  // comparison must reach LLR word LEAST - 1, the last that the model gives
+  // for the words played.
+  task automatic check_ber(string name, int allowed, int least);
     int    fd = open_read(name);
     int    m;
     string xb;
     string yb;
     int    bits = 0;
     int    bad = 0;
+    int    reached = 0;
     while ($fscanf(
         fd, "%d %s %s\n", m, xb, yb
     ) == 3) begin
       int w = m / S;
       int s = m % S;
       if (w >= u_mon.count) break;
+      reached = w + 1;
       for (int p = 0; p < NPOL; p++) begin
         for (int b = 0; b < 4; b++) begin
           logic signed [W_LLR-1:0] l = u_mon.llr(w, p, s, b);
@@ -335,7 +343,10 @@ module tb_top_lock;
     check_id(bits > 0, {stem(name), ".none"}, "no bit to check");
     check_id(bad <= allowed, stem(name), $sformatf(
              "%0d bit errors in %0d bits, %0d allowed", bad, bits, allowed));
-    $display("tb_top_lock: BER check %0d errors in %0d bits", bad, bits);
+    $display("tb_top_lock: BER check %0d errors in %0d bits, over %0d of %0d LLR words, %0d required",
+             bad, bits, reached, u_mon.count, least);
+    check_id(reached >= least, {stem(name), ".count"}, $sformatf(
+             "bits compared over %0d LLR words, the model gives %0d for the play", reached, least));
   endtask
 
   // Lines "symbol qx qy" of transmitted quadrants. The rotation of each block
@@ -470,7 +481,7 @@ module tb_top_lock;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Bit errors after the lock against the final SNR
+  // Bit errors after the lock against the SNR of the model
   // ---------------------------------------------------------------------------
   int llr_marked = 0;
 
@@ -514,8 +525,10 @@ module tb_top_lock;
   // The source and shift of each output are those that agree best with the
   // last symbols captured, searched over [LO, HI]. Errors are counted over
   // WORDS LLR words from the one kept by llrmark, and may be at most MARGIN
-  // times the rate at 0.5 dB below the last snrcmp reading, plus a few.
-  task automatic ber_after_lock(string name, int words, int lo, int hi, real margin);
+  // times the rate at 0.5 dB below SNR_DB, plus a few. SNR_DB is the
+  // demapper-input SNR that the generator takes from the model, and the
+  // 0.5 dB is the shortfall that a lock may leave.
+  task automatic ber_after_lock(string name, int words, int lo, int hi, real margin, real snr_db);
     int          fd = open_read(name);
     int          period;
     string       xb;
@@ -541,9 +554,10 @@ module tb_top_lock;
       sent.push_back(v);
     end
     $fclose(fd);
-    check(sent.size() == period, $sformatf("%s: %0d of %0d symbols", name, sent.size(), period));
-    check(last <= total - tail, $sformatf(
-          "BER words end at symbol %0d, past the alignment block at %0d", last, total - tail));
+    check_id(sent.size() == period, {stem(name), ".period"}, $sformatf(
+             "%s: %0d of %0d symbols", name, sent.size(), period));
+    check_id(last <= total - tail, {stem(name), ".span"}, $sformatf(
+             "BER words end at symbol %0d, past the alignment block at %0d", last, total - tail));
     if (sent.size() != period || last > total - tail) return;
     for (int p = 0; p < NPOL; p++) begin
       int best = -1;
@@ -563,7 +577,8 @@ module tb_top_lock;
       $display(
           "tb_top_lock: pol %0d from sent pol %0d shifted %0d, %0d of %0d bits agree at the end",
           p, best_source, best_shift, best, 4 * tail);
-      check(best > 4 * tail * 9 / 10, $sformatf("pol %0d: no alignment agrees at the end", p));
+      check_id(best > 4 * tail * 9 / 10, pol_id({stem(name), ".align"}, p), $sformatf(
+               "pol %0d: no alignment agrees at the end", p));
       for (int m = first; m < last; m++) begin
         bit [3:0] want = sent_bits(sent, m, best_source, best_shift);
         for (int b = 0; b < 4; b++) begin
@@ -573,17 +588,19 @@ module tb_top_lock;
         end
       end
     end
-    rate = ber_16qam(((snr_final[0] < snr_final[1]) ? snr_final[0] : snr_final[1]) / 256.0 - 0.5);
+    rate = ber_16qam(snr_db - 0.5);
     allowed = int'(margin * rate * bits) + 8;
-    $display("tb_top_lock: %0d bit errors in %0d bits from LLR word %0d (BER %0.2e), %0d allowed",
-             bad, bits, llr_marked, real'(bad) / bits, allowed);
-    check(bits > 0, "no bit to check");
-    check(bad <= allowed, $sformatf(
-          "%0d bit errors in %0d bits after the lock, %0d allowed at the final SNR",
-          bad,
-          bits,
-          allowed
-          ));
+    $display(
+        "tb_top_lock: %0d bit errors in %0d bits from LLR word %0d (BER %0.2e), %0d allowed at %0.2f dB",
+        bad, bits, llr_marked, real'(bad) / bits, allowed, snr_db);
+    check_id(bits > 0, {stem(name), ".none"}, "no bit to check");
+    check_id(bad <= allowed, stem(name), $sformatf(
+             "%0d bit errors in %0d bits after the lock, %0d allowed at %0.2f dB",
+             bad,
+             bits,
+             allowed,
+             snr_db
+             ));
   endtask
 
   // Every slip counted against the transmitted symbols is also a candidate
@@ -886,7 +903,8 @@ module tb_top_lock;
   //   snrmean COUNT LOX HIX LOY HIY    mean SNR_EST over COUNT windows, Q8.8
   //   snrmark COUNT                    keep the mean SNR_EST over COUNT windows
   //   snrcmp COUNT TOL NAME            mean SNR_EST within TOL (Q8.8) of the mark
-  //   ber FILE ALLOWED                 hard decisions against transmitted bits
+  //   ber FILE ALLOWED WORDS           hard decisions against transmitted bits, compared
+  //                                    up to LLR word WORDS - 1 at least
   //   slips FILE BLOCK ALLOWED         count slips against transmitted quadrants
   //   slipcmp                          SLIP_X and SLIP_Y at least the counted slips
   //   show ADDR NAME                   print a register, no check
@@ -906,8 +924,9 @@ module tb_top_lock;
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
   //   nolockrel ADDR MASK WORDS NAME   the same, up to WORDS words from now
   //   llrmark                          keep the count of LLR words captured
-  //   berlock FILE WORDS LO HI MARGIN  bit errors over WORDS LLR words from the llrmark,
-  //                                    aligned over shifts LO to HI, against the last snrcmp
+  //   berlock FILE WORDS LO HI MARGIN SNR
+  //                                    bit errors over WORDS LLR words from the llrmark,
+  //                                    aligned over shifts LO to HI, against SNR dB
   //   probe WORDS                      print the loop states every WORDS words of the play
   //   snrone NAME LOX HIX LOY HIY      SNR_EST snapshot, counted within [LO, HI]
   //   scaleone NAME PX PY TOL          DM_SCALE_RD within TOL milli-dB of the scale of the
@@ -991,8 +1010,9 @@ module tb_top_lock;
           snr_compare(a, b, name);
         end
         "ber": begin
-          void'($fscanf(fd, "%s %d\n", name, a));
-          check_ber(name, a);
+          if ($fscanf(fd, "%s %d %d\n", name, a, b) != 3)
+            $fatal(1, "tb_top_lock: ber takes FILE ALLOWED WORDS");
+          check_ber(name, a, b);
         end
         "slips": begin
           void'($fscanf(fd, "%s %d %d\n", name, a, b));
@@ -1050,8 +1070,10 @@ module tb_top_lock;
         end
         "berlock": begin
           real margin;
-          void'($fscanf(fd, "%s %d %d %d %f\n", name, a, b, c, margin));
-          ber_after_lock(name, a, b, c, margin);
+          real snr_db;
+          if ($fscanf(fd, "%s %d %d %d %f %f\n", name, a, b, c, margin, snr_db) != 6)
+            $fatal(1, "tb_top_lock: berlock takes FILE WORDS LO HI MARGIN SNR");
+          ber_after_lock(name, a, b, c, margin, snr_db);
         end
         "locksummary": begin
           lock_summary();
