@@ -56,7 +56,10 @@ two runs. ``top_lock_snr``, ``top_lock_snr_low``, ``top_lock_loss`` and
 ``top_lock_restart`` run the SNR estimate, lock, loss and the sequencer with
 every loop preset and the frequency loop held. ``top_cfo_loop_pull`` and
 ``top_cfo_loop_edge`` close the frequency loop, and ``top_lock_cfo_step`` and
-``top_lock_cfo_edge`` close it with the taps and the timing NCO preset.
+``top_lock_cfo_edge`` close it with the taps and the timing NCO preset. A
+comparison of LLR bits with the transmitted bits in these tests must reach
+the model's count of LLR words whose symbols all come from the played ADC
+words (12,543 of 12,551 in each case of ``top_cfo_loop_pull``).
 The lock-time tests acquire from reset with the sequencer running and every
 loop register, LOCK_CFG included, at its reset value. The host loads the
 bank of the channel's 400 ps/nm and sets differential decoding. Each case
@@ -244,7 +247,8 @@ clocks from the clock in which the middle word of the first run is valid,
 with an ID read started in the reset. The words before it must come at the
 clocks of the first run, ``o_llr_tvalid`` and ``o_irq`` must be low in every
 clock with ``i_rst_n`` low, the read must complete in the first clock after
-the reset, and after a new enable the LLR words must again equal the model.
+the reset, no LLR word may leave from the release until the new enable, and
+after it the LLR words must again equal the model.
 It takes 15 seconds in the simulator.
 
 ``top_lock_slips``, ``top_lock_slips_acq``, ``top_lock_slips_n448``,
@@ -455,7 +459,12 @@ table.
        delay twice, the start choice, the four stages of the test and the
        clock of the sequencer, less 8 words, and CFO_RUN must be set before
        the end of the run. After a singularity recovery it is W_EST - 8 words
-       from the read of IRQ_STATUS.SINGULAR.
+       from the read of IRQ_STATUS.SINGULAR. In the singular case CFO_RUN may
+       first be set no earlier than the equalizer input delay, W_EST - 1
+       words and the 16 words from separation to CFO_RUN, less 8 (311, 125
+       and 95 words), and IRQ_STATUS.SINGULAR no earlier than the equalizer
+       input delay, less the front-end latency and one, plus the 24 words of
+       the singularity check, less 8 (55, 61 and 63 words from the commit).
      - ``make test-top_lock_sep_start`` (aligned link at 25 dB, EQ_CTRL.EST
        and FREEZE set, loops preset), ``make test-top_lock_sep_singular``
        (taps frozen with 8 % crosstalk until CFO_RUN is set, then FREEZE
@@ -474,8 +483,10 @@ table.
        lock, within 0.5 dB of the mean over eight
        windows at the end of two lock-time targets, and the bit errors over
        the 256 LLR words after the lock at most four times the rate of
-       16-QAM with differential decoding at 0.5 dB below that final
-       estimate, plus eight. The LLR words are aligned with the transmitted
+       16-QAM with differential decoding at 0.5 dB below the lower
+       demapper-input SNR of the bit-exact chain model on the same ADC words
+       with every loop preset (15 taps, WD 11, also for the long variants),
+       plus eight. The LLR words are aligned with the transmitted
        bits over the last 1,024 symbols.
      - ``make test-top_lock_plateau`` (20 dB, -66 ps/nm, 45/45 launch,
        0.2 GHz, 100 kHz linewidth, 15 taps, WD 11), and
@@ -483,8 +494,8 @@ table.
        ``top_lock_plateau_wd9`` and ``top_lock_plateau_wd14`` in
        ``make long``. At 15 taps both LOCK bits are set at word 1,515 with
        the estimate after the lock at 18.82 and 18.86 dB against a final
-       18.92 and 18.91 dB, and 12 bit errors in 57,344 bits against 41
-       allowed. At 7 taps, WD 9 and WD 14 the lock comes at word 1,515 and
+       18.92 and 18.91 dB, and 12 bit errors in 57,344 bits against 23
+       allowed at the model's 19.35 dB. At 7 taps, WD 9 and WD 14 the lock comes at word 1,515 and
        at 21 taps at word 2,011, with the estimate after the lock within
        0.24 dB of its final value in all four.
 
