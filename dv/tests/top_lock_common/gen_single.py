@@ -15,11 +15,13 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top_common"))
+sys.path.insert(0, str(ROOT / "dv" / "tests" / "demap_common"))
 
 import gen as top  # noqa: E402
 import ib_carrier_model as cm  # noqa: E402
 import ib_model  # noqa: E402
 import ib_sym_model as sm  # noqa: E402
+import snr_model  # noqa: E402
 
 
 # The generators of this folder share the module name of the top one
@@ -69,12 +71,98 @@ def decide(v):
         * sm.SYM_UNIT
 
 
-def decided_power(cpr, s, first_word, words):
-    """Mean decided power per symbol, squared grid units, per polarization."""
-    part = slice(first_word * s, (first_word + words) * s)
-    dr = decide(cpr.re[:, part])
-    di = decide(cpr.im[:, part])
-    return (np.sum(dr * dr + di * di, axis=1) / (sm.SYM_UNIT**2 * words * s)).tolist()
+def decided_power(cpr, s, first_words, last_word):
+    """Mean decided power per symbol, squared grid units, of each polarization
+    from its own first word up to last_word."""
+    power = []
+    for p, first_word in enumerate(first_words):
+        part = slice(first_word * s, last_word * s)
+        dr = decide(cpr.re[p, part])
+        di = decide(cpr.im[p, part])
+        power.append(float(np.sum(dr * dr + di * di) / (sm.SYM_UNIT**2 * (last_word - first_word) * s)))
+    return power
+
+
+# -----------------------------------------------------------------------------
+# Windows held by the sliding sums
+# -----------------------------------------------------------------------------
+# LOCK_CFG of every record of this file
+LOCK_THRESHOLD_DB = 12.0
+LOCK_WINDOWS = 8
+
+
+class HeldWindows:
+    """Windows that the sliding sums of each polarization hold at each window end.
+
+    The window sums and estimates are formed as in the demapper, bit for bit,
+    from the model's symbols at its input, and the lock detector runs on the
+    estimates with the LOCK_CFG of the records. The first window after the
+    release is stale and stays out of both. A loss of lock of p empties the
+    sums of p after the window that caused it has entered them, so from the
+    next window on they hold only windows after the loss (Demapper datasheet,
+    section 4.2). Near the lock threshold this happens in the middle of a
+    record, and a read then averages fewer than A windows.
+    """
+
+    def __init__(self, case, cpr, span):
+        if case.fixed["drops"]:
+            raise SystemExit(f"{case.tag}: {case.fixed['drops']} symbols dropped by the gearbox, whose losses "
+                             f"of lock the model of the sums does not follow")
+        if lock.lock_cfg() != lock.lock_cfg(LOCK_THRESHOLD_DB, LOCK_WINDOWS):
+            raise SystemExit("LOCK_CFG of the records differs from the one that the sums are modelled with")
+        s = case.b.s
+        k = WINDOW_WORDS * s
+        count = cpr.re.shape[1] // k
+        self.span = span
+        self.first = np.zeros((count, 2), dtype=np.int64)
+        self.losses = np.zeros(count, dtype=np.int64)
+        sums = []
+        for p in range(2):
+            v = cpr.re[p, :count * k].astype(np.int64)
+            u = cpr.im[p, :count * k].astype(np.int64)
+            dr = snr_model.decisions(v)
+            di = snr_model.decisions(u)
+            err = (v - dr) ** 2 + (u - di) ** 2
+            sig = dr * dr + di * di
+            corr = np.abs(v) * (np.abs(dr) // snr_model.UNIT) + np.abs(u) * (np.abs(di) // snr_model.UNIT)
+            sums.append([x.reshape(count, k).sum(axis=1) for x in (err, sig, corr)])
+        detector = cm.LockDetector(threshold_db=LOCK_THRESHOLD_DB, windows=LOCK_WINDOWS)
+        since = [1, 1]
+        losses = 0
+        for w in range(1, count):
+            estimate = [snr_model.snr_db(int(sums[p][1][w]), int(sums[p][0][w]), int(sums[p][2][w])) / 256
+                        for p in range(2)]
+            before = len(detector.events)
+            detector.window(w, estimate)
+            for p in range(2):
+                self.first[w, p] = max(since[p], w - span + 1)
+            for _, event, p in detector.events[before:]:
+                if event == "loss":
+                    since[p] = w + 1
+                    losses += 1
+            self.losses[w] = losses
+        self.events = detector.events
+
+    def short(self, window):
+        """Polarizations whose sums at the end of window hold fewer than A windows."""
+        return [p for p in range(2) if window - self.first[window, p] + 1 < self.span]
+
+
+def held_truth(case, cpr, held, window):
+    """Demapper-input SNR of exactly the symbols of the sums at the end of window."""
+    s = case.b.s
+    last_symbol = (window + 1) * WINDOW_WORDS * s
+    truth = []
+    for p in range(2):
+        first_symbol = int(held.first[window, p]) * WINDOW_WORDS * s
+        truth.append(acq.block_truth(case, cpr, first_symbol, last_symbol)[p])
+    return truth
+
+
+def loss_line(sc, held, window, name):
+    """LOSS_COUNT in the snapshot of the last snrone, against the model's losses."""
+    losses = int(held.losses[window])
+    sc(f"field {lock.A_LOSS_COUNT:03x} 0 32 0 {losses} {losses} {name}_losses")
 
 
 # -----------------------------------------------------------------------------
@@ -149,7 +237,9 @@ def scenario_single(sc, n, reads, seed_base):
     rotation per block of 64 symbols. Each read must lie within 0.5 dB of it
     for at least 95 % of the reads of a point, both polarizations counted.
     The scale in use two windows after each read must be the scale of that
-    estimate.
+    estimate, with the decided power of the windows that its sums hold. These
+    are fewer than A after a loss of lock inside the span, so LOSS_COUNT of
+    the same snapshot is held to the losses of the model.
     """
     top.N = n
     b = ib_model.Build(n=n)
@@ -170,6 +260,7 @@ def scenario_single(sc, n, reads, seed_base):
         case = SingleCase(sc.out, tag, words + 8, seed_base + index, snr, top.BACKOFF[n])
         acq.preset_regs(case, tag)
         cpr, _, _ = case.downstream(np.zeros(case.words))
+        held = HeldWindows(case, cpr, span)
         windows = [first_window + k * stride for k in range(reads)]
         first_symbol = (windows[0] - span + 1) * WINDOW_WORDS * s
         last_symbol = (windows[-1] + 1) * WINDOW_WORDS * s
@@ -178,6 +269,9 @@ def scenario_single(sc, n, reads, seed_base):
         truth = acq.block_truth(case, cpr, first_symbol, last_symbol)
         sc.log[f"{tag}.channel_snr_db"] = snr
         sc.log[f"{tag}.demapper_input_snr_db"] = [round(float(v), 2) for v in truth]
+        sc.log[f"{tag}.lock_events"] = [list(e) for e in held.events]
+        sc.log[f"{tag}.short_reads"] = [f"{k}{'xy'[p]}:{n_read - held.first[n_read, p] + 1}"
+                                         for k, n_read in enumerate(windows) for p in held.short(n_read)]
         if not all(SNR_LOW <= v <= SNR_HIGH for v in truth):
             raise SystemExit(f"{tag}: demapper-input SNR {truth[0]:.2f} / {truth[1]:.2f} dB outside "
                              f"{SNR_LOW} to {SNR_HIGH} dB, so the point does not test the requirement")
@@ -189,15 +283,15 @@ def scenario_single(sc, n, reads, seed_base):
         sc.start(tag)
         sc(f"playbg {words}")
         for k, n_read in enumerate(windows):
-            span_first = (n_read - span + 1) * WINDOW_WORDS
             deliver = case.demap_arrival((n_read + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
             scale_word = case.demap_arrival((n_read + APPLY_WINDOWS) * WINDOW_WORDS) + SCALE_READ_OFFSET
-            power = decided_power(cpr, s, span_first, span * WINDOW_WORDS)
+            power = decided_power(cpr, s, held.first[n_read] * WINDOW_WORDS, (n_read + 1) * WINDOW_WORDS)
             name = f"{tag}_read{k}"
             sc(f"waitw {deliver + SNAP_OFFSET}")
             sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
             sc(f"waitw {scale_word}")
             sc(f"scaleone {name} {power[0]:.6f} {power[1]:.6f} {SCALE_TOLERANCE_MDB}")
+            loss_line(sc, held, n_read, name)
         sc(f"snrfrac {LEAST_PERMIL}")
         sc("waitdone")
     low = min(min(t) for t in points)
@@ -484,6 +578,7 @@ def scenario_clean(sc, n, segments, seed, wd=11, wt=9, wf=6, taps=15):
     case = CleanCase(sc.out, tag, b, taps, words + 8, seed, steps)
     case.regs(f"{tag}_regs.txt")
     cpr = case.fixed["cpr"]
+    held = HeldWindows(case, cpr, span)
     sc.log["build"] = dict(n=n, wd=wd, wt=wt, wf=wf, taps=taps)
     sc.log["spike"] = [int(case.cfg.taps[0, (taps - 1) // 2, 0]), int(case.cfg.taps[3, (taps - 1) // 2, 0])]
     sc.log["sat"] = [int(v) for v in case.fixed["sat"]]
@@ -510,10 +605,11 @@ def scenario_clean(sc, n, segments, seed, wd=11, wt=9, wf=6, taps=15):
         last_symbol = (window + 1) * WINDOW_WORDS * s
         if first_symbol < 0 or case.source(first_symbol) < first_word:
             raise SystemExit(f"segment {k}: the sums of window {window} reach before the segment")
-        truth = acq.block_truth(case, cpr, first_symbol, last_symbol)
+        truth = held_truth(case, cpr, held, window)
         name = f"{tag}_read{k}"
         sc.log[f"{name}.channel_snr_db"] = round(float(snr), 3)
         sc.log[f"{name}.window"] = window
+        sc.log[f"{name}.held_windows"] = [int(window - held.first[window, p] + 1) for p in range(2)]
         sc.log[f"{name}.demapper_input_snr_db"] = [round(float(v), 3) for v in truth]
         if not all(SNR_LOW <= v <= SNR_HIGH for v in truth):
             left_out.append(k)
@@ -523,6 +619,8 @@ def scenario_clean(sc, n, segments, seed, wd=11, wt=9, wf=6, taps=15):
         deliver = case.demap_arrival((window + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
         sc(f"waitw {deliver + SNAP_OFFSET}")
         sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
+        loss_line(sc, held, window, name)
+    sc.log["lock_events"] = [list(e) for e in held.events]
     sc.log["reads"] = segments - len(left_out)
     sc.log["left_out"] = left_out
     if 4 * len(left_out) > segments:
@@ -576,7 +674,9 @@ def scenario_grid(sc, n, snrs, reads, seed_base):
         case = CleanCase(sc.out, tag, b, taps, words + 8, seed_base + index, [(0, snr)], signal=True)
         case.regs(f"{tag}_regs.txt")
         cpr = case.fixed["cpr"]
+        held = HeldWindows(case, cpr, span)
         sc.log[f"{tag}.channel_snr_db"] = snr
+        sc.log[f"{tag}.lock_events"] = [list(e) for e in held.events]
         sc.log[f"{tag}.fe_gain"] = int(case.cfg.fe.agc_init[0])
         sc.log[f"{tag}.spike"] = [int(case.cfg.taps[0, (taps - 1) // 2, 0]), int(case.cfg.taps[3, (taps - 1) // 2, 0])]
         sc.log[f"{tag}.sat"] = [int(v) for v in case.fixed["sat"]]
@@ -585,13 +685,14 @@ def scenario_grid(sc, n, snrs, reads, seed_base):
         sc(f"playbg {words}")
         for k in range(reads):
             window = first_window + k * span
-            first_symbol = (window - span + 1) * WINDOW_WORDS * s
             last_symbol = (window + 1) * WINDOW_WORDS * s
             if last_symbol > cpr.re.shape[1]:
                 raise SystemExit(f"{tag}: the model output ends at symbol {cpr.re.shape[1]}, {last_symbol} needed")
-            truth = acq.block_truth(case, cpr, first_symbol, last_symbol)
+            truth = held_truth(case, cpr, held, window)
             name = f"{tag}_read{k}"
             sc.log[f"{name}.demapper_input_snr_db"] = [round(float(v), 3) for v in truth]
+            if held.short(window):
+                sc.log[f"{name}.held_windows"] = [int(window - held.first[window, p] + 1) for p in range(2)]
             if not all(SNR_LOW <= v <= SNR_HIGH for v in truth):
                 left_out.append(name)
                 continue
@@ -601,6 +702,7 @@ def scenario_grid(sc, n, snrs, reads, seed_base):
             deliver = case.demap_arrival((window + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
             sc(f"waitw {deliver + SNAP_OFFSET}")
             sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
+            loss_line(sc, held, window, name)
         sc("waitdone")
     sc.log["reads"] = kept
     sc.log["left_out"] = left_out
