@@ -154,15 +154,18 @@ point fails when fewer than 95 % of its reads, both polarizations counted,
 lie within 0.5 dB of its demapper-input SNR. Ten words into the second
 window after each read, DM_SCALE_RD must lie within 0.03 dB of the scale
 that the same estimate gives, 8192 10^(SNR_EST / 10) / P in Q4.12,
-saturated at 65535, where P is the mean decided power of the same symbols
-in squared grid units from the model. P belongs to one span of symbols, so
-a scale taken from other sums than those of SNR_EST misses this bound (by
-0.04 to 0.13 dB at 10 dB with the scale of a single window). The two tests
-take about 6 and 11 minutes in the simulator, most of it in the model that
-writes the stimulus, and ``top_snr_single`` also runs one seed in Verilator
-from the shared model of ``tb_top_lock`` in 13 to 18 minutes, with the
-same reads as in the simulator. ``top_snr_single_long`` runs the N = 64
-grid with 60 reads a point, and takes about 17 minutes.
+saturated at 65535, where P is the mean decided power in squared grid
+units from the model over the windows that the sums hold at the read. The
+generator follows those windows with the bit-exact SNR model and the lock
+detector: window 0 is left out as stale and each loss of lock restarts the
+sums of its polarization, so a read after a loss holds fewer than A
+windows. LOSS_COUNT of the same snapshot must equal the model's count.
+P belongs to one span of symbols, so a scale taken from other sums than
+those of SNR_EST misses this bound (by 0.04 to 0.13 dB at 10 dB with the
+scale of a single window). The two tests take about 6 and 11 minutes in
+the simulator, most of it in the model that writes the stimulus, and run
+in the simulator only. ``top_snr_single_long`` runs the N = 64 grid with
+60 reads a point, and takes about 17 minutes.
 
 ``top_snr_clean`` (N = 64), ``top_snr_clean_wide`` (N = 64 with WD 14,
 WT 12, WF 8 and 21 taps) and ``top_snr_clean_n448`` take single reads of
@@ -183,8 +186,8 @@ tests know the rule and not the bias table. ``make test-top_snr_clean`` left
 out 2 of 60 reads and had 116 of 116 within the bound (mean error
 -0.04 dB, at most 0.48 dB off) and ``make test-top_snr_clean_wide`` 79 of 80
 (mean +0.01 dB, at most 0.52 dB off). ``make test-top_snr_clean_n448``,
-with 3 of 40 reads left out, had 74 of 74 (mean -0.02 dB, at most 0.37 dB
-off) with the bias table indexed by D alone.
+with 3 of 40 reads left out, had 74 of 74 (mean -0.02 dB, at most 0.38 dB
+off).
 They take about 1.5, 2 and 3.5 minutes in the simulator, and
 ``top_snr_clean_n448`` is a long test.
 

@@ -517,6 +517,12 @@ Verification gaps:
   without a bound. `top_snr_clean` and `top_snr_clean_wide` also pass on
   the bias table before its refit, and of the single-read tests only
   `top_snr_grid` fails on that table.
+- `top_snr_single`, `-n448` and `top_snr_single_long` set every read of a
+  point against the demapper-input SNR of all the spans read, where the
+  Demapper datasheet (section 4.4) takes the symbols of the read's own
+  sums, and they count a read whose sums hold fewer than A windows after a
+  loss of lock toward the 95 % share, which the datasheet does not bound.
+  The clean-link and grid tests use the read's own symbols.
 - Fourteen tests whose Verilator runs hit no line, branch or cover point
   that other runs miss run in the simulator only, and seven run in
   Verilator only the seeds that add coverage (`dv/coverage/redundant.py`
