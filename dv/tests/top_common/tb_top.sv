@@ -300,10 +300,11 @@ module tb_top;
   task automatic quiet_span(string name);
     check_id(span_open, {name, ".open"}, "no rstword release to count from");
     span_open = 1'b0;
-    $display("tb_top: %0d LLR words from the release of the chip reset to the new play", span_words);
+    $display("tb_top: %0d LLR words from the release of the chip reset to the new play",
+             span_words);
     check_id(span_words == 0, name, $sformatf(
-             "%0d LLR words left between the release of the chip reset and the new play",
-             span_words));
+             "%0d LLR words left between the release of the chip reset and the new play", span_words
+             ));
   endtask
 
   // ---------------------------------------------------------------------------

@@ -88,8 +88,7 @@ module tb_top_lock;
     if (earliest > first)
       check_id(seen >= earliest, {name, ".early"}, $sformatf(
                "%s after %0d words, earlier than %0d", name, seen, earliest));
-    else
-      $display("tb_top_lock: %s polled from word %0d, no earliest bound to check", name, first);
+    else $display("tb_top_lock: %s polled from word %0d, no earliest bound to check", name, first);
   endtask
 
   // Read until the masked value differs from a given one; limit in words from now
@@ -343,8 +342,9 @@ module tb_top_lock;
     check_id(bits > 0, {stem(name), ".none"}, "no bit to check");
     check_id(bad <= allowed, stem(name), $sformatf(
              "%0d bit errors in %0d bits, %0d allowed", bad, bits, allowed));
-    $display("tb_top_lock: BER check %0d errors in %0d bits, over %0d of %0d LLR words, %0d required",
-             bad, bits, reached, u_mon.count, least);
+    $display(
+        "tb_top_lock: BER check %0d errors in %0d bits, over %0d of %0d LLR words, %0d required",
+        bad, bits, reached, u_mon.count, least);
     check_id(reached >= least, {stem(name), ".count"}, $sformatf(
              "bits compared over %0d LLR words, the model gives %0d for the play", reached, least));
   endtask
@@ -588,7 +588,7 @@ module tb_top_lock;
         end
       end
     end
-    rate = ber_16qam(snr_db - 0.5);
+    rate    = ber_16qam(snr_db - 0.5);
     allowed = int'(margin * rate * bits) + 8;
     $display(
         "tb_top_lock: %0d bit errors in %0d bits from LLR word %0d (BER %0.2e), %0d allowed at %0.2f dB",
