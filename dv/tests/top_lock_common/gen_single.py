@@ -165,6 +165,17 @@ def loss_line(sc, held, window, name):
     sc(f"field {lock.A_LOSS_COUNT:03x} 0 32 0 {losses} {losses} {name}_losses")
 
 
+def read_line(sc, case, held, window, name, truth):
+    """Snapshot of the estimate of a window, SNR_EST within the tolerance of
+    its truth, and LOSS_COUNT of the same snapshot."""
+    lo = [cm.q88(v - SNR_TOLERANCE) for v in truth]
+    hi = [cm.q88(v + SNR_TOLERANCE) for v in truth]
+    deliver = case.demap_arrival((window + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
+    sc(f"waitw {deliver + SNAP_OFFSET}")
+    sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
+    loss_line(sc, held, window, name)
+
+
 # -----------------------------------------------------------------------------
 # Record with every loop preset
 # -----------------------------------------------------------------------------
@@ -614,12 +625,7 @@ def scenario_clean(sc, n, segments, seed, wd=11, wt=9, wf=6, taps=15):
         if not all(SNR_LOW <= v <= SNR_HIGH for v in truth):
             left_out.append(k)
             continue
-        lo = [cm.q88(v - SNR_TOLERANCE) for v in truth]
-        hi = [cm.q88(v + SNR_TOLERANCE) for v in truth]
-        deliver = case.demap_arrival((window + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
-        sc(f"waitw {deliver + SNAP_OFFSET}")
-        sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
-        loss_line(sc, held, window, name)
+        read_line(sc, case, held, window, name, truth)
     sc.log["lock_events"] = [list(e) for e in held.events]
     sc.log["reads"] = segments - len(left_out)
     sc.log["left_out"] = left_out
@@ -697,12 +703,7 @@ def scenario_grid(sc, n, snrs, reads, seed_base):
                 left_out.append(name)
                 continue
             kept += 1
-            lo = [cm.q88(v - SNR_TOLERANCE) for v in truth]
-            hi = [cm.q88(v + SNR_TOLERANCE) for v in truth]
-            deliver = case.demap_arrival((window + 1) * WINDOW_WORDS - 1) + ESTIMATE_CLOCKS
-            sc(f"waitw {deliver + SNAP_OFFSET}")
-            sc(f"snrone {name} {lo[0]} {hi[0]} {lo[1]} {hi[1]}")
-            loss_line(sc, held, window, name)
+            read_line(sc, case, held, window, name, truth)
         sc("waitdone")
     sc.log["reads"] = kept
     sc.log["left_out"] = left_out
