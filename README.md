@@ -118,7 +118,7 @@ the target says otherwise.
 | Mutant table | every survivor killed by a new test or proved equal, at most two waived | 68 rows: 59 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
-| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 92.3 CPU-minutes (81.2 user, 11.1 system), 14.0 minutes wall with seven jobs, 293 checks passed and two known failures (the rot60_-30.snr_y check of eq_adapt_rotation and mutant M036, which does not build); the longest jobs are the two top-level Verilator model builds at 4.1 CPU-minutes each. Earlier runs of this work on a loaded machine took 118.6 CPU-minutes, so the figure moves by a quarter or more between runs | `.ci/run` (`make ci`) |
+| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 119.1 CPU-minutes (105.4 user, 13.7 system), 17.9 minutes wall with seven jobs, 300 checks passed and two known failures (the rot60_-30.snr_y check of eq_adapt_rotation and mutant M036, which does not build); the longest jobs are the two top-level Verilator model builds at 6.1 CPU-minutes each. An earlier run of this work beside other simulations on the machine took 137.8 CPU-minutes and 21.2 minutes wall, so the figure moves by a sixth or more between runs | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
