@@ -116,22 +116,13 @@ class HeldWindows:
         self.span = span
         self.first = np.zeros((count, 2), dtype=np.int64)
         self.losses = np.zeros(count, dtype=np.int64)
-        sums = []
-        for p in range(2):
-            v = cpr.re[p, :count * k].astype(np.int64)
-            u = cpr.im[p, :count * k].astype(np.int64)
-            dr = snr_model.decisions(v)
-            di = snr_model.decisions(u)
-            err = (v - dr) ** 2 + (u - di) ** 2
-            sig = dr * dr + di * di
-            corr = np.abs(v) * (np.abs(dr) // snr_model.UNIT) + np.abs(u) * (np.abs(di) // snr_model.UNIT)
-            sums.append([x.reshape(count, k).sum(axis=1) for x in (err, sig, corr)])
+        y = cpr.re + 1j * cpr.im
+        sums = [[snr_model.powers(y[p, w * k:(w + 1) * k]) for w in range(count)] for p in range(2)]
         detector = cm.LockDetector(threshold_db=LOCK_THRESHOLD_DB, windows=LOCK_WINDOWS)
         since = [1, 1]
         losses = 0
         for w in range(1, count):
-            estimate = [snr_model.snr_db(int(sums[p][1][w]), int(sums[p][0][w]), int(sums[p][2][w])) / 256
-                        for p in range(2)]
+            estimate = [snr_model.snr_db(sums[p][w][1], sums[p][w][0], sums[p][w][2]) / 256 for p in range(2)]
             before = len(detector.events)
             detector.window(w, estimate)
             for p in range(2):
