@@ -79,6 +79,9 @@ module ib_regs
   localparam int CD_STS_SWAP = 2;
   localparam int CD_STS_BANK = 3;
   localparam int CD_STS_DISP_LSB = 16;
+  localparam logic [1:0] EQ_MODE_SEQUENCER = 2'd0;
+  localparam logic [1:0] EQ_MODE_RESERVED = 2'd3;  // runs as the sequencer switch
+  localparam logic [1:0] EQ_STATUS_CMA = 2'd1;
 
   localparam logic [31:0] BUILD0_VALUE = {8'd0, 8'(EQ_TAPS), 16'(N)};
   localparam logic [31:0] BUILD1_VALUE = {8'(WE), 8'(WF), 8'(WT), 8'(WD)};
@@ -469,8 +472,20 @@ module ib_regs
   // Lock detection
   // ---------------------------------------------------------------------------
   logic lock_cfg_write;
+  logic load_due;
+  logic switch_due;
+  logic lock_hold;
 
   assign lock_cfg_write = write_ok && (i_paddr == A_LOCK_CFG);
+
+  // Gain-1 CFO load still due
+  assign load_due = acq_run[2] && i_cfo_sts.load_due;
+
+  // Equalizer switch to RDE still due
+  assign switch_due = (o_cfg.eq.mode inside {EQ_MODE_SEQUENCER, EQ_MODE_RESERVED})
+                   && !o_cfg.eq.freeze && (i_eq_sts.mode == EQ_STATUS_CMA);
+
+  assign lock_hold = load_due || switch_due;
 
   for (genvar p = 0; p < NPOL; p++) begin : g_lock
     ib_regs_lock u_lock (
@@ -480,7 +495,7 @@ module ib_regs
       .i_start    (acq_start),
       .i_cfg_write(lock_cfg_write),
       .i_detect   (acq_detect),
-      .i_hold     (acq_run[2] && i_cfo_sts.load_due),
+      .i_hold     (lock_hold),
       .i_valid    (i_snr_sts.valid && window_ok),
       .i_snr      (i_snr_sts.snr_db[p]),
       .i_overflow (i_tr_sts.drop),
@@ -779,5 +794,8 @@ module ib_regs
 
   a_lock_irq :
   assert property (|lock_gain |=> |(irq_status_r & (NIRQ'(1) << IRQ_LOCK_X | NIRQ'(1) << IRQ_LOCK_Y)));
+
+  a_switch_due_no_gain :
+  assert property (switch_due |-> lock_gain == '0);
 
 endmodule

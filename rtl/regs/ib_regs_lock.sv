@@ -83,8 +83,8 @@ module ib_regs_lock
   // ---------------------------------------------------------------------------
   // A start in the same clock wins over a gain, but a loss in that clock is
   // still reported, because it may be the loss that caused the start.
-  // While a gain-1 CFO load is still due the estimate will step again, so an
-  // unlocked run is held at zero. A locked polarization keeps counting.
+  // An unlocked run is held at zero while a loop still has a step change to
+  // make, because the estimate will step again. A locked polarization keeps counting.
   logic hold_run;
 
   assign hold_run = i_hold && !lock_r;
