@@ -17,6 +17,12 @@ module tb_regs_lock;
   localparam int WINDOW_WORDS = 16;
   // Timing detector latency, from the timing recovery specification
   localparam int L_TED = 4 + ($clog2(2 * N) + 2) / 3;
+  // EQ_CTRL fields and reset value, and the error modes of EQ_STATUS
+  localparam int EQ_CTRL_FREEZE = 0;
+  localparam int EQ_CTRL_MODE = 4;
+  localparam logic [31:0] EQ_CTRL_RESET = 32'h0140_B900;
+  localparam logic [1:0] EQ_CMA = 2'd1;
+  localparam logic [1:0] EQ_RDE = 2'd2;
 
   `include "ib_regs_harness.svh"
 
@@ -38,6 +44,8 @@ module tb_regs_lock;
   bit load_due = 1'b0;  // a gain-1 CFO load still to come
   bit sing_off = 1'b0;  // no singularity pulses
   bit sep_low = 1'b0;  // outputs held unseparated
+  bit cma_plateau = 1'b0;  // equalizer switch to RDE held back
+  bit eq_switched = 1'b0;
   int window = WINDOW_WORDS;  // clocks per SNR window at full duty
   logic [FLIGHT-1:0] word_line = '0;
   int snr_grid = 0;
@@ -92,6 +100,17 @@ module tb_regs_lock;
     eq_sts.singular <= dp_rst_n && !sing_off && ($urandom_range(255) == 0);
     if (!dp_rst_n || sep_low) eq_sts.sep <= 1'b0;
     else if ($urandom_range(sep_toggle - 1) == 0) eq_sts.sep <= !eq_sts.sep;
+
+    // Equalizer switch state: CMA from every start and lock loss, RDE from the
+    // next equalizer word unless held on the plateau. MODE 1 and 2 force the
+    // error mode, and 3 acts as 0.
+    if (!dp_rst_n || acq_ctl.restart || acq_ctl.lock_loss) eq_switched = 1'b0;
+    else if (sat_valid[SAT_TR] && !cma_plateau) eq_switched = 1'b1;
+    case (cfg.eq.mode)
+      EQ_CMA:  eq_sts.mode <= EQ_CMA;
+      EQ_RDE:  eq_sts.mode <= EQ_RDE;
+      default: eq_sts.mode <= eq_switched ? EQ_RDE : EQ_CMA;
+    endcase
     tr_sts.drop       <= drop_now && dp_rst_n;
     tr_sts.drop_count <= 8'd3;
     drop_now = 1'b0;
@@ -202,6 +221,11 @@ module tb_regs_lock;
   bit                 m_result_stale;
   int                 m_after_start;
   int                 m_held;
+  int                 m_switch_held                                      [NPOL];
+  bit                 m_eq_freeze;
+  logic        [ 1:0] m_eq_mode;
+  bit                 m_eq_freeze_staged;
+  logic        [ 1:0] m_eq_mode_staged;
   int                 m_dropped;
   bit                 m_loss_pulse;
   bit                 m_scan_pulse;
@@ -258,6 +282,10 @@ module tb_regs_lock;
       m_cfo[p]   = '0;
       clear_blocks(p);
     end
+    m_eq_freeze        = EQ_CTRL_RESET[EQ_CTRL_FREEZE];
+    m_eq_mode          = EQ_CTRL_RESET[EQ_CTRL_MODE+:2];
+    m_eq_freeze_staged = m_eq_freeze;
+    m_eq_mode_staged   = m_eq_mode;
     foreach (m_snap[key]) m_snap[key] = '0;
     m_snap["SNR_EST"]     = '0;
     m_snap["STATS_CFO_X"] = '0;
@@ -330,6 +358,9 @@ module tb_regs_lock;
     bit                word_tag;
     bit                tone_ok;
     bit                looping_next;
+    bit                w_commit;
+    bit                load_hold;
+    bit                switch_hold;
 
     if (!rst_n) begin
       model_reset();
@@ -372,6 +403,7 @@ module tb_regs_lock;
       w_cd_ctrl   = wr && paddr == A_CD_CTRL;
       w_scan_go   = w_cd_ctrl && pstrb[1] && pwdata[CD_CTRL_SCAN_GO];
       w_gen       = w_cd_ctrl && pstrb[1] && pwdata[CD_CTRL_GEN];
+      w_commit    = wr && paddr == A_CTRL && pstrb[1] && pwdata[CTRL_COMMIT];
 
       enable_next = w_ctrl ? pwdata[CTRL_ENABLE] : m_enable;
       reset_next  = w_ctrl ? pwdata[CTRL_DP_RESET] : m_dp_reset;
@@ -383,14 +415,20 @@ module tb_regs_lock;
       half        = target / 2;
       settle_on   = m_rise != 0 && half != 0;
       any_loss    = 0;
+
+      // A gain-1 load still due, or a switch to RDE still to come with the
+      // active EQ_CTRL, holds an unlocked run at zero
+      load_hold   = m_cfo_run && cfo_sts.load_due;
+      switch_hold = (m_eq_mode inside {2'd0, 2'd3}) && !m_eq_freeze && eq_sts.mode == EQ_CMA;
+
       for (int p = 0; p < NPOL; p++) begin
         gain[p] = 0;
         loss[p] = 0;
-        if (m_cfo_run && cfo_sts.load_due && !m_lock[p]) begin
-          // A gain-1 load still due holds an unlocked run at zero
+        if ((load_hold || switch_hold) && !m_lock[p]) begin
           m_count[p] = 0;
           clear_blocks(p);
-          if (detect && snr_sts.valid && fresh) m_held++;
+          if (detect && snr_sts.valid && fresh && load_hold) m_held++;
+          if (detect && snr_sts.valid && fresh && switch_hold) m_switch_held[p]++;
         end else if (detect && tr_sts.drop) begin
           loss[p]    = m_lock[p];
           m_count[p] = 0;
@@ -593,6 +631,15 @@ module tb_regs_lock;
       if (w_cd_ctrl && pstrb[0]) begin
         m_src      = pwdata[CD_CTRL_SRC];
         m_scan_sel = pwdata[CD_CTRL_SCAN];
+      end
+      // EQ_CTRL is staged, and a commit makes it active from the next clock
+      if (w_commit) begin
+        m_eq_freeze = m_eq_freeze_staged;
+        m_eq_mode   = m_eq_mode_staged;
+      end
+      if (wr && paddr == A_EQ_CTRL && pstrb[0]) begin
+        m_eq_freeze_staged = pwdata[EQ_CTRL_FREEZE];
+        m_eq_mode_staged   = pwdata[EQ_CTRL_MODE+:2];
       end
     end
   end
@@ -860,6 +907,106 @@ module tb_regs_lock;
     if (m_held == 0) begin
       errors++;
       $error("no window was held while a load was due");
+    end
+  endtask
+
+  // EQ_CTRL written and committed while the datapath runs
+  task automatic eq_ctrl_commit(logic [31:0] value);
+    u_apb.write(A_EQ_CTRL, value);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_COMMIT)));
+  endtask
+
+  task automatic restart_to_track(string what);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, what);
+  endtask
+
+  // While the equalizer reports CMA and its switch to RDE is still to come,
+  // an unlocked run is held at zero. Each hold must cover at least WINDOWS
+  // windows above, which would have locked without it. A forced CMA mode and
+  // a frozen equalizer have no switch to come and lock as before.
+  task automatic switch_due_hold();
+    int          held  [NPOL];
+    int          total;
+    logic [31:0] value;
+
+    u_apb.write(A_LOCK_CFG, 32'h0004_0A00);  // 10 dB over 4 windows, no settle check
+    set_snr(16'h0F00, 16'h0F00);
+    cma_plateau = 1'b1;
+    total       = m_switch_held[0] + m_switch_held[1];
+
+    // Sequencer switch, MODE 0 and 3
+    for (int mode = 0; mode < 4; mode += 3) begin
+      eq_ctrl_commit(EQ_CTRL_RESET | (32'(mode) << EQ_CTRL_MODE));
+      held = m_switch_held;
+      restart_to_track($sformatf("track with the switch due, MODE %0d", mode));
+      windows_pass(12);
+      expect_value($sformatf("CMA reported, MODE %0d", mode), eq_sts.mode, EQ_CMA);
+      expect_value($sformatf("no lock while the switch is due, MODE %0d", mode),
+                   m_lock[0] || m_lock[1], 0);
+      for (int p = 0; p < NPOL; p++) begin
+        checks++;
+        if (m_switch_held[p] - held[p] < 4) begin
+          errors++;
+          $error("MODE %0d: %0d windows of polarization %0d held while the switch was due", mode,
+                 m_switch_held[p] - held[p], p);
+        end
+      end
+      read_all($sformatf("switch due, MODE %0d", mode));
+    end
+
+    // RDE reported: lock follows
+    cma_plateau = 1'b0;
+    wait_state(M_LOCKED, 400, "lock after the switch to RDE");
+    expect_value("RDE reported at lock", eq_sts.mode, EQ_RDE);
+    read_all("locked in RDE");
+
+    // A loss of X sends the equalizer back to CMA. Y keeps its lock and its
+    // windows below, while X is held.
+    cma_plateau = 1'b1;
+    set_snr(16'h0200, 16'h0F00);
+    windows_pass(6);
+    expect_value("X lost, Y locked", {m_lock[1], m_lock[0]}, 2'b10);
+    expect_value("CMA reported again after the loss", eq_sts.mode, EQ_CMA);
+    held = m_switch_held;
+    set_snr(16'h0F00, 16'h0F00);
+    windows_pass(8);
+    expect_value("Y keeps its lock, X held in CMA", {m_lock[1], m_lock[0]}, 2'b10);
+    checks++;
+    if (m_switch_held[0] - held[0] < 4) begin
+      errors++;
+      $error("%0d windows of X held in CMA after its loss", m_switch_held[0] - held[0]);
+    end
+    read_all("Y locked in CMA");
+    set_snr(16'h0F00, 16'h0200);
+    windows_pass(6);
+    expect_value("Y loses lock on windows below in CMA", m_lock[1], 0);
+    read_all("Y lost in CMA");
+    set_snr(16'h0F00, 16'h0F00);
+    cma_plateau = 1'b0;
+    wait_state(M_LOCKED, 400, "lock after the second switch to RDE");
+
+    // No switch to come: forced CMA, then FREEZE
+    cma_plateau = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      value = (k == 0) ? (EQ_CTRL_RESET | (32'(1) << EQ_CTRL_MODE))
+                       : (EQ_CTRL_RESET | (32'(1) << EQ_CTRL_FREEZE));
+      eq_ctrl_commit(value);
+      held = m_switch_held;
+      restart_to_track($sformatf("track with EQ_CTRL 0x%08h", value));
+      wait_state(M_LOCKED, 400, $sformatf("lock with EQ_CTRL 0x%08h", value));
+      expect_value($sformatf("CMA reported with EQ_CTRL 0x%08h", value), eq_sts.mode, EQ_CMA);
+      expect_value($sformatf("no window held with EQ_CTRL 0x%08h", value),
+                   m_switch_held[0] + m_switch_held[1] - held[0] - held[1], 0);
+      read_all($sformatf("locked with EQ_CTRL 0x%08h", value));
+    end
+
+    eq_ctrl_commit(EQ_CTRL_RESET);
+    cma_plateau = 1'b0;
+    checks++;
+    if (m_switch_held[0] + m_switch_held[1] == total) begin
+      errors++;
+      $error("no window was held while the switch to RDE was due");
     end
   endtask
 
@@ -1234,6 +1381,7 @@ module tb_regs_lock;
     host_restart();
     stale_windows();
     load_due_hold();
+    switch_due_hold();
     settle_rule();
     bank_steps();
     gen_to_track();
