@@ -533,16 +533,28 @@ locked. Detection runs in TRACK and LOCKED, and in IDLE while the datapath
 runs. In the other states and while the datapath is in reset the runs are
 held at zero and lock stays clear.
 
-A gain-1 load of the CFO NCO steps the estimate again, so a lock before it
-would not be a lock to the final SNR. While the CFO bit is set and the CFO
-unit reports a load still to come (``cfo_sts.load_due``, ib_cfo: carrier
-frequency offset removal, section 4.5), the run of every unlocked
-polarization is held at zero and its blocks are discarded. Its next run
-starts with the first window delivered after ``load_due`` falls, which
-follows the update word that takes or skips the load. No load is
-due while CFO_CTRL.FREEZE is set or while the keep level of the phase
-search skips the load, and nothing is held while the CFO bit is clear. A
-locked polarization keeps its lock and its run of windows below.
+Two loop events step the estimate again, so a lock before them would not
+be a lock to the final SNR: a gain-1 load of the CFO NCO, and the switch of
+the equalizer from CMA to RDE. On a CMA plateau the estimate can stay flat
+several decibels below its final value until EQ_SWITCH.WORDS forces the
+switch, and a flat block passes the settle check. The run of every
+unlocked polarization is therefore held at zero, and its blocks are
+discarded, in every clock in which either event is still due:
+
+* a load is due while the CFO bit is set and the CFO unit reports a load
+  still to come (``cfo_sts.load_due``, ib_cfo: carrier frequency offset
+  removal, section 4.5). No load is due while CFO_CTRL.FREEZE is set or
+  while the keep level of the phase search skips the load;
+* a switch is due while the active EQ_CTRL.MODE leaves the switch to the
+  equalizer (0, or 3, which acts as 0), EQ_CTRL.FREEZE is clear and the
+  equalizer reports CMA (``eq_sts.mode``, read as EQ_STATUS.MODE). With the
+  mode forced to CMA or RDE, or the taps frozen, no switch is due.
+
+The next run starts with the first window delivered after the last of
+them ends, that is after the update word that takes or skips the load and
+after the equalizer reports RDE. A locked polarization keeps its lock and
+its run of windows below, also when a start of the equalizer returns it to
+CMA.
 
 A lock sets STATUS.LOCK_X or STATUS.LOCK_Y and the matching IRQ_STATUS.LOCK
 bit. A loss clears the STATUS bit, sets the matching IRQ_STATUS.LOCK_LOSS

@@ -452,7 +452,7 @@ as that section describes.
 =====  =======  ====  ========
 N      WINDOWS  RISE  RISE, dB
 =====  =======  ====  ========
-64     16       192   0.750
+64     32       128   0.500
 256    10       115   0.449
 448    8        90    0.352
 =====  =======  ====  ========

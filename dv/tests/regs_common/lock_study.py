@@ -18,7 +18,10 @@ window estimate of the integer model run over the record word by word.
 The settle check of the interface specification (section 3.4) is then run
 on Gaussian window estimates with that noise, on a settled estimate (false
 fail) and on an estimate whose last block is 0.5 dB short of its final value
-and closes with the time constant of the slowest loop (early lock). The
+and closes with the time constant of the slowest loop still converging at
+lock (early lock). That loop is the equalizer after its switch to RDE, whose
+time constants were fitted to the window estimates of acquisitions from
+reset through the RTL chain. The
 chance of a lock 1 dB below the threshold within ten times the lock-time
 target is bounded from the noise at 11 dB.
 """
@@ -36,12 +39,13 @@ sys.path.insert(0, str(ROOT / "rtl" / "demap"))
 import ib_demap_table_gen as table_gen  # noqa: E402
 import snr_model  # noqa: E402
 
-TAU_WORDS = 58.0
+# Slowest approach at lock per build, words
+TAU_WORDS = {64: 250.0, 256: 103.0, 448: 111.0}
 WINDOW_WORDS = 16
 SHORT_DB = 0.5
 CHECKS = 400000
 # Reset values of the register map: N -> (WINDOWS, RISE in 1/256 dB)
-RESET = {64: (16, 192), 256: (10, 115), 448: (8, 90)}
+RESET = {64: (32, 128), 256: (10, 115), 448: (8, 90)}
 POINTS_DB = (13.0, 20.0)
 BELOW_DB = 1.0
 BELOW_AT_DB = 11.0
@@ -81,10 +85,10 @@ def window_noise(rows, points=POINTS_DB):
     return [float(np.interp(p, np.array(truth)[order], np.array(sd)[order])) for p in points]
 
 
-def pass_rate(rng, sigma, half, rise_db, short_db):
+def pass_rate(rng, sigma, half, rise_db, short_db, tau):
     """Share of settle checks passed, the last block short_db below final."""
     centre = (np.arange(2 * half) + 0.5) * WINDOW_WORDS
-    shape = np.exp(-(centre - centre[half:].mean()) / TAU_WORDS)
+    shape = np.exp(-(centre - centre[half:].mean()) / tau)
     shape /= shape[half:].mean()
     estimate = -short_db * shape + rng.normal(0.0, sigma, (CHECKS, 2 * half))
     rise = estimate[:, half:].sum(axis=1) - estimate[:, :half].sum(axis=1)
@@ -101,13 +105,14 @@ def main():
         half = windows // 2
         block = half * WINDOW_WORDS
         noise = window_noise(rows)
-        rise_short = SHORT_DB * (np.exp(block / TAU_WORDS) - 1)
+        tau = TAU_WORDS[n]
+        rise_short = SHORT_DB * (np.exp(block / tau) - 1)
         line = [f"N = {n}: {checked} windows equal to the model, block {block} words, RISE {rise / 256:.3f} dB, "
-                f"rise at {SHORT_DB} dB short {rise_short:.2f} dB"]
+                f"tau {tau:.0f} words, rise at {SHORT_DB} dB short {rise_short:.2f} dB"]
         for point, sigma in zip(POINTS_DB, noise):
             difference = sigma * np.sqrt(2.0 / half)
-            false_fail = 1 - pass_rate(rng, sigma, half, rise / 256, 0.0)
-            early = pass_rate(rng, sigma, half, rise / 256, SHORT_DB)
+            false_fail = 1 - pass_rate(rng, sigma, half, rise / 256, 0.0, tau)
+            early = pass_rate(rng, sigma, half, rise / 256, SHORT_DB, tau)
             line.append(f"  {point:.0f} dB: window sd {sigma:.3f} dB, difference sd {difference:.3f} dB, "
                         f"false fail {false_fail:.1e}, early lock {early:.1e} in {CHECKS} checks")
         # A run of WINDOWS windows above, at BELOW_DB under the threshold,
