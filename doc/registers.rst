@@ -453,7 +453,7 @@ as that section describes.
 N      WINDOWS  RISE  RISE, dB
 =====  =======  ====  ========
 64     32       128   0.500
-256    10       115   0.449
+256    16       115   0.449
 448    8        90    0.352
 =====  =======  ====  ========
 

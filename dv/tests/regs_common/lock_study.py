@@ -45,7 +45,7 @@ WINDOW_WORDS = 16
 SHORT_DB = 0.5
 CHECKS = 400000
 # Reset values of the register map: N -> (WINDOWS, RISE in 1/256 dB)
-RESET = {64: (32, 128), 256: (10, 115), 448: (8, 90)}
+RESET = {64: (32, 128), 256: (16, 115), 448: (8, 90)}
 POINTS_DB = (13.0, 20.0)
 BELOW_DB = 1.0
 BELOW_AT_DB = 11.0

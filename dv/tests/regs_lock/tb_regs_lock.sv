@@ -249,7 +249,7 @@ module tb_regs_lock;
     m_keep        = 0;
     m_settle      = 24;
     m_threshold   = 16'sh0C00;
-    m_windows     = (N == 64) ? 32 : (N == 256) ? 10 : 8;
+    m_windows     = (N == 64) ? 32 : (N == 256) ? 16 : 8;
     m_rise        = (N == 64) ? 128 : (N == 256) ? 115 : 90;
     m_src         = 0;
     m_scan_sel    = 0;
