@@ -478,9 +478,17 @@ after the WINDOWS-th window.
 The reset values of WINDOWS and RISE depend on the build, as given in the
 following table. They are sized from two figures: the noise of the
 difference of two block means once the estimate has settled, and the time
-constant of the slowest loop still converging at lock, the frequency term of
-the phase search with tau = 58 words (ib_cfo: carrier frequency offset
-removal, section 4.4). A loop that converges exponentially with tau makes the
+constant of the slowest loop still converging at lock. That loop is the
+equalizer after its switch to RDE, with tau = 250 words at N = 64 (7, 15 and
+21 taps, WD 9 to 14), 103 words at N = 256 and 111 words at N = 448. These
+are the largest time constants fitted to the window estimates of
+acquisitions from reset through the RTL chain, on links from 19.4 to
+21.4 dB, over the span from 3 dB to 0.3 dB short of the final value, in
+probe runs of the lock testbench outside the make targets. One fit at 7
+taps gave 454 words on a tail that was less than 0.5 dB short. The
+frequency term of the phase search (tau = 58 words, ib_cfo: carrier
+frequency offset removal, section 4.4) is faster. A loop that converges
+exponentially with tau makes the
 mean of a block of B words exceed the mean of the block after it by
 d (e^(B / tau) - 1) when the later block is d short of the final value. The
 block length is chosen so that this rise at d = 0.5 dB lies well above RISE,
@@ -489,14 +497,14 @@ noise grows at low SNR with the slope of the bias correction (section 4.4
 of the demapper specification), so it is given at 13 dB, 1 dB above the
 reset threshold, and at 20 dB, as listed in the following table.
 
-=====  ==========  =======  ==============  =============  ============  ==============  ==========
-N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock
-       (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB
-=====  ==========  =======  ==============  =============  ============  ==============  ==========
-64     128         16       192 (0.750 dB)  0.34 / 0.23    4.04 dB       8e-6 / none     none
-256    80          10       115 (0.449 dB)  0.15 / 0.12    1.49 dB       none / none     none
-448    64          8        90 (0.352 dB)   0.14 / 0.08    1.01 dB       3e-4 / none     none
-=====  ==========  =======  ==============  =============  ============  ==============  ==========
+=====  ==========  =======  ==============  =============  ============  ==============  =============
+N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock,
+       (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB      13 / 20 dB
+=====  ==========  =======  ==============  =============  ============  ==============  =============
+64     256         32       128 (0.500 dB)  0.34 / 0.23    0.89 dB       2e-5 / none     5e-4 / none
+256    128         16       115 (0.449 dB)  0.15 / 0.12    1.23 dB       none / none     none / none
+448    64          8        90 (0.352 dB)   0.14 / 0.08    0.39 dB       3e-4 / none     0.35 / 0.24
+=====  ==========  =======  ==============  =============  ============  ==============  =============
 
 The window noise is the standard deviation in dB of the corrected window
 estimate of one window through the chain model, and the rates are per check,
@@ -505,8 +513,12 @@ lock-study``. The simulation treats the window noise as white, so the
 false-fail rates are the least certain figures of the table. The window
 stays at 16 words at every build, because the blocks and not the window set
 the noise of the check, and a shorter window would only shorten the
-alignment to the window grid. RISE keeps the early-lock rate below 1e-3 for
-a slowest time constant of up to about 75 words at N = 448.
+alignment to the window grid. At N = 448 the blocks are too short for the
+equalizer approach: RISE keeps the early-lock rate below 1e-3 only for a
+slowest time constant of up to about 75 words. Blocks of 96 words would
+cover 111 words, but they add 64 words to a lock time that the budget of
+section 3.5 does not hold. The reset values at N = 448 are therefore
+kept, and early locks remain possible there.
 
 A false fail is a settle check that fails on a settled estimate, and costs
 one block. An early lock is a check passed while the mean of the last block
@@ -515,7 +527,7 @@ detector on Gaussian window estimates with the measured noise and, for the
 early lock, an exponential approach with tau. A polarization whose estimate
 has a mean 1 dB or more below THRESHOLD needs WINDOWS windows above in a
 row, and with the window noise at 11 dB (0.64, 0.25 and 0.21 dB) the chance
-of such a run within ten times the lock-time target is below 1e-16 at
+of such a run within ten times the lock-time target is below 1e-35 at
 N = 64 and below 1e-43 at N = 256 and 448 (``make lock-study``).
 
 LOCK_CFG takes effect in the clock after its write. A window delivered in
