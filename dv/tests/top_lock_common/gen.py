@@ -759,12 +759,15 @@ EQ_CTRL_RUN = (10 << 8) | (12 << 12) | (6 << 20)
 
 
 def impaired_channel(words, disp, seed, snr, cfo, linewidth, theta, phi, phase, carrier_deg, backoff, diff,
-                     skew=0.0, pdl=0.0):
+                     skew=0.0, pdl=0.0, ppm=0.0):
     """ADC codes as top.make_channel, with Y sampled skew symbols late and
-    attenuated by pdl dB after the rotation.
+    attenuated by pdl dB after the rotation. ppm is the sampling-clock
+    offset of top.make_channel: sample j is taken at (j + phase) / SPS
+    (1 + ppm 1e-6) symbol periods.
 
     The symbol block repeats every LOCK_BLOCK_SYMBOLS, a whole number of ADC
-    samples, which keeps its transform short.
+    samples at ppm 0, which keeps its transform short. The interpolation
+    wraps around the block, so an offset needs no whole number.
 
     The noise is set against the mean power of both polarizations, so that
     the loss lowers the SNR of Y.
@@ -772,13 +775,14 @@ def impaired_channel(words, disp, seed, snr, cfo, linewidth, theta, phi, phase, 
     rng = np.random.default_rng(seed)
     p = top.N // 2
     samples = words * p
-    count = min(2 * (int(math.ceil(samples / top.SPS)) // 2 + 8), LOCK_BLOCK_SYMBOLS)
+    span = samples / top.SPS * (1 + abs(ppm) * 1e-6)
+    count = min(2 * (int(math.ceil(span)) // 2 + 8), LOCK_BLOCK_SYMBOLS)
     bits = top.channel.random_bits(rng, count)
     points = sm.differential_points(bits) if diff else top.channel.qam16_gray(bits)
     field = top.channel.jones(theta, phi) @ points.T
     field[1] = field[1] * 10 ** (-pdl / 20)
     fine = top.channel.shape_fine(field, 0.1, disp)
-    times = (np.arange(samples) + phase) / top.SPS
+    times = (np.arange(samples) + phase) / top.SPS * (1 + ppm * 1e-6)
     rx = np.stack([top.channel.sample_periodic(fine[:1], times)[0],
                    top.channel.sample_periodic(fine[1:], times - skew)[0]])
     rx = rx * top.channel.carrier(samples, cfo, linewidth, rng) * np.exp(1j * np.deg2rad(carrier_deg))
