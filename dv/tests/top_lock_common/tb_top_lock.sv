@@ -187,7 +187,7 @@ module tb_top_lock;
   real   short_db          [$];
 
   task automatic poll_lock(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask, int limit,
-                           string name);
+                           string name, output bit hit);
     logic [31:0] data;
     int          seen;
     forever begin
@@ -196,12 +196,37 @@ module tb_top_lock;
       if (words_played() > limit || !u_adc.busy) break;
     end
     seen = words_played();
+    hit  = (data & mask) == (expected & mask);
     $display("tb_top_lock: %s after %0d words (0x%08h), allowed 0 to %0d", name, seen, data, limit);
-    check_id((data & mask) == (expected & mask), name, $sformatf(
-             "%s not reached within %0d words: 0x%08h", name, limit, data));
+    check_id(hit, name, $sformatf("%s not reached within %0d words: 0x%08h", name, limit, data));
     lock_group.push_back(group_now);
-    lock_missed.push_back((data & mask) != (expected & mask));
-    lock_words.push_back(((data & mask) == (expected & mask)) ? seen : limit + 1);
+    lock_missed.push_back(!hit);
+    lock_words.push_back(hit ? seen : limit + 1);
+  endtask
+
+  // A field read in the poll that first shows the lock. The read starts in
+  // the clock in which the matching STATUS read ends, as the next read of the
+  // same poll would. Without a lock there is nothing to read, and the check
+  // fails.
+  task automatic poll_lock_field(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask,
+                                 int limit, string name, logic [11:0] field_addr, int shift,
+                                 int width, longint lo, longint hi, string field_name);
+    logic   [31:0] data;
+    longint        value;
+    bit            hit;
+    poll_lock(addr, expected, mask, limit, name, hit);
+    u_apb.read(AW'(field_addr), data);
+    value = longint'((data >> shift) & ((64'd1 << width) - 1));
+    $display("tb_top_lock: %s = %0d at word %0d, in the poll of %s, allowed %0d to %0d",
+             field_name, value, words_played(), name, lo, hi);
+    check_id(hit && value >= lo && value <= hi, field_name, $sformatf(
+             "%s = %0d %s, allowed %0d to %0d",
+             field_name,
+             value,
+             hit ? "at the lock" : "with no lock",
+             lo,
+             hi
+             ));
   endtask
 
   // Read until LIMIT words of the play; every read must show the masked bits clear
@@ -920,6 +945,9 @@ module tb_top_lock;
   //   group NAME                       group of the lock times and SNR reads that follow
   //   polllock ADDR DATA MASK LIMIT NAME
   //                                    poll within LIMIT words of the play, lock time kept
+  //   polllockfield ADDR DATA MASK LIMIT NAME FADDR SHIFT WIDTH LO HI FNAME
+  //                                    polllock, then a field of FADDR read in the same
+  //                                    poll, unsigned, within [LO, HI]
   //   locksummary                      worst and median lock time per group and in all
   //   nolock ADDR MASK LIMIT NAME      masked bits clear in every read up to word LIMIT
   //   nolockrel ADDR MASK WORDS NAME   the same, up to WORDS words from now
@@ -1053,8 +1081,30 @@ module tb_top_lock;
           group_now = name;
         end
         "polllock": begin
+          bit hit;
           void'($fscanf(fd, "%h %h %h %d %s\n", a, b, c, d, name));
-          poll_lock(12'(a), b, c, d, name);
+          poll_lock(12'(a), b, c, d, name, hit);
+        end
+        "polllockfield": begin
+          int    field_addr;
+          int    width;
+          string field_name;
+          void'($fscanf(
+              fd,
+              "%h %h %h %d %s %h %d %d %d %d %s\n",
+              a,
+              b,
+              c,
+              d,
+              name,
+              field_addr,
+              e,
+              width,
+              lo,
+              hi,
+              field_name
+          ));
+          poll_lock_field(12'(a), b, c, d, name, 12'(field_addr), e, width, lo, hi, field_name);
         end
         "nolock": begin
           void'($fscanf(fd, "%h %h %d %s\n", a, b, c, name));
