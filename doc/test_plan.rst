@@ -258,8 +258,9 @@ It takes 15 seconds in the simulator.
 ``top_lock_time_n256_full``, ``top_lock_time_n448_full``,
 ``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``,
 ``top_adapt_sco_n448``, ``top_snr_single_long``, ``top_snr_clean_n448``,
-``top_lock_plateau_t7``, ``top_lock_plateau_t21``, ``top_lock_plateau_wd9``
-and ``top_lock_plateau_wd14`` run for longer than continuous integration
+``top_lock_plateau_t7``, ``top_lock_plateau_t21``, ``top_lock_plateau_wd9``,
+``top_lock_plateau_wd14``, ``top_lock_converge_t7``, ``top_lock_converge_t21``
+and ``top_lock_converge_wd9`` run for longer than continuous integration
 allows. They are listed in LONG_TESTS of the
 Makefile, so ``make test`` leaves them out, and they run with ``make
 long``. ``top_lock_slips``, ``top_lock_slips_acq`` and
@@ -501,6 +502,35 @@ table.
        allowed at the model's 19.35 dB. At 7 taps, WD 9 and WD 14 the lock comes at word 1,515 and
        at 21 taps at word 2,011, with the estimate after the lock within
        0.24 dB of its final value in all four.
+   * - Lock after the equalizer has converged at N = 64, from reset
+     - from reset with a generated bank and the sequencer running, both
+       LOCK bits set inside 2^17 symbols, EQ_STATUS.MODE at RDE in the
+       read that follows the first STATUS read showing both bits, the mean
+       SNR_EST over two windows, read once its sliding sums hold only words
+       that entered after the lock, within 0.5 dB of the mean over eight
+       windows at the end of two lock-time targets, and the bit errors over
+       the 256 LLR words after the lock bounded as in the plateau case. The
+       model that sets the bit-error bound has the taps and word lengths of
+       the build. Every link is run with three draws of bits and noise,
+       because an early lock depends on the window noise on the CMA plateau
+       and on the rise after the switch to RDE.
+     - ``make test-top_lock_converge`` (15 taps, links A and D),
+       ``top_lock_converge_t7`` (7 taps, links A and D),
+       ``top_lock_converge_t21`` (21 taps with WD 14, WT 12 and WF 8,
+       links A and B) and ``top_lock_converge_wd9`` (WD 9, link A) in
+       ``make long``. Link A is 21.4 dB, -450 ps/nm, a 5/-59 launch,
+       -0.14 GHz and a sampling-clock offset of -60 ppm (60 ppm more samples
+       per symbol). Link B is 20 dB, 250 ps/nm, a 45/0 launch and
+       +0.35 GHz, and link D is 19.4 dB, 24 ps/nm, a 64/135 launch and
+       +1.97 GHz. Every link has 100 kHz of linewidth. At 15 taps the six
+       draws lock by word 1,563 with the estimate after the lock within
+       0.35 dB of its final value, at 7 taps by word 1,563 within 0.25 dB,
+       and at WD 9 by word 1,517 within 0.28 dB. At 21 taps three of the
+       six draws fail as listed known failures. Draw 3 of link A locks at
+       word 1,789 with EQ_STATUS.MODE at CMA, and draws 2 and 3 of link B
+       lock at words 2,427 and 2,603. Their estimates after the lock lie
+       1.9 to 7.4 dB below the final value, with 571 to 2,367 bit errors
+       after the lock against at most 22 allowed.
 
 3 Targets
 =========
