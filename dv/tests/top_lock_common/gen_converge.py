@@ -60,7 +60,8 @@ LOCK_MASK = lock.STATUS_LOCK_X | lock.STATUS_LOCK_Y
 # -----------------------------------------------------------------------------
 # The sampling-clock offset follows top.make_channel, so a negative value
 # gives fewer symbols per ADC word and stays inside the symbol rate limit at
-# full duty.
+# full duty. Link E is the first case of the lock-time grid at the SNR of
+# BER 1e-3 (launch 0/0, 0 Hz, 400 ps/nm).
 @dataclass
 class Link:
     snr: float
@@ -75,6 +76,7 @@ LINKS = {
     "a": Link(snr=21.4, disp=-450.0, theta=5.0, phi=-59.0, cfo=-0.14e9, ppm=-60.0),
     "b": Link(snr=20.0, disp=250.0, theta=45.0, phi=0.0, cfo=0.35e9, ppm=0.0),
     "d": Link(snr=19.4, disp=24.0, theta=64.0, phi=135.0, cfo=1.97e9, ppm=0.0),
+    "e": Link(snr=lock.LOCK_SNRS[0], disp=400.0, theta=0.0, phi=0.0, cfo=0.0, ppm=0.0),
 }
 
 # Draws of bits, noise and phase noise per link, each seeded by its number.
@@ -214,9 +216,9 @@ def scenario_converge(sc, links, taps=15, wd=11, wt=9, wf=6):
     sc("locksummary")
 
 
-SCENARIOS = dict(converge=lambda sc: scenario_converge(sc, "ad"),
-                 converge_t7=lambda sc: scenario_converge(sc, "ad", taps=7),
-                 converge_t21=lambda sc: scenario_converge(sc, "ab", taps=21, wd=14, wt=12, wf=8),
+SCENARIOS = dict(converge=lambda sc: scenario_converge(sc, "ade"),
+                 converge_t7=lambda sc: scenario_converge(sc, "ade", taps=7),
+                 converge_t21=lambda sc: scenario_converge(sc, "abe", taps=21, wd=14, wt=12, wf=8),
                  converge_wd9=lambda sc: scenario_converge(sc, "a", wd=9))
 
 
