@@ -514,23 +514,20 @@ table.
        the build. Every link is run with three draws of bits and noise,
        because an early lock depends on the window noise on the CMA plateau
        and on the rise after the switch to RDE.
-     - ``make test-top_lock_converge`` (15 taps, links A and D),
-       ``top_lock_converge_t7`` (7 taps, links A and D),
+     - ``make test-top_lock_converge`` (15 taps, links A, D and E),
+       ``top_lock_converge_t7`` (7 taps, links A, D and E),
        ``top_lock_converge_t21`` (21 taps with WD 14, WT 12 and WF 8,
-       links A and B) and ``top_lock_converge_wd9`` (WD 9, link A) in
+       links A, B and E) and ``top_lock_converge_wd9`` (WD 9, link A) in
        ``make long``. Link A is 21.4 dB, -450 ps/nm, a 5/-59 launch,
        -0.14 GHz and a sampling-clock offset of -60 ppm (60 ppm more samples
        per symbol). Link B is 20 dB, 250 ps/nm, a 45/0 launch and
        +0.35 GHz, and link D is 19.4 dB, 24 ps/nm, a 64/135 launch and
-       +1.97 GHz. Every link has 100 kHz of linewidth. At 15 taps the six
-       draws lock by word 1,563 with the estimate after the lock within
-       0.35 dB of its final value, at 7 taps by word 1,563 within 0.25 dB,
-       and at WD 9 by word 1,517 within 0.28 dB. At 21 taps three of the
-       six draws fail as listed known failures. Draw 3 of link A locks at
-       word 1,789 with EQ_STATUS.MODE at CMA, and draws 2 and 3 of link B
-       lock at words 2,427 and 2,603. Their estimates after the lock lie
-       1.9 to 7.4 dB below the final value, with 571 to 2,367 bit errors
-       after the lock against at most 22 allowed.
+       +1.97 GHz. Link E is the first case of the lock-time grid at the SNR
+       of BER 1e-3 (16.94 dB, 400 ps/nm, a 0/0 launch and 0 Hz). Every link
+       has 100 kHz of linewidth. At 21 taps two draws of link E are known
+       failures. Draw 1 locks at word 2,283 with the Y estimate after the
+       lock 0.68 dB below its final value, and draw 3 shows no lock by word
+       4,682, as its estimate reaches the final value only near word 5,800.
 
 3 Targets
 =========
