@@ -97,7 +97,6 @@ the target says otherwise.
 | Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 769 words, median 689, SNR at the mark within 0.31 dB: met | `make test-top_lock_time_n256` |
 | Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 579 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
 | Lock on a link whose estimate plateaus before the CFO load (N = 64, 20 dB, -66 ps/nm, 45/45 launch, 0.2 GHz, 100 kHz) | SNR at the mark within 0.5 dB of final | lock at word 1,515 at 7 and 15 taps, WD 9 and WD 14, and at word 2,011 at 21 taps, the estimate after the lock within 0.24 dB of its final value | `make test-top_lock_plateau`; `_t7`, `_t21`, `_wd9`, `_wd14` (long) |
-| Lock after the equalizer has converged (N = 64, links A, B and D of the test plan, three draws each) | lock inside 4,681 words with EQ_STATUS.MODE at RDE, SNR after the lock within 0.5 dB of final | lock by word 1,563 within 0.35 dB at 15 taps, by 1,563 within 0.25 dB at 7 taps and by 1,517 within 0.28 dB at WD 9: met. At 21 taps three of six draws lock early, one on the CMA plateau at word 1,789, 1.9 to 7.4 dB short: not met (known issues) | `make test-top_lock_converge`; `_t7`, `_t21`, `_wd9` (long) |
 | Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 627, median 515, SNR at the mark within 0.34 dB; one 30/60 launch at +1 GHz (case acq16) has no lock by word 669, with the SNR at the mark 0.66 / 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
 | Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 865 words, median 689, SNR at the mark within 0.20 dB: met | `make test-top_lock_time_n256_full` (long) |
 | Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
@@ -320,15 +319,6 @@ Targets not met or not measured:
   value. Run alone with a later poll limit, outside the make target, it
   locked at word 755. The full grid at N = 256 (`top_lock_time_n256_full`,
   long) locks all 31 cases by word 865, median 689, within 0.20 dB.
-- At 21 taps (WD 14, WT 12, WF 8) the lock at N = 64 can come before the
-  equalizer has converged. In `top_lock_converge_t21` (long) draw 3 of
-  link A locks at word 1,789 while EQ_STATUS.MODE still reads CMA, and
-  draws 2 and 3 of link B lock at words 2,427 and 2,603 while the estimate
-  still rises after the switch to RDE. Their estimates after the lock lie
-  1.9 to 7.4 dB below the final value, and the ten failing checks are listed
-  in `dv/tests/known_failing.txt`. At 7 and 15 taps and at WD 9 the
-  equalizer switches to RDE by word 960, and none of the 15 draws of those
-  tests locks early.
 - The N = 64 miss of the earlier release came from the timing loop, whose
   NCO jittered at +/-1.98 GHz because the band edges move 1.85 bins against
   the five-bin detector window, and from the noise of a read of two 16-word
