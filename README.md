@@ -513,8 +513,8 @@ Verification gaps:
   clock-exact comparison carries that run, and it never reads the gear.
   The settled bound of `eq_adapt_leak` is a fixed 1.0. Only
   `eq_adapt_epochs` compares the separation level with the model.
-  `top_lock_plateau` prints CFO_EST, SING_COUNT and the slip counts
-  without a bound. `top_snr_clean` and `top_snr_clean_wide` also pass on
+  `top_lock_plateau` and the `top_lock_converge` tests print CFO_EST,
+  SING_COUNT and the slip counts without a bound. `top_snr_clean` and `top_snr_clean_wide` also pass on
   the bias table before its refit, and of the single-read tests only
   `top_snr_grid` fails on that table.
 - `top_snr_single`, `-n448` and `top_snr_single_long` set every read of a
