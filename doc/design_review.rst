@@ -794,3 +794,23 @@ passes, and the other checks of its test still count.
        case within 0.26 dB at the mark, worst lock 2,219 words), ``tr_loop``
        (seeds 4 and 5, a lock raised halfway), probes by ``make
        test-top_lock_time LOCK_CASES=acq9 LOCK_PROBE=128 LOCK_FLOAT=1``
+   * - DR-47
+     - high
+     - The settle check was sized on the frequency term of the phase search
+       (tau = 58 words), but the equalizer approaches its final SNR more
+       slowly. At N = 64 with 21 taps the CMA estimate stayed on a plateau
+       several dB below its final value until EQ_SWITCH.WORDS forced the
+       switch to RDE, and a flat block passed the check. At 7 and 15 taps
+       on a 16.94 dB link the lock also came in CMA, and after the switch the
+       estimate still rose with time constants of up to 250 words against
+       blocks of 128 words.
+     - An unlocked run is held while the equalizer switch to RDE is due
+       (interface specification, section 3.4). The reset blocks are
+       256 words at N = 64 (WINDOWS 32, RISE 0.5 dB) and 128 words at
+       N = 256 (WINDOWS 16), sized on the equalizer time constants. At
+       N = 448 the blocks stay at 64 words, because longer ones do not fit
+       the lock budget, and the early-lock rate there is stated as not met.
+       At 21 taps two draws of the 16.94 dB link still fail (known issues).
+     - ``top_lock_converge``, ``top_lock_converge_t7``,
+       ``top_lock_converge_t21`` and ``top_lock_converge_wd9``,
+       ``regs_lock`` (switch hold), ``make lock-study`` (rates)
