@@ -496,12 +496,12 @@ table.
        0.2 GHz, 100 kHz linewidth, 15 taps, WD 11), and
        ``top_lock_plateau_t7``, ``top_lock_plateau_t21``,
        ``top_lock_plateau_wd9`` and ``top_lock_plateau_wd14`` in
-       ``make long``. At 15 taps both LOCK bits are set at word 1,515 with
-       the estimate after the lock at 18.82 and 18.86 dB against a final
-       18.92 and 18.91 dB, and 12 bit errors in 57,344 bits against 23
-       allowed at the model's 19.35 dB. At 7 taps, WD 9 and WD 14 the lock comes at word 1,515 and
-       at 21 taps at word 2,011, with the estimate after the lock within
-       0.24 dB of its final value in all four.
+       ``make long``. At 15 taps both LOCK bits are set at word 1,899 with
+       the estimate after the lock at 18.68 and 18.90 dB against a final
+       18.92 and 18.93 dB, and 4 bit errors in 57,344 bits against 23
+       allowed at the model's 19.35 dB. At 7 taps, WD 9 and WD 14 the lock
+       comes at word 1,899 and at 21 taps at word 2,475, with the estimate
+       after the lock within 0.27 dB of its final value in all four.
    * - Lock after the equalizer has converged at N = 64, from reset
      - from reset with a generated bank and the sequencer running, both
        LOCK bits set inside 2^17 symbols, EQ_STATUS.MODE at RDE in the
