@@ -41,7 +41,7 @@ the ADC pins to the LLR port at N = 64, 256 and 448. What works today:
   front-end preset, the equalizer on the first timing tone, the CFO
   averaging once the equalizer outputs are separated. Lock needs the SNR
   estimate above its threshold and no longer rising, over blocks sized per
-  build, and no gain-1 CFO load still to come, and a start drops SNR
+  build, and no gain-1 CFO load or equalizer switch to RDE still to come, and a start drops SNR
   windows of words equalized before it.
 - Front end: per-lane skew of 0 to 15 samples, DC removal, IQ
   orthogonalization and AGC, preset from block statistics with gear
@@ -93,15 +93,16 @@ the target says otherwise.
 | Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.80 / 18.94 dB against a bound of 18.21 dB, converged in 1,088 words against 1,624; at 1 GHz 18.85 / 18.92 dB against 18.28 dB, converged in 1,408 words against 1,544 (1,088 with the 10-bit interpolant) | `make test-top_adapt_converge` |
 | Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 16.79 to 18.98 dB against bounds of 17.40 to 18.24 dB: the Y output of the 60/-30 launch misses (known issues) | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled by word 128 and 512, mean period within 1.1 ppm over the settled span, no drop | `make test-tr_loop` |
-| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,219 words, median 1,563, SNR at the mark within 0.26 dB: met | `make test-top_lock_time` |
-| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 769 words, median 689, SNR at the mark within 0.31 dB: met | `make test-top_lock_time_n256` |
+| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 3,675 words, median 1,947, SNR at the mark within 0.25 dB: met | `make test-top_lock_time` |
+| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 1,057 words, median 849, SNR at the mark within 0.30 dB: met | `make test-top_lock_time_n256` |
 | Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 579 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
-| Lock on a link whose estimate plateaus before the CFO load (N = 64, 20 dB, -66 ps/nm, 45/45 launch, 0.2 GHz, 100 kHz) | SNR at the mark within 0.5 dB of final | lock at word 1,515 at 7 and 15 taps, WD 9 and WD 14, and at word 2,011 at 21 taps, the estimate after the lock within 0.24 dB of its final value | `make test-top_lock_plateau`; `_t7`, `_t21`, `_wd9`, `_wd14` (long) |
-| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 627, median 515, SNR at the mark within 0.34 dB; one 30/60 launch at +1 GHz (case acq16) has no lock by word 669, with the SNR at the mark 0.66 / 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
-| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 865 words, median 689, SNR at the mark within 0.20 dB: met | `make test-top_lock_time_n256_full` (long) |
+| Lock on a link whose estimate plateaus before the CFO load (N = 64, 20 dB, -66 ps/nm, 45/45 launch, 0.2 GHz, 100 kHz) | SNR at the mark within 0.5 dB of final | lock at word 1,899 at 7 and 15 taps, WD 9 and WD 14, and at word 2,475 at 21 taps, the estimate after the lock within 0.27 dB of its final value | `make test-top_lock_plateau`; `_t7`, `_t21`, `_wd9`, `_wd14` (long) |
+| Lock after the equalizer and phase loops converge, N = 64 (links of 19.4 to 21.4 dB with rotations, 24 to -450 ps/nm, CFO -0.14 to +1.97 GHz, one at -60 ppm, and the 16.94 dB grid case, three draws each, EQ_STATUS read in the poll that first shows the lock) | lock inside 4,681 words with EQ_STATUS at RDE, the estimate after the lock within 0.5 dB of final | 15 taps: worst lock 3,931 words, at most 0.33 dB short, RDE at every lock; 7 taps: 2,187 words, 0.27 dB; WD 9: 2,157 words, 0.31 dB; 21 taps (WD 14, WT 12, WF 8): the links at 20 and 21.4 dB within 0.19 dB, but at 16.94 dB one draw locks 0.68 dB short on Y and one has no lock by word 4,682: not met (known issues) | `make test-top_lock_converge`; `_t7`, `_t21`, `_wd9` (long) |
+| Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 627, median 531, SNR at the mark within 0.34 dB; one 30/60 launch at +1 GHz (case acq16) has no lock by word 669, with the SNR at the mark 0.66 / 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
+| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 1,073 words, median 849, SNR at the mark within 0.21 dB: met | `make test-top_lock_time_n256_full` (long) |
 | Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
 | No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64), and in 6,691 words at N = 448 | `make test-top_lock_nolock`, `-n448` (long) |
-| Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 1,049,984 symbols per polarization with the loops preset, 0 in 1,052,608 with the frequency loop closed, and 0 in 1,051,392 after acquiring from reset (lock at word 1,579) | `make slips` |
+| Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 1,049,984 symbols per polarization with the loops preset, 0 in 1,052,608 with the frequency loop closed, and 0 in 1,051,392 after acquiring from reset (lock at word 3,851) | `make slips` |
 | CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 88 MHz (N = 64) and 147 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
 | CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64, 1.03 MHz at 256 and 1.17 MHz at 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
 | CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 15.5 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
@@ -147,7 +148,7 @@ high-fanout nets unbuffered. `make synth` ends by printing the table from
 the logs and fails on a unit that misses the clock, as ib_eq does by
 0.151 ps (known issues). The figures are given in the following table, with
 the wall time and peak memory of each run. Every row comes from a run on the
-RTL of this release, the row of ib_demap after the SNR bias table was
+RTL of this release, the row of ib_regs after the lock hold of the equalizer switch, the row of ib_demap after the SNR bias table was
 refitted. The output column is the unit output check of the synthesis
 script. In ib_regs the APB answer and the interrupt come from inputs through
 logic, and in ib_demap the LLR valid (o_valid, driving o_llr_tvalid of the
@@ -155,7 +156,7 @@ top) is gated by the chip reset input (architecture, section 7).
 
 | Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist | Outputs from logic | Run |
 |---|---|---|---|---|---|---|
-| ib_regs | 26,569 | 3,802 | 0 ps | -12 ps | o_prdata (32 bits), o_pready, o_pslverr and o_irq, from inputs | 0.1 min, 0.2 GB |
+| ib_regs | 26,563 | 3,802 | +26 ps | no negative slack | o_prdata (32 bits), o_pready, o_pslverr and o_irq, from inputs | 0.1 min, 0.2 GB |
 | ib_fe | 1,069,949 | 149,003 | +10 ps | -407 ps | none | 1.7 min, 3.7 GB |
 | ib_cdest | 782,596 | 111,712 | +69 ps | -121 ps | none | 1.6 min, 2.9 GB |
 | ib_cdc | 5,471,479 | 800,105 | +207 ps | no negative slack | none | 5.2 min, 17.2 GB |
@@ -220,7 +221,11 @@ check of ib_cdest_scan at 10.1 GB, and no layout took more than about
 in the following table. Every block is routed with no DRC violation and no
 unrouted net, meets setup and hold at both corners, and its routed netlist
 is proved equal to its RTL. Every row was taken on the RTL of this release,
-the row of ib_demap_snr after its correlation sum was added. The last row
+the row of ib_demap_snr after its correlation sum was added. The row of
+ib_regs is from a layout of that block alone after its lock hold and the
+new LOCK_CFG reset values (`make pnr-ib_regs`, about 2 minutes) and its
+equivalence check (`make eq-ib_regs`, under a minute). No other block
+holds that logic, and no ECO or metal change was used. The last row
 is ib_eq_adapt, laid out on its own with four cores (`make pnr-ib_eq_adapt
 PNR_CORES=4`, 8.1 minutes) and checked after it (`make eq-ib_eq_adapt`,
 2.6 minutes and 10.6 GB). It meets every check, with its worst setup path
@@ -249,7 +254,7 @@ a block that size would pass the memory of the machine.
 | ib_tr_loop | 3,288 | 426 | +1060 | +23 | +1634 | +16 | 0 | 0 of 3,250 | met |
 | ib_cpr_unwrap | 7,308 | 949 | +1672 | +28 | +1919 | +17 | 0 | 0 of 7,323 | met |
 | ib_osc | 22,997 | 2,728 | +1804 | +36 | +1972 | +18 | 0 | 0 of 23,482 | met |
-| ib_regs | 50,013 | 5,708 | +399 | +48 | +825 | +19 | 0 | 0 of 51,087 | met |
+| ib_regs | 49,698 | 5,559 | +465 | +39 | +847 | +18 | 0 | 0 of 50,772 | met |
 | ib_tr_nco | 33,383 | 4,570 | +200 | +40 | +743 | +11 | 0 | 0 of 36,392 | met |
 | ib_tr_gearbox | 33,290 | 3,940 | +1225 | +35 | +1714 | +17 | 0 | 0 of 33,994 | met |
 | ib_demap_snr | 76,563 | 9,685 | +1153 | +49 | +1699 | +11 | 0 | 0 of 81,931 | met |
@@ -354,9 +359,35 @@ Targets not met or not measured:
   noise at the demapper the estimate reads low below 14 dB. With the bias
   table indexed by D and the level term, the window noise at 11 dB is
   0.64 dB at N = 64, so the chance of a lock 1 dB below THRESHOLD within
-  ten lock-time targets is 9e-17 there, and the false-fail rate at 13 dB
-  and N = 448 is 2.9e-4, just under the bound of 3e-4 of the design
+  ten lock-time targets is 3e-36 there, and the false-fail rate at 13 dB
+  and N = 448 is 2.6e-4, just under the bound of 3e-4 of the design
   review, DR-28 (`make lock-study`).
+- Lock waits for the equalizer switch to RDE, and at N = 64 and 256 its
+  blocks are sized on the measured approach of the equalizer after the
+  switch (interface specification, section 3.4). At N = 448 the reset
+  blocks of 64 words are too short for that approach (time constant up to
+  111 words), so the sized early-lock rate is 0.35 at 13 dB and 0.24 at
+  20 dB (`make lock-study`). Longer blocks would add 64 words to a lock
+  time whose budget of 669 words they do not fit, so the reset values at
+  N = 448 are unchanged and lock there can come while the last block is
+  still up to about 0.5 dB short. The N = 448 lock tests check the SNR at
+  the mark, not at the lock. The time constants were fitted in probe runs
+  of the lock testbench outside the make targets.
+- At 21 taps (WD 14, WT 12, WF 8) on the 16.94 dB grid link,
+  `top_lock_converge_t21` (long) fails in two of three draws: in one the Y
+  estimate after the lock is 0.68 dB short (15.59 dB against 16.27 dB),
+  locked in RDE while it still rises, and in the other the equalizer
+  reaches its final SNR only near word 5,800, so there is no lock by word
+  4,682. Its checks `e1_snr_mark.y`, `e3_lock`, `e3_mode_at_lock` and
+  `e3_snr_mark.x` are listed in `dv/tests/known_failing.txt`. The 7 and
+  15-tap builds pass on the same link. Longer blocks were not built: a
+  model of the detector run on the probe records of links A and B at
+  21 taps (outside the make targets) put their last lock at word 4,448
+  with blocks of 384 words and 4,960 with blocks of 512 words, against
+  4,681.
+- Lock time at N = 64 now waits for the switch to RDE, which at
+  16.94 dB comes from EQ_SWITCH.WORDS: the grid of `top_lock_time` locks
+  by word 3,675 against 4,681.
 - A singularity recovery writes the Y row as the time-reversed conjugate
   orthogonal of the X row, which doubles on Y a residual dispersion or
   delay that the X row compensates, and the separation level misses partly
@@ -401,8 +432,7 @@ Targets not met or not measured:
   unchanged (-0.733 ps before the last RTL changes of this release) and
   was taken back, and the gradient lanes built inside the unit ran out of
   memory at 13 GB and were stopped. Every other unit meets, with thin
-  margins in ib_regs (0 ps, the APB answer from i_paddr to o_pslverr),
-  ib_tr (+2 ps), ib_demap (+3 ps), ib_cpr (+4 ps) and ib_cfo (+5 ps). The
+  margins in ib_tr (+2 ps), ib_demap (+3 ps), ib_cpr (+4 ps) and ib_cfo (+5 ps). The
   whole top has not been synthesized at N = 448 in one run.
 - The registers at the kept lane ports hold the true value. Only ib_tr
   times its lane borders against the lane budget of the constraints (lane
