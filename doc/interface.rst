@@ -479,13 +479,16 @@ The reset values of WINDOWS and RISE depend on the build, as given in the
 following table. They are sized from two figures: the noise of the
 difference of two block means once the estimate has settled, and the time
 constant of the slowest loop still converging at lock. That loop is the
-equalizer after its switch to RDE, with tau = 250 words at N = 64 (7, 15 and
-21 taps, WD 9 to 14), 103 words at N = 256 and 111 words at N = 448. These
-are the largest time constants fitted to the window estimates of
-acquisitions from reset through the RTL chain, on links from 19.4 to
-21.4 dB, over the span from 3 dB to 0.3 dB short of the final value, in
-probe runs of the lock testbench outside the make targets. One fit at 7
-taps gave 454 words on a tail that was less than 0.5 dB short. The
+equalizer after its switch to RDE. Its approach was fitted to the window
+estimates of acquisitions from reset through the RTL chain, in probe runs
+of the lock testbench outside the make targets, on links from 19.4 to
+21.4 dB with nine draws each. From 1.5 dB to 0.1 dB short of the final
+value the time constants are 130 to 390 words at N = 64 with 15 and 21
+taps and with WD 9, 270 to 1,000 words at 7 taps, 90 to 330 words at
+N = 256 and 70 to 180 words at N = 448. The blocks are sized on tau = 250
+words at N = 64, 103 words at N = 256 and 111 words at N = 448, the largest
+fits of one draw per link. Slower tails are not covered, and there lock can
+come while the estimate is still about 0.5 to 0.7 dB short. The
 frequency term of the phase search (tau = 58 words, ib_cfo: carrier
 frequency offset removal, section 4.4) is faster. A loop that converges
 exponentially with tau makes the

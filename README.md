@@ -369,10 +369,16 @@ Targets not met or not measured:
   111 words), so the sized early-lock rate is 0.35 at 13 dB and 0.24 at
   20 dB (`make lock-study`). Longer blocks would add 64 words to a lock
   time whose budget of 669 words they do not fit, so the reset values at
-  N = 448 are unchanged and lock there can come while the last block is
-  still up to about 0.5 dB short. The N = 448 lock tests check the SNR at
-  the mark, not at the lock. The time constants were fitted in probe runs
-  of the lock testbench outside the make targets.
+  N = 448 are unchanged. The N = 448 lock tests check the SNR at the
+  mark, not at the lock. The time constants were fitted in probe runs of
+  the lock testbench outside the make targets, and the slower tails found
+  there (up to 390 words at 15 taps and 1,000 words at 7 taps on the
+  19.4 dB link) are not covered by the N = 64 blocks.
+- The settle check passes a block whose mean falls, because it bounds the
+  rise only. In the same probe runs at N = 448, two of nine draws of the
+  21.4 dB link locked at word 421 during the dip of a CFO pull-in with
+  slips, 4.0 and 6.7 dB short of the final value. No make target covers
+  that case, and the check is unchanged.
 - At 21 taps (WD 14, WT 12, WF 8) on the 16.94 dB grid link,
   `top_lock_converge_t21` (long) fails in two of three draws: in one the Y
   estimate after the lock is 0.68 dB short (15.59 dB against 16.27 dB),
