@@ -1592,12 +1592,14 @@ their concurrent assertions in simulation, and is not proved.
 10 Mutants
 ==========
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 68 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds 69 deliberate one-line
 test bugs, each run by ``make mutants`` on a copy of the design against its
 catching test or proof. Continuous integration runs every row and prints the
 count of each result. Later draws add rows only, and a draw may be limited
 to the lines added since a revision (``draw.py draw --since``), as for
-M062 to M068, whose catching tests are the tests of the mended faults. A row is killed only when its test fails in
+M062 to M068, whose catching tests are the tests of the mended faults. M069
+was placed by hand on the term of the lock hold that follows the equalizer
+switch. A row is killed only when its test fails in
 simulation, since the catching test is compiled on the copy before it runs
 and a copy that does not build is reported apart.
 
