@@ -316,7 +316,7 @@ Register       Bits    Field       Type  Reset       Meaning
 EQ_CTRL        0       FREEZE      RW    0           hold the taps
 EQ_CTRL        1       LOAD_TAPS   RW    0           load the tap window with the commit
 EQ_CTRL        5:4     MODE        RW    0           0 sequencer, 1 CMA, 2 RDE
-EQ_CTRL        11:8    MU_CMA      RW    9           CMA step 2^-MU_CMA
+EQ_CTRL        11:8    MU_CMA      RW    see text    CMA step 2^-MU_CMA
 EQ_CTRL        15:12   MU_RDE      RW    11          RDE step 2^-MU_RDE
 EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
 EQ_CTRL        23:20   SING_K      RW    4           singularity check every 2^SING_K words
@@ -340,6 +340,10 @@ EQ_SNAP_DATA   15:0    RE          RO    0           real part of the snapshot t
 EQ_SNAP_DATA   31:16   IM          RO    0           imaginary part of the snapshot tap
 EQ_STATUS      1:0     MODE        RO    0           current error mode
 =============  ======  ==========  ====  ==========  =========================================
+
+MU_CMA resets to 9 in builds of up to 15 taps and to 10 above, because the
+excess error of CMA grows with the number of taps (ib_eq: 2x2 butterfly
+equalizer, section 5.8).
 
 The reset step sizes, switch count and singularity settings let a launch at
 45 degrees with 45 degrees of phase between the polarizations separate them

@@ -304,7 +304,8 @@
  * Equalizer
  * -------------------------------------------------------------------------- */
 #define IB_EQ_CTRL                      0x100u
-#define IB_EQ_CTRL_RESET                0x0140B900u
+/* MU_CMA is 9 up to 15 taps and 10 above */
+#define IB_EQ_CTRL_RESET(taps)          (0x0140B900u + 0x100u * (15u < (unsigned)(taps)))
 #define IB_EQ_CTRL_FREEZE_SHIFT         0
 #define IB_EQ_CTRL_FREEZE_MASK          0x00000001u /* RW */
 #define IB_EQ_CTRL_LOAD_TAPS_SHIFT      1

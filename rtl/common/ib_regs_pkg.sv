@@ -220,6 +220,19 @@ package ib_regs_pkg;
   localparam int SN_SAT = 11;  // NSAT words
   localparam int NSNAP = SN_SAT + NSAT;
 
+  // EQ_CTRL
+  // Above 15 taps the CMA step is halved. The gradient noise of CMA grows with
+  // the tap count, and at MU_CMA 9 it holds a 21-tap equalizer on a plateau
+  // whose error power stays above EQ_SWITCH.ERR and from which RDE can settle
+  // on a low-power solution.
+  localparam int EQ_MU_CMA_RESET = (EQ_TAPS > 15) ? 10 : 9;
+  localparam int EQ_MU_RDE_RESET = 11;
+  localparam int EQ_SING_K_RESET = 4;
+
+  localparam logic [31:0] EQ_CTRL_RESET = {
+    7'd0, 1'b1, 4'(EQ_SING_K_RESET), 4'd0, 4'(EQ_MU_RDE_RESET), 4'(EQ_MU_CMA_RESET), 8'd0
+  };
+
   // EQ_SWITCH
   localparam logic [31:0] EQ_SWITCH_RESET = 32'h0100_0800;  // 2048 words, error 1.0
 

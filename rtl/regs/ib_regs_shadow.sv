@@ -127,7 +127,7 @@ module ib_regs_shadow
     32'h0A00_0200,  // EQ_RDE_R01: 2 and 10
     32'h0000_0D33,  // EQ_RADIUS: 13.2, the CMA radius of 16-QAM
     EQ_SWITCH_RESET,  // EQ_SWITCH
-    32'h0140_B900,  // EQ_CTRL: mu 9 and 11, check every 2^4 words, estimate on
+    EQ_CTRL_RESET,  // EQ_CTRL: estimate on, check every 2^4 words
     32'h0000_0000,  // TR_PHASE
     32'h1249_2492,  // TR_PERIOD: 8/7 in Q4.28
     TR_BINS_RESET,
