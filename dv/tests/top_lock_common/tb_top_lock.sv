@@ -330,6 +330,75 @@ module tb_top_lock;
     end
   endtask
 
+  // SNR_EST after the lock and at the lock-time target, each the mean over
+  // COUNT windows. The first starts WAIT words from now, and the second at
+  // word TARGET of the play, or now if the poll has passed it. The reads
+  // are taken in the order of their words, and a read that falls on the
+  // same word serves both means.
+  real snr_target      [NPOL];
+  int  snr_target_word;
+
+  task automatic snr_lock_target(int delay, int count, int target);
+    logic [31:0] data;
+    int          lock_start = words_played() + delay;
+    int          lock_reads = 0;
+    int          target_reads = 0;
+    snr_target_word = (target > words_played()) ? target : words_played();
+    for (int p = 0; p < NPOL; p++) begin
+      snr_marked[p] = 0.0;
+      snr_target[p] = 0.0;
+    end
+    while (lock_reads < count || target_reads < count) begin
+      int lock_at = lock_start + (lock_reads + 1) * SNR_WINDOW_WORDS;
+      int target_at = snr_target_word + (target_reads + 1) * SNR_WINDOW_WORDS;
+      bit take_lock = lock_reads < count && (target_reads >= count || lock_at <= target_at);
+      bit take_target = target_reads < count && (lock_reads >= count || target_at <= lock_at);
+      wait_words(take_lock ? lock_at : target_at);
+      u_apb.write(AW'(A_STATS_CTRL), 32'h1);
+      u_apb.read(AW'(A_SNR_EST), data);
+      for (int p = 0; p < NPOL; p++) begin
+        real value = real'($signed(p ? data[31:16] : data[15:0])) / count;
+        if (take_lock) snr_marked[p] += value;
+        if (take_target) snr_target[p] += value;
+      end
+      if (take_lock) lock_reads++;
+      if (take_target) target_reads++;
+    end
+    $display(
+        "tb_top_lock: SNR_EST %0.2f / %0.2f dB from word %0d after the lock, %0.2f / %0.2f dB from word %0d at the target",
+        snr_marked[0] / 256.0, snr_marked[1] / 256.0, lock_start, snr_target[0] / 256.0,
+        snr_target[1] / 256.0, snr_target_word);
+  endtask
+
+  // Final SNR_EST against both values of snr_lock_target, within tolerance in Q8.8
+  task automatic snr_final(int count, int tolerance, string lock_name, string target_name);
+    real means[NPOL];
+    read_snr(count, means);
+    for (int p = 0; p < NPOL; p++) begin
+      real lock_diff = snr_marked[p] - means[p];
+      real target_diff = snr_target[p] - means[p];
+      $display(
+          "tb_top_lock: SNR_EST pol %0d %0.2f dB after the lock, %0.2f dB at the target, %0.2f dB final",
+          p, snr_marked[p] / 256.0, snr_target[p] / 256.0, means[p] / 256.0);
+      short_group.push_back(group_now);
+      short_db.push_back((lock_diff < 0.0 ? -lock_diff : lock_diff) / 256.0);
+      check_id(lock_diff <= tolerance && -lock_diff <= tolerance, pol_id(lock_name, p), $sformatf(
+               "pol %0d: SNR after the lock %0.2f dB, final %0.2f dB",
+               p,
+               snr_marked[p] / 256.0,
+               means[p] / 256.0
+               ));
+      check_id(target_diff <= tolerance && -target_diff <= tolerance, pol_id(target_name, p),
+               $sformatf(
+               "pol %0d: SNR at the target (word %0d) %0.2f dB, final %0.2f dB",
+               p,
+               snr_target_word,
+               snr_target[p] / 256.0,
+               means[p] / 256.0
+               ));
+    end
+  endtask
+
   // Lines "symbol xbits ybits", bit = 1 where the LLR must be negative. The
   // comparison must reach LLR word LEAST - 1, the last that the model gives
   // for the words played.
@@ -928,6 +997,10 @@ module tb_top_lock;
   //   snrmean COUNT LOX HIX LOY HIY    mean SNR_EST over COUNT windows, Q8.8
   //   snrmark COUNT                    keep the mean SNR_EST over COUNT windows
   //   snrcmp COUNT TOL NAME            mean SNR_EST within TOL (Q8.8) of the mark
+  //   snrlock WAIT COUNT TARGET        keep the mean SNR_EST over COUNT windows from WAIT
+  //                                    words on, and over COUNT windows from word TARGET
+  //   snrfinal COUNT TOL NAME TNAME    mean SNR_EST within TOL (Q8.8) of both values kept
+  //                                    by snrlock, NAME after the lock, TNAME at the target
   //   ber FILE ALLOWED WORDS           hard decisions against transmitted bits, compared
   //                                    up to LLR word WORDS - 1 at least
   //   slips FILE BLOCK ALLOWED         count slips against transmitted quadrants
@@ -1036,6 +1109,17 @@ module tb_top_lock;
         "snrcmp": begin
           void'($fscanf(fd, "%d %d %s\n", a, b, name));
           snr_compare(a, b, name);
+        end
+        "snrlock": begin
+          if ($fscanf(fd, "%d %d %d\n", a, b, c) != 3)
+            $fatal(1, "tb_top_lock: snrlock takes WAIT COUNT TARGET");
+          snr_lock_target(a, b, c);
+        end
+        "snrfinal": begin
+          string target_name;
+          if ($fscanf(fd, "%d %d %s %s\n", a, b, name, target_name) != 4)
+            $fatal(1, "tb_top_lock: snrfinal takes COUNT TOL NAME TNAME");
+          snr_final(a, b, name, target_name);
         end
         "ber": begin
           if ($fscanf(fd, "%s %d %d\n", name, a, b) != 3)
