@@ -60,8 +60,9 @@ LOCK_MASK = lock.STATUS_LOCK_X | lock.STATUS_LOCK_Y
 # -----------------------------------------------------------------------------
 # The sampling-clock offset follows top.make_channel, so a negative value
 # gives fewer symbols per ADC word and stays inside the symbol rate limit at
-# full duty. Link E is the first case of the lock-time grid at the SNR of
-# BER 1e-3 (launch 0/0, 0 Hz, 400 ps/nm).
+# full duty. A positive one needs the gaps of the operating point. Link E is
+# the first case of the lock-time grid at the SNR of BER 1e-3 (launch 0/0,
+# 0 Hz, 400 ps/nm).
 @dataclass
 class Link:
     snr: float
@@ -70,22 +71,68 @@ class Link:
     phi: float
     cfo: float
     ppm: float
+    full_duty: bool = False
 
 
 LINKS = {
     "a": Link(snr=21.4, disp=-450.0, theta=5.0, phi=-59.0, cfo=-0.14e9, ppm=-60.0),
-    "b": Link(snr=20.0, disp=250.0, theta=45.0, phi=0.0, cfo=0.35e9, ppm=0.0),
+    "b": Link(snr=20.0, disp=250.0, theta=45.0, phi=0.0, cfo=0.35e9, ppm=0.0, full_duty=True),
     "d": Link(snr=19.4, disp=24.0, theta=64.0, phi=135.0, cfo=1.97e9, ppm=0.0),
     "e": Link(snr=lock.LOCK_SNRS[0], disp=400.0, theta=0.0, phi=0.0, cfo=0.0, ppm=0.0),
 }
 
-# Draws of bits, noise and phase noise per link, each seeded by its number.
-# Whether a lock comes early depends on the window noise on the CMA plateau
-# and on the rise after the switch, so one draw is not enough.
-DRAWS = (1, 2, 3)
+# Valid pattern of the operating point, random gaps
+OPERATING_DUTY_PPM = 956522
+GAP_NONE = 0
+GAP_RANDOM = 2
+GAP_SEED_BASE = 1000
 
-PHASE = 0.3
-CARRIER_DEG = 27.0
+# Random links. The first four of every list take the launches and offsets
+# at the edges of the range, and the rest are drawn over the whole range.
+RANDOM_SNR_DB = (18.0, 22.9)
+RANDOM_CFO_HZ = 2.0e9
+EDGE_CFO_HZ = (1.95e9, 2.0e9)
+RANDOM_DISP_SHARE = 0.8
+RANDOM_PPM = 100.0
+
+
+def random_links(seed, count, n):
+    """Links drawn from SEED over the range of the requirement, the
+    dispersion within 80 % of the limit of the N-point build."""
+    rng = np.random.default_rng(seed)
+    limit = ib_model.CD_LIMIT[n]
+    links = []
+    for k in range(count):
+        snr = round(float(rng.uniform(*RANDOM_SNR_DB)), 1)
+        theta = round(float(rng.uniform(0.0, 90.0)))
+        phi = round(float(rng.uniform(-180.0, 180.0)))
+        cfo = round(float(rng.uniform(-RANDOM_CFO_HZ, RANDOM_CFO_HZ)), -7)
+        disp = round(float(rng.uniform(-RANDOM_DISP_SHARE, RANDOM_DISP_SHARE) * limit))
+        ppm = round(float(rng.uniform(-RANDOM_PPM, RANDOM_PPM)))
+        full = bool(rng.integers(2))
+        edge = round(float(rng.uniform(*EDGE_CFO_HZ)), -7)
+        if k == 0:
+            theta, phi = 45.0, 45.0
+        elif k == 1:
+            theta, phi = 45.0, 0.0
+        elif k == 2:
+            cfo = edge
+        elif k == 3:
+            cfo = -edge
+        links.append(Link(snr=snr, disp=disp, theta=theta, phi=phi, cfo=cfo, ppm=ppm, full_duty=full and ppm <= 0))
+    return links
+
+
+# Draws of bits, noise, phase noise, sampling phase and carrier phase per
+# link, each seeded by its number. Whether a lock comes early depends on the
+# window noise on the CMA plateau and on the rise after the switch, so one
+# draw is not enough.
+DRAWS = (1, 2, 3)
+PHASE_SAMPLES = 8.0
+DRAW_SEED = 7
+PRESET_PHASE_STEP = 0.01
+PRESET_PHASE_STEPS = 16
+
 BACKOFF = 12.0
 
 # Run length in lock-time targets. The estimate is final well before the
@@ -93,6 +140,31 @@ BACKOFF = 12.0
 TARGETS = 2
 PROBE_WORDS = 64
 GEN_WAIT_CLOCKS = 2000
+
+
+def draw_phases(seed):
+    """Sampling phase in samples and carrier phase in degrees of one draw."""
+    rng = np.random.default_rng((DRAW_SEED, seed))
+    return float(rng.uniform(0.0, PHASE_SAMPLES)), float(rng.uniform(0.0, 360.0))
+
+
+def preset_phase(b, phase, ppm):
+    """Sampling phase of the timing preset of the model, the drawn one where
+    the preset can hold it.
+
+    The preset holds a phase within one sample of a fixed start, so it
+    cannot place the symbol grid when the first symbol falls in the last
+    1/8 of a symbol period past a sample. The model then samples up to that
+    1/8 period earlier, and its taps, trained on the link as drawn, take up
+    the difference.
+    """
+    for step in range(PRESET_PHASE_STEPS + 1):
+        try:
+            top.timing_preset(b, phase - step * PRESET_PHASE_STEP, ppm)
+        except AssertionError:
+            continue
+        return phase - step * PRESET_PHASE_STEP
+    raise ValueError(f"no timing preset near sampling phase {phase}")
 
 
 # -----------------------------------------------------------------------------
@@ -104,16 +176,16 @@ class ConvergeModel(lock.Case):
     present, the timing period of the sampling-clock offset and the NCO at
     the channel offset."""
 
-    def __init__(self, b, taps, link, seed, chan):
+    def __init__(self, b, taps, link, seed, phase, chan):
         self.b = b
         self.taps = taps
         self.diff = True
         self.cfo = link.cfo
         self.snr = link.snr
         self.coef = ib_model.cd_bank(b, link.disp)
-        period, tr_phase, self.offset = top.timing_preset(b, PHASE, link.ppm)
+        period, tr_phase, self.offset = top.timing_preset(b, preset_phase(b, phase, link.ppm), link.ppm)
         self.cfg = sm.ChainConfig(period=period, phase=tr_phase, diff=True)
-        clean = top.make_channel(lock.TRAIN_WORDS, link.disp, seed, None, link.cfo, 0.0, link.theta, link.phi, PHASE,
+        clean = top.make_channel(lock.TRAIN_WORDS, link.disp, seed, None, link.cfo, 0.0, link.theta, link.phi, phase,
                                  link.ppm, 0.0, BACKOFF, True)
         ramp = np.exp(2j * np.pi * cm.turns(link.cfo) * np.arange(clean["count"]))
         clean["points"] = clean["points"] * ramp[:, None]
@@ -144,19 +216,19 @@ def write_bits(path, chan):
             f.write("".join(str(int(v)) for v in bits[0]) + " " + "".join(str(int(v)) for v in bits[1]) + "\n")
 
 
-def converge_link(sc, b, taps, name, seed):
+def converge_link(sc, b, taps, group, tag, link, seed):
     """Acquisition from reset on one draw of a link, the bank generated in reset."""
-    link = LINKS[name]
-    tag = f"{name}{seed}"
     target = -(-lock.TARGET_SYMBOLS // b.s)
     words = TARGETS * target
     tail = (lock.FINAL_WINDOWS + 2) * acq.WINDOW
+    phase, carrier = draw_phases(seed)
     chan = lock.impaired_channel(words, link.disp, seed, link.snr, link.cfo, lock.LOCK_LINEWIDTH, link.theta,
-                                 link.phi, PHASE, CARRIER_DEG, BACKOFF, True, ppm=link.ppm)
-    model = ConvergeModel(b, taps, link, seed, chan)
+                                 link.phi, phase, carrier, BACKOFF, True, ppm=link.ppm)
+    model = ConvergeModel(b, taps, link, seed, phase, chan)
     truth = model.truth()
     sc.log[f"{tag}.link"] = dict(snr_db=link.snr, disp_ps_nm=link.disp, theta=link.theta, phi=link.phi,
-                                 cfo_hz=link.cfo, ppm=link.ppm, seed=seed)
+                                 cfo_hz=link.cfo, ppm=link.ppm, full_duty=link.full_duty, seed=seed,
+                                 phase_samples=round(phase, 3), carrier_deg=round(carrier, 1))
     sc.log[f"{tag}.demapper_input_snr_db"] = [round(float(v), 2) for v in truth]
     sc.log[f"{tag}.words"] = words
     lock.write_adc_fast(sc.out / f"{tag}_adc.hex", chan["adc"])
@@ -167,8 +239,12 @@ def converge_link(sc, b, taps, name, seed):
         for addr, data in writes:
             f.write(f"{addr:03x} {hexw(data)}\n")
 
-    sc(f"group {name}")
+    sc(f"group {group}")
     sc("rst 8")
+    if link.full_duty:
+        sc(f"gap {GAP_NONE} 0 0")
+    else:
+        sc(f"gap {GAP_RANDOM} {GAP_SEED_BASE + seed} {OPERATING_DUTY_PPM}")
     sc(f"load {tag}_adc.hex")
     sc(f"prog {tag}_regs.txt")
     sc(f"wait {GEN_WAIT_CLOCKS}")
@@ -187,11 +263,12 @@ def converge_link(sc, b, taps, name, seed):
        f"{A_EQ_STATUS:03x} 0 {EQ_MODE_WIDTH} {EQ_MODE_RDE} {EQ_MODE_RDE} {tag}_mode_at_lock")
     sc("llrmark")
     # SNR_EST averages the last windows, so the estimate after the lock is
-    # read once its sums hold only words that entered after the lock
-    sc(f"waitrel {(cm.snr_avg_windows(b.s) + 1) * acq.WINDOW + lock.SNR_DELAY}")
-    sc(f"snrmark {lock.MARK_WINDOWS}")
+    # read once its sums hold only words that entered after the lock. The
+    # estimate at the lock-time target is read from that word, or from the
+    # end of the poll when no lock came before it.
+    sc(f"snrlock {(cm.snr_avg_windows(b.s) + 1) * acq.WINDOW + lock.SNR_DELAY} {lock.MARK_WINDOWS} {target}")
     sc(f"waitw {words - tail}")
-    sc(f"snrcmp {lock.FINAL_WINDOWS} {cm.q88(lock.LOCK_TOLERANCE_DB)} {tag}_snr_mark")
+    sc(f"snrfinal {lock.FINAL_WINDOWS} {cm.q88(lock.LOCK_TOLERANCE_DB)} {tag}_snr_mark {tag}_snr_target")
     sc(f"w {lock.A_STATS_CTRL:03x} 00000001")
     for addr, name in ((lock.A_ACQ_STATUS, "acq_status"), (A_EQ_STATUS, "eq_status"), (lock.A_CFO_EST, "cfo_est"),
                        (lock.A_SING_COUNT, "sing_count"), (lock.A_SLIP_X, "slip_x"), (lock.A_SLIP_Y, "slip_y"),
@@ -203,23 +280,40 @@ def converge_link(sc, b, taps, name, seed):
     sc(f"berlock {tag}_ber.txt {acq.BER_WORDS} {lo} {hi} {acq.BER_MARGIN} {min(truth):.2f}")
 
 
-def scenario_converge(sc, links, taps=15, wd=11, wt=9, wf=6):
+def scenario_converge(sc, links, randoms=(), n=64, taps=15, wd=11, wt=9, wf=6):
     """Both LOCK bits inside 2^17 symbols from reset, EQ_STATUS.MODE at RDE
-    when they are first seen, the SNR estimate after the lock within 0.5 dB
-    of the final one, and the bit errors after the lock in keeping with the
-    demapper-input SNR of the model of the build on the same link."""
-    b = ib_model.Build(n=top.N, wd=wd, wt=wt, wf=wf)
-    sc.log["build"] = dict(n=top.N, taps=taps, wd=wd, wt=wt, wf=wf)
-    for name in links:
-        for seed in DRAWS:
-            converge_link(sc, b, taps, name, seed)
+    when they are first seen, the SNR estimate after the lock and at the
+    lock-time target within 0.5 dB of the final one, and the bit errors
+    after the lock in keeping with the demapper-input SNR of the model of
+    the build on the same link.
+
+    links maps a link name to its draws. randoms is a pair of the seed and
+    the count of random links, each run on one draw."""
+    top.N = n
+    b = ib_model.Build(n=n, wd=wd, wt=wt, wf=wf)
+    sc.log["build"] = dict(n=n, taps=taps, wd=wd, wt=wt, wf=wf)
+    for name, seeds in links.items():
+        for seed in seeds:
+            converge_link(sc, b, taps, name, f"{name}{seed}", LINKS[name], seed)
+    if randoms:
+        seed, count = randoms
+        for k, link in enumerate(random_links(seed, count, n)):
+            converge_link(sc, b, taps, "r", f"r{k}", link, seed * 100 + k)
     sc("locksummary")
 
 
-SCENARIOS = dict(converge=lambda sc: scenario_converge(sc, "ade"),
-                 converge_t7=lambda sc: scenario_converge(sc, "ade", taps=7),
-                 converge_t21=lambda sc: scenario_converge(sc, "abe", taps=21, wd=14, wt=12, wf=8),
-                 converge_wd9=lambda sc: scenario_converge(sc, "a", wd=9))
+SCENARIOS = dict(
+    converge=lambda sc: scenario_converge(sc, dict(a=DRAWS, b=DRAWS, d=DRAWS, e=DRAWS), randoms=(11, 10)),
+    converge_t7=lambda sc: scenario_converge(sc, dict(a=(1, 2, 3, 4), b=(1, 2, 3, 4), d=(1, 2, 3, 4), e=(1, 2, 3, 4)),
+                                             randoms=(12, 14), taps=7),
+    converge_t21=lambda sc: scenario_converge(sc, dict(a=DRAWS, b=DRAWS, d=DRAWS, e=(1, 2, 3, 4, 5, 6)),
+                                              randoms=(13, 8), taps=21, wd=14, wt=12, wf=8),
+    converge_wd9=lambda sc: scenario_converge(sc, dict(a=(1, 2, 3, 4), b=(1, 2, 3, 4), d=(1, 2), e=(1, 2)),
+                                              randoms=(14, 6), wd=9),
+    converge_n256=lambda sc: scenario_converge(sc, dict(a=(1, 2), b=(1, 2), d=(1, 2), e=DRAWS), randoms=(15, 2), n=256),
+    converge_n256_full=lambda sc: scenario_converge(sc, dict(a=DRAWS, b=DRAWS, d=DRAWS, e=(1, 2, 3, 4, 5, 6, 7, 8)),
+                                                    randoms=(15, 8), n=256),
+)
 
 
 def main():

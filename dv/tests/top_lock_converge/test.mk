@@ -1,5 +1,5 @@
 # =============================================================================
-# test.mk : lock after the switch to RDE, links A, D and E
+# test.mk : lock after the switch to RDE, named and random links
 # =============================================================================
 
 top_lock_converge_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_adc_src.sv dv/tb/ib_apb_bfm.sv dv/tb/ib_llr_mon.sv \
