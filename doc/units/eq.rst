@@ -470,9 +470,11 @@ rings. An output well below the 16-QAM mean power is a further trap: its
 radii all lie near the two inner rings, so its error power can fall below
 the reset threshold while the polarizations are still mixed, as it does with
 the spike taps at the reset gain target of the front end. The switch on the
-error power therefore also needs a signal power floor (section 5.9). The
-reset value of EQ_SWITCH.ERR (1.0) is met only by a separated output at a
-high SNR. At a lower SNR the switch comes from EQ_SWITCH.WORDS.
+error power therefore also needs a signal power floor (section 5.9). At
+N = 64 and 448 the reset value of EQ_SWITCH.ERR (1.0) is met only by a
+separated output at a high SNR, and at a lower SNR the switch comes from
+EQ_SWITCH.WORDS. At N = 256 the reset value is 1.125, which a separated
+output near 17 dB meets (interface specification, section 4.8).
 
 5.9 Mode switch
 ---------------

@@ -79,7 +79,8 @@ package ib_regs_model_pkg;
     add("TR_PERIOD_RD", 12'h0D0, RO, 0, '0, 32'h0000_0000);
     add("TR_TONE", 12'h0D4, RO, 0, '0, 32'h0000_0000);
     add("EQ_CTRL", 12'h100, STORE, 1, 32'h01FF_FF33, 32'h0140_B900);
-    add("EQ_SWITCH", 12'h104, STORE, 1, 32'hFFFF_FFFF, 32'h0100_0800);
+    // ERR per build, from the register map
+    add("EQ_SWITCH", 12'h104, STORE, 1, 32'hFFFF_FFFF, {16'((N == 256) ? 'h0120 : 'h0100), 16'd2048});
     add("EQ_RADIUS", 12'h108, STORE, 1, 32'h0000_FFFF, 32'h0000_0D33);
     add("EQ_RDE_R01", 12'h10C, STORE, 1, 32'hFFFF_FFFF, 32'h0A00_0200);
     add("EQ_RDE_R2", 12'h110, STORE, 1, 32'h0000_FFFF, 32'h0000_1200);
