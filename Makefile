@@ -209,7 +209,7 @@ LONG_TESTS      ?= top_lock_slips top_lock_slips_acq top_lock_slips_n448 top_loc
                    top_lock_scan_n448 top_lock_nolock_n448 top_adapt_sco_n256 top_adapt_sco_n448 top_snr_single_long \
                    top_lock_plateau_t7 top_lock_plateau_t21 top_lock_plateau_wd9 top_lock_plateau_wd14 \
                    top_lock_converge_t7 top_lock_converge_t21 top_lock_converge_wd9 top_lock_converge_n256_full \
-                   top_snr_clean_n448
+                   top_lock_converge_n256_t21 top_lock_converge_n448_t7 top_lock_converge_n448_t21 top_snr_clean_n448
 
 # The models are compiled without C++ optimization. A test runs for seconds
 # and its build for minutes, and most of the build is the optimizer on the

@@ -15,6 +15,7 @@ ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top_common"))
 
+import channel  # noqa: E402
 import gen as top  # noqa: E402
 import ib_carrier_model as cm  # noqa: E402
 import ib_model  # noqa: E402
@@ -148,6 +149,13 @@ def draw_phases(seed):
     return float(rng.uniform(0.0, PHASE_SAMPLES)), float(rng.uniform(0.0, 360.0))
 
 
+def dispersion_delay(link):
+    """Lead in samples that the dispersion gives the signal at the carrier
+    offset, seen after the CDC."""
+    return (link.disp * 1e-3 * channel.WAVELENGTH**2 / channel.LIGHT_SPEED * link.cfo
+            * channel.SAMPLE_RATE)
+
+
 def preset_phase(b, phase, ppm):
     """Sampling phase of the timing preset of the model, the drawn one where
     the preset can hold it.
@@ -176,14 +184,18 @@ class ConvergeModel(lock.Case):
     present, the timing period of the sampling-clock offset and the NCO at
     the channel offset."""
 
-    def __init__(self, b, taps, link, seed, phase, chan):
+    def __init__(self, b, taps, link, seed, phase, chan, delay_preset=False):
         self.b = b
         self.taps = taps
         self.diff = True
         self.cfo = link.cfo
         self.snr = link.snr
         self.coef = ib_model.cd_bank(b, link.disp)
-        period, tr_phase, self.offset = top.timing_preset(b, preset_phase(b, phase, link.ppm), link.ppm)
+        # A 7-tap equalizer spans 1.5 symbols either side, less than this
+        # delay on the edge links at N = 448 (up to three samples), so there
+        # the sampling phase of the preset takes it instead of the taps.
+        shift = dispersion_delay(link) if delay_preset else 0.0
+        period, tr_phase, self.offset = top.timing_preset(b, preset_phase(b, phase + shift, link.ppm), link.ppm)
         self.cfg = sm.ChainConfig(period=period, phase=tr_phase, diff=True)
         clean = top.make_channel(lock.TRAIN_WORDS, link.disp, seed, None, link.cfo, 0.0, link.theta, link.phi, phase,
                                  link.ppm, 0.0, BACKOFF, True)
@@ -216,7 +228,7 @@ def write_bits(path, chan):
             f.write("".join(str(int(v)) for v in bits[0]) + " " + "".join(str(int(v)) for v in bits[1]) + "\n")
 
 
-def converge_link(sc, b, taps, group, tag, link, seed):
+def converge_link(sc, b, taps, group, tag, link, seed, delay_preset=False):
     """Acquisition from reset on one draw of a link, the bank generated in reset."""
     target = -(-lock.TARGET_SYMBOLS // b.s)
     words = TARGETS * target
@@ -224,7 +236,7 @@ def converge_link(sc, b, taps, group, tag, link, seed):
     phase, carrier = draw_phases(seed)
     chan = lock.impaired_channel(words, link.disp, seed, link.snr, link.cfo, lock.LOCK_LINEWIDTH, link.theta,
                                  link.phi, phase, carrier, BACKOFF, True, ppm=link.ppm)
-    model = ConvergeModel(b, taps, link, seed, phase, chan)
+    model = ConvergeModel(b, taps, link, seed, phase, chan, delay_preset)
     truth = model.truth()
     sc.log[f"{tag}.link"] = dict(snr_db=link.snr, disp_ps_nm=link.disp, theta=link.theta, phi=link.phi,
                                  cfo_hz=link.cfo, ppm=link.ppm, full_duty=link.full_duty, seed=seed,
@@ -280,7 +292,7 @@ def converge_link(sc, b, taps, group, tag, link, seed):
     sc(f"berlock {tag}_ber.txt {acq.BER_WORDS} {lo} {hi} {acq.BER_MARGIN} {min(truth):.2f}")
 
 
-def scenario_converge(sc, links, randoms=(), n=64, taps=15, wd=11, wt=9, wf=6):
+def scenario_converge(sc, links, randoms=(), n=64, taps=15, wd=11, wt=9, wf=6, delay_preset=False):
     """Both LOCK bits inside 2^17 symbols from reset, EQ_STATUS.MODE at RDE
     when they are first seen, the SNR estimate after the lock and at the
     lock-time target within 0.5 dB of the final one, and the bit errors
@@ -288,17 +300,19 @@ def scenario_converge(sc, links, randoms=(), n=64, taps=15, wd=11, wt=9, wf=6):
     the build on the same link.
 
     links maps a link name to its draws. randoms is a pair of the seed and
-    the count of random links, each run on one draw."""
+    the count of random links, each run on one draw. delay_preset moves the
+    delay of dispersion at the carrier offset from the model taps into the
+    sampling phase of their preset."""
     top.N = n
     b = ib_model.Build(n=n, wd=wd, wt=wt, wf=wf)
     sc.log["build"] = dict(n=n, taps=taps, wd=wd, wt=wt, wf=wf)
     for name, seeds in links.items():
         for seed in seeds:
-            converge_link(sc, b, taps, name, f"{name}{seed}", LINKS[name], seed)
+            converge_link(sc, b, taps, name, f"{name}{seed}", LINKS[name], seed, delay_preset)
     if randoms:
         seed, count = randoms
         for k, link in enumerate(random_links(seed, count, n)):
-            converge_link(sc, b, taps, "r", f"r{k}", link, seed * 100 + k)
+            converge_link(sc, b, taps, "r", f"r{k}", link, seed * 100 + k, delay_preset)
     sc("locksummary")
 
 
@@ -313,6 +327,12 @@ SCENARIOS = dict(
     converge_n256=lambda sc: scenario_converge(sc, dict(a=(1, 2), b=(1, 2), d=(1, 2), e=DRAWS), randoms=(15, 2), n=256),
     converge_n256_full=lambda sc: scenario_converge(sc, dict(a=DRAWS, b=DRAWS, d=DRAWS, e=(1, 2, 3, 4, 5, 6, 7, 8)),
                                                     randoms=(15, 8), n=256),
+    converge_n256_t21=lambda sc: scenario_converge(sc, dict(a=(1, 2), b=(1, 2), d=(1, 2), e=(1, 2, 3, 4)),
+                                                   randoms=(16, 4), n=256, taps=21, wd=14, wt=12, wf=8),
+    converge_n448_t7=lambda sc: scenario_converge(sc, dict(a=(1, 2), b=(1, 2), d=(1, 2), e=(1, 2, 3)),
+                                                  randoms=(17, 4), n=448, taps=7, delay_preset=True),
+    converge_n448_t21=lambda sc: scenario_converge(sc, dict(a=(1, 2), b=(1, 2), d=(1, 2), e=(1, 2, 3)),
+                                                   randoms=(18, 4), n=448, taps=21),
 )
 
 
