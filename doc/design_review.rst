@@ -371,9 +371,7 @@ passes, and the other checks of its test still count.
        the SNR (ib_eq: 2x2 butterfly equalizer, section 5.13). The switch
        itself still comes from the error power or EQ_SWITCH.WORDS, because
        a switch on the separation level let RDE start on an eye that two
-       symbols of DGD had left closed. At N = 256 the reset ERR is 1.125,
-       which a separated output near 17 dB meets (interface specification,
-       section 4.8). The switch at low SNR stays open at N = 64 and 448 and
+       symbols of DGD had left closed. The switch at low SNR stays open and
        listed in the README known issues.
      - open
    * - DR-22

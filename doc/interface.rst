@@ -641,15 +641,13 @@ cases of ``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45
 degrees, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock
 by word 579, median 547, with the SNR at word 669 within 0.42 dB of its
 final value. At N = 256 the eight cases of ``make test-top_lock_time_n256``
-lock by word 897, median 833, against 1,170, with the SNR at word 1,170
-within 0.21 dB of its final value. There the switch to RDE comes from the
-error power at the reset EQ_SWITCH.ERR of 1.125 (section 4.8) also at
-16.94 dB. At N = 64 the 31 cases of ``make test-top_lock_time`` lock by
-word 3,675, median 1,947, against 4,681, with the SNR at word 4,681 within
-0.25 dB of its final value. At N = 64 the cases at 16.94 dB lock last,
-because there the switch to RDE, which lock waits for (section 3.4), comes
-from EQ_SWITCH.WORDS. The rows marked as a budget are not measured one by
-one.
+lock by word 1,057, median 849, against 1,170, with the SNR at word 1,170
+within 0.30 dB of its final value. At N = 64 the 31 cases of ``make
+test-top_lock_time`` lock by word 3,675, median 1,947, against 4,681, with
+the SNR at word 4,681 within 0.25 dB of its final value. At N = 64 the
+cases at 16.94 dB lock last, because there the switch to RDE, which lock
+waits for (section 3.4), comes from EQ_SWITCH.WORDS. The rows marked as
+a budget are not measured one by one.
 
 4 Register map
 ==============

@@ -322,7 +322,7 @@ EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
 EQ_CTRL        23:20   SING_K      RW    4           singularity check every 2^SING_K words
 EQ_CTRL        24      EST         RW    1           start from the polarization estimate
 EQ_SWITCH      15:0    WORDS       RW    2048        CMA words before the switch to RDE
-EQ_SWITCH      31:16   ERR         RW    see below   CMA error power threshold
+EQ_SWITCH      31:16   ERR         RW    0x0100      CMA error power threshold (1.0)
 EQ_RADIUS      15:0    CMA_R2      RW    0x0D33      CMA radius squared (13.2)
 EQ_RDE_R01     15:0    R0          RW    0x0200      inner radius squared (2)
 EQ_RDE_R01     31:16   R1          RW    0x0A00      middle radius squared (10)
@@ -353,22 +353,6 @@ fallback of the switch, which normally comes from the error power once the
 outputs are at full power. It is long enough for the
 45-degree launches of ``make test-top_lock_time``, at step sizes of 10 and
 12, to separate in CMA.
-
-The reset value of ERR depends on the build, as given in the following
-table. At N = 256 the CMA error power of an open eye near 17 dB lies close
-to 1.0, where a threshold of 1.0 is met late and at random and the lock can
-pass its budget of 1,170 words. The threshold of 1.125 is met early on those
-links. It stays below the error power of an output whose eye is still closed
-by two symbols of differential group delay, which at 1.25 could pass, and
-RDE started on such an output settles at a low power.
-
-=====  ===============
-N      ERR
-=====  ===============
-64     0x0100 (1.0)
-256    0x0120 (1.125)
-448    0x0100 (1.0)
-=====  ===============
 
 The tap window resets to the equalizer's own initial taps, 1.0 (0x4000) in
 the real part of tap (EQ_TAPS - 1) / 2 of xx and yy and zero elsewhere.

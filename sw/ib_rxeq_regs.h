@@ -324,9 +324,7 @@
 #define IB_EQ_CTRL_EST_MASK             0x01000000u /* RW */
 
 #define IB_EQ_SWITCH                    0x104u
-/* ERR is 0x0120 (1.125) at N = 256 and 0x0100 (1.0) at N = 64 and 448 */
-#define IB_EQ_SWITCH_RESET(n)           (((0x0100u + 0x0020u * ((64u < (unsigned)(n)) - (256u < (unsigned)(n)))) << 16) | \
-                                         0x0800u)
+#define IB_EQ_SWITCH_RESET              0x01000800u
 #define IB_EQ_SWITCH_WORDS_SHIFT        0
 #define IB_EQ_SWITCH_WORDS_MASK         0x0000FFFFu /* RW */
 #define IB_EQ_SWITCH_ERR_SHIFT          16

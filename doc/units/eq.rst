@@ -472,19 +472,17 @@ the reset threshold while the polarizations are still mixed, as it does with
 the spike taps at the reset gain target of the front end. The switch on the
 error power therefore also needs a signal power floor (section 5.9).
 
-The reset value of EQ_SWITCH.ERR (1.0, and 1.125 at N = 256) is met by a
-separated output once the excess error of CMA is small. That excess grows
-with the step and with the number of taps, so EQ_CTRL.MU_CMA resets to 9 up
-to 15 taps and to 10 above. With 21 taps at a step of 2^-9 the error power
-stays above 1.0 on the CMA plateau, the switch waits for EQ_SWITCH.WORDS,
-and RDE started from that plateau converges slowly and can settle on one
-output at a fraction of the signal power. At a step of 2^-10 the 21-tap runs
-of ``make test-top_lock_converge_t21`` switch on the error power at words
-512 to 896, and their SNR estimate, taken over 256 words, comes within
-0.5 dB of its final value by word 1,920. At N = 256 the CMA error power of
-a separated output near 17 dB lies close to 1.0, so there the threshold is
-1.125 (interface specification, section 4.8). Where the error power stays
-above ERR, the switch comes from EQ_SWITCH.WORDS.
+The reset value of EQ_SWITCH.ERR (1.0) is met by a separated output once
+the excess error of CMA is small. That excess grows with the step and with
+the number of taps, so EQ_CTRL.MU_CMA resets to 9 up to 15 taps and to 10
+above. With 21 taps at a step of 2^-9 the error power stays above 1.0 on the
+CMA plateau, the switch waits for EQ_SWITCH.WORDS, and RDE started from that
+plateau converges slowly and can settle on one output at a fraction of the
+signal power. At a step of 2^-10 the 21-tap runs of
+``make test-top_lock_converge_t21`` switch on the error power at words 512
+to 896, and their SNR estimate, taken over 256 words, comes within 0.5 dB
+of its final value by word 1,920. Where
+the error power stays above ERR, the switch comes from EQ_SWITCH.WORDS.
 
 5.9 Mode switch
 ---------------

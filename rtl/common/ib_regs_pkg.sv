@@ -234,11 +234,7 @@ package ib_regs_pkg;
   };
 
   // EQ_SWITCH
-  // Near 17 dB the CMA error power of an open eye at N = 256 hovers around
-  // 1.0, so there the threshold is 1.125 to bring the switch in on time
-  localparam int EQ_SWITCH_WORDS_RESET = 2048;
-  localparam int EQ_SWITCH_ERR_RESET   = (N == 256) ? 'h0120 : 'h0100;  // 1.125, 1.0
-  localparam logic [31:0] EQ_SWITCH_RESET = {16'(EQ_SWITCH_ERR_RESET), 16'(EQ_SWITCH_WORDS_RESET)};
+  localparam logic [31:0] EQ_SWITCH_RESET = 32'h0100_0800;  // 2048 words, error 1.0
 
   // EQ_SNAP_CTRL
   localparam int EQ_SNAP_TAKE = 0;  // write 1, reads 0
