@@ -341,9 +341,9 @@ EQ_SNAP_DATA   31:16   IM          RO    0           imaginary part of the snaps
 EQ_STATUS      1:0     MODE        RO    0           current error mode
 =============  ======  ==========  ====  ==========  =========================================
 
-MU_CMA resets to 9 in builds of up to 15 taps and to 10 above, because the
-excess error of CMA grows with the number of taps (ib_eq: 2x2 butterfly
-equalizer, section 5.8).
+MU_CMA resets to 10 in builds of 9 taps or more, except at N = 448 with up
+to 15 taps. It resets to 9 in those builds and in builds of 7 taps (ib_eq:
+2x2 butterfly equalizer, section 5.8).
 
 The reset step sizes, switch count and singularity settings let a launch at
 45 degrees with 45 degrees of phase between the polarizations separate them

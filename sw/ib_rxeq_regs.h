@@ -304,8 +304,9 @@
  * Equalizer
  * -------------------------------------------------------------------------- */
 #define IB_EQ_CTRL                      0x100u
-/* MU_CMA is 9 up to 15 taps and 10 above */
-#define IB_EQ_CTRL_RESET(taps)          (0x0140B900u + 0x100u * (15u < (unsigned)(taps)))
+/* MU_CMA is 9 at 7 taps and at N = 448 up to 15 taps, and 10 otherwise */
+#define IB_EQ_CTRL_RESET(n, taps)       (0x0140B900u + 0x100u * ((15u < (unsigned)(taps)) | \
+                                         ((7u < (unsigned)(taps)) * ((unsigned)(n) < 257u))))
 #define IB_EQ_CTRL_FREEZE_SHIFT         0
 #define IB_EQ_CTRL_FREEZE_MASK          0x00000001u /* RW */
 #define IB_EQ_CTRL_LOAD_TAPS_SHIFT      1

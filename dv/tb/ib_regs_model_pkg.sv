@@ -80,7 +80,7 @@ package ib_regs_model_pkg;
     add("TR_TONE", 12'h0D4, RO, 0, '0, 32'h0000_0000);
     // MU_CMA per build, from the register map
     add("EQ_CTRL", 12'h100, STORE, 1, 32'h01FF_FF33,
-        32'h0140_B000 | (32'((EQ_TAPS > 15) ? 10 : 9) << 8));
+        32'h0140_B000 | (32'((EQ_TAPS > 15 || (EQ_TAPS > 7 && N <= 256)) ? 10 : 9) << 8));
     add("EQ_SWITCH", 12'h104, STORE, 1, 32'hFFFF_FFFF, 32'h0100_0800);
     add("EQ_RADIUS", 12'h108, STORE, 1, 32'h0000_FFFF, 32'h0000_0D33);
     add("EQ_RDE_R01", 12'h10C, STORE, 1, 32'hFFFF_FFFF, 32'h0A00_0200);

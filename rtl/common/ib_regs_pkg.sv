@@ -221,11 +221,11 @@ package ib_regs_pkg;
   localparam int NSNAP = SN_SAT + NSAT;
 
   // EQ_CTRL
-  // Above 15 taps the CMA step is halved. The gradient noise of CMA grows with
-  // the tap count, and at MU_CMA 9 it holds a 21-tap equalizer on a plateau
-  // whose error power stays above EQ_SWITCH.ERR and from which RDE can settle
-  // on a low-power solution.
-  localparam int EQ_MU_CMA_RESET = (EQ_TAPS > 15) ? 10 : 9;
+  // The CMA step is 2^-10 from 9 taps on. At 2^-9 the excess error of CMA holds
+  // the error power above EQ_SWITCH.ERR on a low-SNR link, so the switch waits
+  // for EQ_SWITCH.WORDS. At 7 taps, and at N = 448 up to 15 taps, the switch
+  // already comes from the error power at 2^-9.
+  localparam int EQ_MU_CMA_RESET = (EQ_TAPS > 15 || (EQ_TAPS > 7 && N <= 256)) ? 10 : 9;
   localparam int EQ_MU_RDE_RESET = 11;
   localparam int EQ_SING_K_RESET = 4;
 
