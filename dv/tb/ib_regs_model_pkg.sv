@@ -103,8 +103,8 @@ package ib_regs_model_pkg;
     add("ACQ_STATUS", 12'h204, RO, 0, '0, 32'h0000_0000);
     // WINDOWS and RISE per build, from the register map
     add("LOCK_CFG", 12'h208, STORE, 0, 32'hFFFF_FFFF, {
-        8'((N == 64) ? 128 : (N == 256) ? 115 : 90),
-        8'((N == 64) ? 32 : (N == 256) ? 16 : 8),
+        8'((N == 64) ? 77 : (N == 256) ? 115 : 77),
+        8'((N == 64) ? 48 : (N == 256) ? 16 : 8),
         16'h0C00
         });
     add("STATS_CTRL", 12'h240, ACTION, 0, '0, 32'h0000_0000);

@@ -22,30 +22,42 @@ module ib_regs_lock
 );
 
   localparam int W_RUN = 8;
-  localparam int W_HALF = W_RUN - 1;
-  localparam int W_BLOCK = 16 + W_HALF;
+  localparam int W_SUB_COUNT = W_RUN - 3;
+  localparam int W_SUB = 16 + W_SUB_COUNT;
+  localparam int W_DIFF = W_SUB + 4;
+  localparam int W_FILL = 4;
   localparam int W_RISE = 8;
-  localparam int W_LIMIT = W_HALF + W_RISE;
+  localparam int W_LIMIT = W_SUB_COUNT + 2 + W_RISE;
 
-  typedef logic signed [W_BLOCK-1:0] block_sum_t;
-  typedef logic signed [W_BLOCK:0] block_diff_t;
+  // Sub-blocks per block, and the distance in sub-blocks from the end of the
+  // older block of a check to the end of the newer one
+  localparam int SUBS = LOCK_BLOCK_SUBS;
+  localparam int LAG = LOCK_LAG_BLOCKS * SUBS;
 
-  logic                    lock_r;
-  logic       [ W_RUN-1:0] run_r;
-  logic       [W_HALF-1:0] block_count_r;
-  block_sum_t              block_sum_r;
-  block_sum_t              previous_sum_r;
-  logic                    previous_valid_r;
+  // Complete sub-blocks kept: the three before the newest, up to the end of
+  // the older block
+  localparam int DEPTH = LAG + SUBS - 1;
+
+  typedef logic signed [W_SUB-1:0] sub_sum_t;
+  typedef logic signed [W_DIFF-1:0] diff_t;
+
+  logic                       lock_r;
+  logic     [      W_RUN-1:0] run_r;
+  logic     [W_SUB_COUNT-1:0] sub_count_r;
+  sub_sum_t                   sub_sum_r;
+  sub_sum_t                   history_r   [DEPTH];
+  logic     [     W_FILL-1:0] fill_r;
+  diff_t                      gap_r;
 
   // ---------------------------------------------------------------------------
   // Window count
   // ---------------------------------------------------------------------------
   // A window of 0 acts as 1, so that lock still needs one estimate
-  logic       [ W_RUN-1:0] target;
-  logic                    above;
-  logic                    counts;
-  logic                    run_full;
-  logic                    window;
+  logic     [      W_RUN-1:0] target;
+  logic                       above;
+  logic                       counts;
+  logic                       run_full;
+  logic                       window;
 
   assign target   = (i_cfg.windows == '0) ? W_RUN'(1) : i_cfg.windows;
   assign above    = $signed(i_snr) >= i_cfg.threshold;
@@ -56,27 +68,39 @@ module ib_regs_lock
   // ---------------------------------------------------------------------------
   // Settle check
   // ---------------------------------------------------------------------------
-  // The run above the threshold is cut into blocks of half the windows. A
-  // gain is taken only at the end of a block whose sum of estimates exceeds
-  // that of the block before by less than half times RISE.
-  logic        [ W_HALF-1:0] half;
-  logic        [W_LIMIT-1:0] limit;
-  logic                      settle_on;
-  logic                      block_step;
-  logic                      block_end;
-  block_sum_t                block_sum_nxt;
-  block_diff_t               block_rise;
-  logic                      settled;
+  // The run above the threshold is cut into sub-blocks of WINDOWS / 8
+  // windows, four to a block. At the end of every sub-block the block that
+  // ends there is compared with the block that ended two blocks before it.
+  logic     [W_SUB_COUNT-1:0] sub_windows;
+  logic     [    W_LIMIT-1:0] limit;
+  logic                       settle_on;
+  logic                       sub_step;
+  logic                       sub_end;
+  logic                       history_full;
+  sub_sum_t                   sub_sum_nxt;
+  diff_t                      rise;
+  logic                       settled;
 
-  assign half = W_HALF'(target >> 1);
-  assign limit = half * i_cfg.rise;
-  assign settle_on = (i_cfg.rise != '0) && (half != '0);
-  assign block_step = counts && !lock_r && settle_on;
-  assign block_end = ({1'b0, block_count_r} + 1'b1) >= {1'b0, half};
-  assign block_sum_nxt = block_sum_r + block_sum_t'($signed(i_snr));
-  assign block_rise = block_diff_t'(block_sum_nxt) - block_diff_t'(previous_sum_r);
-  assign settled       = !settle_on
-                      || (block_end && previous_valid_r && (block_rise < block_diff_t'({1'b0, limit})));
+  assign sub_windows  = (target[W_RUN-1:3] == '0) ? W_SUB_COUNT'(1) : target[W_RUN-1:3];
+  assign limit        = W_LIMIT'({sub_windows, 2'b00}) * W_LIMIT'(i_cfg.rise);
+  assign settle_on    = (i_cfg.rise != '0) && (target > W_RUN'(1));
+  assign sub_step     = counts && !lock_r && settle_on;
+  assign sub_end      = ({1'b0, sub_count_r} + 1'b1) >= {1'b0, sub_windows};
+  assign history_full = fill_r == W_FILL'(DEPTH);
+  assign sub_sum_nxt  = sub_sum_r + sub_sum_t'($signed(i_snr));
+  assign rise         = gap_r + diff_t'(sub_sum_nxt);
+  assign settled      = !settle_on || (sub_end && history_full && (rise < diff_t'({1'b0, limit})));
+
+  // Newer block less its newest sub-block, less the older block, registered
+  // one clock after the history moves. Sub-block ends are a window or more
+  // apart, so the value is always current at the next end.
+  diff_t gap_nxt;
+
+  always_comb begin
+    gap_nxt = '0;
+    for (int k = 0; k < SUBS - 1; k++) gap_nxt += diff_t'(history_r[k]);
+    for (int k = LAG - 1; k < DEPTH; k++) gap_nxt -= diff_t'(history_r[k]);
+  end
 
   // ---------------------------------------------------------------------------
   // Events
@@ -92,8 +116,8 @@ module ib_regs_lock
   assign o_loss   = lock_r && !i_clear && (run_full || (i_detect && i_overflow));
 
   // A LOCK_CFG write restarts the run of an unlocked polarization after the
-  // window of its own clock, so that no block summed under the old values is
-  // compared under the new ones. A locked run of windows below is kept.
+  // window of its own clock, so that no sub-block summed under the old values
+  // is compared under the new ones. A locked run of windows below is kept.
   logic cfg_restart;
 
   assign cfg_restart = i_cfg_write && !lock_r;
@@ -117,28 +141,41 @@ module ib_regs_lock
   end
 
   // A run that is full but not settled holds its count, so that every later
-  // block end may take the gain.
+  // sub-block end may take the gain.
+  logic blocks_clear;
+
+  assign blocks_clear = i_overflow || cfg_restart || hold_run || o_gain || lock_r || !settle_on
+                     || (window && !counts);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_start || !i_detect) begin
-      block_count_r    <= '0;
-      block_sum_r      <= '0;
-      previous_sum_r   <= '0;
-      previous_valid_r <= 1'b0;
-    end else if (i_overflow || cfg_restart || hold_run || o_gain || lock_r || !settle_on
-                 || (window && !counts)) begin
-      block_count_r    <= '0;
-      block_sum_r      <= '0;
-      previous_sum_r   <= '0;
-      previous_valid_r <= 1'b0;
-    end else if (block_step && block_end) begin
-      block_count_r    <= '0;
-      block_sum_r      <= '0;
-      previous_sum_r   <= block_sum_nxt;
-      previous_valid_r <= 1'b1;
-    end else if (block_step) begin
-      block_count_r <= block_count_r + 1'b1;
-      block_sum_r   <= block_sum_nxt;
+    if (!i_rst_n || i_clear || i_start || !i_detect || blocks_clear) begin
+      sub_count_r <= '0;
+      sub_sum_r   <= '0;
+      fill_r      <= '0;
+    end else if (sub_step && sub_end) begin
+      sub_count_r <= '0;
+      sub_sum_r   <= '0;
+      if (!history_full) fill_r <= fill_r + 1'b1;
+    end else if (sub_step) begin
+      sub_count_r <= sub_count_r + 1'b1;
+      sub_sum_r   <= sub_sum_nxt;
     end
+  end
+
+  // The history is not cleared with the run, because fill_r marks which
+  // entries belong to it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < DEPTH; k++) history_r[k] <= '0;
+    end else if (sub_step && sub_end && !blocks_clear) begin
+      history_r[0] <= sub_sum_nxt;
+      for (int k = 1; k < DEPTH; k++) history_r[k] <= history_r[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gap_r <= '0;
+    else gap_r <= gap_nxt;
   end
 
   assign o_lock = lock_r;
@@ -171,20 +208,26 @@ module ib_regs_lock
   assert property (o_gain |-> ({1'b0, run_r} + 1'b1) >= {1'b0, target});
 
   a_gain_settled :
-  assert property (o_gain && settle_on |-> block_end && previous_valid_r
-                   && block_rise < block_diff_t'({1'b0, limit}));
+  assert property (o_gain && settle_on |-> sub_end && history_full
+                   && rise < diff_t'({1'b0, limit}));
 
   a_blocks_idle_locked :
-  assert property (lock_r |-> !previous_valid_r && block_count_r == '0 && block_sum_r == '0);
+  assert property (lock_r |-> fill_r == '0 && sub_count_r == '0 && sub_sum_r == '0);
 
   a_cfg_restart :
-  assert property (cfg_restart && !i_clear |=> run_r == '0 && !previous_valid_r
-                   && block_count_r == '0);
+  assert property (cfg_restart && !i_clear |=> run_r == '0 && fill_r == '0 && sub_count_r == '0);
 
   a_hold_no_run :
-  assert property (hold_run |=> run_r == '0 && !previous_valid_r && block_count_r == '0);
+  assert property (hold_run |=> run_r == '0 && fill_r == '0 && sub_count_r == '0);
 
-  a_block_count_range :
-  assert property (block_count_r != '1);
+  a_sub_count_range :
+  assert property (sub_count_r < sub_windows || !settle_on || sub_count_r == '0);
+
+  a_fill_range :
+  assert property (fill_r <= W_FILL'(DEPTH));
+
+  // The next sub-block end is at least one clock after the history moves
+  a_gap_current :
+  assert property (sub_step && sub_end |=> !(sub_step && sub_end));
 
 endmodule

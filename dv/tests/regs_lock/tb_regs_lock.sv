@@ -200,10 +200,9 @@ module tb_regs_lock;
   bit                 m_scan_issued;
   bit                 m_lock                                             [NPOL];
   int                 m_count                                            [NPOL];
-  int                 m_block_count                                      [NPOL];
-  int                 m_block_sum                                        [NPOL];
-  int                 m_previous_sum                                     [NPOL];
-  bit                 m_previous_valid                                   [NPOL];
+  int                 m_sub_count                                        [NPOL];
+  int                 m_sub_sum                                          [NPOL];
+  int                 m_history                                          [NPOL]   [$];
   logic        [31:0] m_loss_count;
   logic        [ 3:0] m_irq;  // LOCK_LOSS_X, LOCK_LOSS_Y, LOCK_X, LOCK_Y
   logic        [15:0] m_snr                                              [NPOL];
@@ -249,8 +248,8 @@ module tb_regs_lock;
     m_keep        = 0;
     m_settle      = 24;
     m_threshold   = 16'sh0C00;
-    m_windows     = (N == 64) ? 32 : (N == 256) ? 16 : 8;
-    m_rise        = (N == 64) ? 128 : (N == 256) ? 115 : 90;
+    m_windows     = (N == 64) ? 48 : (N == 256) ? 16 : 8;
+    m_rise        = (N == 64) ? 77 : (N == 256) ? 115 : 77;
     m_src         = 0;
     m_scan_sel    = 0;
     m_state       = M_IDLE;
@@ -295,10 +294,9 @@ module tb_regs_lock;
   endfunction
 
   function automatic void clear_blocks(int p);
-    m_block_count[p]    = 0;
-    m_block_sum[p]      = 0;
-    m_previous_sum[p]   = 0;
-    m_previous_valid[p] = 0;
+    m_sub_count[p] = 0;
+    m_sub_sum[p]   = 0;
+    m_history[p].delete();
   endfunction
 
   function automatic logic [31:0] m_lock_word();
@@ -343,7 +341,9 @@ module tb_regs_lock;
     bit                any_loss;
     bit                above;
     int                target;
-    int                half;
+    int                sub;
+    int                newer;
+    int                older;
     bit                settle_on;
     bit                settled;
     m_state_e          next;
@@ -412,8 +412,8 @@ module tb_regs_lock;
       // Lock detection on this clock's estimate
       detect      = m_dp && (m_state == M_IDLE || m_state == M_TRACK || m_state == M_LOCKED);
       target      = (m_windows == 0) ? 1 : m_windows;
-      half        = target / 2;
-      settle_on   = m_rise != 0 && half != 0;
+      sub         = (target < 16) ? 1 : target / 8;
+      settle_on   = m_rise != 0 && target > 1;
       any_loss    = 0;
 
       // A gain-1 load still due, or a switch to RDE still to come with the
@@ -436,17 +436,25 @@ module tb_regs_lock;
         end else if (detect && snr_sts.valid && fresh) begin
           above = $signed(snr_sts.snr_db[p]) >= m_threshold;
           if (above != m_lock[p]) begin
-            // Blocks of half the windows, each against the one before
+            // Sub-blocks of WINDOWS / 8 windows, four to a block. The
+            // block ending at a sub-block end is compared with the block
+            // that ended eight sub-blocks before.
             settled = !settle_on;
             if (!m_lock[p] && settle_on) begin
-              m_block_sum[p] += int'($signed(snr_sts.snr_db[p]));
-              m_block_count[p]++;
-              if (m_block_count[p] >= half) begin
-                settled = m_previous_valid[p] && (m_block_sum[p] - m_previous_sum[p] < half * m_rise);
-                m_previous_sum[p] = m_block_sum[p];
-                m_previous_valid[p] = 1;
-                m_block_sum[p] = 0;
-                m_block_count[p] = 0;
+              m_sub_sum[p] += int'($signed(snr_sts.snr_db[p]));
+              m_sub_count[p]++;
+              if (m_sub_count[p] >= sub) begin
+                m_history[p].push_front(m_sub_sum[p]);
+                if (m_history[p].size() > 12) void'(m_history[p].pop_back());
+                if (m_history[p].size() == 12) begin
+                  newer = 0;
+                  older = 0;
+                  for (int k = 0; k < 4; k++) newer += m_history[p][k];
+                  for (int k = 8; k < 12; k++) older += m_history[p][k];
+                  settled = newer - older < 4 * sub * m_rise;
+                end
+                m_sub_sum[p]   = 0;
+                m_sub_count[p] = 0;
               end
             end
             m_count[p]++;
@@ -1035,32 +1043,51 @@ module tb_regs_lock;
       expect_value($sformatf("no lock while rising, step %0d", k), m_lock[0] || m_lock[1], 0);
     end
     read_all("rising");
-    windows_pass(14);
+    windows_pass(16);
     expect_value("lock once settled", m_lock[0] && m_lock[1], 1);
     read_all("settled");
     snap_and_read();
 
-    // A slow rise locks, one block on, and a rise on X alone holds X back
+    // A rise of 6/256 dB a window lifts a block by less than RISE over the
+    // block just before it, but by more over the block two before it, so no
+    // lock may come while it lasts
+    set_snr(level, level);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before the slow ramp");
+    for (int k = 0; k < 40; k++) begin
+      windows_pass(1);
+      level += 6;
+      set_snr(level, level);
+      expect_value($sformatf("no lock on the slow ramp, step %0d", k), m_lock[0] || m_lock[1], 0);
+    end
+    read_all("slow ramp");
+    windows_pass(16);
+    expect_value("lock once the slow ramp ends", m_lock[0] && m_lock[1], 1);
+    read_all("slow ramp ended");
+
+    // A slower rise locks, and a rise on X alone holds X back
     set_snr(level, level);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track before the slow rise");
-    for (int k = 0; k < 16; k++) begin
+    for (int k = 0; k < 18; k++) begin
       windows_pass(1);
-      level += (k % 4 == 0) ? 16 : 0;
+      level += (k % 8 == 0) ? 16 : 0;
       set_snr(level + 64 * k, level);
     end
     expect_value("Y locked, X rising", {m_lock[1], m_lock[0]}, 2'b10);
     read_all("X rising");
-    windows_pass(14);
+    windows_pass(16);
     read_all("X settled");
 
-    // Odd WINDOWS and a RISE that turns the check off
+    // WINDOWS below 8 and a RISE that turns the check off
     u_apb.write(A_LOCK_CFG, 32'h4005_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
-    wait_state(M_TRACK, 200, "track with odd WINDOWS");
+    wait_state(M_TRACK, 200, "track with 5 windows");
     // Up to three windows after the start hold words equalized before it
     windows_pass(10);
-    expect_value("odd WINDOWS locks at the next block end", m_lock[0] && m_lock[1], 1);
+    expect_value("no lock before twelve sub-blocks", m_lock[0] || m_lock[1], 0);
+    windows_pass(6);
+    expect_value("5 windows lock at the twelfth sub-block", m_lock[0] && m_lock[1], 1);
     read_all("odd windows");
     u_apb.write(A_LOCK_CFG, 32'h0003_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
@@ -1322,8 +1349,8 @@ module tb_regs_lock;
     set_snr(level, level);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track before the LOCK_CFG write");
-    // Steps of 1 dB a window, so a block of two rises by 2 dB, or by 1 dB
-    // where the drift of the steps against the window grid repeats a level
+    // Steps of 1 dB a window, so a block rises by several dB over the
+    // block two before it
     for (int k = 0; k < 12; k++) begin
       windows_pass(1);
       level += 256;
@@ -1338,7 +1365,7 @@ module tb_regs_lock;
     end
     expect_value("no lock while rising after the write", m_lock[0] || m_lock[1], 0);
     read_all("rising after the LOCK_CFG write");
-    windows_pass(8);
+    windows_pass(16);
     expect_value("lock once settled after the write", m_lock[0] && m_lock[1], 1);
 
     // Locked: a run of windows below survives the write
