@@ -461,82 +461,126 @@ WINDOWS of 0 acts as 1.
 A lock means that the estimate has stopped rising as well as crossed the
 threshold, because the estimate still climbs while the equalizer and phase
 loops converge. The run of consecutive windows above of an unlocked
-polarization is cut into blocks of H = floor(WINDOWS / 2) windows, counted
-from the first window of the run. At the end of each block the sum of its
-estimates is compared with the sum of the block before it in the same run.
-The block is settled when its sum exceeds the sum of the block before by
-less than H times LOCK_CFG.RISE, that is, when the mean estimate has risen
-by less than RISE from one block to the next. The polarization is locked in
-the clock after the end of a settled block, once the run holds at least
-WINDOWS windows. A block that is not settled moves the next chance H
-windows on, and a window below ends the run and discards its blocks. With
-RISE at 0, or WINDOWS at 0 or 1, there is no settle check, and an unlocked
-polarization is locked in the clock after its WINDOWS-th consecutive window
-above. With an odd WINDOWS the first chance is the first block end at or
-after the WINDOWS-th window.
+polarization is cut into sub-blocks of G = floor(WINDOWS / 8) windows, or of
+one window when WINDOWS is below 8, counted from the first window of the
+run. A block is four consecutive sub-blocks. At the end of every sub-block,
+once the run holds at least twelve sub-blocks, the sum of the block that
+ends there is compared with the sum of the block that ended two blocks
+(eight sub-blocks) earlier. The check passes when the newer sum exceeds the
+older one by less than 4 G times LOCK_CFG.RISE, that is, when the mean
+estimate has risen by less than RISE over two blocks. The polarization is
+locked in the clock after the end of a sub-block whose check passes, once
+the run holds at least WINDOWS windows. A check that fails moves the next
+chance one sub-block on, and a window below ends the run and discards its
+sub-blocks. With RISE at 0, or WINDOWS at 0 or 1, there is no settle check,
+and an unlocked polarization is locked in the clock after its WINDOWS-th
+consecutive window above. Window estimates must arrive at least two clocks
+apart, which the window of 16 words ensures.
 
 The reset values of WINDOWS and RISE depend on the build, as given in the
-following table. They are sized from two figures: the noise of the
-difference of two block means once the estimate has settled, and the time
-constant of the slowest loop still converging at lock. That loop is the
-equalizer after its switch to RDE. Its approach was fitted to the window
-estimates of acquisitions from reset through the RTL chain, in probe runs
-of the lock testbench outside the make targets, on links from 19.4 to
-21.4 dB with nine draws each. From 1.5 dB to 0.1 dB short of the final
-value the time constants are 130 to 390 words at N = 64 with 15 and 21
-taps and with WD 9, 270 to 1,000 words at 7 taps, 90 to 330 words at
-N = 256 and 70 to 180 words at N = 448. The blocks are sized on tau = 250
-words at N = 64, 103 words at N = 256 and 111 words at N = 448, the largest
-fits of one draw per link. Slower tails are not covered, and there lock can
-come while the estimate is still about 0.5 to 0.7 dB short. The
-frequency term of the phase search (tau = 58 words, ib_cfo: carrier
-frequency offset removal, section 4.4) is faster. A loop that converges
-exponentially with tau makes the
-mean of a block of B words exceed the mean of the block after it by
-d (e^(B / tau) - 1) when the later block is d short of the final value. The
-block length is chosen so that this rise at d = 0.5 dB lies well above RISE,
-and RISE so that it lies well above the noise of a settled difference. The
-noise grows at low SNR with the slope of the bias correction (section 4.4
-of the demapper specification), so it is given at 13 dB, 1 dB above the
-reset threshold, and at 20 dB, as listed in the following table.
+following table. They are sized from three figures: the noise of the
+difference of two block means once the estimate has settled, the time
+constant of the slowest loop still converging at lock, and the lock-time
+target of section 3.5. That loop is the equalizer after its switch to RDE.
+Its approach was fitted to the window estimates of acquisitions from reset
+through the RTL chain, in probe runs of the lock testbench outside the make
+targets. From 1.5 dB to 0.1 dB short of the final value the time constants
+are 130 to 390 words at N = 64 with 15 and 21 taps and with WD 9, 270 to
+1,000 words at 7 taps, 90 to 330 words at N = 256 and 70 to 180 words at
+N = 448. The check is sized on the slowest of them, tau = 1,000, 330 and
+180 words. A loop that converges exponentially with tau makes the mean of a
+block exceed the mean of the block that ended L words before it by
+d (e^(L / tau) - 1) when the later block is d short of the final value. The
+lag L of two blocks is chosen so that this rise at d = 0.5 dB lies above
+RISE, and RISE so that it lies well above the noise of a settled
+difference. The noise grows at low SNR with the slope of the bias
+correction (section 4.4 of the demapper specification), so it is given at
+13 dB, 1 dB above the reset threshold, and at 20 dB. The sizing is given in
+the following table.
 
-=====  ==========  =======  ==============  =============  ============  ==============  =============
-N      Block       WINDOWS  RISE            Window noise,  Rise at       False fail,     Early lock,
-       (words)                              13 / 20 dB     0.5 dB short  13 / 20 dB      13 / 20 dB
-=====  ==========  =======  ==============  =============  ============  ==============  =============
-64     256         32       128 (0.500 dB)  0.34 / 0.23    0.89 dB       2e-5 / none     5e-4 / none
-256    128         16       115 (0.449 dB)  0.15 / 0.12    1.23 dB       none / none     none / none
-448    64          8        90 (0.352 dB)   0.14 / 0.08    0.39 dB       3e-4 / none     0.35 / 0.24
-=====  ==========  =======  ==============  =============  ============  ==============  =============
+=====  ==========  ==========  =======  ==============  =============  ============
+N      Sub-block   Block, lag  WINDOWS  RISE            Window noise,  Rise at
+       (words)     (words)                              13 / 20 dB     0.5 dB short
+=====  ==========  ==========  =======  ==============  =============  ============
+64     96          384, 768    48       77 (0.301 dB)   0.34 / 0.23    0.58 dB
+256    32          128, 256    16       115 (0.449 dB)  0.15 / 0.12    0.59 dB
+448    16          64, 128     8        77 (0.301 dB)   0.14 / 0.08    0.52 dB
+=====  ==========  ==========  =======  ==============  =============  ============
 
 The window noise is the standard deviation in dB of the corrected window
-estimate of one window through the chain model, and the rates are per check,
-with none meaning no case in 400,000 checks. Both were measured by ``make
-lock-study``. The simulation treats the window noise as white, so the
-false-fail rates are the least certain figures of the table. The window
-stays at 16 words at every build, because the blocks and not the window set
-the noise of the check, and a shorter window would only shorten the
-alignment to the window grid. At N = 448 the blocks are too short for the
-equalizer approach: RISE keeps the early-lock rate below 1e-3 only for a
-slowest time constant of up to about 75 words. Blocks of 96 words would
-cover 111 words, but they add 64 words to a lock time that the budget of
-section 3.5 does not hold. The reset values at N = 448 are therefore
-kept, and early locks remain possible there.
+estimate of one window through the chain model, and the rise is that of an
+approach with the tau of the build. The window stays at 16 words at every
+build, because the blocks and not the window set the noise of the check,
+and a shorter window would only shorten the alignment to the window grid.
 
-A false fail is a settle check that fails on a settled estimate, and costs
-one block. An early lock is a check passed while the mean of the last block
-is 0.5 dB below the final value. Both come from a simulation of this
-detector on Gaussian window estimates with the measured noise and, for the
-early lock, an exponential approach with tau. A polarization whose estimate
-has a mean 1 dB or more below THRESHOLD needs WINDOWS windows above in a
-row, and with the window noise at 11 dB (0.64, 0.25 and 0.21 dB) the chance
-of such a run within ten times the lock-time target is below 1e-35 at
-N = 64 and below 1e-43 at N = 256 and 448 (``make lock-study``).
+The detector was simulated on Gaussian window estimates with the measured
+noise. An approach starts 3 dB short of its final value and closes with the
+tau of the build, and an early lock is a lock taken while the mean of the
+last block is more than 0.5 dB below the final value. The lock delay is
+counted from the window at which the block mean of the noiseless approach
+comes within 0.5 dB. A settled run has no approach, and its lock word is
+counted from the first window of the run. The rates per acquisition and
+the delays in words are given in the following table, for 20,000
+acquisitions and 20,000 settled runs at each point (``make lock-study``).
+
+=====  =======  ===========  ==========  ============  ============  =============
+N      SNR      Early lock   Lock delay  Lock delay    Failed        Settled lock,
+       (dB)                  median      99 %          checks        99.9 %
+=====  =======  ===========  ==========  ============  ============  =============
+64     13       4.5e-4       592         1,168         1.4e-3        1,248
+64     20       none         688         1,072         none          1,152
+256    13       1.5e-2       96          192           none          384
+256    20       1.9e-3       96          192           none          384
+448    13       1.5e-2       80          176           1.6e-3        208
+448    20       5e-5         96          160           none          192
+=====  =======  ===========  ==========  ============  ============  =============
+
+A run needs twelve sub-blocks before its first check, which is three blocks
+(1,152, 384 and 192 words), and a failed check costs one sub-block. At
+N = 256 and 448 the reset RISE leaves early locks of about 1.5 % on an
+approach with the slowest tau at 13 dB. A smaller RISE there would add to a
+lock time that the target of section 3.5 does not hold. The simulation
+treats the window noise as white, so the rates of failed checks are the
+least certain figures.
+
+The detector was also run on the window estimates recorded from RTL
+acquisitions from reset, in probe runs of the lock testbench outside the
+make targets, on links A, B, D and E of the lock tests and on random links
+of 18 to 22.9 dB with several draws each. The lock words and the shortfall
+of the last block at lock against the final value are given in the
+following table.
+
+=====  ==========================  ============  ===========  =========  ==========  ==========
+N      Builds                      Acquisitions  Both locked  Last lock  Median      Largest
+                                                                         lock        shortfall
+=====  ==========================  ============  ===========  =========  ==========  ==========
+64     7, 15 and 21 taps, and      219           218          6,455      2,566       0.49 dB
+       15 taps at WD 9
+256    15 taps                     48            48           1,743      912         0.23 dB
+448    15 taps                     30            30           753        634         0.48 dB
+=====  ==========================  ============  ===========  =========  ==========  ==========
+
+No polarization locked more than 0.5 dB short. Where both locks come after
+the target, the estimate itself comes within 0.5 dB of its final value late.
+At N = 64 these are the 21-tap builds and link E at 15 taps, where the
+switch to RDE comes from EQ_SWITCH.WORDS near word 2,400. At N = 256 they
+are three draws of link E whose estimate comes within 0.5 dB at words 955
+to 1,471. At N = 448 nine acquisitions lock at words 673 to 753, and their
+estimate comes within 0.5 dB at words 482 to 593. An estimate 0.5 dB short
+with tau = 1,000 words is told from a settled one in about 600 words at
+N = 64 (the median lock delay above), so a lock much closer to the
+settling of the estimate must come from a faster equalizer approach.
+
+A polarization whose estimate has a mean 1 dB or more below THRESHOLD needs
+WINDOWS windows above in a row, and with the window noise at 11 dB (0.64,
+0.25 and 0.21 dB) the chance of such a run within ten times the lock-time
+target is below 1e-55 at N = 64, below 1e-71 at N = 256 and below 1e-43 at
+N = 448 (``make lock-study``).
 
 LOCK_CFG takes effect in the clock after its write. A window delivered in
 the clock of the write is still judged under the old values. The write then
-ends the run of every unlocked polarization and discards its blocks, so
-that no block summed under the old values is compared under the new ones,
+ends the run of every unlocked polarization and discards its sub-blocks, so
+that no sum taken under the old values is compared under the new ones,
 and the next window above starts a new run. A locked polarization keeps its
 lock and its run of windows below, which is counted against the new
 WINDOWS.
@@ -552,8 +596,8 @@ Two loop events step the estimate again, so a lock before them would not
 be a lock to the final SNR: a gain-1 load of the CFO NCO, and the switch of
 the equalizer from CMA to RDE. On a CMA plateau the estimate can stay flat
 several decibels below its final value until EQ_SWITCH.WORDS forces the
-switch, and a flat block passes the settle check. The run of every
-unlocked polarization is therefore held at zero, and its blocks are
+switch, and a flat estimate passes the settle check. The run of every
+unlocked polarization is therefore held at zero, and its sub-blocks are
 discarded, in every clock in which either event is still due:
 
 * a load is due while the CFO bit is set and the CFO unit reports a load
@@ -613,14 +657,16 @@ CFO averaging and gain-1 load                      64     budget, CFO removal, t
 Phase-search pull-in of the load error             128    budget, CFO removal, residual within
                                                           83 MHz in 95 % of acquisitions
 Alignment to the window grid                       16     one window, design figure
-Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8 (section 3.4)
-Total                                              635    target 669
+Three lock blocks of 64 words                      192    LOCK_CFG.WINDOWS 8, the first settle
+                                                          check (section 3.4)
+Total                                              699    target 669
 =================================================  =====  ===========================================
 
 At one sigma of the load error the pull-in takes 74 words (38 +
-58 ln(158 / 83)), and the total is 581 words. A false fail adds one block
-of 64 words, which the margin of 88 words at one sigma covers and the 34
-words at 95 % do not. The first block can start inside the pull-in row when the estimate
+58 ln(158 / 83)), and the total is 645 words. A failed settle check adds
+one sub-block of 16 words, which the margin of 24 words at one sigma
+covers. At 95 % the total exceeds the target by 30 words, so the target is
+not met at N = 448 with the slowest pull-in. The first block can start inside the pull-in row when the estimate
 crosses the threshold before the pull-in ends, which the table does not
 count.
 
@@ -635,19 +681,21 @@ section 5.5) ahead of the generation, 290 words in all, and the target is
 not met with the scan in acquisition. A load error of three sigma adds
 about 270 words to the pull-in row, which the target does not cover.
 
-The budget is measured end to end by the lock-time tests, which acquire
-from reset with every register at its reset value. At N = 448 the five
-cases of ``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45
-degrees, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock
-by word 579, median 547, with the SNR at word 669 within 0.42 dB of its
-final value. At N = 256 the eight cases of ``make test-top_lock_time_n256``
-lock by word 1,057, median 849, against 1,170, with the SNR at word 1,170
-within 0.30 dB of its final value. At N = 64 the 31 cases of ``make
-test-top_lock_time`` lock by word 3,675, median 1,947, against 4,681, with
-the SNR at word 4,681 within 0.25 dB of its final value. At N = 64 the
-cases at 16.94 dB lock last, because there the switch to RDE, which lock
-waits for (section 3.4), comes from EQ_SWITCH.WORDS. The rows marked as
-a budget are not measured one by one.
+The budget is measured end to end by the lock-time tests, which acquire from
+reset with every register at its reset value. At N = 448 the five cases of
+``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45 degrees,
+16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock by word
+643, median 627, with the SNR at word 669 within 0.43 dB of its final value.
+At N = 256 the eight cases of ``make test-top_lock_time_n256`` lock by word
+1,153, median 993, against 1,170, with the SNR at word 1,170 within 0.30 dB
+of its final value. At N = 64, 26 of the 31 cases of ``make
+test-top_lock_time`` lock by word 4,315, median 2,619, against 4,681, and
+the SNR at word 4,681 is within 0.34 dB of its final value in every case.
+The other five cases, all at 16.94 dB, show no lock by word 4,682. There the
+switch to RDE, which lock waits for (section 3.4), comes from
+EQ_SWITCH.WORDS near word 2,400, and the estimate then rises too slowly for
+the settle check to pass before the target. The rows marked as a budget are
+not measured one by one.
 
 4 Register map
 ==============

@@ -439,8 +439,9 @@ ACQ_STATUS     8       LOCK_X      RO    0           X locked, as STATUS.LOCK_X
 ACQ_STATUS     9       LOCK_Y      RO    0           Y locked, as STATUS.LOCK_Y
 LOCK_CFG       15:0    THRESHOLD   RW    0x0C00      SNR threshold in dB, signed Q8.8 (12 dB)
 LOCK_CFG       23:16   WINDOWS     RW    see below   consecutive windows, 0 acts as 1
-LOCK_CFG       31:24   RISE        RW    see below   largest mean rise between blocks for a
-                                                     lock, dB in units of 1/256, 0 no check
+LOCK_CFG       31:24   RISE        RW    see below   largest mean rise over the block two
+                                                     blocks back for a lock, dB in units of
+                                                     1/256, 0 no check
 =============  ======  ==========  ====  ==========  =========================================
 
 The reset values of LOCK_CFG.WINDOWS and RISE depend on the build, as given
@@ -452,9 +453,9 @@ as that section describes.
 =====  =======  ====  ========
 N      WINDOWS  RISE  RISE, dB
 =====  =======  ====  ========
-64     32       128   0.500
+64     48       77    0.301
 256    16       115   0.449
-448    8        90    0.352
+448    8        77    0.301
 =====  =======  ====  ========
 
 Bit 1 of ACQ_CTRL is reserved. The dispersion scan in acquisition is
