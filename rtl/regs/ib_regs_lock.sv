@@ -25,7 +25,6 @@ module ib_regs_lock
   localparam int W_SUB_COUNT = W_RUN - 3;
   localparam int W_SUB = 16 + W_SUB_COUNT;
   localparam int W_DIFF = W_SUB + 4;
-  localparam int W_FILL = 4;
   localparam int W_RISE = 8;
   localparam int W_LIMIT = W_SUB_COUNT + 2 + W_RISE;
 
@@ -34,9 +33,10 @@ module ib_regs_lock
   localparam int SUBS = LOCK_BLOCK_SUBS;
   localparam int LAG = LOCK_LAG_BLOCKS * SUBS;
 
-  // Complete sub-blocks kept: the three before the newest, up to the end of
-  // the older block
+  // Sub-blocks kept besides the one in progress: the rest of the newer
+  // block, the block between and the older block
   localparam int DEPTH = LAG + SUBS - 1;
+  localparam int W_FILL = $clog2(DEPTH + 1);
 
   typedef logic signed [W_SUB-1:0] sub_sum_t;
   typedef logic signed [W_DIFF-1:0] diff_t;
@@ -221,7 +221,7 @@ module ib_regs_lock
   assert property (hold_run |=> run_r == '0 && fill_r == '0 && sub_count_r == '0);
 
   a_sub_count_range :
-  assert property (sub_count_r < sub_windows || !settle_on || sub_count_r == '0);
+  assert property (sub_count_r == '0 || sub_count_r < sub_windows);
 
   a_fill_range :
   assert property (fill_r <= W_FILL'(DEPTH));
