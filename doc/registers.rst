@@ -316,13 +316,13 @@ Register       Bits    Field       Type  Reset       Meaning
 EQ_CTRL        0       FREEZE      RW    0           hold the taps
 EQ_CTRL        1       LOAD_TAPS   RW    0           load the tap window with the commit
 EQ_CTRL        5:4     MODE        RW    0           0 sequencer, 1 CMA, 2 RDE
-EQ_CTRL        11:8    MU_CMA      RW    9           CMA step 2^-MU_CMA
+EQ_CTRL        11:8    MU_CMA      RW    see text    CMA step 2^-MU_CMA
 EQ_CTRL        15:12   MU_RDE      RW    11          RDE step 2^-MU_RDE
 EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
 EQ_CTRL        23:20   SING_K      RW    4           singularity check every 2^SING_K words
 EQ_CTRL        24      EST         RW    1           start from the polarization estimate
 EQ_SWITCH      15:0    WORDS       RW    2048        CMA words before the switch to RDE
-EQ_SWITCH      31:16   ERR         RW    0x0100      CMA error power threshold (1.0)
+EQ_SWITCH      31:16   ERR         RW    see below   CMA error power threshold
 EQ_RADIUS      15:0    CMA_R2      RW    0x0D33      CMA radius squared (13.2)
 EQ_RDE_R01     15:0    R0          RW    0x0200      inner radius squared (2)
 EQ_RDE_R01     31:16   R1          RW    0x0A00      middle radius squared (10)
@@ -341,6 +341,10 @@ EQ_SNAP_DATA   31:16   IM          RO    0           imaginary part of the snaps
 EQ_STATUS      1:0     MODE        RO    0           current error mode
 =============  ======  ==========  ====  ==========  =========================================
 
+MU_CMA resets to 9 in builds of up to 15 taps and to 10 above, because the
+excess error of CMA grows with the number of taps (ib_eq: 2x2 butterfly
+equalizer, section 5.8).
+
 The reset step sizes, switch count and singularity settings let a launch at
 45 degrees with 45 degrees of phase between the polarizations separate them
 in CMA before the switch. With the earlier values of 10, 12 and 256 words
@@ -349,6 +353,22 @@ fallback of the switch, which normally comes from the error power once the
 outputs are at full power. It is long enough for the
 45-degree launches of ``make test-top_lock_time``, at step sizes of 10 and
 12, to separate in CMA.
+
+The reset value of ERR depends on the build, as given in the following
+table. At N = 256 the CMA error power of an open eye near 17 dB lies close
+to 1.0, where a threshold of 1.0 is met late and at random and the lock can
+pass its budget of 1,170 words. The threshold of 1.125 is met early on those
+links. It stays below the error power of an output whose eye is still closed
+by two symbols of differential group delay, which at 1.25 could pass, and
+RDE started on such an output settles at a low power.
+
+=====  ===============
+N      ERR
+=====  ===============
+64     0x0100 (1.0)
+256    0x0120 (1.125)
+448    0x0100 (1.0)
+=====  ===============
 
 The tap window resets to the equalizer's own initial taps, 1.0 (0x4000) in
 the real part of tap (EQ_TAPS - 1) / 2 of xx and yy and zero elsewhere.

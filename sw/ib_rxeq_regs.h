@@ -304,7 +304,8 @@
  * Equalizer
  * -------------------------------------------------------------------------- */
 #define IB_EQ_CTRL                      0x100u
-#define IB_EQ_CTRL_RESET                0x0140B900u
+/* MU_CMA is 9 up to 15 taps and 10 above */
+#define IB_EQ_CTRL_RESET(taps)          (0x0140B900u + 0x100u * (15u < (unsigned)(taps)))
 #define IB_EQ_CTRL_FREEZE_SHIFT         0
 #define IB_EQ_CTRL_FREEZE_MASK          0x00000001u /* RW */
 #define IB_EQ_CTRL_LOAD_TAPS_SHIFT      1
@@ -323,7 +324,9 @@
 #define IB_EQ_CTRL_EST_MASK             0x01000000u /* RW */
 
 #define IB_EQ_SWITCH                    0x104u
-#define IB_EQ_SWITCH_RESET              0x01000800u
+/* ERR is 0x0120 (1.125) at N = 256 and 0x0100 (1.0) at N = 64 and 448 */
+#define IB_EQ_SWITCH_RESET(n)           (((0x0100u + 0x0020u * ((64u < (unsigned)(n)) - (256u < (unsigned)(n)))) << 16) | \
+                                         0x0800u)
 #define IB_EQ_SWITCH_WORDS_SHIFT        0
 #define IB_EQ_SWITCH_WORDS_MASK         0x0000FFFFu /* RW */
 #define IB_EQ_SWITCH_ERR_SHIFT          16
