@@ -190,15 +190,17 @@ package ib_regs_pkg;
   localparam int LOCK_CFG_WINDOWS = 16;  // 8 bits
   localparam int LOCK_CFG_RISE = 24;  // 8 bits
 
-  // Settle check: four sub-blocks of WINDOWS / 8 windows to a block, each
-  // block compared with the one that ended two blocks earlier
-  localparam int LOCK_BLOCK_SUBS = 4;
-  localparam int LOCK_LAG_BLOCKS = 2;
+  // Settle check: SUBS sub-blocks of WINDOWS / (2 SUBS) windows to a block,
+  // each block compared with the one that ended LAG blocks earlier. One and
+  // one give adjacent blocks of WINDOWS / 2, checked at block ends, which is
+  // all that fits the lock-time budget of 669 words at N = 448.
+  localparam int LOCK_BLOCK_SUBS = (N <= 256) ? 4 : 1;
+  localparam int LOCK_LAG_BLOCKS = (N <= 64) ? 2 : 1;
 
   // Blocks of 384, 128 and 64 words at N = 64, 256 and 448
   localparam int LOCK_THRESHOLD_RESET = 'h0C00;  // 12 dB
   localparam int LOCK_WINDOWS_RESET = (N <= 64) ? 48 : (N <= 256) ? 16 : 8;
-  localparam int LOCK_RISE_RESET = (N <= 64) ? 77 : (N <= 256) ? 115 : 77;  // 0.301, 0.449, 0.301 dB
+  localparam int LOCK_RISE_RESET = (N <= 64) ? 77 : (N <= 256) ? 56 : 90;  // 0.301, 0.219, 0.352 dB
 
   localparam logic [31:0] LOCK_CFG_MASK = 32'hFFFF_FFFF;
   localparam logic [31:0] LOCK_CFG_RESET = {

@@ -21,22 +21,23 @@ module ib_regs_lock
   output logic             o_loss
 );
 
-  localparam int W_RUN = 8;
-  localparam int W_SUB_COUNT = W_RUN - 3;
-  localparam int W_SUB = 16 + W_SUB_COUNT;
-  localparam int W_DIFF = W_SUB + 4;
-  localparam int W_RISE = 8;
-  localparam int W_LIMIT = W_SUB_COUNT + 2 + W_RISE;
-
   // Sub-blocks per block, and the distance in sub-blocks from the end of the
   // older block of a check to the end of the newer one
   localparam int SUBS = LOCK_BLOCK_SUBS;
   localparam int LAG = LOCK_LAG_BLOCKS * SUBS;
+  localparam int SUBS_LOG = $clog2(SUBS);
 
   // Sub-blocks kept besides the one in progress: the rest of the newer
-  // block, the block between and the older block
+  // block, the blocks between and the older block
   localparam int DEPTH = LAG + SUBS - 1;
   localparam int W_FILL = $clog2(DEPTH + 1);
+
+  localparam int W_RUN = 8;
+  localparam int W_SUB_COUNT = W_RUN - SUBS_LOG - 1;
+  localparam int W_SUB = 16 + W_SUB_COUNT;
+  localparam int W_DIFF = W_SUB + SUBS_LOG + 2;
+  localparam int W_RISE = 8;
+  localparam int W_LIMIT = W_SUB_COUNT + SUBS_LOG + W_RISE;
 
   typedef logic signed [W_SUB-1:0] sub_sum_t;
   typedef logic signed [W_DIFF-1:0] diff_t;
@@ -68,9 +69,10 @@ module ib_regs_lock
   // ---------------------------------------------------------------------------
   // Settle check
   // ---------------------------------------------------------------------------
-  // The run above the threshold is cut into sub-blocks of WINDOWS / 8
-  // windows, four to a block. At the end of every sub-block the block that
-  // ends there is compared with the block that ended two blocks before it.
+  // The run above the threshold is cut into sub-blocks of WINDOWS / (2 SUBS)
+  // windows, SUBS to a block. At the end of every sub-block the block that
+  // ends there is compared with the block that ended LOCK_LAG_BLOCKS blocks
+  // before it.
   logic     [W_SUB_COUNT-1:0] sub_windows;
   logic     [    W_LIMIT-1:0] limit;
   logic                       settle_on;
@@ -81,8 +83,8 @@ module ib_regs_lock
   diff_t                      rise;
   logic                       settled;
 
-  assign sub_windows  = (target[W_RUN-1:3] == '0) ? W_SUB_COUNT'(1) : target[W_RUN-1:3];
-  assign limit        = W_LIMIT'({sub_windows, 2'b00}) * W_LIMIT'(i_cfg.rise);
+  assign sub_windows  = (target[W_RUN-1:SUBS_LOG+1] == '0) ? W_SUB_COUNT'(1) : target[W_RUN-1:SUBS_LOG+1];
+  assign limit        = (W_LIMIT'(sub_windows) << SUBS_LOG) * W_LIMIT'(i_cfg.rise);
   assign settle_on    = (i_cfg.rise != '0) && (target > W_RUN'(1));
   assign sub_step     = counts && !lock_r && settle_on;
   assign sub_end      = ({1'b0, sub_count_r} + 1'b1) >= {1'b0, sub_windows};
@@ -222,6 +224,9 @@ module ib_regs_lock
 
   a_sub_count_range :
   assert property (sub_count_r == '0 || sub_count_r < sub_windows);
+
+  a_structure :
+  assert property (SUBS == (1 << SUBS_LOG) && LAG >= 1);
 
   a_fill_range :
   assert property (fill_r <= W_FILL'(DEPTH));

@@ -94,6 +94,16 @@ module ib_regs_stats
   logic [W_STAT-1:0]             sing_count_r;
   logic [W_STAT-1:0]             loss_count_r;
 
+  // Both sums of LOSS_COUNT are formed from the register alone, and the
+  // losses only select one, because a loss comes late in the clock, after
+  // the APB write decode of the datapath reset. The second sum is taken from
+  // the first so that synthesis cannot share one adder behind the select.
+  logic [W_STAT-1:0]             loss_count_one;
+  logic [W_STAT-1:0]             loss_count_both;
+
+  assign loss_count_one  = add_sat(loss_count_r, W_SATWORD'(1));
+  assign loss_count_both = add_sat(loss_count_one, W_SATWORD'(1));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       drop_count_r <= '0;
@@ -106,7 +116,8 @@ module ib_regs_stats
         if (i_slip[p]) slip_count_r[p] <= add_sat(slip_count_r[p], W_SATWORD'(1));
       end
       if (i_singular) sing_count_r <= add_sat(sing_count_r, W_SATWORD'(1));
-      if (|i_loss) loss_count_r <= add_sat(loss_count_r, W_SATWORD'($countones(i_loss)));
+      if (&i_loss) loss_count_r <= loss_count_both;
+      else if (|i_loss) loss_count_r <= loss_count_one;
     end
   end
 
