@@ -23,6 +23,11 @@ module tb_regs_lock;
   localparam logic [31:0] EQ_CTRL_RESET = 32'h0140_B900;
   localparam logic [1:0] EQ_CMA = 2'd1;
   localparam logic [1:0] EQ_RDE = 2'd2;
+  // Settle check per build, from the register map: sub-blocks to a block,
+  // and blocks from the older block of a check to the newer one
+  localparam int SETTLE_SUBS = (N <= 256) ? 4 : 1;
+  localparam int SETTLE_LAG = (N <= 64) ? 2 : 1;
+  localparam int SETTLE_DEPTH = (SETTLE_LAG + 1) * SETTLE_SUBS;
 
   `include "ib_regs_harness.svh"
 
@@ -249,7 +254,7 @@ module tb_regs_lock;
     m_settle      = 24;
     m_threshold   = 16'sh0C00;
     m_windows     = (N == 64) ? 48 : (N == 256) ? 16 : 8;
-    m_rise        = (N == 64) ? 77 : (N == 256) ? 115 : 77;
+    m_rise        = (N == 64) ? 77 : (N == 256) ? 56 : 90;
     m_src         = 0;
     m_scan_sel    = 0;
     m_state       = M_IDLE;
@@ -412,7 +417,7 @@ module tb_regs_lock;
       // Lock detection on this clock's estimate
       detect      = m_dp && (m_state == M_IDLE || m_state == M_TRACK || m_state == M_LOCKED);
       target      = (m_windows == 0) ? 1 : m_windows;
-      sub         = (target < 16) ? 1 : target / 8;
+      sub         = (target < 4 * SETTLE_SUBS) ? 1 : target / (2 * SETTLE_SUBS);
       settle_on   = m_rise != 0 && target > 1;
       any_loss    = 0;
 
@@ -436,22 +441,24 @@ module tb_regs_lock;
         end else if (detect && snr_sts.valid && fresh) begin
           above = $signed(snr_sts.snr_db[p]) >= m_threshold;
           if (above != m_lock[p]) begin
-            // Sub-blocks of WINDOWS / 8 windows, four to a block. The
-            // block ending at a sub-block end is compared with the block
-            // that ended eight sub-blocks before.
+            // Sub-blocks of WINDOWS / (2 SUBS) windows, SUBS to a block.
+            // The block ending at a sub-block end is compared with the
+            // block that ended LAG blocks before.
             settled = !settle_on;
             if (!m_lock[p] && settle_on) begin
               m_sub_sum[p] += int'($signed(snr_sts.snr_db[p]));
               m_sub_count[p]++;
               if (m_sub_count[p] >= sub) begin
                 m_history[p].push_front(m_sub_sum[p]);
-                if (m_history[p].size() > 12) void'(m_history[p].pop_back());
-                if (m_history[p].size() == 12) begin
+                if (m_history[p].size() > SETTLE_DEPTH) void'(m_history[p].pop_back());
+                if (m_history[p].size() == SETTLE_DEPTH) begin
                   newer = 0;
                   older = 0;
-                  for (int k = 0; k < 4; k++) newer += m_history[p][k];
-                  for (int k = 8; k < 12; k++) older += m_history[p][k];
-                  settled = newer - older < 4 * sub * m_rise;
+                  for (int k = 0; k < SETTLE_SUBS; k++) newer += m_history[p][k];
+                  for (int k = SETTLE_DEPTH - SETTLE_SUBS; k < SETTLE_DEPTH; k++) begin
+                    older += m_history[p][k];
+                  end
+                  settled = newer - older < SETTLE_SUBS * sub * m_rise;
                 end
                 m_sub_sum[p]   = 0;
                 m_sub_count[p] = 0;
@@ -1031,6 +1038,8 @@ module tb_regs_lock;
   // state hold the rule itself, and every read compares the unit with it.
   task automatic settle_rule();
     int level;
+    int sub_five;
+    int first;
     u_apb.write(A_LOCK_CFG, 32'h2008_0A00);  // 10 dB over 8 windows, rise 0.125 dB
     level = 16'h0B00;
     set_snr(level, level);
@@ -1049,8 +1058,9 @@ module tb_regs_lock;
     snap_and_read();
 
     // A rise of 6/256 dB a window lifts a block by less than RISE over the
-    // block just before it, but by more over the block two before it, so no
-    // lock may come while it lasts
+    // block just before it, but by more over the block two before it. A lag
+    // of two blocks holds the lock back while it lasts, and adjacent blocks
+    // take it.
     set_snr(level, level);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track before the slow ramp");
@@ -1058,7 +1068,12 @@ module tb_regs_lock;
       windows_pass(1);
       level += 6;
       set_snr(level, level);
-      expect_value($sformatf("no lock on the slow ramp, step %0d", k), m_lock[0] || m_lock[1], 0);
+      if (SETTLE_LAG > 1) begin
+        expect_value($sformatf("no lock on the slow ramp, step %0d", k), m_lock[0] || m_lock[1], 0);
+      end
+    end
+    if (SETTLE_LAG == 1) begin
+      expect_value("lock on the slow ramp with adjacent blocks", m_lock[0] && m_lock[1], 1);
     end
     read_all("slow ramp");
     windows_pass(16);
@@ -1083,11 +1098,16 @@ module tb_regs_lock;
     u_apb.write(A_LOCK_CFG, 32'h4005_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track with 5 windows");
-    // Up to three windows after the start hold words equalized before it
-    windows_pass(10);
-    expect_value("no lock before twelve sub-blocks", m_lock[0] || m_lock[1], 0);
+    // The first check comes at the sub-block end that fills the history
+    // and the run. Up to three windows after the start hold words equalized
+    // before it.
+    sub_five = (5 < 4 * SETTLE_SUBS) ? 1 : 5 / (2 * SETTLE_SUBS);
+    first    = SETTLE_DEPTH * sub_five;
+    while (first < 5) first += sub_five;
+    windows_pass(first - 2);
+    expect_value("no lock before the first check", m_lock[0] || m_lock[1], 0);
     windows_pass(6);
-    expect_value("5 windows lock at the twelfth sub-block", m_lock[0] && m_lock[1], 1);
+    expect_value("5 windows lock at the first check", m_lock[0] && m_lock[1], 1);
     read_all("odd windows");
     u_apb.write(A_LOCK_CFG, 32'h0003_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
