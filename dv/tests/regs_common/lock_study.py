@@ -55,16 +55,16 @@ START_DB = 3.0
 APPROACHES = 20000
 FLAT_RUNS = 20000
 # Reset values of the register map: N -> (WINDOWS, RISE in 1/256 dB)
-RESET = {64: (48, 77), 256: (16, 115), 448: (8, 77)}
+RESET = {64: (48, 77), 256: (16, 56), 448: (8, 90)}
 POINTS_DB = (13.0, 20.0)
 BELOW_DB = 1.0
 BELOW_AT_DB = 11.0
 TARGET_WORDS = {64: 4681, 256: 1170, 448: 669}
 THRESHOLD_Q88 = 0x0C00
-# Settle check: sub-blocks per block and the distance of the two compared
-# blocks, in blocks
-BLOCK_SUBS = 4
-LAG_BLOCKS = 2
+# Settle check per build: sub-blocks per block and the distance of the two
+# compared blocks, in blocks
+BLOCK_SUBS = {64: 4, 256: 4, 448: 1}
+LAG_BLOCKS = {64: 2, 256: 1, 448: 1}
 # Windows averaged for the final value of a trace, from its end
 TRACE_FINAL_WORDS = {64: 1500, 256: 1000, 448: 700}
 
@@ -102,36 +102,37 @@ def window_noise(rows, points=POINTS_DB):
     return [float(np.interp(p, np.array(truth)[order], np.array(sd)[order])) for p in points]
 
 
-def sub_windows(windows):
-    return max(1, windows // 8)
+def sub_windows(n, windows):
+    return max(1, windows // (2 * BLOCK_SUBS[n]))
 
 
-def first_pass(estimate, windows, rise_db):
+def first_pass(n, estimate, windows, rise_db):
     """Index of the window whose check first passes in each row, -1 if none.
 
     The run starts at the first window of a row and every window is above."""
-    sub = sub_windows(windows)
+    sub = sub_windows(n, windows)
+    subs_per_block = BLOCK_SUBS[n]
     rows, count = estimate.shape
     subs = count // sub
     sums = estimate[:, :subs * sub].reshape(rows, subs, sub).sum(axis=2)
     total = np.concatenate([np.zeros((rows, 1)), np.cumsum(sums, axis=1)], axis=1)
-    lag = LAG_BLOCKS * BLOCK_SUBS
-    end = np.arange(lag + BLOCK_SUBS - 1, subs)
-    newer = total[:, end + 1] - total[:, end + 1 - BLOCK_SUBS]
-    older = total[:, end + 1 - lag] - total[:, end + 1 - lag - BLOCK_SUBS]
-    settled = newer - older < BLOCK_SUBS * sub * rise_db
+    lag = LAG_BLOCKS[n] * subs_per_block
+    end = np.arange(lag + subs_per_block - 1, subs)
+    newer = total[:, end + 1] - total[:, end + 1 - subs_per_block]
+    older = total[:, end + 1 - lag] - total[:, end + 1 - lag - subs_per_block]
+    settled = newer - older < subs_per_block * sub * rise_db
     settled &= ((end + 1) * sub >= windows)[None, :]
     found = settled.any(axis=1)
     return np.where(found, (end[np.argmax(settled, axis=1)] + 1) * sub - 1, -1)
 
 
-def approach_study(rng, sigma, windows, rise_db, tau):
+def approach_study(rng, n, sigma, windows, rise_db, tau):
     """Early-lock share and lock delay on an exponential approach."""
     count = int(12 * tau / WINDOW_WORDS) + 200
     centre = (np.arange(count) + 0.5) * WINDOW_WORDS
     mean = -START_DB * np.exp(-centre / tau)
-    lock = first_pass(mean[None, :] + rng.normal(0.0, sigma, (APPROACHES, count)), windows, rise_db)
-    block = BLOCK_SUBS * sub_windows(windows)
+    lock = first_pass(n, mean[None, :] + rng.normal(0.0, sigma, (APPROACHES, count)), windows, rise_db)
+    block = BLOCK_SUBS[n] * sub_windows(n, windows)
     total = np.concatenate([[0.0], np.cumsum(mean)])
     block_mean = (total[block:] - total[:-block]) / block
     within = int(np.argmax(block_mean >= -SHORT_DB)) + block
@@ -142,13 +143,14 @@ def approach_study(rng, sigma, windows, rise_db, tau):
     return float(np.mean(short[found] > SHORT_DB)), float(np.mean(~found)), delay
 
 
-def flat_study(rng, sigma, windows, rise_db):
+def flat_study(rng, n, sigma, windows, rise_db):
     """Failed checks and lock word on a settled estimate, from the run start."""
-    sub = sub_windows(windows)
-    count = 16 * BLOCK_SUBS * (LAG_BLOCKS + 1) * sub + windows
+    sub = sub_windows(n, windows)
+    depth = BLOCK_SUBS[n] * (LAG_BLOCKS[n] + 1)
+    count = 16 * depth * sub + windows
     estimate = rng.normal(0.0, sigma, (FLAT_RUNS, count))
-    lock = first_pass(estimate, windows, rise_db)
-    first = max(BLOCK_SUBS * (LAG_BLOCKS + 1) * sub, windows)
+    lock = first_pass(n, estimate, windows, rise_db)
+    first = max(depth * sub, windows)
     checks = np.where(lock >= 0, (lock + 1 - first) // sub, -1)
     failed = checks[checks >= 0].sum() / max(1, (checks[checks >= 0] + 1).sum())
     return float(failed), (lock[lock >= 0] + 1) * WINDOW_WORDS, float(np.mean(lock < 0))
@@ -157,12 +159,14 @@ def flat_study(rng, sigma, windows, rise_db):
 # -----------------------------------------------------------------------------
 # Recorded window estimates
 # -----------------------------------------------------------------------------
-def detector(q88, valid, hold, windows, rise):
+def detector(n, q88, valid, hold, windows, rise):
     """Window-level settle check of one polarization, as section 3.4 gives
     it. Returns the index of the window that takes the lock, or -1."""
     target = max(windows, 1)
     settle_on = rise != 0 and target > 1
-    sub = sub_windows(target)
+    sub = sub_windows(n, target)
+    subs_per_block = BLOCK_SUBS[n]
+    depth = subs_per_block * (LAG_BLOCKS[n] + 1)
     run = 0
     count = 0
     total = 0
@@ -183,12 +187,12 @@ def detector(q88, valid, hold, windows, rise):
             count += 1
             if count == sub:
                 history.insert(0, total)
-                del history[BLOCK_SUBS * (LAG_BLOCKS + 1):]
+                del history[depth:]
                 count, total = 0, 0
-                if len(history) == BLOCK_SUBS * (LAG_BLOCKS + 1):
-                    newer = sum(history[:BLOCK_SUBS])
-                    older = sum(history[-BLOCK_SUBS:])
-                    settled = newer - older < BLOCK_SUBS * sub * rise
+                if len(history) == depth:
+                    newer = sum(history[:subs_per_block])
+                    older = sum(history[-subs_per_block:])
+                    settled = newer - older < subs_per_block * sub * rise
         if run >= target and settled:
             return k
         run = min(run, target)
@@ -204,12 +208,12 @@ def trace_study(folder):
         table = np.array([[int(v) for v in line.split()] for line in text[1:] if line.strip()])
         word, snr, valid, hold = table[:, 0], table[:, 1:3].T, table[:, 3] > 0, table[:, 4] > 0
         windows, rise = RESET[n]
-        block = BLOCK_SUBS * sub_windows(windows)
+        block = BLOCK_SUBS[n] * sub_windows(n, windows)
         final = snr[:, word >= word[-1] - TRACE_FINAL_WORDS[n]].mean(axis=1) / 256
         locks = []
         shorts = []
         for p in range(2):
-            k = detector(snr[p], valid, hold, windows, rise)
+            k = detector(n, snr[p], valid, hold, windows, rise)
             if k < 0:
                 locks.append(None)
                 continue
@@ -239,9 +243,9 @@ def main():
         rows = json.loads(Path(path).read_text())
         checked = check_design(path, rows)
         windows, rise = RESET[n]
-        sub = sub_windows(windows)
-        block = BLOCK_SUBS * sub * WINDOW_WORDS
-        lag = LAG_BLOCKS * block
+        sub = sub_windows(n, windows)
+        block = BLOCK_SUBS[n] * sub * WINDOW_WORDS
+        lag = LAG_BLOCKS[n] * block
         noise = window_noise(rows)
         tau = TAU_WORDS[n]
         rise_short = SHORT_DB * (np.exp(lag / tau) - 1)
@@ -249,9 +253,9 @@ def main():
                 f"words, block {block} words, lag {lag} words, RISE {rise / 256:.3f} dB, tau {tau:.0f} words, "
                 f"rise at {SHORT_DB} dB short {rise_short:.2f} dB"]
         for point, sigma in zip(POINTS_DB, noise):
-            difference = sigma * np.sqrt(2.0 / (BLOCK_SUBS * sub))
-            early, missed, delay = approach_study(rng, sigma, windows, rise / 256, tau)
-            failed, lock, never = flat_study(rng, sigma, windows, rise / 256)
+            difference = sigma * np.sqrt(2.0 / (BLOCK_SUBS[n] * sub))
+            early, missed, delay = approach_study(rng, n, sigma, windows, rise / 256, tau)
+            failed, lock, never = flat_study(rng, n, sigma, windows, rise / 256)
             line.append(f"  {point:.0f} dB: window sd {sigma:.3f} dB, difference sd {difference:.3f} dB, "
                         f"early lock {early:.1e} and no lock {missed:.1e} in {APPROACHES} approaches, lock delay "
                         f"median {np.median(delay):.0f} and 99 % {np.percentile(delay, 99):.0f} words; settled: "
