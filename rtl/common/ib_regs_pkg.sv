@@ -195,12 +195,12 @@ package ib_regs_pkg;
   // one give adjacent blocks of WINDOWS / 2, checked at block ends, which is
   // all that fits the lock-time budget of 669 words at N = 448.
   localparam int LOCK_BLOCK_SUBS = (N <= 256) ? 4 : 1;
-  localparam int LOCK_LAG_BLOCKS = (N <= 64) ? 2 : 1;
+  localparam int LOCK_LAG_BLOCKS = (N <= 256) ? 2 : 1;
 
   // Blocks of 384, 128 and 64 words at N = 64, 256 and 448
   localparam int LOCK_THRESHOLD_RESET = 'h0C00;  // 12 dB
   localparam int LOCK_WINDOWS_RESET = (N <= 64) ? 48 : (N <= 256) ? 16 : 8;
-  localparam int LOCK_RISE_RESET = (N <= 64) ? 77 : (N <= 256) ? 56 : 90;  // 0.301, 0.219, 0.352 dB
+  localparam int LOCK_RISE_RESET = (N <= 64) ? 77 : (N <= 256) ? 115 : 90;  // 0.301, 0.449, 0.352 dB
 
   localparam logic [31:0] LOCK_CFG_MASK = 32'hFFFF_FFFF;
   localparam logic [31:0] LOCK_CFG_RESET = {
