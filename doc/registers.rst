@@ -459,24 +459,26 @@ ACQ_STATUS     8       LOCK_X      RO    0           X locked, as STATUS.LOCK_X
 ACQ_STATUS     9       LOCK_Y      RO    0           Y locked, as STATUS.LOCK_Y
 LOCK_CFG       15:0    THRESHOLD   RW    0x0C00      SNR threshold in dB, signed Q8.8 (12 dB)
 LOCK_CFG       23:16   WINDOWS     RW    see below   consecutive windows, 0 acts as 1
-LOCK_CFG       31:24   RISE        RW    see below   largest mean rise over the block two
-                                                     blocks back for a lock, dB in units of
-                                                     1/256, 0 no check
+LOCK_CFG       31:24   RISE        RW    see below   largest mean rise between the blocks
+                                                     of a settle check for a lock, dB in
+                                                     units of 1/256, 0 no check
 =============  ======  ==========  ====  ==========  =========================================
 
 The reset values of LOCK_CFG.WINDOWS and RISE depend on the build, as given
-in the following table. Their sizing and the resulting rates of false fails
-and early locks are given in section 3.4 of the interface specification. A
-write to LOCK_CFG restarts the run of windows of every unlocked polarization,
-as that section describes.
+in the following table, together with the sub-blocks to a block and the lag
+in blocks of the settle check, which are fixed per build. Their sizing and
+the resulting rates of false fails and early locks are given in section 3.4
+of the interface specification. A write to LOCK_CFG restarts the run of
+windows of every unlocked polarization, as that section describes.
 
-=====  =======  ====  ========
-N      WINDOWS  RISE  RISE, dB
-=====  =======  ====  ========
-64     48       77    0.301
-256    16       115   0.449
-448    8        77    0.301
-=====  =======  ====  ========
+=====  =======  ====  ========  ==========  ==========
+N      WINDOWS  RISE  RISE, dB  Sub-blocks  Lag
+                                per block   (blocks)
+=====  =======  ====  ========  ==========  ==========
+64     48       77    0.301     4           2
+256    16       115   0.449     4           2
+448    8        90    0.352     1           1
+=====  =======  ====  ========  ==========  ==========
 
 Bit 1 of ACQ_CTRL is reserved. The dispersion scan in acquisition is
 selected by CD_CTRL.SCAN. ACQ_STATUS reads live. The values of

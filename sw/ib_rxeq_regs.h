@@ -489,8 +489,8 @@
 #define IB_ACQ_STATE_LOCKED             6
 
 #define IB_LOCK_CFG                     0x208u
-/* WINDOWS and RISE are 48 and 77 at N = 64, 16 and 56 at N = 256, 8 and 90 at N = 448 */
-#define IB_LOCK_CFG_RESET(n)            (((77u - 21u * (64u < (unsigned)(n)) + 34u * (256u < (unsigned)(n))) << 24) | \
+/* WINDOWS and RISE are 48 and 77 at N = 64, 16 and 115 at N = 256, 8 and 90 at N = 448 */
+#define IB_LOCK_CFG_RESET(n)            (((77u + 38u * (64u < (unsigned)(n)) - 25u * (256u < (unsigned)(n))) << 24) | \
                                          ((48u - 32u * (64u < (unsigned)(n)) - 8u * (256u < (unsigned)(n))) << 16) | \
                                          0x0C00u)
 #define IB_LOCK_CFG_THRESHOLD_SHIFT     0

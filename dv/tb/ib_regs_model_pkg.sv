@@ -105,7 +105,7 @@ package ib_regs_model_pkg;
     add("ACQ_STATUS", 12'h204, RO, 0, '0, 32'h0000_0000);
     // WINDOWS and RISE per build, from the register map
     add("LOCK_CFG", 12'h208, STORE, 0, 32'hFFFF_FFFF, {
-        8'((N == 64) ? 77 : (N == 256) ? 56 : 90),
+        8'((N == 64) ? 77 : (N == 256) ? 115 : 90),
         8'((N == 64) ? 48 : (N == 256) ? 16 : 8),
         16'h0C00
         });

@@ -55,7 +55,7 @@ START_DB = 3.0
 APPROACHES = 20000
 FLAT_RUNS = 20000
 # Reset values of the register map: N -> (WINDOWS, RISE in 1/256 dB)
-RESET = {64: (48, 77), 256: (16, 56), 448: (8, 90)}
+RESET = {64: (48, 77), 256: (16, 115), 448: (8, 90)}
 POINTS_DB = (13.0, 20.0)
 BELOW_DB = 1.0
 BELOW_AT_DB = 11.0
@@ -64,7 +64,7 @@ THRESHOLD_Q88 = 0x0C00
 # Settle check per build: sub-blocks per block and the distance of the two
 # compared blocks, in blocks
 BLOCK_SUBS = {64: 4, 256: 4, 448: 1}
-LAG_BLOCKS = {64: 2, 256: 1, 448: 1}
+LAG_BLOCKS = {64: 2, 256: 2, 448: 1}
 # Windows averaged for the final value of a trace, from its end
 TRACE_FINAL_WORDS = {64: 1500, 256: 1000, 448: 700}
 

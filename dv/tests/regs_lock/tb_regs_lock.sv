@@ -26,7 +26,7 @@ module tb_regs_lock;
   // Settle check per build, from the register map: sub-blocks to a block,
   // and blocks from the older block of a check to the newer one
   localparam int SETTLE_SUBS = (N <= 256) ? 4 : 1;
-  localparam int SETTLE_LAG = (N <= 64) ? 2 : 1;
+  localparam int SETTLE_LAG = (N <= 256) ? 2 : 1;
   localparam int SETTLE_DEPTH = (SETTLE_LAG + 1) * SETTLE_SUBS;
 
   `include "ib_regs_harness.svh"
@@ -254,7 +254,7 @@ module tb_regs_lock;
     m_settle      = 24;
     m_threshold   = 16'sh0C00;
     m_windows     = (N == 64) ? 48 : (N == 256) ? 16 : 8;
-    m_rise        = (N == 64) ? 77 : (N == 256) ? 56 : 90;
+    m_rise        = (N == 64) ? 77 : (N == 256) ? 115 : 90;
     m_src         = 0;
     m_scan_sel    = 0;
     m_state       = M_IDLE;

@@ -1,5 +1,5 @@
 # =============================================================================
-# test.mk : lock detection at N = 256, settle check at every sub-block
+# test.mk : lock detection at N = 256, lag of two blocks
 # =============================================================================
 
 regs_lock_n256_FILES   := dv/tb/ib_watchdog.sv dv/tb/ib_apb_bfm.sv dv/tests/regs_lock/tb_regs_lock.sv

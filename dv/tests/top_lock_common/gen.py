@@ -954,7 +954,7 @@ def scenario_locktime(sc, n=N, grid="full"):
 # -----------------------------------------------------------------------------
 # Reset WINDOWS and RISE of LOCK_CFG per build (Interface specification,
 # section 3.4)
-LOCK_RESET = {64: (48, 77), 256: (16, 56), 448: (8, 90)}
+LOCK_RESET = {64: (48, 77), 256: (16, 115), 448: (8, 90)}
 NO_LOCK_TARGETS = 10
 # The estimate is specified within 0.5 dB of the demapper-input SNR, which is
 # below the channel SNR, so a threshold this far above the channel SNR keeps
