@@ -243,7 +243,7 @@ package ib_regs_pkg;
   // Near 17 dB the CMA error power of an open eye at N = 256 hovers around
   // 1.0, so there the threshold is 1.125 to bring the switch in on time
   localparam int EQ_SWITCH_WORDS_RESET = 2048;
-  localparam int EQ_SWITCH_ERR_RESET   = (N == 256) ? 'h0120 : 'h0100;  // 1.125, 1.0
+  localparam int EQ_SWITCH_ERR_RESET = (N == 256) ? 'h0120 : 'h0100;  // 1.125, 1.0
   localparam logic [31:0] EQ_SWITCH_RESET = {16'(EQ_SWITCH_ERR_RESET), 16'(EQ_SWITCH_WORDS_RESET)};
 
   // EQ_SNAP_CTRL

@@ -73,6 +73,7 @@ module ib_regs_lock
   // windows, SUBS to a block. At the end of every sub-block the block that
   // ends there is compared with the block that ended LOCK_LAG_BLOCKS blocks
   // before it.
+  logic     [W_SUB_COUNT-1:0] sub_target;
   logic     [W_SUB_COUNT-1:0] sub_windows;
   logic     [    W_LIMIT-1:0] limit;
   logic                       settle_on;
@@ -83,7 +84,8 @@ module ib_regs_lock
   diff_t                      rise;
   logic                       settled;
 
-  assign sub_windows  = (target[W_RUN-1:SUBS_LOG+1] == '0) ? W_SUB_COUNT'(1) : target[W_RUN-1:SUBS_LOG+1];
+  assign sub_target   = target[W_RUN-1:SUBS_LOG+1];
+  assign sub_windows  = (sub_target == '0) ? W_SUB_COUNT'(1) : sub_target;
   assign limit        = (W_LIMIT'(sub_windows) << SUBS_LOG) * W_LIMIT'(i_cfg.rise);
   assign settle_on    = (i_cfg.rise != '0) && (target > W_RUN'(1));
   assign sub_step     = counts && !lock_r && settle_on;
