@@ -461,14 +461,17 @@ WINDOWS of 0 acts as 1.
 A lock means that the estimate has stopped rising as well as crossed the
 threshold, because the estimate still climbs while the equalizer and phase
 loops converge. The run of consecutive windows above of an unlocked
-polarization is cut into sub-blocks of G = floor(WINDOWS / 8) windows, or of
-one window when WINDOWS is below 8, counted from the first window of the
-run. A block is four consecutive sub-blocks. At the end of every sub-block,
-once the run holds at least twelve sub-blocks, the sum of the block that
-ends there is compared with the sum of the block that ended two blocks
-(eight sub-blocks) earlier. The check passes when the newer sum exceeds the
-older one by less than 4 G times LOCK_CFG.RISE, that is, when the mean
-estimate has risen by less than RISE over two blocks. The polarization is
+polarization is cut into sub-blocks, counted from the first window of the
+run, and S consecutive sub-blocks form a block. A sub-block holds
+G = floor(WINDOWS / 2S) windows, or one window when that is 0. S and the lag
+L in blocks are fixed per build, as given in the sizing table below. At the
+end of every sub-block, once the run holds at least (L + 1) S sub-blocks,
+the sum of the block that ends there is compared with the sum of the block
+that ended L blocks (L S sub-blocks) earlier. The check passes when the
+newer sum exceeds the older one by less than S G times LOCK_CFG.RISE, that
+is, when the mean estimate has risen by less than RISE over L blocks. With
+S and L at 1 the check compares adjacent blocks of floor(WINDOWS / 2)
+windows at every block end. The polarization is
 locked in the clock after the end of a sub-block whose check passes, once
 the run holds at least WINDOWS windows. A check that fails moves the next
 chance one sub-block on, and a window below ends the run and discards its
@@ -490,22 +493,25 @@ are 130 to 390 words at N = 64 with 15 and 21 taps and with WD 9, 270 to
 N = 448. The check is sized on the slowest of them, tau = 1,000, 330 and
 180 words. A loop that converges exponentially with tau makes the mean of a
 block exceed the mean of the block that ended L words before it by
-d (e^(L / tau) - 1) when the later block is d short of the final value. The
-lag L of two blocks is chosen so that this rise at d = 0.5 dB lies above
-RISE, and RISE so that it lies well above the noise of a settled
-difference. The noise grows at low SNR with the slope of the bias
+d (e^(L / tau) - 1) when the later block is d short of the final value. At
+N = 64 and 256 the lag of two blocks is chosen so that this rise at
+d = 0.5 dB lies above RISE, and RISE so that it lies well above the noise of
+a settled difference. At N = 448 the lock-time target of section 3.5 leaves
+room for two blocks of 64 words only, so the check compares adjacent blocks
+there, and the rise at 0.5 dB short with the slowest tau lies below RISE.
+The noise grows at low SNR with the slope of the bias
 correction (section 4.4 of the demapper specification), so it is given at
 13 dB, 1 dB above the reset threshold, and at 20 dB. The sizing is given in
 the following table.
 
-=====  ==========  ==========  =======  ==============  =============  ============
-N      Sub-block   Block, lag  WINDOWS  RISE            Window noise,  Rise at
-       (words)     (words)                              13 / 20 dB     0.5 dB short
-=====  ==========  ==========  =======  ==============  =============  ============
-64     96          384, 768    48       77 (0.301 dB)   0.34 / 0.23    0.58 dB
-256    32          128, 256    16       115 (0.449 dB)  0.15 / 0.12    0.59 dB
-448    16          64, 128     8        77 (0.301 dB)   0.14 / 0.08    0.52 dB
-=====  ==========  ==========  =======  ==============  =============  ============
+=====  ====  ====  ==========  ==========  =======  ==============  =============  ============
+N      S     L     Sub-block   Block, lag  WINDOWS  RISE            Window noise,  Rise at
+                   (words)     (words)                              13 / 20 dB     0.5 dB short
+=====  ====  ====  ==========  ==========  =======  ==============  =============  ============
+64     4     2     96          384, 768    48       77 (0.301 dB)   0.34 / 0.23    0.58 dB
+256    4     2     32          128, 256    16       115 (0.449 dB)  0.15 / 0.12    0.59 dB
+448    1     1     64          64, 64      8        90 (0.352 dB)   0.14 / 0.08    0.21 dB
+=====  ====  ====  ==========  ==========  =======  ==============  =============  ============
 
 The window noise is the standard deviation in dB of the corrected window
 estimate of one window through the chain model, and the rise is that of an
@@ -518,8 +524,9 @@ noise. An approach starts 3 dB short of its final value and closes with the
 tau of the build, and an early lock is a lock taken while the mean of the
 last block is more than 0.5 dB below the final value. The lock delay is
 counted from the window at which the block mean of the noiseless approach
-comes within 0.5 dB. A settled run has no approach, and its lock word is
-counted from the first window of the run. The rates per acquisition and
+comes within 0.5 dB, and a negative delay is a lock before that window. A
+settled run has no approach, and its lock word is counted from the first
+window of the run. The rates per acquisition and
 the delays in words are given in the following table, for 20,000
 acquisitions and 20,000 settled runs at each point (``make lock-study``).
 
@@ -531,24 +538,31 @@ N      SNR      Early lock   Lock delay  Lock delay    Failed        Settled loc
 64     20       none         688         1,072         none          1,152
 256    13       1.5e-2       96          192           none          384
 256    20       1.9e-3       96          192           none          384
-448    13       1.5e-2       80          176           1.6e-3        208
-448    20       5e-5         96          160           none          192
+448    13       0.95         -48         16            3.0e-4        128
+448    20       0.99         -48         -48           none          128
 =====  =======  ===========  ==========  ============  ============  =============
 
-A run needs twelve sub-blocks before its first check, which is three blocks
-(1,152, 384 and 192 words), and a failed check costs one sub-block. At
-N = 256 and 448 the reset RISE leaves early locks of about 1.5 % on an
-approach with the slowest tau at 13 dB. A smaller RISE there would add to a
-lock time that the target of section 3.5 does not hold. The simulation
-treats the window noise as white, so the rates of failed checks are the
-least certain figures.
+A run needs (L + 1) S sub-blocks before its first check, which is three
+blocks at N = 64 and 256 (1,152 and 384 words) and two blocks at N = 448
+(128 words), and a failed check costs one sub-block. At N = 256 the reset
+RISE leaves early locks of about 1.5 % on an approach with the slowest tau
+at 13 dB. At N = 448 nearly every approach with the slowest tau of 180 words
+locks while it is still more than 0.5 dB short, because adjacent blocks of
+64 words cannot tell it from a settled estimate. A longer lag or a smaller
+RISE there would add to a lock time that the target of section 3.5 does not
+hold. The simulation treats the window noise as white, so the rates of
+failed checks are the least certain figures.
 
 The detector was also run on the window estimates recorded from RTL
 acquisitions from reset, in probe runs of the lock testbench outside the
 make targets, on links A, B, D and E of the lock tests and on random links
-of 18 to 22.9 dB with several draws each. The lock words and the shortfall
-of the last block at lock against the final value are given in the
-following table.
+of 18 to 22.9 dB with several draws each. At N = 64 and 448 they were
+recorded with an EQ_CTRL.MU_CMA of 9 at every tap count and an
+EQ_SWITCH.ERR of 1.0, and at N = 256 with the reset values of this release
+(links A and D with three draws, B with four, E with eight, and six random
+links with 45/45 and 45/0 launches). The lock words and the shortfall of
+the last block at lock against the final value are given in the following
+table.
 
 =====  ==========================  ============  ===========  =========  ==========  ==========
 N      Builds                      Acquisitions  Both locked  Last lock  Median      Largest
@@ -556,20 +570,19 @@ N      Builds                      Acquisitions  Both locked  Last lock  Median 
 =====  ==========================  ============  ===========  =========  ==========  ==========
 64     7, 15 and 21 taps, and      219           218          6,455      2,566       0.49 dB
        15 taps at WD 9
-256    15 taps                     48            48           1,743      912         0.23 dB
-448    15 taps                     30            30           753        634         0.48 dB
+256    15 taps                     24            24           1,100      924         0.22 dB
+448    15 taps                     30            30           657        545         0.69 dB
 =====  ==========================  ============  ===========  =========  ==========  ==========
 
-No polarization locked more than 0.5 dB short. Where both locks come after
-the target, the estimate itself comes within 0.5 dB of its final value late.
-At N = 64 these are the 21-tap builds and link E at 15 taps, where the
-switch to RDE comes from EQ_SWITCH.WORDS near word 2,400. At N = 256 they
-are three draws of link E whose estimate comes within 0.5 dB at words 955
-to 1,471. At N = 448 nine acquisitions lock at words 673 to 753, and their
-estimate comes within 0.5 dB at words 482 to 593. An estimate 0.5 dB short
-with tau = 1,000 words is told from a settled one in about 600 words at
-N = 64 (the median lock delay above), so a lock much closer to the
-settling of the estimate must come from a faster equalizer approach.
+At N = 64 and 256 no polarization locked more than 0.5 dB short. At N = 448,
+9 of the 60 polarizations locked 0.5 to 0.69 dB short, and the window
+estimates over the four windows after the lock were within 0.48 dB of the
+final value in every acquisition. At N = 64 the locks after the target are
+those of the 21-tap builds and of link E at 15 taps, where the switch to RDE
+comes from EQ_SWITCH.WORDS near word 2,400. An estimate 0.5 dB short with
+tau = 1,000 words is told from a settled one in about 600 words at N = 64
+(the median lock delay above), so a lock much closer to the settling of
+the estimate must come from a faster equalizer approach.
 
 A polarization whose estimate has a mean 1 dB or more below THRESHOLD needs
 WINDOWS windows above in a row, and with the window noise at 11 dB (0.64,
@@ -657,18 +670,18 @@ CFO averaging and gain-1 load                      64     budget, CFO removal, t
 Phase-search pull-in of the load error             128    budget, CFO removal, residual within
                                                           83 MHz in 95 % of acquisitions
 Alignment to the window grid                       16     one window, design figure
-Three lock blocks of 64 words                      192    LOCK_CFG.WINDOWS 8, the first settle
+Two lock blocks of 64 words                        128    LOCK_CFG.WINDOWS 8, the first settle
                                                           check (section 3.4)
-Total                                              699    target 669
+Total                                              635    target 669
 =================================================  =====  ===========================================
 
 At one sigma of the load error the pull-in takes 74 words (38 +
-58 ln(158 / 83)), and the total is 645 words. A failed settle check adds
-one sub-block of 16 words, which the margin of 24 words at one sigma
-covers. At 95 % the total exceeds the target by 30 words, so the target is
-not met at N = 448 with the slowest pull-in. The first block can start inside the pull-in row when the estimate
-crosses the threshold before the pull-in ends, which the table does not
-count.
+58 ln(158 / 83)), and the total is 581 words. A failed settle check adds
+one block of 64 words, which the margin of 88 words at one sigma covers.
+With the slowest pull-in the margin is 34 words, and a failed check there
+passes the target by 30 words. The first block can start inside the
+pull-in row when the estimate crosses the threshold before the pull-in
+ends, which the table does not count.
 
 The table assumes that the bank is generated while the datapath is still
 held in reset and ACQ_CTRL.KEEP_BANK is set, or that the host loads the
@@ -685,9 +698,9 @@ The budget is measured end to end by the lock-time tests, which acquire from
 reset with every register at its reset value. At N = 448 the five cases of
 ``make test-top_lock_time_n448`` (launches of 0, 30/60 and 45/45 degrees,
 16.94 and 20 dB, and a quarter-symbol skew with 1 dB of PDL) lock by word
-643, median 627, with the SNR at word 669 within 0.43 dB of its final value.
+579, median 547, with the SNR at word 669 within 0.42 dB of its final value.
 At N = 256 the eight cases of ``make test-top_lock_time_n256`` lock by word
-1,153, median 993, against 1,170, with the SNR at word 1,170 within 0.30 dB
+1,057, median 929, against 1,170, with the SNR at word 1,170 within 0.20 dB
 of its final value. At N = 64, 26 of the 31 cases of ``make
 test-top_lock_time`` lock by word 4,315, median 2,619, against 4,681, and
 the SNR at word 4,681 is within 0.34 dB of its final value in every case.

@@ -364,12 +364,15 @@ Targets not met or not measured:
   review, DR-28 (`make lock-study`).
 - Lock waits for the equalizer switch to RDE, and at N = 64 and 256 its
   blocks are sized on the measured approach of the equalizer after the
-  switch (interface specification, section 3.4). At N = 448 the reset
-  blocks of 64 words are too short for that approach (time constant up to
-  111 words), so the sized early-lock rate is 0.35 at 13 dB and 0.24 at
-  20 dB (`make lock-study`). Longer blocks would add 64 words to a lock
-  time whose budget of 669 words they do not fit, so the reset values at
-  N = 448 are unchanged. The N = 448 lock tests check the SNR at the
+  switch (interface specification, section 3.4). At N = 448 the budget of
+  669 words holds two blocks of 64 words only, so the settle check there
+  compares adjacent blocks with RISE 0.352 dB. On an approach with the
+  slowest time constant at that build (180 words) nearly every lock comes
+  more than 0.5 dB short: the early-lock rate is 0.95 at 13 dB and 0.99 at
+  20 dB (`make lock-study`). In probe runs of the lock testbench outside
+  the make targets, 9 of 60 polarizations at N = 448 locked 0.5 to 0.69 dB
+  short, and their estimate over the four windows after the lock was
+  within 0.48 dB of final. The N = 448 lock tests check the SNR at the
   mark, not at the lock. The time constants were fitted in probe runs of
   the lock testbench outside the make targets, and the slower tails found
   there (up to 390 words at 15 taps and 1,000 words at 7 taps on the
