@@ -93,13 +93,13 @@ the target says otherwise.
 | Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.80 / 18.94 dB against a bound of 18.21 dB, converged in 1,088 words against 1,624; at 1 GHz 18.85 / 18.92 dB against 18.28 dB, converged in 1,408 words against 1,544 (1,088 with the 10-bit interpolant) | `make test-top_adapt_converge` |
 | Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 16.79 to 18.98 dB against bounds of 17.40 to 18.24 dB: the Y output of the 60/-30 launch misses (known issues) | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled by word 128 and 512, mean period within 1.1 ppm over the settled span, no drop | `make test-tr_loop` |
-| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 3,675 words, median 1,947, SNR at the mark within 0.25 dB: met | `make test-top_lock_time` |
-| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 897 words, median 833, SNR at the mark within 0.21 dB: met | `make test-top_lock_time_n256` |
+| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | 26 cases lock by word 4,315, median 2,619, SNR at the mark within 0.34 dB; five 16.94 dB cases have no lock by word 4,682: not met (known issues) | `make test-top_lock_time` |
+| Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 1,057 words, median 929, SNR at the mark within 0.20 dB: met | `make test-top_lock_time_n256` |
 | Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 579 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
 | Lock on a link whose estimate plateaus before the CFO load (N = 64, 20 dB, -66 ps/nm, 45/45 launch, 0.2 GHz, 100 kHz) | SNR at the mark within 0.5 dB of final | lock at word 1,899 at 7 and 15 taps, WD 9 and WD 14, and at word 2,475 at 21 taps, the estimate after the lock within 0.27 dB of its final value | `make test-top_lock_plateau`; `_t7`, `_t21`, `_wd9`, `_wd14` (long) |
-| Lock after the equalizer and phase loops converge, N = 64 (links of 19.4 to 21.4 dB with rotations, 24 to -450 ps/nm, CFO -0.14 to +1.97 GHz, one at -60 ppm, and the 16.94 dB grid case, three draws each, EQ_STATUS read in the poll that first shows the lock) | lock inside 4,681 words with EQ_STATUS at RDE, the estimate after the lock within 0.5 dB of final | 15 taps: worst lock 3,931 words, at most 0.33 dB short, RDE at every lock; 7 taps: 2,187 words, 0.27 dB; WD 9: 2,157 words, 0.31 dB; 21 taps (WD 14, WT 12, WF 8): the links at 20 and 21.4 dB within 0.19 dB, but at 16.94 dB one draw locks 0.68 dB short on Y and one has no lock by word 4,682: not met (known issues) | `make test-top_lock_converge`; `_t7`, `_t21`, `_wd9` (long) |
+| Lock after the equalizer and phase loops converge, N = 64 (links of 19.4 to 21.4 dB with rotations, 24 to -450 ps/nm, CFO -0.14 to +1.97 GHz, one at -60 ppm, and the 16.94 dB grid case, three draws each, EQ_STATUS read in the poll that first shows the lock) | lock inside 4,681 words with EQ_STATUS at RDE, the estimate after the lock within 0.5 dB of final | 15 taps: link E draw 2 has no lock by word 4,682 (switch to RDE from EQ_SWITCH.WORDS at word 2,432), the other 21 cases lock by word 4,552, at most 0.25 dB short, RDE at every lock: not met (known issues); 7 taps: 2,187 words, 0.27 dB; WD 9: 2,157 words, 0.31 dB; 21 taps (WD 14, WT 12, WF 8): the links at 20 and 21.4 dB within 0.19 dB, but at 16.94 dB one draw locks 0.68 dB short on Y and one has no lock by word 4,682: not met (known issues) | `make test-top_lock_converge`; `_t7`, `_t21`, `_wd9` (long) |
 | Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 627, median 531, SNR at the mark within 0.34 dB; one 30/60 launch at +1 GHz (case acq16) has no lock by word 669, with the SNR at the mark 0.66 / 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
-| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 945 words, median 833, SNR at the mark within 0.18 dB: met | `make test-top_lock_time_n256_full` (long) |
+| Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 1,041 words, median 913, SNR at the mark within 0.22 dB: met | `make test-top_lock_time_n256_full` (long) |
 | Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
 | No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64), and in 6,691 words at N = 448 | `make test-top_lock_nolock`, `-n448` (long) |
 | Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 1,049,984 symbols per polarization with the loops preset, 0 in 1,052,608 with the frequency loop closed, and 0 in 1,051,392 after acquiring from reset (lock at word 3,851) | `make slips` |
@@ -148,7 +148,7 @@ high-fanout nets unbuffered. `make synth` ends by printing the table from
 the logs and fails on a unit that misses the clock, as ib_eq does by
 0.151 ps (known issues). The figures are given in the following table, with
 the wall time and peak memory of each run. Every row comes from a run on the
-RTL of this release, the row of ib_regs after the lock hold of the equalizer switch, the row of ib_demap after the SNR bias table was
+RTL of this release, the row of ib_regs after the settle check per build and the LOSS_COUNT select, the row of ib_demap after the SNR bias table was
 refitted. The output column is the unit output check of the synthesis
 script. In ib_regs the APB answer and the interrupt come from inputs through
 logic, and in ib_demap the LLR valid (o_valid, driving o_llr_tvalid of the
@@ -156,7 +156,7 @@ top) is gated by the chip reset input (architecture, section 7).
 
 | Unit | Cells | Area (um2) | Slack, estimate | Worst slack, netlist | Outputs from logic | Run |
 |---|---|---|---|---|---|---|
-| ib_regs | 26,563 | 3,802 | +26 ps | no negative slack | o_prdata (32 bits), o_pready, o_pslverr and o_irq, from inputs | 0.1 min, 0.2 GB |
+| ib_regs | 26,935 | 3,844 | +17 ps | no negative slack | o_prdata (32 bits), o_pready, o_pslverr and o_irq, from inputs | 0.1 min, 0.2 GB |
 | ib_fe | 1,069,949 | 149,003 | +10 ps | -407 ps | none | 1.7 min, 3.7 GB |
 | ib_cdest | 782,596 | 111,712 | +69 ps | -121 ps | none | 1.6 min, 2.9 GB |
 | ib_cdc | 5,471,479 | 800,105 | +207 ps | no negative slack | none | 5.2 min, 17.2 GB |
@@ -316,14 +316,21 @@ Python 3 with NumPy and SciPy is needed for the models and the stimulus.
 Targets not met or not measured:
 
 - Lock inside 2^17 symbols is met on the grids that continuous
-  integration runs at N = 64, 256 and 448. The full grid at N = 448
+  integration runs at N = 256 and 448. At N = 64 five 16.94 dB cases of
+  `top_lock_time` show no lock by word 4,682, although the SNR at the mark
+  is within 0.34 dB of final. Their switch to RDE comes from
+  EQ_SWITCH.WORDS near word 2,400, and the estimate then rises more than
+  RISE over the two blocks of the settle check until after the target.
+  Their checks are listed in `dv/tests/known_failing.txt`. The same holds
+  for link E, draw 2 of `top_lock_converge` (15 taps), whose checks
+  `e2_lock` and `e2_mode_at_lock` fail and are not listed. The full grid at N = 448
   (`top_lock_time_n448_full`, long) misses it in one of 31 cases, and its
   checks `acq16_lock`, `acq16_snr_mark.x` and `acq16_snr_mark.y` are listed
   in `dv/tests/known_failing.txt`: a 30/60 launch at +1 GHz shows no lock
   by word 669, with the SNR at the mark 0.66 and 0.72 dB from its final
   value. Run alone with a later poll limit, outside the make target, it
   locked at word 755. The full grid at N = 256 (`top_lock_time_n256_full`,
-  long) locks all 31 cases by word 945, median 833, within 0.18 dB.
+  long) locks all 31 cases by word 1,041, median 913, within 0.22 dB.
 - The N = 64 miss of the earlier release came from the timing loop, whose
   NCO jittered at +/-1.98 GHz because the band edges move 1.85 bins against
   the five-bin detector window, and from the noise of a read of two 16-word
