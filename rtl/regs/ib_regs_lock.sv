@@ -230,8 +230,12 @@ module ib_regs_lock
   a_structure :
   assert property (SUBS == (1 << SUBS_LOG) && LAG >= 1);
 
-  a_fill_range :
-  assert property (fill_r <= W_FILL'(DEPTH));
+  // A history of one sub-block fills the count range, and the check would
+  // be constant
+  if (DEPTH < (1 << W_FILL) - 1) begin : g_fill_range
+    a_fill_range :
+    assert property (fill_r <= W_FILL'(DEPTH));
+  end
 
   // The next sub-block end is at least one clock after the history moves
   a_gap_current :
