@@ -366,9 +366,10 @@ Targets not met or not measured:
   noise at the demapper the estimate reads low below 14 dB. With the bias
   table indexed by D and the level term, the window noise at 11 dB is
   0.64 dB at N = 64, so the chance of a lock 1 dB below THRESHOLD within
-  ten lock-time targets is 3e-36 there, and the false-fail rate at 13 dB
-  and N = 448 is 2.6e-4, just under the bound of 3e-4 of the design
-  review, DR-28 (`make lock-study`).
+  ten lock-time targets is below 1e-55 there. The false-fail rate at
+  13 dB and N = 448 is 3.0e-4 (`make lock-study`), at the bound of 3e-4
+  of the design review, DR-28. It rests on a few failed checks in 20,000
+  runs, and other seeds of the same study give 1.5e-4 to 4.0e-4.
 - Lock waits for the equalizer switch to RDE, and at N = 64 and 256 its
   blocks are sized on the measured approach of the equalizer after the
   switch (interface specification, section 3.4). At N = 448 the budget of
