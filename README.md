@@ -222,8 +222,8 @@ in the following table. Every block is routed with no DRC violation and no
 unrouted net, meets setup and hold at both corners, and its routed netlist
 is proved equal to its RTL. Every row was taken on the RTL of this release,
 the row of ib_demap_snr after its correlation sum was added. The row of
-ib_regs is from a layout of that block alone after its lock hold and the
-new LOCK_CFG reset values (`make pnr-ib_regs`, about 2 minutes) and its
+ib_regs is from a layout of that block alone after the settle check per
+build and the LOSS_COUNT select (`make pnr-ib_regs`, about 2 minutes) and its
 equivalence check (`make eq-ib_regs`, under a minute). No other block
 holds that logic, and no ECO or metal change was used. The last row
 is ib_eq_adapt, laid out on its own with four cores (`make pnr-ib_eq_adapt
@@ -254,7 +254,7 @@ a block that size would pass the memory of the machine.
 | ib_tr_loop | 3,288 | 426 | +1060 | +23 | +1634 | +16 | 0 | 0 of 3,250 | met |
 | ib_cpr_unwrap | 7,308 | 949 | +1672 | +28 | +1919 | +17 | 0 | 0 of 7,323 | met |
 | ib_osc | 22,997 | 2,728 | +1804 | +36 | +1972 | +18 | 0 | 0 of 23,482 | met |
-| ib_regs | 49,698 | 5,559 | +465 | +39 | +847 | +18 | 0 | 0 of 50,772 | met |
+| ib_regs | 51,086 | 5,798 | +441 | +45 | +825 | +14 | 0 | 0 of 52,308 | met |
 | ib_tr_nco | 33,383 | 4,570 | +200 | +40 | +743 | +11 | 0 | 0 of 36,392 | met |
 | ib_tr_gearbox | 33,290 | 3,940 | +1225 | +35 | +1714 | +17 | 0 | 0 of 33,994 | met |
 | ib_demap_snr | 76,563 | 9,685 | +1153 | +49 | +1699 | +11 | 0 | 0 of 81,931 | met |
