@@ -23,6 +23,11 @@ module tb_regs_lock;
   localparam logic [31:0] EQ_CTRL_RESET = 32'h0140_B900;
   localparam logic [1:0] EQ_CMA = 2'd1;
   localparam logic [1:0] EQ_RDE = 2'd2;
+  // Settle check per build, from the register map: sub-blocks to a block,
+  // and blocks from the older block of a check to the newer one
+  localparam int SETTLE_SUBS = (N <= 256) ? 4 : 1;
+  localparam int SETTLE_LAG = (N <= 256) ? 2 : 1;
+  localparam int SETTLE_DEPTH = (SETTLE_LAG + 1) * SETTLE_SUBS;
 
   `include "ib_regs_harness.svh"
 
@@ -200,10 +205,9 @@ module tb_regs_lock;
   bit                 m_scan_issued;
   bit                 m_lock                                             [NPOL];
   int                 m_count                                            [NPOL];
-  int                 m_block_count                                      [NPOL];
-  int                 m_block_sum                                        [NPOL];
-  int                 m_previous_sum                                     [NPOL];
-  bit                 m_previous_valid                                   [NPOL];
+  int                 m_sub_count                                        [NPOL];
+  int                 m_sub_sum                                          [NPOL];
+  int                 m_history                                          [NPOL]   [$];
   logic        [31:0] m_loss_count;
   logic        [ 3:0] m_irq;  // LOCK_LOSS_X, LOCK_LOSS_Y, LOCK_X, LOCK_Y
   logic        [15:0] m_snr                                              [NPOL];
@@ -249,8 +253,8 @@ module tb_regs_lock;
     m_keep        = 0;
     m_settle      = 24;
     m_threshold   = 16'sh0C00;
-    m_windows     = (N == 64) ? 32 : (N == 256) ? 16 : 8;
-    m_rise        = (N == 64) ? 128 : (N == 256) ? 115 : 90;
+    m_windows     = (N == 64) ? 48 : (N == 256) ? 16 : 8;
+    m_rise        = (N == 64) ? 77 : (N == 256) ? 115 : 90;
     m_src         = 0;
     m_scan_sel    = 0;
     m_state       = M_IDLE;
@@ -295,10 +299,9 @@ module tb_regs_lock;
   endfunction
 
   function automatic void clear_blocks(int p);
-    m_block_count[p]    = 0;
-    m_block_sum[p]      = 0;
-    m_previous_sum[p]   = 0;
-    m_previous_valid[p] = 0;
+    m_sub_count[p] = 0;
+    m_sub_sum[p]   = 0;
+    m_history[p].delete();
   endfunction
 
   function automatic logic [31:0] m_lock_word();
@@ -343,7 +346,9 @@ module tb_regs_lock;
     bit                any_loss;
     bit                above;
     int                target;
-    int                half;
+    int                sub;
+    int                newer;
+    int                older;
     bit                settle_on;
     bit                settled;
     m_state_e          next;
@@ -412,8 +417,8 @@ module tb_regs_lock;
       // Lock detection on this clock's estimate
       detect      = m_dp && (m_state == M_IDLE || m_state == M_TRACK || m_state == M_LOCKED);
       target      = (m_windows == 0) ? 1 : m_windows;
-      half        = target / 2;
-      settle_on   = m_rise != 0 && half != 0;
+      sub         = (target < 4 * SETTLE_SUBS) ? 1 : target / (2 * SETTLE_SUBS);
+      settle_on   = m_rise != 0 && target > 1;
       any_loss    = 0;
 
       // A gain-1 load still due, or a switch to RDE still to come with the
@@ -436,17 +441,27 @@ module tb_regs_lock;
         end else if (detect && snr_sts.valid && fresh) begin
           above = $signed(snr_sts.snr_db[p]) >= m_threshold;
           if (above != m_lock[p]) begin
-            // Blocks of half the windows, each against the one before
+            // Sub-blocks of WINDOWS / (2 SUBS) windows, SUBS to a block.
+            // The block ending at a sub-block end is compared with the
+            // block that ended LAG blocks before.
             settled = !settle_on;
             if (!m_lock[p] && settle_on) begin
-              m_block_sum[p] += int'($signed(snr_sts.snr_db[p]));
-              m_block_count[p]++;
-              if (m_block_count[p] >= half) begin
-                settled = m_previous_valid[p] && (m_block_sum[p] - m_previous_sum[p] < half * m_rise);
-                m_previous_sum[p] = m_block_sum[p];
-                m_previous_valid[p] = 1;
-                m_block_sum[p] = 0;
-                m_block_count[p] = 0;
+              m_sub_sum[p] += int'($signed(snr_sts.snr_db[p]));
+              m_sub_count[p]++;
+              if (m_sub_count[p] >= sub) begin
+                m_history[p].push_front(m_sub_sum[p]);
+                if (m_history[p].size() > SETTLE_DEPTH) void'(m_history[p].pop_back());
+                if (m_history[p].size() == SETTLE_DEPTH) begin
+                  newer = 0;
+                  older = 0;
+                  for (int k = 0; k < SETTLE_SUBS; k++) newer += m_history[p][k];
+                  for (int k = SETTLE_DEPTH - SETTLE_SUBS; k < SETTLE_DEPTH; k++) begin
+                    older += m_history[p][k];
+                  end
+                  settled = newer - older < SETTLE_SUBS * sub * m_rise;
+                end
+                m_sub_sum[p]   = 0;
+                m_sub_count[p] = 0;
               end
             end
             m_count[p]++;
@@ -1023,6 +1038,8 @@ module tb_regs_lock;
   // state hold the rule itself, and every read compares the unit with it.
   task automatic settle_rule();
     int level;
+    int sub_five;
+    int first;
     u_apb.write(A_LOCK_CFG, 32'h2008_0A00);  // 10 dB over 8 windows, rise 0.125 dB
     level = 16'h0B00;
     set_snr(level, level);
@@ -1035,32 +1052,62 @@ module tb_regs_lock;
       expect_value($sformatf("no lock while rising, step %0d", k), m_lock[0] || m_lock[1], 0);
     end
     read_all("rising");
-    windows_pass(14);
+    windows_pass(16);
     expect_value("lock once settled", m_lock[0] && m_lock[1], 1);
     read_all("settled");
     snap_and_read();
 
-    // A slow rise locks, one block on, and a rise on X alone holds X back
+    // A rise of 6/256 dB a window lifts a block by less than RISE over the
+    // block just before it, but by more over the block two before it. A lag
+    // of two blocks holds the lock back while it lasts, and adjacent blocks
+    // take it.
+    set_snr(level, level);
+    u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
+    wait_state(M_TRACK, 200, "track before the slow ramp");
+    for (int k = 0; k < 40; k++) begin
+      windows_pass(1);
+      level += 6;
+      set_snr(level, level);
+      if (SETTLE_LAG > 1) begin
+        expect_value($sformatf("no lock on the slow ramp, step %0d", k), m_lock[0] || m_lock[1], 0);
+      end
+    end
+    if (SETTLE_LAG == 1) begin
+      expect_value("lock on the slow ramp with adjacent blocks", m_lock[0] && m_lock[1], 1);
+    end
+    read_all("slow ramp");
+    windows_pass(16);
+    expect_value("lock once the slow ramp ends", m_lock[0] && m_lock[1], 1);
+    read_all("slow ramp ended");
+
+    // A slower rise locks, and a rise on X alone holds X back
     set_snr(level, level);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track before the slow rise");
-    for (int k = 0; k < 16; k++) begin
+    for (int k = 0; k < 18; k++) begin
       windows_pass(1);
-      level += (k % 4 == 0) ? 16 : 0;
+      level += (k % 8 == 0) ? 16 : 0;
       set_snr(level + 64 * k, level);
     end
     expect_value("Y locked, X rising", {m_lock[1], m_lock[0]}, 2'b10);
     read_all("X rising");
-    windows_pass(14);
+    windows_pass(16);
     read_all("X settled");
 
-    // Odd WINDOWS and a RISE that turns the check off
+    // WINDOWS below 8 and a RISE that turns the check off
     u_apb.write(A_LOCK_CFG, 32'h4005_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
-    wait_state(M_TRACK, 200, "track with odd WINDOWS");
-    // Up to three windows after the start hold words equalized before it
-    windows_pass(10);
-    expect_value("odd WINDOWS locks at the next block end", m_lock[0] && m_lock[1], 1);
+    wait_state(M_TRACK, 200, "track with 5 windows");
+    // The first check comes at the sub-block end that fills the history
+    // and the run. Up to three windows after the start hold words equalized
+    // before it.
+    sub_five = (5 < 4 * SETTLE_SUBS) ? 1 : 5 / (2 * SETTLE_SUBS);
+    first    = SETTLE_DEPTH * sub_five;
+    while (first < 5) first += sub_five;
+    windows_pass(first - 2);
+    expect_value("no lock before the first check", m_lock[0] || m_lock[1], 0);
+    windows_pass(6);
+    expect_value("5 windows lock at the first check", m_lock[0] && m_lock[1], 1);
     read_all("odd windows");
     u_apb.write(A_LOCK_CFG, 32'h0003_0A00);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
@@ -1322,8 +1369,8 @@ module tb_regs_lock;
     set_snr(level, level);
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     wait_state(M_TRACK, 200, "track before the LOCK_CFG write");
-    // Steps of 1 dB a window, so a block of two rises by 2 dB, or by 1 dB
-    // where the drift of the steps against the window grid repeats a level
+    // Steps of 1 dB a window, so a block rises by several dB over the
+    // block two before it
     for (int k = 0; k < 12; k++) begin
       windows_pass(1);
       level += 256;
@@ -1338,7 +1385,7 @@ module tb_regs_lock;
     end
     expect_value("no lock while rising after the write", m_lock[0] || m_lock[1], 0);
     read_all("rising after the LOCK_CFG write");
-    windows_pass(8);
+    windows_pass(16);
     expect_value("lock once settled after the write", m_lock[0] && m_lock[1], 1);
 
     // Locked: a run of windows below survives the write
