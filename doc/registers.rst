@@ -322,7 +322,7 @@ EQ_CTRL        19:16   LEAK        RW    0           tap leakage shift
 EQ_CTRL        23:20   SING_K      RW    4           singularity check every 2^SING_K words
 EQ_CTRL        24      EST         RW    1           start from the polarization estimate
 EQ_SWITCH      15:0    WORDS       RW    2048        CMA words before the switch to RDE
-EQ_SWITCH      31:16   ERR         RW    0x0100      CMA error power threshold (1.0)
+EQ_SWITCH      31:16   ERR         RW    see text    CMA error power threshold
 EQ_RADIUS      15:0    CMA_R2      RW    0x0D33      CMA radius squared (13.2)
 EQ_RDE_R01     15:0    R0          RW    0x0200      inner radius squared (2)
 EQ_RDE_R01     31:16   R1          RW    0x0A00      middle radius squared (10)
@@ -341,9 +341,10 @@ EQ_SNAP_DATA   31:16   IM          RO    0           imaginary part of the snaps
 EQ_STATUS      1:0     MODE        RO    0           current error mode
 =============  ======  ==========  ====  ==========  =========================================
 
-MU_CMA resets to 10 in builds of 9 taps or more, except at N = 448 with up
-to 15 taps. It resets to 9 in those builds and in builds of 7 taps (ib_eq:
-2x2 butterfly equalizer, section 5.8).
+MU_CMA resets to 10 in builds of more than 15 taps and at N = 64 from 9
+taps on, and to 9 in the other builds. ERR resets to 0x0120 (1.125) at
+N = 256 up to 15 taps and to 0x0100 (1.0) in the other builds (ib_eq: 2x2
+butterfly equalizer, section 5.8).
 
 The reset step sizes, switch count and singularity settings let a launch at
 45 degrees with 45 degrees of phase between the polarizations separate them

@@ -304,9 +304,9 @@
  * Equalizer
  * -------------------------------------------------------------------------- */
 #define IB_EQ_CTRL                      0x100u
-/* MU_CMA is 9 at 7 taps and at N = 448 up to 15 taps, and 10 otherwise */
+/* MU_CMA is 10 above 15 taps and at N = 64 from 9 taps, and 9 otherwise */
 #define IB_EQ_CTRL_RESET(n, taps)       (0x0140B900u + 0x100u * ((15u < (unsigned)(taps)) | \
-                                         ((7u < (unsigned)(taps)) * ((unsigned)(n) < 257u))))
+                                         ((7u < (unsigned)(taps)) * ((unsigned)(n) < 65u))))
 #define IB_EQ_CTRL_FREEZE_SHIFT         0
 #define IB_EQ_CTRL_FREEZE_MASK          0x00000001u /* RW */
 #define IB_EQ_CTRL_LOAD_TAPS_SHIFT      1
@@ -325,7 +325,9 @@
 #define IB_EQ_CTRL_EST_MASK             0x01000000u /* RW */
 
 #define IB_EQ_SWITCH                    0x104u
-#define IB_EQ_SWITCH_RESET              0x01000800u
+/* ERR is 0x0120 (1.125) at N = 256 up to 15 taps, and 0x0100 (1.0) otherwise */
+#define IB_EQ_SWITCH_RESET(n, taps)     (((0x0100u + 0x0020u * ((64u < (unsigned)(n)) * ((unsigned)(n) < 257u) * \
+                                         ((unsigned)(taps) < 16u))) << 16) | 0x0800u)
 #define IB_EQ_SWITCH_WORDS_SHIFT        0
 #define IB_EQ_SWITCH_WORDS_MASK         0x0000FFFFu /* RW */
 #define IB_EQ_SWITCH_ERR_SHIFT          16

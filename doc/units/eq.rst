@@ -472,34 +472,35 @@ the reset threshold while the polarizations are still mixed, as it does with
 the spike taps at the reset gain target of the front end. The switch on the
 error power therefore also needs a signal power floor (section 5.9).
 
-The reset value of EQ_SWITCH.ERR (1.0) is met by a separated output once the
+The reset value of EQ_SWITCH.ERR is met by a separated output once the
 excess error of CMA is small. That excess grows with the step and with the
 number of taps. At a step of 2^-9 and from 9 taps on, the error power on the
 CMA plateau of a link near 17 dB can stay above 1.0 for more than 1,000
 words, and at 15 and 21 taps the switch then waits for EQ_SWITCH.WORDS. RDE
 started from that plateau converges slowly, and at 21 taps it can settle on
-one output at a fraction of the signal power. The reset value of
-EQ_CTRL.MU_CMA therefore depends on the build as given in the following
-table.
+one output at a fraction of the signal power. The reset values of
+EQ_CTRL.MU_CMA and EQ_SWITCH.ERR therefore depend on the build as given in
+the following table.
 
-=============  ==============  ==============
-Build N        EQ_TAPS         MU_CMA reset
-=============  ==============  ==============
-64, 256        7               9
-64, 256        9 to 21         10
-448            7 to 15         9
-448            17 to 21        10
-=============  ==============  ==============
+=============  ==============  ==============  ==============
+Build N        EQ_TAPS         MU_CMA reset    ERR reset
+=============  ==============  ==============  ==============
+64             7               9               1.0
+64             9 to 21         10              1.0
+256            7 to 15         9               1.125
+256            17 to 21        10              1.0
+448            7 to 15         9               1.0
+448            17 to 21        10              1.0
+=============  ==============  ==============  ==============
 
 At 7 taps, and at N = 448 up to 15 taps, the switch comes from the error
-power at a step of 2^-9, and the smaller step does not shorten the slowest
-convergence. With the reset values, every acquisition of
-``make test-top_lock_converge`` (N = 64, 15 taps) locks by word 1,947, the
-three draws of the 16.94 dB grid link at word 1,483. The 8 cases of
-``make test-top_lock_time_n256`` lock by word 865. At 21 taps the runs of
-``make test-top_lock_converge_t21`` switch on the error power at words 512
-to 896, and their SNR estimate, taken over 256 words, comes within 0.5 dB of
-its final value by word 1,920.
+power at a step of 2^-9. At N = 256 up to 15 taps the threshold is raised
+instead of the step lowered. There the smaller step also brings the switch
+in time on links without differential group delay, but with two symbols of
+delay between the polarizations and a 45-degree launch it leaves the eye
+closed for longer, and the CFO estimator can then load a wrong frequency
+before the switch (about a quarter of such acquisitions in probe runs, five
+percent with the raised threshold).
 
 Where the error power stays above ERR, the switch comes from
 EQ_SWITCH.WORDS.

@@ -227,11 +227,13 @@ package ib_regs_pkg;
   localparam int NSNAP = SN_SAT + NSAT;
 
   // EQ_CTRL
-  // The CMA step is 2^-10 from 9 taps on. At 2^-9 the excess error of CMA holds
-  // the error power above EQ_SWITCH.ERR on a low-SNR link, so the switch waits
-  // for EQ_SWITCH.WORDS. At 7 taps, and at N = 448 up to 15 taps, the switch
-  // already comes from the error power at 2^-9.
-  localparam int EQ_MU_CMA_RESET = (EQ_TAPS > 15 || (EQ_TAPS > 7 && N <= 256)) ? 10 : 9;
+  // The CMA step is 2^-10 at N = 64 from 9 taps on, and above 15 taps at
+  // every N. At 2^-9 the excess error of CMA holds the error power above
+  // EQ_SWITCH.ERR on a low-SNR link, so the switch waits for EQ_SWITCH.WORDS.
+  // At N = 256 up to 15 taps the step stays 2^-9 and ERR is raised instead,
+  // because with the smaller step the CFO load can come on a closed eye of a
+  // link with differential group delay.
+  localparam int EQ_MU_CMA_RESET = (EQ_TAPS > 15 || (EQ_TAPS > 7 && N <= 64)) ? 10 : 9;
   localparam int EQ_MU_RDE_RESET = 11;
   localparam int EQ_SING_K_RESET = 4;
 
@@ -240,7 +242,9 @@ package ib_regs_pkg;
   };
 
   // EQ_SWITCH
-  localparam logic [31:0] EQ_SWITCH_RESET = 32'h0100_0800;  // 2048 words, error 1.0
+  localparam int EQ_SWITCH_WORDS_RESET = 2048;
+  localparam int EQ_SWITCH_ERR_RESET = (N > 64 && N <= 256 && EQ_TAPS <= 15) ? 'h0120 : 'h0100;
+  localparam logic [31:0] EQ_SWITCH_RESET = {16'(EQ_SWITCH_ERR_RESET), 16'(EQ_SWITCH_WORDS_RESET)};
 
   // EQ_SNAP_CTRL
   localparam int EQ_SNAP_TAKE = 0;  // write 1, reads 0
