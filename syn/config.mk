@@ -47,3 +47,11 @@ endif
 export TNS_END_PERCENT       = 100
 export SETUP_SLACK_MARGIN    = 0
 export HOLD_SLACK_MARGIN     = 0
+
+# The reset paths of ib_regs reach about 7,000 registers. Once they are timed
+# after the clock tree, their hold repair needs more buffers than the default
+# share of the routing-stage repair allows, so the clock tree step repairs
+# hold on them first with a larger share.
+ifneq ($(filter $(DESIGN_NAME),ib_regs),)
+export RESET_HOLD_BUFFER_PERCENT = 40
+endif

@@ -10,3 +10,13 @@ set reset_ports [get_ports -quiet i_*rst_n]
 if {[llength $reset_ports] > 0} {
   unset_path_exceptions -from $reset_ports
 }
+
+# Reset hold repair
+# A block that sets RESET_HOLD_BUFFER_PERCENT repairs hold here, with the
+# reset paths timed, so that the repair after global routing has room left.
+if {[info exists ::env(RESET_HOLD_BUFFER_PERCENT)]} {
+  estimate_parasitics -placement
+  repair_timing -hold -hold_margin 0 -max_buffer_percent $::env(RESET_HOLD_BUFFER_PERCENT) -verbose
+  detailed_placement
+  check_placement -verbose
+}
