@@ -17,7 +17,8 @@ LLR scale averaged over more symbols, a lower front-end level, and one more
 register stage in the equalizer and the inverse FFT output), added DR-41 to
 DR-45, each with the change it needs. DR-46 records the cause of the SNR
 shortfall at the lock-time mark at N = 64, found by probing the loops
-through the chain.
+through the chain. DR-47 and DR-48 record the settle check against the
+approach of the equalizer after its switch to RDE.
 
 1 Findings
 ===========
@@ -810,7 +811,29 @@ passes, and the other checks of its test still count.
        N = 256 (WINDOWS 16), sized on the equalizer time constants. At
        N = 448 the blocks stay at 64 words, because longer ones do not fit
        the lock budget, and the early-lock rate there is stated as not met.
-       At 21 taps two draws of the 16.94 dB link still fail (known issues).
+       The check was then sized on slower approaches (DR-48).
      - ``top_lock_converge``, ``top_lock_converge_t7``,
        ``top_lock_converge_t21`` and ``top_lock_converge_wd9``,
        ``regs_lock`` (switch hold), ``make lock-study`` (rates)
+   * - DR-48
+     - high
+     - The settle check of DR-47 compared adjacent blocks sized on a time
+       constant of 250 words, and slower approaches passed it. On window
+       estimates recorded from acquisitions of the earlier release it
+       locked up to 0.93 dB short at 15 taps and 1.87 dB short at WD 9. At
+       21 taps, and at N = 256 on 16.94 dB links, the CMA error power stayed
+       above EQ_SWITCH.ERR, the switch to RDE waited for EQ_SWITCH.WORDS, and
+       lock came after the target or not at all.
+     - At N = 64 and 256 each block is compared with the block that ended
+       two blocks earlier, at every sub-block end, sized on time constants
+       of up to 1,000 and 330 words (interface specification, section 3.4).
+       N = 448 keeps adjacent blocks of 64 words, which is all its budget
+       holds, and its early-lock rate is stated as not met. The CMA step
+       resets to 2^-10 above 15 taps and at N = 64 from 9 taps, and
+       EQ_SWITCH.ERR to 1.125 at N = 256 up to 15 taps, so the switch comes
+       from the error power (ib_eq: 2x2 butterfly equalizer, section 5.8).
+     - ``top_lock_converge`` and ``top_lock_converge_n256`` (draws of noise,
+       sampling and carrier phase, random links), ``top_lock_converge_t7``,
+       ``_t21``, ``_wd9``, ``_n256_full``, ``_n256_t21``, ``_n448_t7`` and
+       ``_n448_t21``, ``regs_lock``, ``regs_lock_n256``, ``regs_lock_n448``,
+       ``make lock-study``

@@ -578,8 +578,11 @@ At N = 64 and 256 no polarization locked more than 0.5 dB short. At N = 448,
 9 of the 60 polarizations locked 0.5 to 0.69 dB short, and the window
 estimates over the four windows after the lock were within 0.48 dB of the
 final value in every acquisition. At N = 64 the locks after the target are
-those of the 21-tap builds and of link E at 15 taps, where the switch to RDE
-comes from EQ_SWITCH.WORDS near word 2,400. An estimate 0.5 dB short with
+those of the 21-tap builds and of link E at 15 taps, where with a step of
+2^-9 the switch to RDE came from EQ_SWITCH.WORDS near word 2,400. With the
+reset values of this release the switch there comes from the error power
+(ib_eq: 2x2 butterfly equalizer, section 5.8), and the lock tests lock
+inside the target (section 3.5). An estimate 0.5 dB short with
 tau = 1,000 words is told from a settled one in about 600 words at N = 64
 (the median lock delay above), so a lock much closer to the settling of
 the estimate must come from a faster equalizer approach.
@@ -701,14 +704,14 @@ reset with every register at its reset value. At N = 448 the five cases of
 579, median 547, with the SNR at word 669 within 0.42 dB of its final value.
 At N = 256 the eight cases of ``make test-top_lock_time_n256`` lock by word
 1,057, median 929, against 1,170, with the SNR at word 1,170 within 0.20 dB
-of its final value. At N = 64, 26 of the 31 cases of ``make
-test-top_lock_time`` lock by word 4,315, median 2,619, against 4,681, and
-the SNR at word 4,681 is within 0.34 dB of its final value in every case.
-The other five cases, all at 16.94 dB, show no lock by word 4,682. There the
-switch to RDE, which lock waits for (section 3.4), comes from
-EQ_SWITCH.WORDS near word 2,400, and the estimate then rises too slowly for
-the settle check to pass before the target. The rows marked as a budget are
-not measured one by one.
+of its final value. At N = 64 the 31 cases of ``make test-top_lock_time``
+lock by word 2,715, median 2,427, against 4,681, with the SNR at word 4,681
+within 0.24 dB of its final value. The lock tests after convergence (``make
+test-top_lock_converge`` and its variants, links with several draws of
+noise and of sampling and carrier phase) lock by word 3,606 at N = 64 (21
+taps), 1,051 at N = 256 and 668 at N = 448, with SNR_EST after the lock
+within 0.34 dB of its final value. The rows marked as a budget are not
+measured one by one.
 
 4 Register map
 ==============
