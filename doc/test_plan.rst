@@ -259,8 +259,10 @@ It takes 15 seconds in the simulator.
 ``top_lock_scan_n448``, ``top_lock_nolock_n448``, ``top_adapt_sco_n256``,
 ``top_adapt_sco_n448``, ``top_snr_single_long``, ``top_snr_clean_n448``,
 ``top_lock_plateau_t7``, ``top_lock_plateau_t21``, ``top_lock_plateau_wd9``,
-``top_lock_plateau_wd14``, ``top_lock_converge_t7``, ``top_lock_converge_t21``
-and ``top_lock_converge_wd9`` run for longer than continuous integration
+``top_lock_plateau_wd14``, ``top_lock_converge_t7``, ``top_lock_converge_t21``,
+``top_lock_converge_wd9``, ``top_lock_converge_n256_full``,
+``top_lock_converge_n256_t21``, ``top_lock_converge_n448_t7`` and
+``top_lock_converge_n448_t21`` run for longer than continuous integration
 allows. They are listed in LONG_TESTS of the
 Makefile, so ``make test`` leaves them out, and they run with ``make
 long``. ``top_lock_slips``, ``top_lock_slips_acq`` and
@@ -496,38 +498,45 @@ table.
        0.2 GHz, 100 kHz linewidth, 15 taps, WD 11), and
        ``top_lock_plateau_t7``, ``top_lock_plateau_t21``,
        ``top_lock_plateau_wd9`` and ``top_lock_plateau_wd14`` in
-       ``make long``. At 15 taps both LOCK bits are set at word 1,899 with
-       the estimate after the lock at 18.68 and 18.90 dB against a final
-       18.92 and 18.93 dB, and 4 bit errors in 57,344 bits against 23
+       ``make long``. At 15 taps both LOCK bits are set at word 2,379 with
+       the estimate after the lock at 18.82 and 18.87 dB against a final
+       18.93 and 18.96 dB, and 8 bit errors in 57,344 bits against 23
        allowed at the model's 19.35 dB. At 7 taps, WD 9 and WD 14 the lock
-       comes at word 1,899 and at 21 taps at word 2,475, with the estimate
-       after the lock within 0.27 dB of its final value in all four.
-   * - Lock after the equalizer has converged at N = 64, from reset
+       comes at word 2,379 and at 21 taps at word 2,395, with the estimate
+       after the lock within 0.14 dB of its final value in all four.
+   * - Lock after the equalizer has converged, from reset
      - from reset with a generated bank and the sequencer running, both
-       LOCK bits set inside 2^17 symbols, EQ_STATUS.MODE at RDE in the
-       read that follows the first STATUS read showing both bits, the mean
-       SNR_EST over two windows, read once its sliding sums hold only words
-       that entered after the lock, within 0.5 dB of the mean over eight
-       windows at the end of two lock-time targets, and the bit errors over
-       the 256 LLR words after the lock bounded as in the plateau case. The
-       model that sets the bit-error bound has the taps and word lengths of
-       the build. Every link is run with three draws of bits and noise,
-       because an early lock depends on the window noise on the CMA plateau
+       LOCK bits set inside 2^17 symbols (4,681, 1,170 and 669 words at
+       N = 64, 256 and 448), EQ_STATUS.MODE at RDE in the read that follows
+       the first STATUS read showing both bits, the mean SNR_EST over two
+       windows, read once its sliding sums hold only words that entered
+       after the lock, and SNR_EST read at the lock-time target, each within
+       0.5 dB of the mean over eight windows at the end of two lock-time
+       targets, and the bit errors over the 256 LLR words after the lock
+       bounded as in the plateau case. The model that sets the bit-error
+       bound has the taps and word lengths of the build. Every link is run
+       with several draws of bits, noise, sampling phase (0 to 8 samples)
+       and carrier phase, because an early lock depends on the window noise
        and on the rise after the switch to RDE.
-     - ``make test-top_lock_converge`` (15 taps, links A, D and E),
-       ``top_lock_converge_t7`` (7 taps, links A, D and E),
-       ``top_lock_converge_t21`` (21 taps with WD 14, WT 12 and WF 8,
-       links A, B and E) and ``top_lock_converge_wd9`` (WD 9, link A) in
-       ``make long``. Link A is 21.4 dB, -450 ps/nm, a 5/-59 launch,
-       -0.14 GHz and a sampling-clock offset of -60 ppm (60 ppm more samples
-       per symbol). Link B is 20 dB, 250 ps/nm, a 45/0 launch and
-       +0.35 GHz, and link D is 19.4 dB, 24 ps/nm, a 64/135 launch and
-       +1.97 GHz. Link E is the first case of the lock-time grid at the SNR
-       of BER 1e-3 (16.94 dB, 400 ps/nm, a 0/0 launch and 0 Hz). Every link
-       has 100 kHz of linewidth. At 21 taps two draws of link E are known
-       failures. Draw 1 locks at word 2,283 with the Y estimate after the
-       lock 0.68 dB below its final value, and draw 3 shows no lock by word
-       4,682, as its estimate reaches the final value only near word 5,800.
+     - ``make test-top_lock_converge`` (15 taps) and
+       ``make test-top_lock_converge_n256``, and ``top_lock_converge_t7``
+       (7 taps), ``top_lock_converge_t21`` (21 taps with WD 14, WT 12 and
+       WF 8), ``top_lock_converge_wd9`` (WD 9), ``top_lock_converge_n256_full``,
+       ``top_lock_converge_n256_t21``, ``top_lock_converge_n448_t7`` and
+       ``top_lock_converge_n448_t21`` in ``make long``. Link A is 21.4 dB,
+       -450 ps/nm, a 5/-59 launch, -0.14 GHz and a sampling-clock offset of
+       -60 ppm (60 ppm more samples per symbol). Link B is 20 dB, 250 ps/nm,
+       a 45/0 launch and +0.35 GHz at full duty, and link D is 19.4 dB,
+       24 ps/nm, a 64/135 launch and +1.97 GHz. Link E is the first case of
+       the lock-time grid at the SNR of BER 1e-3 (16.94 dB, 400 ps/nm, a 0/0
+       launch and 0 Hz). Links A, D and E have the random gaps of the
+       operating point. The random links are seeded per test and span 18 to
+       22.9 dB, any rotation with a 45/45 and a 45/0 launch first, CFO
+       within 2 GHz with one link at each edge from 1.95 to 2 GHz,
+       dispersion within 80 % of the build's limit and up to 100 ppm. Every
+       link has 100 kHz of linewidth. The check ``r1_ber`` of
+       ``top_lock_converge_n448_t7`` is a known failure (bit errors after
+       the lock above the bound on a 7-tap link at -3,530 ps/nm).
 
 3 Targets
 =========
@@ -590,22 +599,21 @@ changed to fit a result.
        scan off, and ``make test-top_lock_scan_n448`` (a long test) measures
        the lock time with the scan on. ``top_lock_nolock``,
        ``top_lock_nolock_n448`` and ``top_lock_early`` cover the false
-       locks. At N = 64 all 31 cases lock by word 2,219 (median 1,563)
-       against 4,681, with the SNR at the mark within 0.26 dB of its final
-       value since SNR_EST is taken from the sliding sums of the demapper.
-       At N = 256 the eight cases lock by word 769 (median 689) against
-       1,170, within 0.31 dB. At N = 448 the five cases lock by word 579
+       locks. At N = 64 all 31 cases lock by word 2,715 (median 2,427)
+       against 4,681, with the SNR at the mark within 0.24 dB of its final
+       value. At N = 256 the eight cases lock by word 1,057 (median 929)
+       against 1,170, within 0.20 dB. At N = 448 the five cases lock by word 579
        (median 547) against 669, within 0.42 dB. With the scan in
        acquisition the three launches lock in 755 to 867 words.
        ``top_lock_nolock`` sets no LOCK bit in 46,821 words in either case,
        and ``top_lock_nolock_n448`` none in 6,691 words. In
-       ``top_lock_early`` the first lock comes at word 635, after the
-       earliest allowed word 455. The full grid at N = 448 locks 30 of 31
-       cases by word 627 (median 515) and shows no lock for one 30/60
+       ``top_lock_early`` the lock comes at word 1,563, inside its allowed
+       span of words 647 to 1,760. The full grid at N = 448 locks 30 of 31
+       cases by word 627 (median 531) and shows no lock for one 30/60
        launch at +1 GHz by word 669, so the checks ``acq16_lock``,
        ``acq16_snr_mark.x`` and ``acq16_snr_mark.y`` of that case are known
-       failures. The full grid at N = 256 locks all 31 cases by word 865
-       (median 689) against 1,170, within 0.20 dB.
+       failures. The full grid at N = 256 locks all 31 cases by word 1,041
+       (median 913) against 1,170, within 0.22 dB.
    * - At least 95 % of single SNR_EST reads within 0.5 dB of the
        demapper-input SNR from 10 to 24 dB, with the LLR scale taken from
        the same estimate
@@ -1592,14 +1600,14 @@ their concurrent assertions in simulation, and is not proved.
 10 Mutants
 ==========
 
-The mutant table (``dv/mutants/mutants.tsv``) holds 69 deliberate one-line
+The mutant table (``dv/mutants/mutants.tsv``) holds 70 deliberate one-line
 test bugs, each run by ``make mutants`` on a copy of the design against its
 catching test or proof. Continuous integration runs every row and prints the
 count of each result. Later draws add rows only, and a draw may be limited
 to the lines added since a revision (``draw.py draw --since``), as for
 M062 to M068, whose catching tests are the tests of the mended faults. M069
 was placed by hand on the term of the lock hold that follows the equalizer
-switch. A row is killed only when its test fails in
+switch, and M070 on the lag of the settle check. A row is killed only when its test fails in
 simulation, since the catching test is compiled on the copy before it runs
 and a copy that does not build is reported apart.
 
