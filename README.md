@@ -87,27 +87,27 @@ the target says otherwise.
 | CDC output SNR against double precision | within 0.3 dB | 0.030 / 0.013 dB (N = 64), 0.017 / 0.019 dB (256), 0.028 / 0.030 dB (448) | `make test-cdc_snr_n64`, `-n256`, `-n448` |
 | Latency, ADC word to CDC output | 96 clocks | 37 (N = 64), 43 (256), 45 (448), fixed | `make test-top_chain`, `make test-top_chain_n256`, `make test-top_chain_n448` |
 | Latency, ADC word to LLR output | 320 clocks | 96 (N = 64), 102 (256), 104 (448), fixed | same |
-| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 18.41 to 18.84 dB against bounds of 18.08 to 18.42 dB (the float chain less 0.6 dB), converged in 768 to 928 words against bounds of 1,024 to 1,224, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
-| The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.68 to 18.89 dB against bounds of 18.20 to 18.34 dB, converged in 864 to 1,376 words against bounds of 1,024 to 1,464 | `make test-top_adapt_rotation` |
-| The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | 18.83 to 18.86 dB against 18.44 to 18.45 dB at N = 256, converged in 608 to 672 words against 744 to 824; 18.88 to 18.93 dB against 18.50 dB at N = 448 and 12 dB of back-off, converged in 608 to 704 words against 864 to 904 | `make test-top_adapt_sco_n256`, `-n448` (long) |
-| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.80 / 18.94 dB against a bound of 18.21 dB, converged in 1,088 words against 1,624; at 1 GHz 18.85 / 18.92 dB against 18.28 dB, converged in 1,408 words against 1,544 (1,088 with the 10-bit interpolant) | `make test-top_adapt_converge` |
+| Chain SNR after convergence, timing and equalizer loops adapting | within 0.6 dB of the float chain | 18.41 to 18.81 dB against bounds of 18.08 to 18.42 dB (the float chain less 0.6 dB), converged in 768 to 928 words against bounds of 1,024 to 1,224, front-end gain and CFO loops held | `make test-top_adapt_sco`, `-snapshot`, `-reset` |
+| The same over a rotation grid with the 45-degree launch | within 0.6 dB of the float chain | 18.67 to 18.87 dB against bounds of 18.20 to 18.34 dB, converged in 864 to 1,344 words against bounds of 1,024 to 1,464 | `make test-top_adapt_rotation` |
+| The same at N = 256 and 448, +/-100 ppm with jitter | within 0.6 dB of the float chain | 18.83 to 18.85 dB against 18.44 to 18.45 dB at N = 256, converged in 608 words against 744 to 824; 18.88 to 18.93 dB against 18.50 dB at N = 448 and 12 dB of back-off, converged in 608 to 704 words against 864 to 904 | `make test-top_adapt_sco_n256`, `-n448` (long) |
+| Chain SNR after convergence, every loop at its reset settings | within 0.6 dB of the float chain, whose bound includes the frequency loop | 18.82 / 18.96 dB against a bound of 18.21 dB, converged in 1,024 words against 1,624; at 1 GHz 18.86 / 18.92 dB against 18.28 dB, converged in 1,088 words against 1,544 | `make test-top_adapt_converge` |
 | Equalizer convergence, rotation grid with the 45-degree launch | float model less 0.6 dB | 16.79 to 18.98 dB against bounds of 17.40 to 18.24 dB: the Y output of the 60/-30 launch misses (known issues) | `make test-eq_adapt_rotation` |
 | Timing loop at +/-100 ppm with jitter | no gearbox drop | settled by word 128 and 512, mean period within 1.1 ppm over the settled span, no drop | `make test-tr_loop` |
-| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | 26 cases lock by word 4,315, median 2,619, SNR at the mark within 0.34 dB; five 16.94 dB cases have no lock by word 4,682: not met (known issues) | `make test-top_lock_time` |
+| Lock time from reset, N = 64, 31 cases (launches 0, 30/60 and 45/45 degrees, CFO 0, +/-1 and +/-1.98 GHz, 16.94 and 20 dB, and a quarter-symbol skew with 1 dB PDL) | 4,681 words (2^17 symbols), SNR at the mark within 0.5 dB of final | worst 2,715 words, median 2,427, SNR at the mark within 0.24 dB: met | `make test-top_lock_time` |
 | Lock time from reset, N = 256, 8 cases of the same grid | 1,170 words | worst 1,057 words, median 929, SNR at the mark within 0.20 dB: met | `make test-top_lock_time_n256` |
 | Lock time from reset, N = 448, 5 cases of the same grid | 669 words | worst 579 words, median 547, SNR at the mark within 0.42 dB: met | `make test-top_lock_time_n448` |
-| Lock on a link whose estimate plateaus before the CFO load (N = 64, 20 dB, -66 ps/nm, 45/45 launch, 0.2 GHz, 100 kHz) | SNR at the mark within 0.5 dB of final | lock at word 1,899 at 7 and 15 taps, WD 9 and WD 14, and at word 2,475 at 21 taps, the estimate after the lock within 0.27 dB of its final value | `make test-top_lock_plateau`; `_t7`, `_t21`, `_wd9`, `_wd14` (long) |
-| Lock after the equalizer and phase loops converge, N = 64 (links of 19.4 to 21.4 dB with rotations, 24 to -450 ps/nm, CFO -0.14 to +1.97 GHz, one at -60 ppm, and the 16.94 dB grid case, three draws each, EQ_STATUS read in the poll that first shows the lock) | lock inside 4,681 words with EQ_STATUS at RDE, the estimate after the lock within 0.5 dB of final | 15 taps: link E draw 2 has no lock by word 4,682 (switch to RDE from EQ_SWITCH.WORDS at word 2,432), the other 21 cases lock by word 4,552, at most 0.25 dB short, RDE at every lock: not met (known issues); 7 taps: 2,187 words, 0.27 dB; WD 9: 2,157 words, 0.31 dB; 21 taps (WD 14, WT 12, WF 8): the links at 20 and 21.4 dB within 0.19 dB, but at 16.94 dB one draw locks 0.68 dB short on Y and one has no lock by word 4,682: not met (known issues) | `make test-top_lock_converge`; `_t7`, `_t21`, `_wd9` (long) |
+| Lock on a link whose estimate plateaus before the CFO load (N = 64, 20 dB, -66 ps/nm, 45/45 launch, 0.2 GHz, 100 kHz) | SNR at the mark within 0.5 dB of final | lock at word 2,379 at 7 and 15 taps, WD 9 and WD 14, and at word 2,395 at 21 taps, the estimate after the lock within 0.14 dB of its final value | `make test-top_lock_plateau`; `_t7`, `_t21`, `_wd9`, `_wd14` (long) |
+| Lock after the equalizer and phase loops converge, from reset (links A, B, D and E with two to eight draws each, and random links of 18.0 to 22.9 dB with random launch, dispersion, CFO up to +/-2 GHz and clock offset up to +/-100 ppm, random sampling and carrier phase, gaps where the clock offset needs them) | lock inside 4,681, 1,170 and 669 words at N = 64, 256 and 448, with EQ_STATUS at RDE in the poll that first shows the lock, SNR_EST after the lock and at the target within 0.5 dB of final, bit errors after the lock within the bound of the model SNR | RDE at every lock. Acquisitions, last lock word and largest shortfall of SNR_EST after the lock / at the target: 15 taps: 22, 2,488, 0.25 / 0.18 dB; 7 taps: 30, 2,711, 0.27 / 0.23 dB; 21 taps (WD 14, WT 12, WF 8): 23, 3,606, 0.26 / 0.26 dB; WD 9: 18, 2,631, 0.33 / 0.43 dB; N = 256: 11, 957, 0.15 / 0.16 dB; N = 256, longer set: 25, 1,051, 0.16 / 0.16 dB; N = 256, 21 taps: 14, 977, 0.14 / 0.12 dB; N = 448, 21 taps: 13, 668, 0.23 / 0.39 dB; N = 448, 7 taps: 13, 565, 0.34 / 0.33 dB, with 48 bit errors against 41 allowed on random link r1: not met (known issues) | `make test-top_lock_converge`, `-n256`; `_t7`, `_t21`, `_wd9`, `_n256_full`, `_n256_t21`, `_n448_t21`, `_n448_t7` (long) |
 | Lock time from reset, N = 448, the full grid of 31 cases | 669 words | 30 cases lock by word 627, median 531, SNR at the mark within 0.34 dB; one 30/60 launch at +1 GHz (case acq16) has no lock by word 669, with the SNR at the mark 0.66 / 0.72 dB from final: not met (known issues) | `make test-top_lock_time_n448_full` (long) |
 | Lock time from reset, N = 256, the full grid of 31 cases | 1,170 words | worst 1,041 words, median 913, SNR at the mark within 0.22 dB: met | `make test-top_lock_time_n256_full` (long) |
 | Lock time at N = 448 with the dispersion scan and the generator in acquisition | not a target | 755 to 867 words for three launches | `make test-top_lock_scan_n448` (long) |
 | No lock with the threshold above the channel SNR or a wrong dispersion | no lock in ten times the budget | no LOCK bit in 46,821 words (N = 64), and in 6,691 words at N = 448 | `make test-top_lock_nolock`, `-n448` (long) |
-| Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 1,049,984 symbols per polarization with the loops preset, 0 in 1,052,608 with the frequency loop closed, and 0 in 1,051,392 after acquiring from reset (lock at word 3,851) | `make slips` |
+| Cycle slips at the SNR of BER 1e-3 (16.94 dB when measured; `make ber-point` now gives 16.89 dB) | 1 in 2^20 symbols | 0 in 1,068,544 symbols per polarization at N = 448, acquiring from reset (lock at word 531); at N = 64 0 in 1,049,984 symbols per polarization with the loops preset, 0 in 1,052,608 with the frequency loop closed, and 0 in 1,051,392 after acquiring from reset (lock at word 2,619) | `make slips` |
 | CFO pull-in at 0, +/-1 and +/-2 GHz | not a target | gain-1 load within 88 MHz (N = 64) and 147 MHz (448), tracked within 31 and 58 MHz | `make test-cfo_pullin`, `-n448` |
 | CFO tracking with the phase-search term | not a target | within 1.35 MHz of the loop model at N = 64, 1.03 MHz at 256 and 1.17 MHz at 448 (static, step, ramp, and a commit with PRESET set that leaves the loop) | `make test-cfo_fine`, `-n256`, `-n448` |
-| CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 15.5 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
-| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 1,339 to 1,979 words (N = 64) | `make test-top_lock_launch45` |
-| SNR estimate, single reads of SNR_EST against the demapper-input SNR, trained chain | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.6 dB (N = 64) and from 10.1 to 23.8 dB (N = 448), 40 of 40 reads per point, the widest 0.46 dB at 10.2 dB; every DM_SCALE_RD within 30 mdB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
+| CFO preset at a commit while locked | NCO and lock untouched | CFO_EST within 13.8 MHz of its value before each of two commits, lock kept; the next host restart loads the new preset exactly | `make test-top_cfo_preset_commit` |
+| First CFO load with a 45-degree launch and 45 degrees between polarizations | no wrong load | no wrong load, lock in 2,395 to 3,115 words (N = 64) | `make test-top_lock_launch45` |
+| SNR estimate, single reads of SNR_EST against the demapper-input SNR, trained chain | 95 % within 0.5 dB from 10 to 24 dB | every read within 0.5 dB at seven points from 10.2 to 23.6 dB (N = 64) and from 10.1 to 23.8 dB (N = 448), 40 of 40 reads per point, the widest 0.35 dB at 12.0 dB; every DM_SCALE_RD within 30 mdB of the scale of the same estimate | `make test-top_snr_single`, `-n448` |
 | SNR estimate, single reads on clean links (pure-delay bank, preset loops, phase search on, 100 kHz) near 10 to 12 dB | 95 % within 0.5 dB from 10 to 24 dB | 116 of 116 reads within 0.5 dB, mean error -0.04 dB (N = 64); 218 of 218 with the signal on the symbol grid, mean +0.00 dB; 74 of 74 at N = 448, mean -0.02 dB, widest 0.38 dB; the wider build corner (WD 14, WT 12, WF 8, 21 taps) passes with a mean error of +0.01 dB | `make test-top_snr_clean`, `-grid`, `-clean_n448` (long), `-clean_wide` |
 | SNR estimate over chains, builds, linewidths and symbol levels, bit-exact chain model | 95 % within 0.5 dB from 10 to 24 dB | 23 chains (trained and clean links at every build corner, N = 64, 256 and 448, 0 to 200 kHz, symbols on the grid, and four levels off it), nine records per point, bias table indexed with the level term: worst point 96.0 % over the 19 fitted chains (symbols on the grid, 11.4 dB) and 95.1 % over the level chains, mean error per point from -0.11 to +0.07 dB (fitted chains) and -0.20 to +0.13 dB (all): met, with a margin of one to two points that rests on nine records per point | `make snr-chains` |
 | Dispersion scan | within one step | on the five links of each test, with a root-raised-cosine pulse of roll-off 0.1, every winner within one step: largest error 100 ps/nm at N = 64 (step 100), 150 at 256 (step 500) and 264 at 448 (step 883). Not met at N = 64 on other links: with the same pulse a 407 ps/nm link won at 200 ps/nm, the third-nearest point, and with a raised-cosine pulse of roll-off 0.1 a winner lay up to four steps away (runs outside the make targets) | `make test-cdc_scan_n64`, `-n256`, `-n448` |
@@ -222,10 +222,16 @@ in the following table. Every block is routed with no DRC violation and no
 unrouted net, meets setup and hold at both corners, and its routed netlist
 is proved equal to its RTL. Every row was taken on the RTL of this release,
 the row of ib_demap_snr after its correlation sum was added. The row of
-ib_regs is from a layout of that block alone after the settle check per
-build and the LOSS_COUNT select (`make pnr-ib_regs`, about 2 minutes) and its
-equivalence check (`make eq-ib_regs`, under a minute). No other block
-holds that logic, and no ECO or metal change was used. The last row
+ib_regs is from a layout of that block alone on the RTL of this release
+(`make pnr-ib_regs`, 1.4 minutes of wall time) and its equivalence check
+(`make eq-ib_regs`, under a minute). Its reset paths reach about 7,000
+registers, and once they are timed after the clock tree the repair after
+global routing ran out of its buffer share and left hold at -115 ps (slow
+corner) and -50 ps (fast corner). The clock tree step therefore repairs
+hold on ib_regs first, with a buffer share of 40 % (`syn/config.mk`,
+`syn/ib_rxeq_cts.tcl`), and the other blocks were laid out before that
+setting and do not take it. No other block holds the changed logic, and no
+ECO or metal change was used. The last row
 is ib_eq_adapt, laid out on its own with four cores (`make pnr-ib_eq_adapt
 PNR_CORES=4`, 8.1 minutes) and checked after it (`make eq-ib_eq_adapt`,
 2.6 minutes and 10.6 GB). It meets every check, with its worst setup path
@@ -254,7 +260,7 @@ a block that size would pass the memory of the machine.
 | ib_tr_loop | 3,288 | 426 | +1060 | +23 | +1634 | +16 | 0 | 0 of 3,250 | met |
 | ib_cpr_unwrap | 7,308 | 949 | +1672 | +28 | +1919 | +17 | 0 | 0 of 7,323 | met |
 | ib_osc | 22,997 | 2,728 | +1804 | +36 | +1972 | +18 | 0 | 0 of 23,482 | met |
-| ib_regs | 51,086 | 5,798 | +441 | +45 | +825 | +14 | 0 | 0 of 52,308 | met |
+| ib_regs | 54,352 | 6,000 | +395 | +49 | +816 | +19 | 0 | 0 of 55,576 | met |
 | ib_tr_nco | 33,383 | 4,570 | +200 | +40 | +743 | +11 | 0 | 0 of 36,392 | met |
 | ib_tr_gearbox | 33,290 | 3,940 | +1225 | +35 | +1714 | +17 | 0 | 0 of 33,994 | met |
 | ib_demap_snr | 76,563 | 9,685 | +1153 | +49 | +1699 | +11 | 0 | 0 of 81,931 | met |
@@ -271,14 +277,15 @@ a block that size would pass the memory of the machine.
 | ib_eq_adapt | 444,856 | 51,727 | +47 | +33 | +1198 | +11 | 0 | 0 of 505,129 | met |
 
 On the RTL of this release the synthesized netlist of the N = 64 top
-(7,914,006 cells, lane modules kept) passed the chain test in the simulator
+(7,925,923 cells, lane modules kept) passed the chain test in the simulator
 from unknown register values, with every LLR word equal to the model in all
 five gap patterns, 0 bit errors, a sign-bit LLR SNR of 20.91 dB against its
 floor of 20.40 dB from the float chain, a fixed latency of 96 clocks, and
 o_pready, o_pslverr, o_prdata, o_llr_tvalid and o_irq known in every clock
-after reset (`make gate`, outside continuous integration). Synthesis took
-2.8 minutes and the simulation 1.0 minute of wall time, and the largest
-process peaked at 11.2 GB in an earlier run of the same target.
+after reset (`make gate`, outside continuous integration). Beside other
+simulations on the machine, synthesis took 6.3 minutes and the simulation
+2.7 minutes of wall time. The largest process peaked at 11.2 GB in an
+earlier run of the same target.
 
 ## Use
 
@@ -315,22 +322,21 @@ Python 3 with NumPy and SciPy is needed for the models and the stimulus.
 
 Targets not met or not measured:
 
-- Lock inside 2^17 symbols is met on the grids that continuous
-  integration runs at N = 256 and 448. At N = 64 five 16.94 dB cases of
-  `top_lock_time` show no lock by word 4,682, although the SNR at the mark
-  is within 0.34 dB of final. Their switch to RDE comes from
-  EQ_SWITCH.WORDS near word 2,400, and the estimate then rises more than
-  RISE over the two blocks of the settle check until after the target.
-  Their checks are listed in `dv/tests/known_failing.txt`. The same holds
-  for link E, draw 2 of `top_lock_converge` (15 taps), whose checks
-  `e2_lock` and `e2_mode_at_lock` fail and are not listed. The full grid at N = 448
-  (`top_lock_time_n448_full`, long) misses it in one of 31 cases, and its
-  checks `acq16_lock`, `acq16_snr_mark.x` and `acq16_snr_mark.y` are listed
-  in `dv/tests/known_failing.txt`: a 30/60 launch at +1 GHz shows no lock
-  by word 669, with the SNR at the mark 0.66 and 0.72 dB from its final
-  value. Run alone with a later poll limit, outside the make target, it
-  locked at word 755. The full grid at N = 256 (`top_lock_time_n256_full`,
-  long) locks all 31 cases by word 1,041, median 913, within 0.22 dB.
+- Lock inside 2^17 symbols is met on every lock-time grid at N = 64 and
+  256 and on the grid that continuous integration runs at N = 448. The full
+  grid at N = 448 (`top_lock_time_n448_full`, long) misses it in one of 31
+  cases, and its checks `acq16_lock`, `acq16_snr_mark.x` and
+  `acq16_snr_mark.y` are listed in `dv/tests/known_failing.txt`. That case
+  is a 30/60 launch at +1 GHz that shows no lock by word 669, with the SNR
+  at the mark 0.66 and 0.72 dB from its final value. Run alone with a later
+  poll limit, outside the make target, it locked at word 755.
+- `top_lock_converge_n448_t7` (long) fails its check `r1_ber`, which is
+  listed in `dv/tests/known_failing.txt`. On random link r1 (45/0 launch,
+  21.6 dB, -3,530 ps/nm, +0.42 GHz, +100 ppm, gaps) at 7 taps it counts 48
+  bit errors in 401,408 bits after the lock against 41 allowed at the
+  19.94 dB of the model. The lock comes at word 480 in RDE with SNR_EST
+  within 0.5 dB of final, but SNR_EST reads 19.35 / 19.50 dB at the end and
+  SLIP_X / SLIP_Y count 22 / 23 over the run.
 - The N = 64 miss of the earlier release came from the timing loop, whose
   NCO jittered at +/-1.98 GHz because the band edges move 1.85 bins against
   the five-bin detector window, and from the noise of a read of two 16-word
@@ -370,50 +376,54 @@ Targets not met or not measured:
   13 dB and N = 448 is 3.0e-4 (`make lock-study`), at the bound of 3e-4
   of the design review, DR-28. It rests on a few failed checks in 20,000
   runs, and other seeds of the same study give 1.5e-4 to 4.0e-4.
-- Lock waits for the equalizer switch to RDE, and at N = 64 and 256 its
-  blocks are sized on the measured approach of the equalizer after the
-  switch (interface specification, section 3.4). At N = 448 the budget of
-  669 words holds two blocks of 64 words only, so the settle check there
-  compares adjacent blocks with RISE 0.352 dB. On an approach with the
-  slowest time constant at that build (180 words) nearly every lock comes
-  more than 0.5 dB short: the early-lock rate is 0.95 at 13 dB and 0.99 at
-  20 dB (`make lock-study`). In probe runs of the lock testbench outside
-  the make targets, 9 of 60 polarizations at N = 448 locked 0.5 to 0.69 dB
-  short, and their estimate over the four windows after the lock was
-  within 0.48 dB of final. The N = 448 lock tests check the SNR at the
-  mark, not at the lock. The time constants were fitted in probe runs of
-  the lock testbench outside the make targets, and the slower tails found
-  there (up to 390 words at 15 taps and 1,000 words at 7 taps on the
-  19.4 dB link) are not covered by the N = 64 blocks.
+- Lock waits for the equalizer switch to RDE, and the settle check is sized
+  on the slowest approach of the equalizer after the switch (interface
+  specification, section 3.4). At N = 448 the budget of 669 words holds two
+  blocks of 64 words only, so the check there compares adjacent blocks with
+  RISE 0.352 dB. On an approach with the slowest time constant at that
+  build (180 words) nearly every lock comes more than 0.5 dB short: the
+  early-lock rate is 0.95 at 13 dB and 0.99 at 20 dB (`make lock-study`).
+  On 30 acquisitions recorded from the RTL at N = 448 in probe runs of the
+  lock testbench outside the make targets, 9 of 60 polarizations locked
+  0.5 to 0.69 dB short, and their estimate over the four windows after the
+  lock was within 0.48 dB of final. The lock-time grids at N = 448 check the
+  SNR at the mark (word 669) only. `top_lock_converge_n448_t7` and
+  `top_lock_converge_n448_t21` (long) check it both after the lock and at
+  the mark, and pass that check with at most 0.34 dB short after the lock
+  and 0.39 dB at the mark.
 - The settle check passes a block whose mean falls, because it bounds the
   rise only. In the same probe runs at N = 448, two of nine draws of the
   21.4 dB link locked at word 421 during the dip of a CFO pull-in with
   slips, 4.0 and 6.7 dB short of the final value. No make target covers
   that case, and the check is unchanged.
-- At 21 taps (WD 14, WT 12, WF 8) on the 16.94 dB grid link,
-  `top_lock_converge_t21` (long) fails in two of three draws: in one the Y
-  estimate after the lock is 0.68 dB short (15.59 dB against 16.27 dB),
-  locked in RDE while it still rises, and in the other the equalizer
-  reaches its final SNR only near word 5,800, so there is no lock by word
-  4,682. Its checks `e1_snr_mark.y`, `e3_lock`, `e3_mode_at_lock` and
-  `e3_snr_mark.x` are listed in `dv/tests/known_failing.txt`. The 7 and
-  15-tap builds pass on the same link. Longer blocks were not built: a
-  model of the detector run on the probe records of links A and B at
-  21 taps (outside the make targets) put their last lock at word 4,448
-  with blocks of 384 words and 4,960 with blocks of 512 words, against
-  4,681.
-- Lock time at N = 64 now waits for the switch to RDE, which at
-  16.94 dB comes from EQ_SWITCH.WORDS: the grid of `top_lock_time` locks
-  by word 3,675 against 4,681.
+- A slow approach at 7 taps after the switch to RDE, with locks 0.5 to
+  1.1 dB short on link A and on a 22.4 dB link, was reported against the
+  earlier settle check and was not reproduced here. In 102 acquisitions at
+  7 taps on the earlier design (`top_lock_converge_t7` and probe runs
+  outside the make targets) the worst lock was 0.34 dB short, and the
+  7-tap estimate settled about 1 dB below the reported final values. No
+  top-level test therefore fails on it. The settle check of this release
+  is sized for such an approach (time constant up to 1,000 words), and
+  `regs_lock` drives the detector with a slow ramp that the earlier check
+  locks on too early.
+- Differential group delay of two symbols with a 45-degree launch at
+  N = 256 is in no make target. In probe runs outside the make targets,
+  with the reset values of this release, 11 of 96 such acquisitions locked
+  after word 1,170, and 5 loaded a wrong CFO before the switch to RDE. A
+  CFO load can come on a closed eye, which the same probes also showed at
+  N = 64 and at 21 taps.
 - A singularity recovery writes the Y row as the time-reversed conjugate
   orthogonal of the X row, which doubles on Y a residual dispersion or
   delay that the X row compensates, and the separation level misses partly
   mixed or lag-shifted singular pairs (design review, DR-36 and DR-37).
 - The equalizer start picks the nearest of nine Stokes directions, which
   leaves up to about 18 degrees of mix for the CMA to remove.
-- The CMA-to-RDE switch comes from the error power, which at the reset
-  EQ_SWITCH.ERR holds only above about 15.5 dB, or else after
-  EQ_SWITCH.WORDS (2048 words). The CFO averaging no longer waits for it,
+- The CMA-to-RDE switch comes from the error power, or else after
+  EQ_SWITCH.WORDS (2048 words). With a CMA step of 2^-9 the reset
+  EQ_SWITCH.ERR of 1.0 holds only above about 15.5 dB, and the reset step
+  and threshold per build (ib_eq: 2x2 butterfly equalizer, section 5.8)
+  bring the switch of the 16.94 dB lock-test links in before the word
+  count. The CFO averaging no longer waits for it,
   but the switch itself is late at low SNR (design review, DR-21). A switch
   on the separation level was tried and removed, because it started RDE on
   an eye that two symbols of DGD had left closed (`make
