@@ -81,8 +81,8 @@ package ib_regs_model_pkg;
     // MU_CMA and ERR per build, from the register map
     add("EQ_CTRL", 12'h100, STORE, 1, 32'h01FF_FF33,
         32'h0140_B000 | (32'((EQ_TAPS > 15 || (EQ_TAPS > 7 && N <= 64)) ? 10 : 9) << 8));
-    add("EQ_SWITCH", 12'h104, STORE, 1, 32'hFFFF_FFFF,
-        {16'((N > 64 && N <= 256 && EQ_TAPS <= 15) ? 'h0120 : 'h0100), 16'd2048});
+    add("EQ_SWITCH", 12'h104, STORE, 1, 32'hFFFF_FFFF, {
+        16'((N > 64 && N <= 256 && EQ_TAPS <= 15) ? 'h0120 : 'h0100), 16'd2048});
     add("EQ_RADIUS", 12'h108, STORE, 1, 32'h0000_FFFF, 32'h0000_0D33);
     add("EQ_RDE_R01", 12'h10C, STORE, 1, 32'hFFFF_FFFF, 32'h0A00_0200);
     add("EQ_RDE_R2", 12'h110, STORE, 1, 32'h0000_FFFF, 32'h0000_1200);

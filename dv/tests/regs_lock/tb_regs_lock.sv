@@ -1025,9 +1025,10 @@ module tb_regs_lock;
     end
   endtask
 
+  // The second restart follows the first at once, so that it comes while
+  // the sequencer still settles
   task automatic host_restart();
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
-    read_all("restart");
     u_apb.write(A_CTRL, 32'((1 << CTRL_ENABLE) | (1 << CTRL_ACQ_RESTART)));
     read_all("restart in settle");
     wait_state(M_LOCKED, 400, "lock after restart");
