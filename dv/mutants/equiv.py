@@ -122,6 +122,7 @@ def read_steps(files, top, defines, params):
             "wreduce -keepdc",
             "opt_clean",
             "memory_collect",
+            "memory_map",
             "opt -noff -keepdc -fast",
             "flatten",
             "dffunmap",

@@ -549,10 +549,14 @@ Verification gaps:
   the tests run and in no other. A run of the script on 35 killed rows gave
   "not proved" for all of them, but for 16 the miter was not built at all:
   read_slang stops at its unroll limit in every module that holds
-  `ib_cdc_satsum` (and in `ib_eq_adapt`), memories are left in
+  `ib_cdc_satsum` (and in `ib_eq_adapt`), memories were left in
   `ib_tr_gearbox`, `ib_tr_loop` and `ib_cpr_pol`, and some mutated copies
-  drop a register, so their ports no longer pair. An equal row in those
-  modules cannot be proved by the script today. The fault of M030 shows
+  drop a register, so their ports no longer pair. The script now maps
+  memories to registers before the miter, which ib_regs needs since its
+  lock history is read as a memory (M010), but that run on the killed rows
+  was not repeated, so whether the three modules with memories now build
+  is not known. An equal row in the other modules cannot be proved by the
+  script today. The fault of M030 shows
   only through an unknown value read past its tree, which the miter takes
   as a constant, so the script would call it equal at most sizes; it is
   killed in simulation by the count assertion of `ib_cdc_satsum`. The requirements name EQY or mcy for
