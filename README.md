@@ -116,10 +116,10 @@ the target says otherwise.
 | Generated bank wrap outside N/2 + 1 taps | not a target | below -37 dB at WF = 6 up to each limit | `make cd-accuracy` |
 | Forward FFT headroom at 12 dB of ADC back-off, reset gain preset and target | no clipped component | 0 clipped, output margin +3.7 dB (N = 64), +3.0 dB (256), +6.1 dB (448) | `make fe-level` |
 | Line and branch coverage of the RTL from the test runs | 90 % of lines and of branches, every cover point hit | 98.2 % of lines, 95.1 % of branches, 51 of 51 cover points | `make coverage` |
-| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 68 rows: 59 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
+| Mutant table | every survivor killed by a new test or proved equal, at most two waived | 70 rows: 61 killed, 7 proved equal (M004 and M049 at N = 64 only), 1 waived (M005), 1 does not build (M036, known issues) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12, two of them bounded at a stated depth (known issues) | `make formal` |
 | Word length, ADC to LLR | penalty per width (architecture, section 11) | one row per stage, each width at the study's choice or at a stated floor but the clipped distance and the stored tap (known issues); the built package costs 0.094 dB of symbol SNR and 0.365 dB of GMI against the float chain, the chosen widths together 0.102 dB and 0.370 dB | `make sym-study` |
-| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 119.1 CPU-minutes (105.4 user, 13.7 system), 17.9 minutes wall with seven jobs, 300 checks passed and two known failures (the rot60_-30.snr_y check of eq_adapt_rotation and mutant M036, which does not build); the longest jobs are the two top-level Verilator model builds at 6.1 CPU-minutes each. An earlier run of this work beside other simulations on the machine took 137.8 CPU-minutes and 21.2 minutes wall, so the figure moves by a sixth or more between runs | `.ci/run` (`make ci`) |
+| Continuous integration on a clean clone, eight cores | 150 CPU-minutes, no job over 25 minutes | 114.9 CPU-minutes (105.1 user, 9.8 system), 16.8 minutes wall with seven jobs, 308 checks passed and two known failures (the rot60_-30.snr_y check of eq_adapt_rotation and mutant M036, which does not build); the longest job is the simulation of `top_lock_converge` at 5.7 CPU-minutes. An earlier run of the previous release took 137.8 CPU-minutes and 21.2 minutes wall beside other simulations on the machine, so the figure moves by a sixth or more between runs | `.ci/run` (`make ci`) |
 
 Synthesis at the slow corner and 320 MHz runs unit by unit at N = 448
 (`make synth`), because the whole top does not fit the 23 GB of the build
