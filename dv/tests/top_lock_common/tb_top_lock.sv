@@ -312,21 +312,27 @@ module tb_top_lock;
   // SNR_EST now against the value stored by snrmark, within tolerance in Q8.8
   real snr_marked[NPOL];
 
+  // One mean SNR_EST within tolerance of the final mean, both in Q8.8. The
+  // distance goes into the summary of the group when RECORD is set.
+  function automatic void check_final(real value, real final_mean, int tolerance, bit record,
+                                      string id, string what);
+    real diff = value - final_mean;
+    if (record) begin
+      short_group.push_back(group_now);
+      short_db.push_back((diff < 0.0 ? -diff : diff) / 256.0);
+    end
+    check_id(diff <= tolerance && -diff <= tolerance, id, $sformatf(
+             "%s %0.2f dB, final %0.2f dB", what, value / 256.0, final_mean / 256.0));
+  endfunction
+
   task automatic snr_compare(int count, int tolerance, string name);
     real means[NPOL];
     read_snr(count, means);
     for (int p = 0; p < NPOL; p++) begin
-      real diff = snr_marked[p] - means[p];
       $display("tb_top_lock: SNR_EST pol %0d %0.2f dB at the mark, %0.2f dB now", p,
                snr_marked[p] / 256.0, means[p] / 256.0);
-      short_group.push_back(group_now);
-      short_db.push_back((diff < 0.0 ? -diff : diff) / 256.0);
-      check_id(diff <= tolerance && -diff <= tolerance, pol_id(name, p), $sformatf(
-               "pol %0d: SNR at the mark %0.2f dB, final %0.2f dB",
-               p,
-               snr_marked[p] / 256.0,
-               means[p] / 256.0
-               ));
+      check_final(snr_marked[p], means[p], tolerance, 1'b1, pol_id(name, p), $sformatf(
+                  "pol %0d: SNR at the mark", p));
     end
   endtask
 
@@ -375,27 +381,13 @@ module tb_top_lock;
     real means[NPOL];
     read_snr(count, means);
     for (int p = 0; p < NPOL; p++) begin
-      real lock_diff = snr_marked[p] - means[p];
-      real target_diff = snr_target[p] - means[p];
       $display(
           "tb_top_lock: SNR_EST pol %0d %0.2f dB after the lock, %0.2f dB at the target, %0.2f dB final",
           p, snr_marked[p] / 256.0, snr_target[p] / 256.0, means[p] / 256.0);
-      short_group.push_back(group_now);
-      short_db.push_back((lock_diff < 0.0 ? -lock_diff : lock_diff) / 256.0);
-      check_id(lock_diff <= tolerance && -lock_diff <= tolerance, pol_id(lock_name, p), $sformatf(
-               "pol %0d: SNR after the lock %0.2f dB, final %0.2f dB",
-               p,
-               snr_marked[p] / 256.0,
-               means[p] / 256.0
-               ));
-      check_id(target_diff <= tolerance && -target_diff <= tolerance, pol_id(target_name, p),
-               $sformatf(
-               "pol %0d: SNR at the target (word %0d) %0.2f dB, final %0.2f dB",
-               p,
-               snr_target_word,
-               snr_target[p] / 256.0,
-               means[p] / 256.0
-               ));
+      check_final(snr_marked[p], means[p], tolerance, 1'b1, pol_id(lock_name, p), $sformatf(
+                  "pol %0d: SNR after the lock", p));
+      check_final(snr_target[p], means[p], tolerance, 1'b0, pol_id(target_name, p), $sformatf(
+                  "pol %0d: SNR at the target (word %0d)", p, snr_target_word));
     end
   endtask
 
