@@ -15,7 +15,6 @@ ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests" / "top_common"))
 
-import channel  # noqa: E402
 import gen as top  # noqa: E402
 import ib_carrier_model as cm  # noqa: E402
 import ib_model  # noqa: E402
@@ -152,8 +151,7 @@ def draw_phases(seed):
 def dispersion_delay(link):
     """Lead in samples that the dispersion gives the signal at the carrier
     offset, seen after the CDC."""
-    return (link.disp * 1e-3 * channel.WAVELENGTH**2 / channel.LIGHT_SPEED * link.cfo
-            * channel.SAMPLE_RATE)
+    return ib_model.spread_per_psnm() * link.disp * link.cfo / ib_model.SAMPLE_RATE
 
 
 def preset_phase(b, phase, ppm):
